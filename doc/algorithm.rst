@@ -1,0 +1,127 @@
+Code and fixed-point algorithm
+==============================
+
+This document defines the code that Allegheny-FEC encodes and the arithmetic that its decoder performs. A model written from it is bit-exact with the RTL on every block. The reference is the slide set *Turbo codes for Tb/s communications: code design and hardware architecture* (sections "Interleaving and puncturing" and "New high throughput architecture"), which supplies the construction and the decoder organization.
+
+Constituent code
+----------------
+
+Both constituent encoders are the 8-state recursive systematic code with feedback 13 and feedforward 15 (octal). The state is three bits (s1, s2, s3), s1 being the most recent, and its index is 4*s1 + 2*s2 + s3. For an input bit u at one trellis step:
+
+- the feedback bit is a = u xor s2 xor s3,
+- the parity bit is p = a xor s1 xor s3,
+- the next state is (a, s1, s2).
+
+Termination is circular. An encoder first runs over the K input bits from state 0 and ends in state Z. The circulation state C satisfies C = A^K C xor Z, where A is the zero-input state transition. Because A^7 is the identity, C depends only on K mod 7 and Z, and no C exists when K is a multiple of 7. Such a K is rejected. The encoder then runs again from C and ends in C. Every parity bit below comes from this second run.
+
+Interleaver
+-----------
+
+The permutation of a block of K bits is pi(i) = (P*i + S(i mod 4)) mod K, with P and S(0..3) from the parameter set. The second encoder encodes the sequence u(pi(0)), u(pi(1)), and so on. Its parity at its own step i is p2(i).
+
+The permutation is a bijection exactly when P is coprime with K and l -> (P*l + S(l)) mod 4 is one to one over l = 0..3. The descriptor checker tests the first condition. The engine tests the second at run time and fails the job with ILV_COLLISION when it does not hold, because the four class memories of the engine would then collide.
+
+Puncturing and transmission order
+---------------------------------
+
+A rate entry has a data mask D, a parity mask Q and a period T from 1 to 16. Bit j of a mask (bit 0 is the leftmost character of a mask string) applies to every position i with i mod T = j. For each info position i in turn, the coded stream carries s(i) = u(i) if D(j) = 1, then p1(i) if Q(j) = 1, then p2(i) if Q(j) = 1. One parity mask serves both constituents. A rate entry in which some phase j keeps no bit at all is invalid.
+
+The reference masks, written as register values, are:
+
+========  ==========  ==========  ======
+Rate      Data mask   Parity mask Period
+========  ==========  ==========  ======
+1/3       0x0001      0x0001      1
+2/3       0x007E      0x0083      8
+8/9       0xFEFE      0x0005      16
+========  ==========  ==========  ======
+
+Rate recovery
+-------------
+
+An input LLR x is a signed 8-bit value, positive for bit 0. With the descriptor's LLR scale s (0 to 255, in sixteenths), the channel value is y = clip(floor((x*s + 8) / 16)), where clip limits to -31..31. The input counts as clipped when the unclipped value lies outside -31..31, and as non-zero when y is not 0. A job's clip and non-zero counts are taken over the LLRs that the job accepted, saturating at 65,535.
+
+De-puncturing places the channel values of a good packet in transmission order into ys(i), yp1(i) and yp2(i). Every position that the masks puncture gets 0.
+
+Decoder
+-------
+
+Windows
+~~~~~~~
+
+With L lanes per engine, a block is split into M = min(L, K/32) windows of N = K/M trellis steps. Window w covers steps w*N to (w+1)*N - 1 of a half-iteration.
+
+Half-iterations
+~~~~~~~~~~~~~~~
+
+An iteration is the half-iteration D1 followed by D2. E(i) is the extrinsic memory, one value from -127 to 127 per natural position i.
+
+========  ===================  ===========  ====================  =====================
+Half      Step k uses position  Lu(k)        Lp(k)                 Written after step k
+========  ===================  ===========  ====================  =====================
+D1        i = k                 E(i) + ys(i)  yp1(k)               E(i) = sat(e(k) + ys(i))
+D2        i = pi(k)             E(i)          yp2(k)               E(i) = sat(e(k)), hd(i)
+========  ===================  ===========  ====================  =====================
+
+Here sat limits to -127..127. In the first iteration of a block, D1 reads E(i) as 0 for every i. Every read of a half-iteration happens before every write of it, so a half-iteration sees only the values that the previous half-iteration left.
+
+Branch, state and output metrics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a transition at step k with input bit u and parity bit p, the branch metric is
+
+    g_k(u, p) = (u = 0 ? Lu(k) : 0) + (p = 0 ? Lp(k) : 0).
+
+In window w, the forward metrics start from alpha_(wN) = A(w) and the backward metrics from beta_((w+1)N) = B(w):
+
+    alpha_(k+1)(s') = max over (s, u) leading to s' of alpha_k(s) + g_k(u, p(s, u))
+
+    beta_k(s) = max over u of g_k(u, p(s, u)) + beta_(k+1)(next(s, u))
+
+    L(k) = max over (s, u = 0) of [alpha_k(s) + g_k(0, p) + beta_(k+1)(next(s, 0))] - max over (s, u = 1) of [alpha_k(s) + g_k(1, p) + beta_(k+1)(next(s, 1))]
+
+All of this is exact integer arithmetic. The extrinsic value is Le(k) = L(k) - Lu(k), scaled by the parameter set's extrinsic scale f (0 to 15, in eighths) and rounded half up:
+
+    e(k) = floor((Le(k) * f + 4) / 8)
+
+The hard decision of D2 step k is hd(pi(k)) = 1 when L(k) < 0, else 0.
+
+Window boundaries
+~~~~~~~~~~~~~~~~~
+
+At the end of a half-iteration, window w leaves its last forward metrics alpha_((w+1)N) and its last backward metrics beta_(wN). In the next iteration the same half-iteration starts window w with A(w) = the forward metrics left by window (w - 1) mod M, and B(w) = the backward metrics left by window (w + 1) mod M. D1 and D2 keep separate boundary sets. In the first iteration of a block every A(w) and B(w) is all zeros. Window 0 takes its forward start from window M-1, which closes the circular trellis. Only differences between the metrics of one vector matter, so the RTL may add any constant to a vector.
+
+Stopping and the result
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After D2 of iteration t, the hard decisions hd_t are complete. They are stable when t > 1 and hd_t equals hd_(t-1) bit for bit. The block stops after iteration t when either
+
+- early termination is enabled, the CRC length is above 0, the CRC of hd_t passes and hd_t is stable, or
+- t equals the descriptor's iteration bound (1 to 16).
+
+The result is hd_t, its CRC check and t as the iterations used. The RTL may run part of the next half-iteration before it stops, with no effect on the result.
+
+CRC
+---
+
+The CRC is checked over the K hard decisions in natural order, hd(0) first. With CRC length n (0 to 24) and polynomial g (bit j is the coefficient of x^j, x^n implied, bits at and above n ignored), an n-bit register r starts at all ones. For every bit b, f = r(n-1) xor b, r is shifted left by one within n bits, and g is added when f = 1. The CRC passes when r is zero after all K bits, which is the same as saying that the last n bits of the block are the register after the first K-n bits, most significant first. A CRC length above 0 needs g(0) = 1, so that the register never reaches zero on an all-zero block. A CRC length of 0 means no CRC.
+
+Fixed-point realization
+-----------------------
+
+The RTL uses these widths, which keep the integer arithmetic above exact.
+
+=====================  ================  ==============================================
+Quantity               Width             Range
+=====================  ================  ==============================================
+Channel value          6 bits            -31..31
+Extrinsic memory       8 bits            -127..127
+Lu in D1               9 bits            -158..158
+Branch metric spread   per step          at most 158 + 31 = 189
+State metric           12 bits, modulo   spread at most 945, compared by subtraction
+LLR unit candidates    13 bits           metrics taken relative to state 0 first
+=====================  ================  ==============================================
+
+State-metric spread bound. Any state reaches any state in exactly three trellis steps, so a forward vector computed three or more steps into a recursion spreads by at most 3 * 189 = 567. A window starts from a vector left by another window, which satisfies that bound. The vector after one radix-4 step spreads by at most 567 + 2 * 189 = 945, and every vector after two radix-4 steps again by at most 567. The four candidates of a radix-4 add-compare-select differ by at most 945 + 378 = 1,323. A 12-bit modulo metric (range 4,096) keeps every comparison below half the range (2,048), so every comparison by subtraction is correct. The backward recursion is bounded the same way. An 11-bit metric would not be safe for the first step of a window.
+
+The LLR units first subtract each vector's state-0 metric (a signed difference of at most 945), then add the branch metrics of the two steps exactly. L(k) and Le(k) are exact, so e(k) equals the integer formula above.

@@ -1,0 +1,282 @@
+Interface
+=========
+
+Allegheny-FEC is one synchronous block on the clock ``clk`` with the active-low asynchronous reset ``rst_n``. Software drives it through an AXI4-Lite register port and memory. It writes descriptors into four rings in memory, rings a doorbell, and reads one completion record per descriptor from four completion rings. The block reads descriptors and writes results and completions through one 512-bit AXI4 master. Soft input arrives on an LLR stream that answers the block's input requests, and encoder input on a bit stream.
+
+All multi-byte fields in memory are little-endian. Bit n of a 512-bit AXI beat is bit n mod 8 of byte n/8 of the beat.
+
+Ports
+-----
+
+=====================  =====  =========  =====================================================
+Signal                 Width  Direction  Description
+=====================  =====  =========  =====================================================
+clk                    1      in         clock, 533 MHz
+rst_n                  1      in         asynchronous reset, active low
+s_axil_aw*             --     slave      AXI4-Lite write address: awaddr (16), awprot (3), awvalid, awready
+s_axil_w*              --     slave      AXI4-Lite write data: wdata (32), wstrb (4), wvalid, wready
+s_axil_b*              --     slave      AXI4-Lite write response: bresp (2), bvalid, bready
+s_axil_ar*             --     slave      AXI4-Lite read address: araddr (16), arprot (3), arvalid, arready
+s_axil_r*              --     slave      AXI4-Lite read data: rdata (32), rresp (2), rvalid, rready
+m_axi_aw*              --     master     AXI4 write address: awid (4), awaddr (64), awlen (8), awsize (3), awburst (2), awlock, awcache (4), awprot (3), awqos (4), awvalid, awready
+m_axi_w*               --     master     AXI4 write data: wdata (512), wstrb (64), wlast, wvalid, wready
+m_axi_b*               --     master     AXI4 write response: bid (4), bresp (2), bvalid, bready
+m_axi_ar*              --     master     AXI4 read address: arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos, arvalid, arready
+m_axi_r*               --     master     AXI4 read data: rid (4), rdata (512), rresp (2), rlast, rvalid, rready
+llr_req_valid          1      out        LLR input request
+llr_req_ready          1      in
+llr_req_id             8      out        request ID
+llr_req_check          8      out        request check word
+llr_req_queue          2      out        queue of the job
+llr_req_tag            32     out        tag of the descriptor
+s_llr_tdata            512    in         64 LLRs, LLR j in bits 8j+7..8j, signed
+s_llr_tkeep            64     in         byte valid, used on the TLAST beat only
+s_llr_tlast            1      in         last beat of a packet
+s_llr_tuser            16     in         request ID in bits 7..0, check word in bits 15..8
+s_llr_tvalid           1      in
+s_llr_tready           1      out
+bit_req_valid          1      out        bit-stream input request (same fields as the LLR request)
+bit_req_ready          1      in
+bit_req_id             8      out
+bit_req_check          8      out
+bit_req_queue          2      out
+bit_req_tag            32     out
+s_bit_tdata            64     in         64 information bits, bit i of the beat is block bit 64b+i
+s_bit_tlast            1      in
+s_bit_tuser            16     in         request ID and check word as on the LLR stream
+s_bit_tvalid           1      in
+s_bit_tready           1      out
+m_cod_tdata            128    out        coded bits in transmission order, first bit in bit 0
+m_cod_tlast            1      out        last beat of a block
+m_cod_tuser            40     out        tag in bits 31..0, valid bits of the beat (1 to 128, 0 means 128) in bits 39..32
+m_cod_tvalid           1      out
+m_cod_tready           1      in
+irq                    1      out        level interrupt
+=====================  =====  =========  =====================================================
+
+The AXI4 master always uses INCR bursts of 64-byte beats (awsize and arsize 6), awlock 0, awcache 0011, awprot 000 and awqos 0. The bit stream, its request channel and the coded stream belong to the encoder, which is listed as not yet built in the known issues. Until it is built, ``bit_req_valid`` and ``m_cod_tvalid`` stay low and ``s_bit_tready`` stays high, so beats on the bit stream are accepted and dropped.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_n`` is low, and for two clock edges after it rises (the reset synchronizer), every valid and ready output is low, so no port accepts or offers a transfer. Reset returns every register to its reset value and abandons every job, every queued descriptor and every outstanding bus transaction. The memory model and the stream sources must be reset with the block. The EPOCH register protects the block from stream packets that were meant for requests issued before the reset: software writes a new EPOCH value after reset and before it enables a queue.
+
+AXI4-Lite register port
+-----------------------
+
+The register port accepts one write (address and data, in either order) and one read at a time. A read returns OKAY with the register value, a write returns OKAY. An address outside the register map returns SLVERR, and the write is dropped or the read returns 0. Byte strobes are honored. Reserved bits read as 0 and ignore writes. When a read and a write to the same register are accepted in the same cycle, the read returns the value before the write.
+
+Register map
+------------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+==========  ===============  ======  ===========  =================================================================
+Offset      Name             Access  Reset        Fields
+==========  ===============  ======  ===========  =================================================================
+0x000       ID               RO      0x414C4631   block identifier
+0x004       CONFIG           RO      per build    7:0 engines, 15:8 lanes per engine, 31:16 largest K
+0x010       IRQ_STATUS       W1C     0            3:0 CPL(q): a completion was published on queue q; 11:8 ERR(q): a completion with status 3 or above was published on queue q
+0x014       IRQ_ENABLE       RW      0            same bit positions as IRQ_STATUS
+0x018       LEAD_TIME        RW      1536         15:0 cycles, see Dispatch
+0x01C       INPUT_TIMEOUT    RW      2048         23:0 cycles; a write of 0 is ignored
+0x020       EPOCH            RW      0            7:0 epoch, part of every request check word
+0x024       DROP_COUNT       RW      0            31:0 stream packets drained without a job; any write clears it
+==========  ===============  ======  ===========  =================================================================
+
+``irq`` is high when any bit of IRQ_STATUS AND IRQ_ENABLE is set. When hardware sets a bit of IRQ_STATUS in the same cycle as software clears it, the bit stays set.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue q (0 to 3) has its registers at 0x100 + 0x40*q. Queue 0 has the highest priority.
+
+======  ===========  ======  =====  ====================================================================
+Offset  Name         Access  Reset  Fields
+======  ===========  ======  =====  ====================================================================
+0x00    DQ_BASE_LO   RW      0      31:6 descriptor ring base, 64-byte aligned (5:0 read as 0)
+0x04    DQ_BASE_HI   RW      0      31:0 upper address bits
+0x08    DQ_SIZE      RW      2      3:0 log2 of the ring's entry count, 2 to 12 (other values are clamped)
+0x0C    DQ_PROD      RW      0      15:0 producer index, written by software after it fills slots
+0x10    DQ_CONS      RO      0      15:0 consumer index, the next slot the block will read
+0x14    CQ_BASE_LO   RW      0      31:6 completion ring base, 64-byte aligned
+0x18    CQ_BASE_HI   RW      0      31:0
+0x1C    CQ_SIZE      RW      2      3:0 log2 of the ring's entry count, 2 to 12
+0x20    CQ_PROD      RO      0      15:0 producer index, the next slot the block will write
+0x24    CQ_CONS      RW      0      15:0 consumer index, written by software after it reads records
+0x28    Q_CTRL       RW      0      0 ENABLE
+0x2C    Q_STATUS     RO      0      0 BUSY (a descriptor of the queue is fetched, checked or in flight)
+0x30    Q_BLOCKS     RW      0      31:0 completions published with status OK, CRC_FAIL or NO_CRC
+0x34    Q_CRC_FAIL   RW      0      31:0 completions published with status CRC_FAIL
+0x38    Q_CLIPPED    RW      0      31:0 sum of the clip counts of published completions
+0x3C    Q_ERRORS     RW      0      7:0 status of the last completion with status 3 or above, 31:8 count of such completions
+======  ===========  ======  =====  ====================================================================
+
+Indices run from 0 to size-1 and wrap. A ring is empty when producer and consumer are equal and full when the producer is one slot behind the consumer, so a ring of size E holds at most E-1 entries. Software changes base and size only while the queue is disabled and Q_STATUS.BUSY is 0. Any write to a counter (Q_BLOCKS, Q_CRC_FAIL, Q_CLIPPED, Q_ERRORS) clears it. When a clear and an update meet in one cycle, the update is applied to the cleared value.
+
+Parameter sets
+~~~~~~~~~~~~~~
+
+Parameter set n (0 to 15) has its registers at 0x1000 + 0x80*n.
+
+============  ==========  ======  =====  ============================================================
+Offset        Name        Access  Reset  Fields
+============  ==========  ======  =====  ============================================================
+0x00          PS_CTRL     RW      0      0 VALID, 7:4 extrinsic scale in eighths, 12:8 CRC length (0 to 24)
+0x04          PS_P        RW      0      12:0 P
+0x08          PS_S0       RW      0      12:0 S(0)
+0x0C          PS_S1       RW      0      12:0 S(1)
+0x10          PS_S2       RW      0      12:0 S(2)
+0x14          PS_S3       RW      0      12:0 S(3)
+0x18          PS_CRC      RW      0      23:0 CRC polynomial, bit j the coefficient of x^j
+0x40 + 8r     PS_MASK(r)  RW      0      15:0 data mask, 31:16 parity mask of rate entry r (0 to 7)
+0x44 + 8r     PS_PER(r)   RW      0      4:0 period of rate entry r (1 to 16)
+============  ==========  ======  =====  ============================================================
+
+Software clears VALID before it changes any field of a set and sets it again afterwards. The block takes a snapshot of the set (with the chosen rate entry) in one cycle when it starts checking a descriptor, checks that snapshot, and uses only the snapshot for the job. A later write to the set never reaches that job.
+
+Descriptor ring
+---------------
+
+A descriptor is 64 bytes at ring base + 64*index. Software fills slots from DQ_PROD on and then writes the new DQ_PROD. The block reads the slots from DQ_CONS to DQ_PROD-1, up to four ahead of dispatch per queue, and advances DQ_CONS as each read returns. A slot at or past DQ_CONS may be reused by software once DQ_CONS has moved past it. A queue is fetched only while its ENABLE bit is set. Clearing ENABLE stops fetch and dispatch for the queue, and descriptors already fetched stay queued.
+
+======  ======  ==========================================================================
+Offset  Bits    Field
+======  ======  ==========================================================================
+0x00    31:0    TAG, returned in the completion, the output header and the input request
+0x04    3:0     OP: 1 decode, 2 encode
+0x04    7:4     PSET, the parameter set
+0x04    10:8    RATE, the rate entry of the set
+0x04    16:12   MAX_ITER, the iteration bound, 1 to 16
+0x04    17      ET, early termination enable
+0x04    18      HARQ_COMBINE, add the source HARQ buffer
+0x04    19      HARQ_STORE, write the destination HARQ buffer
+0x08    15:0    K, information bits
+0x08    23:16   LLR_SCALE, input scale in sixteenths
+0x10    63:0    OUT_ADDR, the output buffer, 64-byte aligned
+0x18    63:0    HARQ_SRC, the source HARQ buffer, 64-byte aligned
+0x20    63:0    HARQ_DST, the destination HARQ buffer, 64-byte aligned
+======  ======  ==========================================================================
+
+Every other bit of the 64 bytes is reserved and must be 0.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+The block checks every descriptor before dispatch. The first check that fails, in this order, gives the status, and the descriptor completes with it without using an engine or the input streams.
+
+=================  =========================================================================================
+Status             Condition
+=================  =========================================================================================
+BUS_ERROR          the descriptor read returned an error response (TAG is reported as 0)
+DESC_INVALID       OP not 1, a reserved bit set, MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE or HARQ_STORE set, or OP = 2
+K_INVALID          K not a multiple of 128, below 128, above the largest K, or a multiple of 7
+PSET_INVALID       set not VALID, rate period outside 1..16, a phase of the rate that keeps no bit, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K, or P not coprime with K
+=================  =========================================================================================
+
+HARQ combining and the encoder are not yet built, so their descriptors are rejected as DESC_INVALID (see the known issues).
+
+Completion ring
+---------------
+
+The block writes one 64-byte completion record per descriptor at completion base + 64*CQ_PROD, in ring order per queue, and only then advances CQ_PROD and sets IRQ_STATUS.CPL(q). CQ_PROD advances only after the record's own write response has returned, so a record is in memory whenever software sees the index move. A descriptor is dispatched only when its completion slot is reserved, so the block never overwrites a record that software has not consumed.
+
+======  ======  ==============================================================
+Offset  Bits    Field
+======  ======  ==============================================================
+0x00    31:0    TAG
+0x04    7:0     STATUS
+0x04    12:8    ITERATIONS, iterations used (0 if the job did not decode)
+0x04    15:14   QUEUE
+0x04    31:16   DESC_INDEX, the ring index of the descriptor
+0x08    15:0    CLIP_COUNT
+0x08    31:16   NONZERO_COUNT
+0x0C    15:0    K
+======  ======  ==============================================================
+
+Bytes 0x10 to 0x3F are 0. TAG and K are the descriptor's, or 0 after a descriptor read error. ITERATIONS, CLIP_COUNT and NONZERO_COUNT are reported only with status OK, CRC_FAIL and NO_CRC, and are 0 with every other status. If the write of a record returns an error, CQ_PROD still advances and the error is counted in Q_ERRORS with status BUS_ERROR.
+
+Status codes
+~~~~~~~~~~~~
+
+=====  ===============  ===================================================================
+Code   Name             Meaning
+=====  ===============  ===================================================================
+0      OK               decoded, the CRC passed
+1      CRC_FAIL         decoded, the CRC failed
+2      NO_CRC           decoded, the parameter set has no CRC
+3      DESC_INVALID     descriptor field check failed
+4      PSET_INVALID     parameter set or rate entry check failed
+5      K_INVALID        K check failed
+6      INPUT_LABEL      a packet for a later request arrived first
+7      INPUT_SHORT      the packet ended before the block was complete
+8      INPUT_LONG       the packet carried more LLRs than the block needs
+9      INPUT_TIMEOUT    no beat of the packet arrived within INPUT_TIMEOUT
+10     HARQ_MISMATCH    the source HARQ header did not match
+11     ILV_COLLISION    the permutation is not contention-free
+12     BUS_ERROR        a bus transfer of the job returned an error
+=====  ===============  ===================================================================
+
+Output buffer
+-------------
+
+A job that decodes (status OK, CRC_FAIL or NO_CRC) writes a 64-byte header at OUT_ADDR and its K hard decisions from OUT_ADDR + 64 on, bit i of the block in bit i mod 8 of byte i/8. The header has the layout of the first 16 bytes of the completion record, and bytes 0x10 to 0x3F are 0. The block writes exactly 64 + K/8 bytes and nothing else. A job with any other status writes nothing to its output buffer. The completion is written only after every write response of the output has returned. A write error on the output gives the job status BUS_ERROR.
+
+Input requests and the LLR stream
+---------------------------------
+
+Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID from an 8-bit counter (unique among outstanding requests), the check word, the queue and the TAG. The check word is EPOCH xor bitreverse(ID) xor 0x5A. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
+
+The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
+
+- if its ID and check word match the oldest outstanding request, the packet is that job's input;
+- if they match a later outstanding request, every older outstanding request fails with INPUT_LABEL, and the packet is the input of the matched job;
+- otherwise the packet is drained to its end, DROP_COUNT is incremented, and no job is charged.
+
+The job that owns a packet completes its input as follows:
+
+- exactly as many LLRs as the rate entry gives for K, with TLAST on the beat of the last one: the input is good;
+- TLAST or a TUSER change before the last LLR: INPUT_SHORT;
+- one LLR more than needed: INPUT_LONG at once, and the rest of the packet is drained;
+- INPUT_TIMEOUT cycles in which ``s_llr_tready`` is high and no beat of the packet arrives: INPUT_TIMEOUT, and the rest of the packet, if any, is drained.
+
+The timeout also runs for the oldest outstanding request before its packet starts. It counts only cycles in which the stream is ready, and any other traffic on the stream (a drained packet, for example) does not stop it. A beat that carries the ID of a request that has already failed is part of a drained packet. A failed job releases its buffers without decoding.
+
+The bit stream follows the same request, check word, matching, length and timeout rules for encode jobs, with 64 bits per beat and the block length K.
+
+Decode dispatch
+---------------
+
+Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 16) + 40 cycles, with W = K/(2M) and I the iteration bound. Which eligible engine takes a job is not visible at the ports.
+
+Completion latency
+------------------
+
+Every descriptor completes within 4,000 cycles plus T_I after the last beat of its input, or after its dispatch for a job that fails before input. T_I is the largest decode bound among the job itself and the earlier jobs of its queue still in flight.
+
+AXI4 master
+-----------
+
+The master issues bursts of at most 16 beats, never across a 4 KB boundary. It keeps up to 16 reads and 16 writes outstanding. Each requester has its own ID, so read data of one requester returns in order.
+
+=====  ==============================
+ID     Requester
+=====  ==============================
+0      descriptor reads
+1      completion record writes
+2+e    output writes of engine e
+8      HARQ reads (reserved)
+9      HARQ writes (reserved)
+=====  ==============================
+
+Where requests meet
+-------------------
+
+- Two queues ready in the same cycle: the lower queue number dispatches first.
+- A descriptor slot rewritten by software after DQ_CONS passed it: the block uses the contents it read.
+- A parameter set written while a descriptor that names it is checked: the job uses the snapshot taken when its check started.
+- Completions of different queues: their order relative to each other is free, their order within a queue is ring order.
+- Reads and writes of the block to different buffers: the order is free. The block never reads or writes a job's buffers after that job's completion.
+- A register read and write in the same cycle: the read returns the old value.
+- A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.

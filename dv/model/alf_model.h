@@ -1,0 +1,106 @@
+/* Allegheny-FEC reference model */
+#ifndef ALF_MODEL_H
+#define ALF_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define ALF_K_MAX 8192
+#define ALF_STATES 8
+
+/* Code and job parameters */
+typedef struct {
+  int k;
+  int lanes;
+  int p;
+  int s[4];
+  uint16_t data_mask;
+  uint16_t parity_mask;
+  int period;
+  int ext_scale;
+  uint32_t crc_poly;
+  int crc_len;
+  int max_iter;
+  int et_en;
+  int llr_scale;
+} alf_code_t;
+
+/* Status codes of the interface specification */
+enum {
+  ALF_ST_OK = 0,
+  ALF_ST_CRC_FAIL = 1,
+  ALF_ST_NO_CRC = 2,
+  ALF_ST_DESC_INVALID = 3,
+  ALF_ST_PSET_INVALID = 4,
+  ALF_ST_K_INVALID = 5,
+  ALF_ST_INPUT_LABEL = 6,
+  ALF_ST_INPUT_SHORT = 7,
+  ALF_ST_INPUT_LONG = 8,
+  ALF_ST_INPUT_TIMEOUT = 9,
+  ALF_ST_HARQ_MISMATCH = 10,
+  ALF_ST_ILV_COLLISION = 11,
+  ALF_ST_BUS_ERROR = 12
+};
+
+/* Interleaver */
+int alf_pi(const alf_code_t *c, int i);
+int alf_ilv_bijective(const alf_code_t *c);
+int alf_windows(int k, int lanes);
+
+/* Constituent code and encoder */
+int alf_trellis_next(int state, int u);
+int alf_trellis_parity(int state, int u);
+int alf_circulation_state(int k, int zero_start_final);
+void alf_encode(const alf_code_t *c, const uint8_t *u, uint8_t *s, uint8_t *p1, uint8_t *p2);
+int alf_tx_len(const alf_code_t *c);
+int alf_puncture(const alf_code_t *c, const int8_t *ys, const int8_t *yp1, const int8_t *yp2,
+                 int8_t *tx);
+
+/* CRC over hard decisions, bit 0 first */
+int alf_crc_pass(const uint8_t *bits, int k, uint32_t poly, int len);
+void alf_crc_attach(uint8_t *bits, int k, uint32_t poly, int len);
+
+/* Rate recovery */
+int alf_scale_clip(int x, int llr_scale, int *clipped);
+void alf_depuncture(const alf_code_t *c, const int8_t *tx, int8_t *ys, int8_t *yp1, int8_t *yp2);
+
+/* Radix-4 lane arithmetic on exact integer metrics */
+void alf_r4_fwd(const int64_t alpha_in[ALF_STATES], const int lu[2], const int lp[2],
+                int64_t alpha_out[ALF_STATES]);
+void alf_r4_bwd(const int64_t beta_in[ALF_STATES], const int lu[2], const int lp[2],
+                int64_t beta_out[ALF_STATES]);
+void alf_r4_llr(const int64_t alpha[ALF_STATES], const int64_t beta[ALF_STATES], const int lu[2],
+                const int lp[2], int64_t llr[2]);
+int alf_ext_value(int64_t llr, int lu, int ls, int ext_scale);
+
+/* Whole decode with early termination */
+typedef struct {
+  int iterations;
+  int crc_pass;
+  int status;
+} alf_dec_result_t;
+
+typedef struct alf_decoder alf_decoder_t;
+
+alf_decoder_t *alf_decoder_new(const alf_code_t *c, const int8_t *ys, const int8_t *yp1,
+                               const int8_t *yp2);
+void alf_decoder_free(alf_decoder_t *d);
+void alf_decoder_half(alf_decoder_t *d);
+const int8_t *alf_decoder_extrinsic(const alf_decoder_t *d);
+const uint8_t *alf_decoder_hard(const alf_decoder_t *d);
+void alf_decode(const alf_code_t *c, const int8_t *ys, const int8_t *yp1, const int8_t *yp2,
+                uint8_t *hd, alf_dec_result_t *res);
+
+/* Floating-point decoder and channel for the error-rate points */
+void alf_float_decode(const alf_code_t *c, const double *ys, const double *yp1, const double *yp2,
+                      int iterations, double ext_scale, uint8_t *hd);
+void alf_awgn_qpsk(const int8_t *bits, int n, double es_n0_db, uint64_t *seed, double *llr);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

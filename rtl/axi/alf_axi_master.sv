@@ -1,0 +1,73 @@
+// Shared AXI4 master
+
+module alf_axi_master
+  import alf_pkg::*;
+#(
+    parameter int NUM_RD = 2,
+    parameter int NUM_WR = 6,
+    parameter logic [NUM_RD-1:0][AXI_ID_W-1:0] RD_IDS = '0,
+    parameter logic [NUM_WR-1:0][AXI_ID_W-1:0] WR_IDS = '0,
+    parameter type mem_req_t = alf_mem_req_t,
+    parameter type mem_rd_rsp_t = alf_mem_rd_rsp_t,
+    parameter type mem_wr_dat_t = alf_mem_wr_dat_t,
+    parameter type mem_wr_rsp_t = alf_mem_wr_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic        [NUM_RD-1:0] rd_req_valid,
+    output logic        [NUM_RD-1:0] rd_req_ready,
+    input  mem_req_t                 rd_req       [NUM_RD],
+    output logic        [NUM_RD-1:0] rd_rsp_valid,
+    input  logic        [NUM_RD-1:0] rd_rsp_ready,
+    output mem_rd_rsp_t              rd_rsp       [NUM_RD],
+    input  logic        [NUM_WR-1:0] wr_req_valid,
+    output logic        [NUM_WR-1:0] wr_req_ready,
+    input  mem_req_t                 wr_req       [NUM_WR],
+    input  logic        [NUM_WR-1:0] wr_dat_valid,
+    output logic        [NUM_WR-1:0] wr_dat_ready,
+    input  mem_wr_dat_t              wr_dat       [NUM_WR],
+    output logic        [NUM_WR-1:0] wr_rsp_valid,
+    input  logic        [NUM_WR-1:0] wr_rsp_ready,
+    output mem_wr_rsp_t              wr_rsp       [NUM_WR],
+
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arlock,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic [           3:0] m_axi_arqos,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready
+);
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/axi/alf_axi_master.sv

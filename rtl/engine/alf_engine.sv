@@ -1,0 +1,31 @@
+// Decoder engine
+
+module alf_engine
+  import alf_pkg::*;
+#(
+    parameter alf_cfg_t CFG = ALF_CFG_SHIP,
+    parameter int ENGINE_ID = 0,
+    localparam int NUM_LANES = int'(CFG.num_lanes),
+    localparam int ROW_W = $clog2(CFG.k_max / (2 * CFG.num_lanes))
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              ld_valid,
+    output logic                              ld_ready,
+    input  logic                              ld_sop,
+    input  logic                              ld_eop,
+    input  logic         [         ROW_W-1:0] ld_row,
+    input  logic         [NUM_LANES*STEP_W-1:0] ld_data,
+    input  alf_job_t                          ld_job,
+    output logic                              res_valid,
+    input  logic                              res_ready,
+    output alf_dec_res_t                      res,
+    output logic                              hd_valid,
+    input  logic                              hd_ready,
+    output alf_hd_beat_t                      hd,
+    output logic                              eng_start,
+    output logic                              eng_done,
+    output logic         [        TIME_W+3:0] eng_remaining
+);
+
+endmodule

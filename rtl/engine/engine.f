@@ -1,0 +1,1 @@
+rtl/engine/alf_engine.sv

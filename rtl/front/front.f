@@ -1,0 +1,2 @@
+rtl/front/alf_chan_loader.sv
+rtl/front/alf_rate_rec.sv

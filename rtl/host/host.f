@@ -1,0 +1,2 @@
+rtl/host/alf_host_regs.sv
+rtl/host/alf_stats.sv

@@ -1,0 +1,31 @@
+// Interleaver address generator
+
+module alf_ilv_agen
+  import alf_pkg::*;
+#(
+    parameter int NUM_LANES = 32,
+    parameter int K_MAX = 8192,
+    localparam int ROW_W = $clog2(K_MAX / NUM_LANES / 4),
+    localparam int WIN_W = $clog2(NUM_LANES + 1)
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              setup_start,
+    input  logic        [K_W-1:0]             k,
+    input  logic        [P_W-1:0]             p,
+    input  logic        [3:0][P_W-1:0]        s,
+    output logic                              setup_done,
+    output logic        [WIN_W-1:0]           windows,
+    output logic        [K_W-1:0]             win_len,
+    output logic        [WIN_W-1:0]           p_mod_m,
+    input  logic                              hi_start,
+    input  logic                              hi_d2,
+    input  logic                              adv,
+    output logic                              addr_valid,
+    output logic        [3:0][1:0]            addr_cls,
+    output logic        [3:0][ROW_W-1:0]      addr_row,
+    output logic        [3:0][WIN_W-1:0]      addr_rot,
+    output logic                              collision
+);
+
+endmodule

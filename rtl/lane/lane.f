@@ -1,0 +1,1 @@
+rtl/lane/alf_siso_lane.sv

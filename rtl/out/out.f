@@ -1,0 +1,1 @@
+rtl/out/alf_out_packer.sv

@@ -1,0 +1,1 @@
+rtl/sched/alf_sched.sv

@@ -1,0 +1,1 @@
+rtl/top/alf_top.sv
