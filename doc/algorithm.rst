@@ -28,13 +28,13 @@ A rate entry has a data mask D, a parity mask Q and a period T from 1 to 16. Bit
 
 The reference masks, written as register values, are:
 
-========  ==========  ==========  ======
-Rate      Data mask   Parity mask Period
-========  ==========  ==========  ======
-1/3       0x0001      0x0001      1
-2/3       0x007E      0x0083      8
-8/9       0xFEFE      0x0005      16
-========  ==========  ==========  ======
+========  ==========  ===========  ======
+Rate      Data mask   Parity mask  Period
+========  ==========  ===========  ======
+1/3       0x0001      0x0001       1
+2/3       0x007E      0x0083       8
+8/9       0xFEFE      0x0005       16
+========  ==========  ===========  ======
 
 Rate recovery
 -------------
@@ -56,12 +56,12 @@ Half-iterations
 
 An iteration is the half-iteration D1 followed by D2. E(i) is the extrinsic memory, one value from -127 to 127 per natural position i.
 
-========  ===================  ===========  ====================  =====================
-Half      Step k uses position  Lu(k)        Lp(k)                 Written after step k
-========  ===================  ===========  ====================  =====================
-D1        i = k                 E(i) + ys(i)  yp1(k)               E(i) = sat(e(k) + ys(i))
-D2        i = pi(k)             E(i)          yp2(k)               E(i) = sat(e(k)), hd(i)
-========  ===================  ===========  ====================  =====================
+====  ===================  ============  ======  ========================
+Half  Step k uses natural  Lu(k)         Lp(k)   Written after step k
+====  ===================  ============  ======  ========================
+D1    i = k                E(i) + ys(i)  yp1(k)  E(i) = sat(e(k) + ys(i))
+D2    i = pi(k)            E(i)          yp2(k)  E(i) = sat(e(k)), hd(i)
+====  ===================  ============  ======  ========================
 
 Here sat limits to -127..127. In the first iteration of a block, D1 reads E(i) as 0 for every i. Every read of a half-iteration happens before every write of it, so a half-iteration sees only the values that the previous half-iteration left.
 
