@@ -228,7 +228,7 @@ Input requests and the LLR stream
 
 Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID from an 8-bit counter (unique among outstanding requests), the check word, the queue and the TAG. The check word is EPOCH xor bitreverse(ID) xor 0x5A. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
 
-The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
+A request is outstanding from its handshake on the request channel until its job's input completes or fails. The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
 
 - if its ID and check word match the oldest outstanding request, the packet is that job's input;
 - if they match a later outstanding request, every older outstanding request fails with INPUT_LABEL, and the packet is the input of the matched job;
@@ -241,7 +241,7 @@ The job that owns a packet completes its input as follows:
 - one LLR more than needed: INPUT_LONG at once, and the rest of the packet is drained;
 - INPUT_TIMEOUT cycles in which ``s_llr_tready`` is high and no beat of the packet arrives: INPUT_TIMEOUT, and the rest of the packet, if any, is drained.
 
-The timeout also runs for the oldest outstanding request before its packet starts. It counts only cycles in which the stream is ready, and any other traffic on the stream (a drained packet, for example) does not stop it. A beat that carries the ID of a request that has already failed is part of a drained packet. A failed job releases its buffers without decoding.
+The timeout also runs for the oldest outstanding request before its packet starts. It counts only cycles in which the stream is ready, and any other traffic on the stream (a drained packet, for example) does not stop it. A beat that carries the ID of a request that has already failed is part of a drained packet. In particular, beats that arrive after a timeout with the same TUSER start a new packet, which is drained and counted in DROP_COUNT. A failed job releases its buffers without decoding.
 
 The bit stream follows the same request, check word, matching, length and timeout rules for encode jobs, with 64 bits per beat and the block length K.
 

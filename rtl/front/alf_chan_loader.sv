@@ -8,18 +8,323 @@ module alf_chan_loader
     localparam int NUM_LANES = int'(CFG.num_lanes),
     localparam int ROW_W = $clog2(CFG.k_max / (2 * CFG.num_lanes))
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              grp_valid,
-    output logic                              grp_ready,
-    input  alf_grp_t                          grp,
-    output logic     [       NUM_ENGINES-1:0] ld_valid,
-    input  logic     [       NUM_ENGINES-1:0] ld_ready,
-    output logic                              ld_sop,
-    output logic                              ld_eop,
-    output logic     [             ROW_W-1:0] ld_row,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            grp_valid,
+    output logic                            grp_ready,
+    input  alf_grp_t                        grp,
+    output logic     [     NUM_ENGINES-1:0] ld_valid,
+    input  logic     [     NUM_ENGINES-1:0] ld_ready,
+    output logic                            ld_sop,
+    output logic                            ld_eop,
+    output logic     [           ROW_W-1:0] ld_row,
     output logic     [NUM_LANES*STEP_W-1:0] ld_data,
-    output alf_job_t                          ld_job
+    output alf_job_t                        ld_job
 );
+
+  localparam int NUM_BUFFERS = 2;
+  localparam int DEPTH = int'(CFG.k_max) / (2 * NUM_LANES);
+  localparam int LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam int M_W = $clog2(NUM_LANES + 1);
+  localparam int STEPS_PER_GROUP = POS_PER_GROUP / 2;
+  localparam int GSTEP_W = $clog2(STEPS_PER_GROUP + 1);
+  localparam int WIN_STEPS = 16;
+  localparam int LANE_SHIFT = $clog2(2 * NUM_LANES);
+
+  typedef logic [NUM_LANES-1:0][STEP_W-1:0] row_t;
+
+  // Windows and radix-4 steps per window of a block
+  function automatic logic [M_W-1:0] windows_of_k(logic [K_W-1:0] k);
+    logic [K_W-1:0] k32;
+    k32 = k >> 5;
+    return (k32 < K_W'(NUM_LANES)) ? M_W'(k32) : M_W'(NUM_LANES);
+  endfunction
+
+  function automatic logic [ROW_W:0] steps_of_k(logic [K_W-1:0] k);
+    if (k >= K_W'(32 * NUM_LANES)) return (ROW_W + 1)'(k >> LANE_SHIFT);
+    return (ROW_W + 1)'(WIN_STEPS);
+  endfunction
+
+  // Rotate a row so that entry j comes from entry (j + amount) mod L
+  function automatic row_t rotate_down(row_t value, logic [LANE_W-1:0] amount);
+    row_t result;
+    result = value;
+    for (int b = 0; b < LANE_W; b++) begin
+      if (amount[b]) begin
+        row_t moved;
+        for (int j = 0; j < NUM_LANES; j++) moved[j] = result[(j+(1<<b))%NUM_LANES];
+        result = moved;
+      end
+    end
+    return result;
+  endfunction
+
+  // Buffer ring
+  logic                                                  fill_sel;
+  logic                                                  copy_sel;
+  logic     [            1:0]                            full_count;
+  alf_job_t                                              buffer_job   [NUM_BUFFERS];
+  logic                                                  fill_started;
+
+  // Fill position
+  logic     [        M_W-1:0]                            fill_window;
+  logic     [        ROW_W:0]                            fill_step;
+  logic     [    GSTEP_W-1:0]                            group_step;
+
+  // Bank ports
+  logic     [NUM_BUFFERS-1:0][NUM_LANES-1:0]             bank_en;
+  logic     [NUM_BUFFERS-1:0][NUM_LANES-1:0]             bank_we;
+  logic     [NUM_BUFFERS-1:0][NUM_LANES-1:0][ ROW_W-1:0] bank_addr;
+  logic     [NUM_BUFFERS-1:0][NUM_LANES-1:0][STEP_W-1:0] bank_wdata;
+  logic     [NUM_BUFFERS-1:0][NUM_LANES-1:0][STEP_W-1:0] bank_rdata;
+
+  // Lane maps
+  logic     [NUM_BUFFERS-1:0]                            map_start;
+  logic     [NUM_BUFFERS-1:0]                            map_done;
+  logic     [NUM_BUFFERS-1:0][NUM_LANES-1:0][LANE_W-1:0] map_source;
+
+  // Fill control
+  logic                                                  fill_open;
+  logic                                                  first_item;
+  logic     [        M_W-1:0]                            grp_windows;
+  logic     [        ROW_W:0]                            grp_steps;
+  logic     [    GSTEP_W-1:0]                            chunk;
+  logic                                                  group_done;
+  logic                                                  window_done;
+  logic                                                  block_done;
+  logic     [     LANE_W-1:0]                            chunk_base;
+  row_t                                                  group_row;
+  row_t                                                  write_row;
+  logic                                                  write_fire;
+
+  // Copy control
+  logic                                                  copy_active;
+  logic     [        ROW_W:0]                            copy_row;
+  logic                                                  read_pending;
+  logic     [      ROW_W-1:0]                            read_row;
+  logic                                                  stage_valid;
+  logic     [      ROW_W-1:0]                            stage_row;
+  row_t                                                  stage_data;
+  logic                                                  out_valid;
+  logic                                                  advance;
+  logic                                                  issue_read;
+  logic                                                  out_fire;
+  logic     [        M_W-1:0]                            copy_windows;
+  logic     [        ROW_W:0]                            copy_steps;
+  alf_job_t                                              copy_job;
+  row_t                                                  permuted;
+
+  // Accept groups while the fill buffer is not holding a finished block
+  assign fill_open   = (full_count < 2'd2);
+  assign first_item  = !fill_started;
+  assign grp_windows = windows_of_k(grp.job.k);
+  assign grp_steps   = steps_of_k(grp.job.k);
+
+  // Write at most one window and at most L steps per cycle
+  always_comb begin
+    logic [GSTEP_W-1:0] left_group;
+    logic [ROW_W:0] left_window;
+    left_group = GSTEP_W'(STEPS_PER_GROUP) - group_step;
+    left_window = grp_steps - fill_step;
+    chunk = left_group;
+    if ((ROW_W + 1)'(chunk) > left_window) chunk = GSTEP_W'(left_window);
+    if (32'(chunk) > NUM_LANES) chunk = GSTEP_W'(NUM_LANES);
+    group_done  = (group_step + chunk == GSTEP_W'(STEPS_PER_GROUP));
+    window_done = ((ROW_W + 1)'(chunk) == left_window);
+    block_done  = window_done && (fill_window == grp_windows - M_W'(1));
+    chunk_base  = LANE_W'(32'(fill_window) + 32'(fill_step));
+  end
+
+  // Gather the steps of this chunk into their banks
+  always_comb begin
+    row_t picked;
+    for (int j = 0; j < NUM_LANES; j++) begin
+      int step;
+      step = (32'(group_step) + j) % STEPS_PER_GROUP;
+      group_row[j] = {grp.pos[2*step+1], grp.pos[2*step]};
+    end
+    picked = group_row;
+    for (int j = 0; j < NUM_LANES; j++) begin
+      if (32'(j) >= 32'(chunk)) picked[j] = '0;
+    end
+    write_row = rotate_down(picked, LANE_W'(NUM_LANES - 32'(chunk_base)));
+  end
+
+  assign write_fire = grp_valid && fill_open && !grp.end_mark;
+  assign grp_ready  = fill_open && (grp.end_mark || group_done);
+
+  // Bank ports of both buffers
+  always_comb begin
+    for (int b = 0; b < NUM_BUFFERS; b++) begin
+      for (int j = 0; j < NUM_LANES; j++) begin
+        logic [LANE_W-1:0] offset;
+        offset = LANE_W'(32'(j) - 32'(chunk_base));
+        if (write_fire && fill_sel == 1'(b)) begin
+          bank_en[b][j] = (32'(offset) < 32'(chunk));
+          bank_we[b][j] = 1'b1;
+          bank_addr[b][j] = ROW_W'(32'(fill_step) + 32'(offset));
+          bank_wdata[b][j] = write_row[j];
+        end else begin
+          bank_en[b][j] = issue_read && copy_sel == 1'(b);
+          bank_we[b][j] = 1'b0;
+          bank_addr[b][j] = ROW_W'(copy_row);
+          bank_wdata[b][j] = '0;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_buffer
+    for (genvar j = 0; j < NUM_LANES; j++) begin : g_bank
+      alf_ram_sp #(
+          .WIDTH(STEP_W),
+          .DEPTH(DEPTH)
+      ) u_bank (
+          .clk  (clk),
+          .en   (bank_en[b][j]),
+          .we   (bank_we[b][j]),
+          .addr (bank_addr[b][j]),
+          .wdata(bank_wdata[b][j]),
+          .rdata(bank_rdata[b][j])
+      );
+    end
+
+    assign map_start[b] = grp_valid && fill_open && first_item && fill_sel == 1'(b);
+
+    alf_loader_map #(
+        .NUM_LANES(NUM_LANES),
+        .P_WIDTH  (P_W)
+    ) u_map (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .start  (map_start[b]),
+        .p      (grp.job.p),
+        .windows(grp_windows),
+        .done   (map_done[b]),
+        .source (map_source[b])
+    );
+  end
+
+  // Fill state and the buffer ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_sel <= 1'b0;
+      copy_sel <= 1'b0;
+      full_count <= '0;
+      fill_started <= 1'b0;
+      fill_window <= '0;
+      fill_step <= '0;
+      group_step <= '0;
+    end else begin
+      if (grp_valid && fill_open) fill_started <= 1'b1;
+      if (write_fire) begin
+        group_step <= group_done ? '0 : group_step + chunk;
+        if (window_done) begin
+          fill_step   <= '0;
+          fill_window <= fill_window + M_W'(1);
+        end else begin
+          fill_step <= fill_step + (ROW_W + 1)'(chunk);
+        end
+      end
+      if (grp_valid && grp_ready && grp.end_mark) begin
+        fill_started <= 1'b0;
+        fill_window <= '0;
+        fill_step <= '0;
+        group_step <= '0;
+        if (!grp.fail) fill_sel <= !fill_sel;
+      end
+      full_count <= full_count + 2'(grp_valid && grp_ready && grp.end_mark && !grp.fail) -
+                    2'(out_fire && ld_eop);
+      if (out_fire && ld_eop) copy_sel <= !copy_sel;
+    end
+  end
+
+  // Keep the job of each block
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BUFFERS; b++) begin
+      if (grp_valid && fill_open && fill_sel == 1'(b)) buffer_job[b] <= grp.job;
+    end
+  end
+
+  // Copy rows: read, rotate, then move p2 to its lanes
+  assign copy_job = buffer_job[copy_sel];
+  assign copy_windows = windows_of_k(copy_job.k);
+  assign copy_steps = steps_of_k(copy_job.k);
+  assign copy_active = (full_count != '0) && map_done[copy_sel];
+  assign advance = !out_valid || ld_ready[copy_job.engine];
+  assign out_fire = out_valid && ld_ready[copy_job.engine];
+  assign issue_read = advance && copy_active && (copy_row < copy_steps) && !(out_fire && ld_eop);
+
+  always_comb begin
+    for (int j = 0; j < NUM_LANES; j++) begin
+      if (32'(j) < 32'(copy_windows)) begin
+        permuted[j] = stage_data[j];
+        permuted[j][STEP_W-1-:CH_W] = stage_data[map_source[copy_sel][j]][STEP_W-1-:CH_W];
+        permuted[j][POS_W-1-:CH_W] = stage_data[map_source[copy_sel][j]][POS_W-1-:CH_W];
+      end else begin
+        permuted[j] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_row <= '0;
+      read_pending <= 1'b0;
+      read_row <= '0;
+      stage_valid <= 1'b0;
+      out_valid <= 1'b0;
+      ld_sop <= 1'b0;
+      ld_eop <= 1'b0;
+      ld_row <= '0;
+    end else begin
+      if (out_fire && ld_eop) copy_row <= '0;
+      else if (issue_read) copy_row <= copy_row + (ROW_W + 1)'(1);
+      if (advance) begin
+        read_pending <= issue_read;
+        read_row <= ROW_W'(copy_row);
+        stage_valid <= read_pending;
+        stage_row <= read_row;
+        out_valid <= stage_valid;
+        ld_row <= stage_row;
+        ld_sop <= stage_valid && (stage_row == '0);
+        ld_eop <= stage_valid && ((ROW_W + 1)'(stage_row) == copy_steps - (ROW_W + 1)'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      if (read_pending) stage_data <= rotate_down(bank_rdata[copy_sel], LANE_W'(read_row));
+      if (stage_valid) ld_data <= permuted;
+    end
+  end
+
+  assign ld_job = copy_job;
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) ld_valid[e] = out_valid && (copy_job.engine == 2'(e));
+  end
+
+`ifndef SYNTHESIS
+  a_grp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_valid && !grp_ready |=> grp_valid && $stable(
+      grp
+  ));
+  a_ld_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && !ld_ready[copy_job.engine] |=> out_valid && $stable(
+      ld_data
+  ) && $stable(
+      ld_row
+  ));
+  a_engine_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> 32'(copy_job.engine) < NUM_ENGINES);
+  a_full_count :
+  assert property (@(posedge clk) disable iff (!rst_n) full_count <= 2'd2);
+  a_block_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> !(block_done && !group_done));
+  a_lanes_pow2 :
+  assert property (@(posedge clk) (NUM_LANES & (NUM_LANES - 1)) == 0);
+`endif
 
 endmodule

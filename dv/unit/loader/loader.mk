@@ -1,0 +1,33 @@
+# Channel loader unit test
+
+SHELL := /bin/bash
+LOADER_BUILD ?= build/front/loader
+LOADER_SEEDS ?= 1 2
+
+LOADER_RTL := rtl/common/alf_pkg.sv rtl/common/alf_ram_sp.sv rtl/front/alf_loader_map.sv \
+              rtl/front/alf_chan_loader.sv
+LOADER_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+                 -O2 -j 4 -CFLAGS -O1 dv/unit/rate_rec/lint.vlt
+
+.PHONY: loader-test
+
+$(LOADER_BUILD)/Vtb_loader: $(LOADER_RTL) dv/unit/loader/tb_loader.sv dv/unit/loader/loader.mk
+	@mkdir -p $(LOADER_BUILD)
+	@echo "loader: building the testbench"
+	verilator $(LOADER_VFLAGS) --Mdir $(LOADER_BUILD) --top-module tb_loader \
+	  $(LOADER_RTL) dv/unit/loader/tb_loader.sv -o Vtb_loader \
+	  > $(LOADER_BUILD)/build.log 2>&1 || { tail -40 $(LOADER_BUILD)/build.log; exit 1; }
+
+loader-test: $(LOADER_BUILD)/Vtb_loader
+	@set -e; total_pass=0; total_fail=0; \
+	for seed in $(LOADER_SEEDS); do \
+	  echo "loader: running seed $$seed"; \
+	  $(LOADER_BUILD)/Vtb_loader +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    | tee $(LOADER_BUILD)/seed$$seed.log; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LOADER_BUILD)/seed$$seed.log | tail -1); \
+	  if [ -z "$$line" ]; then echo "seed $$seed did not finish"; total_fail=$$((total_fail + 1)); continue; fi; \
+	  total_pass=$$((total_pass + $$(echo $$line | cut -d' ' -f1))); \
+	  total_fail=$$((total_fail + $$(echo $$line | cut -d' ' -f3))); \
+	done; \
+	echo "$$total_pass passed, $$total_fail failed"; \
+	test $$total_fail -eq 0

@@ -1,0 +1,671 @@
+// Rate recovery unit testbench
+
+module tb_rate_rec;
+  import alf_pkg::*;
+  import alf_model_dpi_pkg::*;
+
+  localparam int TIMEOUT_CYCLES = 400;
+  localparam int WATCHDOG = 3000000;
+  localparam int NUM_RANDOM = 40;
+  localparam int NUM_MIXED = 60;
+
+  typedef enum int {
+    KIND_GOOD,
+    KIND_SHORT,
+    KIND_LONG,
+    KIND_CHANGE,
+    KIND_STALL,
+    KIND_SKIP,
+    KIND_SILENT
+  } kind_e;
+
+  typedef enum int {
+    JUNK_NONE,
+    JUNK_UNKNOWN,
+    JUNK_CHECK
+  } junk_e;
+
+  class tb_job;
+    int       index;
+    alf_job_t job;
+    chandle   model;
+    int       tx_len;
+    kind_e    kind;
+    junk_e    junk;
+    int       cut;
+    int       extra;
+    bit       send_rest;
+    int       id;
+    bit       id_known;
+    bit       reported;
+    int       groups_seen;
+  endclass
+
+  logic clk;
+  logic rst_n = 1'b0;
+  int cycle_count = 0;
+
+  logic job_valid;
+  logic job_ready;
+  alf_job_t job;
+  logic [7:0] epoch;
+  logic [23:0] input_timeout;
+  logic req_valid;
+  logic req_ready;
+  alf_in_req_t req;
+  logic [LLR_PER_BEAT*LLR_IN_W-1:0] s_tdata;
+  logic [LLR_PER_BEAT-1:0] s_tkeep;
+  logic s_tlast;
+  logic [2*REQ_ID_W-1:0] s_tuser;
+  logic s_tvalid;
+  logic s_tready;
+  logic grp_valid;
+  logic grp_ready;
+  alf_grp_t grp;
+  logic rep_valid;
+  logic rep_ready;
+  alf_report_t rep;
+  logic drop_event;
+
+  alf_rate_rec #(
+      .CFG(ALF_CFG_SHIP)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job          (job),
+      .epoch        (epoch),
+      .input_timeout(input_timeout),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req          (req),
+      .s_tdata      (s_tdata),
+      .s_tkeep      (s_tkeep),
+      .s_tlast      (s_tlast),
+      .s_tuser      (s_tuser),
+      .s_tvalid     (s_tvalid),
+      .s_tready     (s_tready),
+      .grp_valid    (grp_valid),
+      .grp_ready    (grp_ready),
+      .grp          (grp),
+      .rep_valid    (rep_valid),
+      .rep_ready    (rep_ready),
+      .rep          (rep),
+      .drop_event   (drop_event)
+  );
+
+  tb_job jobs[$];
+  tb_job owners[$];
+  tb_job failures[$];
+  int passed;
+  int failed;
+  int req_count;
+  int drops_seen;
+  int drops_expected;
+  int gap_percent;
+  int grp_stall_percent;
+  int req_stall_percent;
+  int rep_stall_percent;
+  int session_base;
+  bit monitors_on;
+
+  // Clock
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Record one check
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // Compute the check word independently of the package helper
+  function automatic logic [7:0] tb_check_word(logic [7:0] ep, logic [7:0] id);
+    logic [7:0] reversed;
+    for (int b = 0; b < 8; b++) reversed[b] = id[7-b];
+    return ep ^ reversed ^ 8'h5A;
+  endfunction
+
+  // Draw a rate entry: the reference ones or random masks with garbage above the period
+  function automatic alf_rate_t draw_rate(int choice);
+    alf_rate_t rate;
+    case (choice)
+      0: rate = '{data_mask: 16'h007E, parity_mask: 16'h0083, period: 5'd8};
+      1: rate = '{data_mask: 16'hFEFE, parity_mask: 16'h0005, period: 5'd16};
+      2: rate = '{data_mask: 16'h0001, parity_mask: 16'h0001, period: 5'd1};
+      default: begin
+        int period;
+        bit only_data;
+        period = $urandom_range(1, 16);
+        only_data = ($urandom_range(0, 9) == 0);
+        rate.data_mask = 16'($urandom);
+        rate.parity_mask = 16'($urandom);
+        rate.period = 5'(period);
+        for (int j = 0; j < period; j++) begin
+          int kept;
+          kept = only_data ? 1 : $urandom_range(1, 3);
+          rate.data_mask[j] = kept[0];
+          rate.parity_mask[j] = kept[1];
+        end
+      end
+    endcase
+    return rate;
+  endfunction
+
+  // Build one job and its reference channel values
+  function automatic tb_job make_job(int index, kind_e kind, int max_k);
+    tb_job t;
+    int k;
+    int mode;
+    t = new();
+    t.index = index;
+    t.kind = kind;
+    t.junk = JUNK_NONE;
+    do k = 128 * $urandom_range(1, max_k / 128); while (k % 7 == 0);
+    t.job = '0;
+    t.job.qid = 2'($urandom);
+    t.job.rob_idx = 4'(index);
+    t.job.desc_index = 16'(index);
+    t.job.tag = $urandom;
+    t.job.engine = 2'($urandom);
+    t.job.k = K_W'(k);
+    t.job.max_iter = 5'd1;
+    t.job.llr_scale = 8'($urandom);
+    if ($urandom_range(0, 4) == 0) t.job.llr_scale = 8'd16;
+    t.job.rate = draw_rate($urandom_range(0, 5));
+    t.job.p = 13'd9;
+    t.job.s = {13'd5, 13'd27, 13'd13, 13'd3};
+    t.job.ext_scale = 4'd6;
+    t.model = alf_dpi_job_new(
+        k,
+        32,
+        9,
+        3,
+        13,
+        27,
+        5,
+        int'(t.job.rate.data_mask),
+        int'(t.job.rate.parity_mask),
+        int'(t.job.rate.period),
+        6,
+        0,
+        0,
+        1,
+        0,
+        int'(t.job.llr_scale)
+    );
+    t.tx_len = alf_dpi_tx_len(t.model);
+    mode = $urandom_range(0, 6);
+    alf_dpi_make_block(t.model, int'($urandom), 200 + int'($urandom_range(0, 600)),
+                       (mode > 5) ? 0 : mode);
+    if (mode == 6) begin
+      for (int j = 0; j < t.tx_len; j++) begin
+        case ($urandom_range(
+            0, 7
+        ))
+          0: alf_dpi_set_tx_llr(t.model, j, -128);
+          1: alf_dpi_set_tx_llr(t.model, j, 127);
+          2: alf_dpi_set_tx_llr(t.model, j, 0);
+          3: alf_dpi_set_tx_llr(t.model, j, int'($urandom_range(0, 255)) - 128);
+          default: ;
+        endcase
+      end
+    end
+    void'(alf_dpi_run(t.model));
+    t.cut = 64 * $urandom_range(1, (t.tx_len - 1) / 64);
+    if (kind == KIND_SHORT) t.cut = $urandom_range(1, t.tx_len - 1);
+    t.extra = $urandom_range(1, 130);
+    t.send_rest = $urandom_range(0, 1);
+    return t;
+  endfunction
+
+  // Queue a job with its expected outcome
+  function automatic void add_job(tb_job t);
+    jobs.push_back(t);
+    if (t.kind != KIND_SKIP && t.kind != KIND_SILENT) owners.push_back(t);
+    if (t.kind != KIND_GOOD) failures.push_back(t);
+    if (t.junk != JUNK_NONE) drops_expected++;
+    if (t.kind == KIND_STALL && t.send_rest) drops_expected++;
+  endfunction
+
+  function automatic logic [7:0] expected_status(tb_job t);
+    case (t.kind)
+      KIND_SHORT, KIND_CHANGE: return ST_INPUT_SHORT;
+      KIND_LONG: return ST_INPUT_LONG;
+      KIND_SKIP: return ST_INPUT_LABEL;
+      default: return ST_INPUT_TIMEOUT;
+    endcase
+  endfunction
+
+  // Request channel
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && req_valid && req_ready) begin
+      if (req_count - session_base < jobs.size()) begin
+        tb_job t;
+        t = jobs[req_count-session_base];
+        check(req.id == 8'(req_count - session_base) && req.check == tb_check_word(epoch, req.id
+              ) && req.qid == t.job.qid && req.tag == t.job.tag, $sformatf(
+              "request %0d: id %0d check %02x queue %0d tag %08x, expected queue %0d tag %08x",
+              t.index,
+              req.id,
+              req.check,
+              req.qid,
+              req.tag,
+              t.job.qid,
+              t.job.tag
+              ));
+        t.id = int'(req.id);
+        t.id_known = 1'b1;
+      end else check(1'b0, "request without a job");
+      req_count++;
+    end
+    req_ready <= ($urandom_range(0, 99) >= req_stall_percent);
+  end
+
+  // Reports
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && rep_valid && rep_ready) begin
+      if (failures.size() == 0) check(1'b0, $sformatf("unexpected report status %0d", rep.status));
+      else begin
+        tb_job t;
+        t = failures.pop_front();
+        check(
+            rep.qid == t.job.qid && rep.rob_idx == t.job.rob_idx && rep.engine == t.job.engine &&
+              rep.engine_valid && rep.status == expected_status(
+            t) && rep.iterations == '0 && rep.clip_count == '0 && rep.nonzero_count == '0,
+            $sformatf(
+            "report of job %0d: status %0d, expected %0d", t.index, rep.status, expected_status(t)
+            ));
+        t.reported = 1'b1;
+        $display("job %0d: report status %0d", t.index, rep.status);
+      end
+    end
+    rep_ready <= ($urandom_range(0, 99) >= rep_stall_percent);
+  end
+
+  // Groups and end marks
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && grp_valid && grp_ready) begin
+      if (owners.size() == 0) check(1'b0, "unexpected group");
+      else begin
+        tb_job t;
+        t = owners[0];
+        if (grp.job.tag != t.job.tag || grp.job.rob_idx != t.job.rob_idx) begin
+          check(1'b0, $sformatf("group of job %0d carries tag %08x", t.index, grp.job.tag));
+        end
+        if (!grp.end_mark) begin
+          if (t.kind == KIND_GOOD) begin
+            int errors;
+            errors = 0;
+            for (int j = 0; j < POS_PER_GROUP; j++) begin
+              int i;
+              logic [POS_W-1:0] expect_pos;
+              i = 64 * t.groups_seen + j;
+              expect_pos = {
+                6'(alf_dpi_yp2(t.model, i)), 6'(alf_dpi_yp1(t.model, i)), 6'(alf_dpi_ys(t.model, i))
+              };
+              if (grp.pos[j] !== expect_pos) begin
+                if (errors < 4) begin
+                  $display("  job %0d position %0d: got %05x expected %05x", t.index, i,
+                           grp.pos[j], expect_pos);
+                end
+                errors++;
+              end
+            end
+            check(errors == 0, $sformatf("job %0d group %0d values", t.index, t.groups_seen));
+          end
+          t.groups_seen++;
+          check(t.groups_seen <= int'(t.job.k) / 64, $sformatf("job %0d group count", t.index));
+        end else begin
+          void'(owners.pop_front());
+          if (t.kind == KIND_GOOD) begin
+            check(
+                !grp.fail && t.groups_seen == int'(t.job.k) / 64 &&
+                  int'(grp.job.clip_count) == alf_dpi_clip_count(
+                t.model) && int'(grp.job.nonzero_count) == alf_dpi_nonzero_count(t.model),
+                $sformatf(
+                "job %0d end: fail %0d groups %0d counts %0d/%0d expected %0d/%0d",
+                t.index,
+                grp.fail,
+                t.groups_seen,
+                grp.job.clip_count,
+                grp.job.nonzero_count,
+                alf_dpi_clip_count(
+                    t.model
+                ),
+                alf_dpi_nonzero_count(
+                    t.model
+                )
+                ));
+            $display("job %0d: K %0d period %0d scale %0d, %0d groups and counts match", t.index,
+                     t.job.k, t.job.rate.period, t.job.llr_scale, t.groups_seen);
+          end else begin
+            check(grp.fail, $sformatf("job %0d end mark without fail", t.index));
+          end
+        end
+      end
+    end
+    if (rst_n && monitors_on && drop_event) drops_seen++;
+    grp_ready <= ($urandom_range(0, 99) >= grp_stall_percent);
+  end
+
+  // No valid or ready output during reset; the first edge applies the reset to random state
+  always @(posedge clk) begin
+    cycle_count++;
+    if (!rst_n && cycle_count > 1) begin
+      check(!job_ready && !req_valid && !s_tready && !grp_valid && !rep_valid,
+            "an output is high during reset");
+    end
+  end
+
+  // Send one beat with random gaps ahead of it
+  task automatic send_beat(logic [LLR_PER_BEAT*LLR_IN_W-1:0] data, logic [LLR_PER_BEAT-1:0] keep,
+                           bit last, logic [15:0] user);
+    while ($urandom_range(
+        0, 99
+    ) < gap_percent) begin
+      s_tvalid <= 1'b0;
+      @(posedge clk);
+    end
+    s_tvalid <= 1'b1;
+    s_tdata  <= data;
+    s_tkeep  <= keep;
+    s_tlast  <= last;
+    s_tuser  <= user;
+    @(posedge clk);
+    while (!s_tready) @(posedge clk);
+  endtask
+
+  // Stop offering beats; the last call of send_beat leaves TVALID high
+  task automatic stream_idle();
+    s_tvalid <= 1'b0;
+    s_tuser  <= 16'($urandom);
+  endtask
+
+  // Keep pattern with n ones, contiguous or scattered
+  function automatic logic [LLR_PER_BEAT-1:0] keep_of(int n);
+    logic [LLR_PER_BEAT-1:0] keep;
+    keep = '0;
+    if ($urandom_range(0, 1) == 0) begin
+      for (int i = 0; i < n; i++) keep[i] = 1'b1;
+    end else begin
+      int placed;
+      placed = 0;
+      while (placed < n) begin
+        int b;
+        b = $urandom_range(0, LLR_PER_BEAT - 1);
+        if (!keep[b]) begin
+          keep[b] = 1'b1;
+          placed++;
+        end
+      end
+    end
+    return keep;
+  endfunction
+
+  // Send LLRs first..first+count-1 of a job; beats before the last are full
+  task automatic send_llrs(tb_job t, int first, int count, bit with_last, logic [15:0] user);
+    for (int b = first; b < first + count; b += LLR_PER_BEAT) begin
+      logic [LLR_PER_BEAT*LLR_IN_W-1:0] data;
+      int n;
+      bit last;
+      n = (first + count - b < LLR_PER_BEAT) ? first + count - b : LLR_PER_BEAT;
+      last = with_last && (b + LLR_PER_BEAT >= first + count);
+      for (int i = 0; i < LLR_PER_BEAT; i++) begin
+        if (i < n && b + i < t.tx_len) data[8*i+:8] = 8'(alf_dpi_tx_llr(t.model, b + i));
+        else data[8*i+:8] = 8'($urandom);
+      end
+      send_beat(data, last ? keep_of(n) : 64'($urandom) << $urandom_range(0, 8), last, user);
+    end
+  endtask
+
+  // Send a drained packet of one to three beats
+  task automatic send_junk(logic [15:0] user);
+    int beats;
+    beats = $urandom_range(1, 3);
+    for (int b = 0; b < beats; b++) begin
+      send_beat({16{$urandom}}, keep_of($urandom_range(0, 64)), b == beats - 1, user);
+    end
+  endtask
+
+  function automatic logic [15:0] user_of(tb_job t);
+    return {tb_check_word(epoch, 8'(t.id)), 8'(t.id)};
+  endfunction
+
+  // Drive the stream in job order
+  task automatic drive_stream(int from);
+    for (int n = from; n < jobs.size(); n++) begin
+      tb_job t;
+      t = jobs[n];
+      if (!t.id_known) stream_idle();
+      while (!t.id_known) @(posedge clk);
+      if (t.junk == JUNK_UNKNOWN) send_junk({8'($urandom), 8'(t.id + 100)});
+      if (t.junk == JUNK_CHECK) send_junk(user_of(t) ^ 16'h0100);
+      case (t.kind)
+        KIND_GOOD: send_llrs(t, 0, t.tx_len, 1'b1, user_of(t));
+        KIND_SHORT: send_llrs(t, 0, t.cut, 1'b1, user_of(t));
+        KIND_LONG: send_llrs(t, 0, t.tx_len + t.extra, 1'b1, user_of(t));
+        KIND_CHANGE: send_llrs(t, 0, t.cut, 1'b0, user_of(t));
+        KIND_STALL: begin
+          send_llrs(t, 0, t.cut, 1'b0, user_of(t));
+          stream_idle();
+          while (!t.reported) @(posedge clk);
+          if (t.send_rest) send_llrs(t, t.cut, t.tx_len - t.cut, 1'b1, user_of(t));
+        end
+        KIND_SILENT: begin
+          stream_idle();
+          while (!t.reported) @(posedge clk);
+        end
+        default: ;
+      endcase
+    end
+    stream_idle();
+  endtask
+
+  // Offer jobs in order
+  task automatic drive_jobs(int from);
+    for (int n = from; n < jobs.size(); n++) begin
+      while ($urandom_range(
+          0, 3
+      ) == 0) begin
+        job_valid <= 1'b0;
+        @(posedge clk);
+      end
+      job_valid <= 1'b1;
+      job <= jobs[n].job;
+      @(posedge clk);
+      while (!job_ready) @(posedge clk);
+    end
+    job_valid <= 1'b0;
+  endtask
+
+  // Wait until every expected item has arrived
+  task automatic drain(string phase);
+    int cycles;
+    cycles = 0;
+    while ((owners.size() != 0 || failures.size() != 0) && cycles < WATCHDOG) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(cycles < WATCHDOG, $sformatf(
+          "%s finished (%0d owners, %0d reports left)", phase, owners.size(), failures.size()));
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Choose a kind that keeps the expected outcome well defined
+  function automatic kind_e draw_kind(kind_e previous);
+    int r;
+    if (previous == KIND_SKIP || previous == KIND_CHANGE) begin
+      r = $urandom_range(0, 5);
+      return (r == 0) ? KIND_SHORT : (r == 1) ? KIND_LONG : KIND_GOOD;
+    end
+    r = $urandom_range(0, 13);
+    case (r)
+      0: return KIND_SHORT;
+      1: return KIND_LONG;
+      2: return KIND_CHANGE;
+      3: return KIND_STALL;
+      4: return KIND_SKIP;
+      5: return KIND_SILENT;
+      default: return KIND_GOOD;
+    endcase
+  endfunction
+
+  task automatic run_phase(string phase, int count, int max_k, bit protocol);
+    int from;
+    kind_e previous;
+    from = jobs.size();
+    previous = KIND_GOOD;
+    for (int n = 0; n < count; n++) begin
+      tb_job t;
+      kind_e kind;
+      kind = protocol ? draw_kind(previous) : KIND_GOOD;
+      if (n == count - 1) kind = KIND_GOOD;
+      t = make_job(jobs.size(), kind, max_k);
+      if (protocol && $urandom_range(0, 7) == 0 && previous != KIND_CHANGE) begin
+        t.junk = ($urandom_range(0, 1) == 0) ? JUNK_UNKNOWN : JUNK_CHECK;
+      end
+      add_job(t);
+      previous = kind;
+    end
+    $display("%s: %0d jobs", phase, count);
+    fork
+      drive_jobs(from);
+      drive_stream(from);
+    join
+    drain(phase);
+  endtask
+
+  // Directed protocol cases, each followed by a good job
+  task automatic run_directed();
+    kind_e kinds[7] = '{
+        KIND_SHORT,
+        KIND_LONG,
+        KIND_CHANGE,
+        KIND_STALL,
+        KIND_SKIP,
+        KIND_SILENT,
+        KIND_GOOD
+    };
+    int from;
+    from = jobs.size();
+    foreach (kinds[n]) begin
+      tb_job t;
+      t = make_job(jobs.size(), kinds[n], 1024);
+      if (kinds[n] == KIND_STALL) t.send_rest = 1'b1;
+      add_job(t);
+      t = make_job(jobs.size(), KIND_GOOD, 1024);
+      if (n == 5) t.junk = JUNK_UNKNOWN;
+      if (n == 6) t.junk = JUNK_CHECK;
+      add_job(t);
+    end
+    $display("directed protocol cases: %0d jobs", jobs.size() - from);
+    fork
+      drive_jobs(from);
+      drive_stream(from);
+    join
+    drain("directed protocol cases");
+  endtask
+
+  // Reset in mid-packet, then a packet of the old epoch must be drained
+  task automatic run_reset();
+    tb_job t;
+    tb_job stale;
+    int from;
+    $display("reset in mid-packet");
+    from  = jobs.size();
+    stale = make_job(jobs.size(), KIND_GOOD, 2048);
+    add_job(stale);
+    fork
+      drive_jobs(from);
+    join
+    while (!stale.id_known) @(posedge clk);
+    send_llrs(stale, 0, 64 * ((stale.tx_len - 1) / 64), 1'b0, user_of(stale));
+    stream_idle();
+    monitors_on = 1'b0;
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    jobs.delete();
+    owners.delete();
+    failures.delete();
+    session_base = req_count;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    monitors_on = 1'b1;
+    epoch = 8'h3C;
+
+    // The stale packet carries ID 0 with the old epoch's check word
+    t = make_job(0, KIND_GOOD, 2048);
+    t.junk = JUNK_NONE;
+    add_job(t);
+    drops_expected++;
+    fork
+      drive_jobs(0);
+      begin
+        while (!t.id_known) @(posedge clk);
+        send_llrs(stale, 0, stale.tx_len, 1'b1, {tb_check_word(8'h00, 8'(t.id)), 8'(t.id)});
+        send_llrs(t, 0, t.tx_len, 1'b1, user_of(t));
+        stream_idle();
+      end
+    join
+    drain("after reset");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    req_count = 0;
+    session_base = 0;
+    drops_seen = 0;
+    drops_expected = 0;
+    monitors_on = 1'b1;
+    gap_percent = 10;
+    grp_stall_percent = 10;
+    req_stall_percent = 20;
+    rep_stall_percent = 30;
+    epoch = 8'h00;
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    job_valid = 1'b0;
+    job = '0;
+    s_tvalid = 1'b0;
+    s_tdata = '0;
+    s_tkeep = '0;
+    s_tlast = 1'b0;
+    s_tuser = '0;
+    $display("rate recovery test, seed %0d", seed);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Reference rates and random masks at full rate
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    run_phase("full-rate random jobs", NUM_RANDOM / 2, 8192, 1'b0);
+
+    // Random gaps and loader backpressure
+    gap_percent = 15;
+    grp_stall_percent = 25;
+    run_phase("random jobs with gaps and backpressure", NUM_RANDOM / 2, 8192, 1'b0);
+
+    run_directed();
+
+    gap_percent = 8;
+    grp_stall_percent = 15;
+    run_phase("mixed protocol errors", NUM_MIXED, 2048, 1'b1);
+
+    run_reset();
+
+    check(drops_seen == drops_expected, $sformatf(
+          "drained packets %0d, expected %0d", drops_seen, drops_expected));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,57 @@
+// Rate recovery internal types
+
+package alf_front_pkg;
+  import alf_pkg::*;
+
+  localparam int RR_ENTRIES = 16;
+  localparam int RR_PTR_W = $clog2(RR_ENTRIES) + 1;
+  localparam int RR_SLOT_W = $clog2(RR_ENTRIES);
+  localparam int RANK_W = 6;
+  localparam int TX_LEN_W = 15;
+  localparam int STEP_POS_W = 11;
+  localparam int POS_IDX_W = K_W + 1;
+  localparam int NLLR_W = $clog2(LLR_PER_BEAT + 1);
+
+  // Depuncturing plan of one job, derived from K and its rate entry
+  typedef struct packed {
+    logic [7:0]                        llr_scale;
+    logic [4:0]                        period;
+    logic [PERIOD_MAX-1:0][1:0]        counts;
+    logic [PERIOD_MAX-1:0][RANK_W-1:0] psum;
+    logic [RANK_W-1:0]                 per_period;
+    logic [RANK_W-1:0]                 step_rem;
+    logic [STEP_POS_W-1:0]             step_pos;
+    logic [TX_LEN_W-1:0]               tx_len;
+  } alf_rr_plan_t;
+
+  // One beat or end event from packet matching to the depuncturing pipeline
+  typedef struct packed {
+    logic [LLR_PER_BEAT-1:0][LLR_IN_W-1:0] llr;
+    logic [NLLR_W-1:0]                     nllr;
+    logic                                  first;
+    logic                                  data;
+    logic                                  last_good;
+    logic                                  end_fail;
+    alf_rr_plan_t                          plan;
+  } alf_rr_item_t;
+
+  // One entry of the group queue: a finished group, an end mark, or both
+  typedef struct packed {
+    logic [POS_PER_GROUP-1:0][POS_W-1:0] pos;
+    logic                                has_group;
+    logic                                end_after;
+    logic                                fail;
+    logic [COUNT_W-1:0]                  clip_count;
+    logic [COUNT_W-1:0]                  nonzero_count;
+  } alf_rr_out_t;
+
+  // Table status of a retired request
+  typedef enum logic [2:0] {
+    RET_GOOD    = 3'd0,
+    RET_LABEL   = 3'd1,
+    RET_SHORT   = 3'd2,
+    RET_LONG    = 3'd3,
+    RET_TIMEOUT = 3'd4
+  } alf_rr_retire_e;
+
+endpackage

@@ -1,0 +1,364 @@
+// Rate recovery depuncturing and group alignment
+
+module alf_rr_depunct
+  import alf_pkg::*;
+  import alf_front_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         run,
+    input  logic         in_valid,
+    input  alf_rr_item_t in_item,
+    output logic         out_valid,
+    output alf_rr_out_t  out_entry
+);
+
+  localparam int NPOS = POS_PER_GROUP;
+  localparam int REP_LEN = NPOS + PERIOD_MAX;
+  localparam int PS_W = 5;
+  localparam int GP_W = 8;
+  localparam int IDX_W = 10;
+  localparam int NUM_SUB = NPOS / 8;
+  localparam int EXT_LEN = LLR_PER_BEAT + 4;
+
+  typedef struct packed {
+    logic first;
+    logic data;
+    logic last_good;
+    logic end_fail;
+  } flags_t;
+
+  // Index of the phase holding LLR rank n of a period
+  function automatic logic [3:0] phase_of(logic [RANK_W-1:0] rank,
+                                          logic [PERIOD_MAX-1:0][RANK_W-1:0] psum);
+    logic [3:0] phase;
+    phase = '0;
+    for (int j = 1; j < PERIOD_MAX; j++) phase = phase + 4'(psum[j] <= rank);
+    return phase;
+  endfunction
+
+  // Stage 1: item and per-job position state
+  logic                                                  v1;
+  alf_rr_item_t                                          it1;
+  logic         [      RANK_W-1:0]                       rank_q;
+  logic         [   POS_IDX_W-1:0]                       base_q;
+  logic         [      RANK_W-1:0]                       rank_cur;
+  logic         [   POS_IDX_W-1:0]                       base_cur;
+  logic         [             3:0]                       phase_cur;
+  logic         [             1:0]                       offset_cur;
+  logic         [        RANK_W:0]                       rank_sum;
+  logic                                                  rank_wrap;
+  logic         [      RANK_W-1:0]                       rank_next;
+  logic         [   POS_IDX_W-1:0]                       base_next;
+
+  // Stage 2
+  logic                                                  v2;
+  flags_t                                                f2;
+  logic         [             3:0]                       phase2;
+  logic         [             1:0]                       offset2;
+  logic         [      RANK_W-1:0]                       rank_next2;
+  logic         [   POS_IDX_W-1:0]                       base2;
+  logic         [   POS_IDX_W-1:0]                       base_next2;
+  logic         [  PERIOD_MAX-1:0][       1:0]           counts2;
+  logic         [  PERIOD_MAX-1:0][RANK_W-1:0]           psum2;
+  logic         [             4:0]                       period2;
+  logic         [     REP_LEN-1:0][       1:0]           repeat_c;
+  logic         [   POS_IDX_W-1:6]                       end_c;
+  logic         [        NPOS-1:0][       1:0]           kept_c;
+
+  // Stage 3
+  logic                                                  v3;
+  flags_t                                                f3;
+  logic         [        NPOS-1:0][       1:0]           kept3;
+  logic         [             1:0]                       offset3;
+  logic         [   POS_IDX_W-1:0]                       start3;
+  logic         [   POS_IDX_W-1:6]                       end3;
+  logic         [        NPOS-1:0][  PS_W-1:0]           sub_prefix_c;
+  logic         [     NUM_SUB-1:0][  PS_W-1:0]           sub_total_c;
+
+  // Stage 4
+  logic                                                  v4;
+  flags_t                                                f4;
+  logic         [        NPOS-1:0][       1:0]           kept4;
+  logic         [             1:0]                       offset4;
+  logic         [   POS_IDX_W-1:0]                       start4;
+  logic         [   POS_IDX_W-1:6]                       end4;
+  logic         [        NPOS-1:0][  PS_W-1:0]           sub_prefix4;
+  logic         [     NUM_SUB-1:0][  PS_W-1:0]           sub_total4;
+  logic         [LLR_PER_BEAT-1:0][  CH_W-1:0]           value3;
+  logic         [LLR_PER_BEAT-1:0][  CH_W-1:0]           value4;
+  logic         [      NLLR_W-1:0]                       clipped4;
+  logic         [      NLLR_W-1:0]                       nonzero4;
+  logic         [     COUNT_W-1:0]                       clip_acc;
+  logic         [     COUNT_W-1:0]                       nonzero_acc;
+  logic         [     COUNT_W-1:0]                       clip_sum_c;
+  logic         [     COUNT_W-1:0]                       nonzero_sum_c;
+  logic         [     NUM_SUB-1:0][  GP_W-1:0]           sub_base_c;
+  logic         [        NPOS-1:0][ IDX_W-1:0]           index_c;
+
+  // Stage 5
+  logic                                                  v5;
+  flags_t                                                f5;
+  logic         [        NPOS-1:0][       1:0]           kept5;
+  logic         [   POS_IDX_W-1:0]                       start5;
+  logic         [   POS_IDX_W-1:6]                       end5;
+  logic         [        NPOS-1:0][ IDX_W-1:0]           index5;
+  logic         [LLR_PER_BEAT-1:0][  CH_W-1:0]           value5;
+  logic         [     COUNT_W-1:0]                       clip5;
+  logic         [     COUNT_W-1:0]                       nonzero5;
+  logic         [EXT_LEN*CH_W-1:0]                       extended;
+  logic         [        NPOS-1:0][       2:0][CH_W-1:0] window_c;
+
+  // Stage 6
+  logic                                                  v6;
+  flags_t                                                f6;
+  logic         [        NPOS-1:0][       1:0]           kept6;
+  logic         [   POS_IDX_W-1:0]                       start6;
+  logic         [   POS_IDX_W-1:6]                       end6;
+  logic         [        NPOS-1:0][       2:0][CH_W-1:0] window6;
+  logic         [     COUNT_W-1:0]                       clip6;
+  logic         [     COUNT_W-1:0]                       nonzero6;
+  logic         [        NPOS-1:0][ POS_W-1:0]           record_c;
+  logic         [      2*NPOS-1:0][ POS_W-1:0]           rotated_c;
+
+  // Stage 7
+  logic                                                  v7;
+  flags_t                                                f7;
+  logic         [   POS_IDX_W-1:6]                       start7;
+  logic         [   POS_IDX_W-1:6]                       end7;
+  logic         [      2*NPOS-1:0][ POS_W-1:0]           rotated7;
+  logic         [     COUNT_W-1:0]                       clip7;
+  logic         [     COUNT_W-1:0]                       nonzero7;
+  logic         [        NPOS-1:0][ POS_W-1:0]           group_acc;
+  logic         [        NPOS-1:0][ POS_W-1:0]           merged_c;
+  logic                                                  complete_c;
+
+  // Scale and clip in step with stages 2 to 4
+  alf_rr_scale u_scale (
+      .clk        (clk),
+      .run        (run),
+      .in_llr     (it1.llr),
+      .in_llrs    (it1.nllr),
+      .in_scale   (it1.plan.llr_scale),
+      .out_value  (value3),
+      .out_clipped(clipped4),
+      .out_nonzero(nonzero4)
+  );
+
+  // Locate the first LLR of the beat and step to the next beat
+  always_comb begin
+    rank_cur = it1.first ? '0 : rank_q;
+    base_cur = it1.first ? '0 : base_q;
+    phase_cur = phase_of(rank_cur, it1.plan.psum);
+    offset_cur = 2'(rank_cur - it1.plan.psum[phase_cur]);
+    rank_sum = {1'b0, rank_cur} + {1'b0, it1.plan.step_rem};
+    rank_wrap = (rank_sum >= {1'b0, it1.plan.per_period});
+    rank_next = rank_wrap ? RANK_W'(rank_sum - {1'b0, it1.plan.per_period}) : RANK_W'(rank_sum);
+    base_next = base_cur + POS_IDX_W'(it1.plan.step_pos) +
+                (rank_wrap ? POS_IDX_W'(it1.plan.period) : '0);
+  end
+
+  // Spread the phase counts over a group and align them to the first position
+  always_comb begin
+    for (int x = 0; x < REP_LEN; x++) begin
+      repeat_c[x] = 2'd0;
+      for (int t = 1; t <= PERIOD_MAX; t++) begin
+        if (period2 == 5'(t)) repeat_c[x] = counts2[x%t];
+      end
+    end
+    for (int q = 0; q < NPOS; q++) kept_c[q] = repeat_c[32'(phase2)+q];
+    end_c = (POS_IDX_W - 6)'((base_next2 + POS_IDX_W'(phase_of(rank_next2, psum2))) >> 6);
+  end
+
+  // Prefix sums within eight-position blocks
+  always_comb begin
+    for (int b = 0; b < NUM_SUB; b++) begin
+      logic [PS_W-1:0] running;
+      running = '0;
+      for (int k = 0; k < 8; k++) begin
+        sub_prefix_c[8*b+k] = running;
+        running = running + PS_W'(kept3[8*b+k]);
+      end
+      sub_total_c[b] = running;
+    end
+  end
+
+  // First LLR index of every position, and the job counts
+  always_comb begin
+    logic [GP_W-1:0] running;
+    running = '0;
+    for (int b = 0; b < NUM_SUB; b++) begin
+      sub_base_c[b] = running;
+      running = running + GP_W'(sub_total4[b]);
+    end
+    for (int q = 0; q < NPOS; q++) begin
+      index_c[q] = IDX_W'(sub_base_c[q/8]) + IDX_W'(sub_prefix4[q]) - IDX_W'(offset4) + IDX_W'(2);
+    end
+    clip_sum_c = (f4.first ? '0 : clip_acc) + COUNT_W'(clipped4);
+    if (!f4.first && clip_sum_c < clip_acc) clip_sum_c = '1;
+    nonzero_sum_c = (f4.first ? '0 : nonzero_acc) + COUNT_W'(nonzero4);
+    if (!f4.first && nonzero_sum_c < nonzero_acc) nonzero_sum_c = '1;
+  end
+
+  // Pad the channel values for windows that start before or end after the beat
+  assign extended = {{(2 * CH_W) {1'b0}}, value5, {(2 * CH_W) {1'b0}}};
+
+  // Take three values for each position; position q starts between LLR q-2 and 3q
+  for (genvar q = 0; q < NPOS; q++) begin : g_window
+    localparam int LO = q;
+    localparam int HI = (3 * q + 2 < LLR_PER_BEAT + 1) ? 3 * q + 2 : LLR_PER_BEAT + 1;
+    localparam int SPAN = HI - LO + 3;
+    logic [SPAN*CH_W-1:0] local_values;
+    logic [IDX_W-1:0] delta;
+    assign local_values = extended[(HI+3)*CH_W-1 : LO*CH_W];
+    assign delta = index5[q] - IDX_W'(LO);
+    always_comb begin
+      if (index5[q] <= IDX_W'(HI)) window_c[q] = local_values[delta*CH_W+:3*CH_W];
+      else window_c[q] = '0;
+    end
+  end
+
+  // Assign values to s, p1 and p2, then rotate to the group position
+  always_comb begin
+    logic [2*NPOS*POS_W-1:0] shifted;
+    for (int q = 0; q < NPOS; q++) begin
+      case (kept6[q])
+        2'd1: record_c[q] = {{(2 * CH_W) {1'b0}}, window6[q][0]};
+        2'd2: record_c[q] = {window6[q][1], window6[q][0], {CH_W{1'b0}}};
+        2'd3: record_c[q] = {window6[q][2], window6[q][1], window6[q][0]};
+        default: record_c[q] = '0;
+      endcase
+    end
+    shifted = {{(NPOS * POS_W) {1'b0}}, record_c};
+    for (int b = 0; b < 6; b++) begin
+      if (start6[b]) shifted = shifted << (POS_W * (1 << b));
+    end
+    rotated_c = shifted;
+  end
+
+  // Merge into the open group
+  always_comb begin
+    for (int q = 0; q < NPOS; q++) merged_c[q] = group_acc[q] | rotated7[q];
+    complete_c = f7.last_good || (end7 != start7);
+    out_valid = run && v7 && (f7.end_fail || (f7.data && complete_c));
+    out_entry.pos = f7.end_fail ? '0 : merged_c;
+    out_entry.has_group = f7.data;
+    out_entry.end_after = f7.end_fail || f7.last_good;
+    out_entry.fail = f7.end_fail;
+    out_entry.clip_count = clip7;
+    out_entry.nonzero_count = nonzero7;
+  end
+
+  // Valid bits, position state, counts and the open group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v1 <= 1'b0;
+      v2 <= 1'b0;
+      v3 <= 1'b0;
+      v4 <= 1'b0;
+      v5 <= 1'b0;
+      v6 <= 1'b0;
+      v7 <= 1'b0;
+      rank_q <= '0;
+      base_q <= '0;
+      clip_acc <= '0;
+      nonzero_acc <= '0;
+      group_acc <= '0;
+    end else if (run) begin
+      v1 <= in_valid;
+      v2 <= v1;
+      v3 <= v2;
+      v4 <= v3;
+      v5 <= v4;
+      v6 <= v5;
+      v7 <= v6;
+      if (v1 && it1.data) begin
+        rank_q <= rank_next;
+        base_q <= base_next;
+      end
+      if (v4 && f4.data) begin
+        clip_acc <= clip_sum_c;
+        nonzero_acc <= nonzero_sum_c;
+      end
+      if (v7) begin
+        if (f7.end_fail || f7.last_good) group_acc <= '0;
+        else if (f7.data && complete_c) group_acc <= rotated7[2*NPOS-1:NPOS];
+        else if (f7.data) group_acc <= merged_c;
+      end
+    end
+  end
+
+  // Pipeline payload
+  always_ff @(posedge clk) begin
+    if (run) begin
+      if (in_valid) it1 <= in_item;
+
+      f2 <= '{
+          first: it1.first,
+          data: it1.data,
+          last_good: it1.last_good,
+          end_fail: it1.end_fail
+      };
+      phase2 <= phase_cur;
+      offset2 <= offset_cur;
+      rank_next2 <= rank_next;
+      base2 <= base_cur;
+      base_next2 <= base_next;
+      counts2 <= it1.plan.counts;
+      psum2 <= it1.plan.psum;
+      period2 <= it1.plan.period;
+
+      f3 <= f2;
+      kept3 <= kept_c;
+      offset3 <= offset2;
+      start3 <= base2 + POS_IDX_W'(phase2);
+      end3 <= end_c;
+
+      f4 <= f3;
+      kept4 <= kept3;
+      offset4 <= offset3;
+      start4 <= start3;
+      end4 <= end3;
+      sub_prefix4 <= sub_prefix_c;
+      sub_total4 <= sub_total_c;
+      value4 <= value3;
+
+      f5 <= f4;
+      kept5 <= kept4;
+      start5 <= start4;
+      end5 <= end4;
+      index5 <= index_c;
+      value5 <= value4;
+      clip5 <= clip_sum_c;
+      nonzero5 <= nonzero_sum_c;
+
+      f6 <= f5;
+      kept6 <= kept5;
+      start6 <= start5;
+      end6 <= end5;
+      window6 <= window_c;
+      clip6 <= clip5;
+      nonzero6 <= nonzero5;
+
+      f7 <= f6;
+      start7 <= start6[POS_IDX_W-1:6];
+      end7 <= end6;
+      rotated7 <= rotated_c;
+      clip7 <= clip6;
+      nonzero7 <= nonzero6;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_first_starts_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) run && v7 && f7.first |-> group_acc == '0);
+  a_no_spill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   run && v7 && f7.data && !complete_c |-> rotated7[2*NPOS-1:NPOS] == '0);
+  a_index_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) v5 && f5.data |-> index5[0] <= IDX_W'(2));
+  a_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) v1 |-> !(it1.data && it1.end_fail));
+`endif
+
+endmodule
