@@ -14,6 +14,7 @@ UNIT_TESTS := \
 	dv/unit/lane/lane.mk:lane-test \
 	dv/unit/engine/engine.mk:engine-test \
 	dv/unit/rate_rec/rate_rec.mk:rate-rec-test \
+	dv/unit/loader/loader.mk:loader-test \
 	dv/unit/axi/axi.mk:axi-test \
 	dv/unit/sched/sched.mk:sched-test
 

@@ -24,7 +24,7 @@ The permutation is a bijection exactly when P is coprime with K and l -> (P*l + 
 Puncturing and transmission order
 ---------------------------------
 
-A rate entry has a data mask D, a parity mask Q and a period T from 1 to 16. Bit j of a mask (bit 0 is the leftmost character of a mask string) applies to every position i with i mod T = j. For each info position i in turn, the coded stream carries s(i) = u(i) if D(j) = 1, then p1(i) if Q(j) = 1, then p2(i) if Q(j) = 1. One parity mask serves both constituents. A rate entry in which some phase j keeps no bit at all is invalid.
+A rate entry has a data mask D, a parity mask Q and a period T from 1 to 16. Bit j of a mask (bit 0 is the leftmost character of a mask string) applies to every position i with i mod T = j. For each info position i in turn, the coded stream carries s(i) = u(i) if D(j) = 1, then p1(i) if Q(j) = 1, then p2(i) if Q(j) = 1. One parity mask serves both constituents. A phase that keeps no value is allowed once per period (the R = 8/9 masks have one, phase 8), and then the period must keep at least T + 1 values. Phase 0 must keep a value. These rules keep a 64-value beat within 64 positions.
 
 The reference masks, written as register values, are:
 

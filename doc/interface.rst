@@ -172,7 +172,7 @@ Status             Condition
 BUS_ERROR          the descriptor read returned an error response (TAG is reported as 0)
 DESC_INVALID       OP not 1, a reserved bit set, MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE or HARQ_STORE set, or OP = 2
 K_INVALID          K not a multiple of 128, below 128, above the largest K, or a multiple of 7
-PSET_INVALID       set not VALID, rate period outside 1..16, a phase of the rate that keeps no bit, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K, or P not coprime with K
+PSET_INVALID       set not VALID, rate period outside 1..16, phase 0 of the rate keeping no value, more than one phase keeping no value, one phase keeping no value while the period keeps fewer than period + 1 values, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K, or P not coprime with K
 =================  =========================================================================================
 
 HARQ combining and the encoder are not yet built, so their descriptors are rejected as DESC_INVALID (see the known issues).

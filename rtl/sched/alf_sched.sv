@@ -2,6 +2,7 @@
 
 module alf_sched
   import alf_pkg::*;
+  import alf_sched_pkg::*;
 #(
     parameter alf_cfg_t CFG = ALF_CFG_SHIP,
     parameter int NUM_REP = 5,
@@ -11,14 +12,17 @@ module alf_sched
     parameter type mem_wr_rsp_t = alf_mem_wr_rsp_t,
     localparam int NUM_ENGINES = int'(CFG.num_engines)
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  alf_queue_cfg_t       qcfg           [NUM_QUEUES],
-    output alf_queue_sts_t       qsts           [NUM_QUEUES],
-    input  alf_pset_t            psets          [ NUM_PSETS],
-    input  logic          [15:0] lead_time,
-    output logic                 cpl_event_valid,
-    output alf_cpl_event_t       cpl_event,
+    input  logic                  clk,
+    // Assertions use rst_n in disable iff, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input  logic                  rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  alf_queue_cfg_t        qcfg           [NUM_QUEUES],
+    output alf_queue_sts_t        qsts           [NUM_QUEUES],
+    input  alf_pset_t             psets          [ NUM_PSETS],
+    input  logic           [15:0] lead_time,
+    output logic                  cpl_event_valid,
+    output alf_cpl_event_t        cpl_event,
 
     output logic        rd_req_valid,
     input  logic        rd_req_ready,
@@ -36,15 +40,278 @@ module alf_sched
     output logic        wr_rsp_ready,
     input  mem_wr_rsp_t wr_rsp,
 
-    output logic                                    job_valid,
-    input  logic                                    job_ready,
-    output alf_job_t                                job,
-    input  logic        [    NUM_REP-1:0]           rep_valid,
-    output logic        [    NUM_REP-1:0]           rep_ready,
-    input  alf_report_t                             rep          [NUM_REP],
-    input  logic        [NUM_ENGINES-1:0]           eng_start,
-    input  logic        [NUM_ENGINES-1:0]           eng_done,
+    output logic                                      job_valid,
+    input  logic                                      job_ready,
+    output alf_job_t                                  job,
+    input  logic        [    NUM_REP-1:0]             rep_valid,
+    output logic        [    NUM_REP-1:0]             rep_ready,
+    input  alf_report_t                               rep          [NUM_REP],
+    input  logic        [NUM_ENGINES-1:0]             eng_start,
+    input  logic        [NUM_ENGINES-1:0]             eng_done,
     input  logic        [NUM_ENGINES-1:0][TIME_W+3:0] eng_remaining
 );
+
+  logic [NUM_QUEUES-1:0] enable;
+  logic [NUM_QUEUES-1:0][AXI_ADDR_W-1:0] dq_base;
+  logic [NUM_QUEUES-1:0][3:0] dq_log2;
+  logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] dq_prod;
+  logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] dq_cons;
+  logic [NUM_QUEUES-1:0][AXI_ADDR_W-1:0] cq_base;
+  logic [NUM_QUEUES-1:0][3:0] cq_log2;
+  logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] cq_cons;
+  logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] cq_prod;
+  logic [NUM_QUEUES-1:0] fetch_busy;
+  logic [NUM_QUEUES-1:0] cpl_busy;
+
+  logic [NUM_QUEUES-1:0] cand_valid;
+  alf_sched_slot_t cand[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] cand_slot;
+  logic take_valid;
+  logic [QUEUE_W-1:0] take_queue;
+  logic done_valid;
+  logic [SLOT_ID_W-1:0] done_slot;
+  logic [STATUS_W-1:0] done_status;
+  logic [BOUND_W-1:0] done_bound;
+
+  logic [NUM_QUEUES-1:0] head_valid;
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] head_slot;
+  logic [NUM_QUEUES-1:0][STATUS_W-1:0] head_status;
+  logic [NUM_QUEUES-1:0][BOUND_W-1:0] head_bound;
+  logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index;
+  logic pop_valid;
+  logic [QUEUE_W-1:0] pop_queue;
+  alf_sched_desc_t pop_desc;
+  logic snap_re;
+  logic [SLOT_ID_W-1:0] snap_raddr;
+  alf_sched_snap_t snap_rdata;
+
+  logic [NUM_QUEUES-1:0] room;
+  logic [NUM_QUEUES-1:0][ROB_W-1:0] rob_tail;
+  logic alloc_valid;
+  logic [QUEUE_W-1:0] alloc_queue;
+  logic alloc_external;
+  logic entry_valid;
+  logic [ENTRY_ID_W-1:0] entry_id;
+  alf_sched_entry_t entry;
+  logic fail_valid;
+  logic fail_ready;
+  alf_report_t fail_report;
+  logic result_valid;
+  logic result_external;
+  logic [ENTRY_ID_W-1:0] result_entry;
+  alf_sched_result_t result;
+
+  logic [NUM_ENGINES-1:0] eng_idle;
+  logic [NUM_ENGINES-1:0] eng_eligible;
+  logic assign_valid;
+  logic [1:0] assign_engine;
+  logic [ENTRY_ID_W-1:0] assign_entry;
+  logic [BOUND_W-1:0] assign_bound;
+  logic release_valid;
+  logic [1:0] release_engine;
+  logic [ENTRY_ID_W-1:0] release_entry;
+
+  // Queue configuration fields
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      enable[q] = qcfg[q].enable;
+      dq_base[q] = qcfg[q].dq_base;
+      dq_log2[q] = qcfg[q].dq_log2;
+      dq_prod[q] = qcfg[q].dq_prod;
+      cq_base[q] = qcfg[q].cq_base;
+      cq_log2[q] = qcfg[q].cq_log2;
+      cq_cons[q] = qcfg[q].cq_cons;
+      qsts[q].dq_cons = dq_cons[q];
+      qsts[q].cq_prod = cq_prod[q];
+      qsts[q].busy = fetch_busy[q] || cpl_busy[q];
+    end
+  end
+
+  // Descriptor reads and prefetch slots
+  alf_sched_fetch #(
+      .CFG         (CFG),
+      .mem_req_t   (mem_req_t),
+      .mem_rd_rsp_t(mem_rd_rsp_t)
+  ) u_fetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (enable),
+      .dq_base     (dq_base),
+      .dq_log2     (dq_log2),
+      .dq_prod     (dq_prod),
+      .dq_cons     (dq_cons),
+      .busy        (fetch_busy),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req      (rd_req),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp_ready(rd_rsp_ready),
+      .rd_rsp      (rd_rsp),
+      .cand_valid  (cand_valid),
+      .cand        (cand),
+      .cand_slot   (cand_slot),
+      .take_valid  (take_valid),
+      .take_queue  (take_queue),
+      .done_valid  (done_valid),
+      .done_slot   (done_slot),
+      .done_status (done_status),
+      .done_bound  (done_bound),
+      .head_valid  (head_valid),
+      .head_slot   (head_slot),
+      .head_status (head_status),
+      .head_bound  (head_bound),
+      .head_index  (head_index),
+      .pop_valid   (pop_valid),
+      .pop_queue   (pop_queue),
+      .pop_desc    (pop_desc)
+  );
+
+  // Shared checker
+  alf_sched_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .psets      (psets),
+      .cand_valid (cand_valid),
+      .cand       (cand),
+      .cand_slot  (cand_slot),
+      .take_valid (take_valid),
+      .take_queue (take_queue),
+      .done_valid (done_valid),
+      .done_slot  (done_slot),
+      .done_status(done_status),
+      .done_bound (done_bound),
+      .snap_re    (snap_re),
+      .snap_raddr (snap_raddr),
+      .snap_rdata (snap_rdata)
+  );
+
+  // Dispatch
+  alf_sched_dispatch #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dispatch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .head_valid    (head_valid),
+      .head_slot     (head_slot),
+      .head_status   (head_status),
+      .head_bound    (head_bound),
+      .head_index    (head_index),
+      .pop_valid     (pop_valid),
+      .pop_queue     (pop_queue),
+      .pop_desc      (pop_desc),
+      .snap_re       (snap_re),
+      .snap_raddr    (snap_raddr),
+      .snap_rdata    (snap_rdata),
+      .room          (room),
+      .rob_tail      (rob_tail),
+      .alloc_valid   (alloc_valid),
+      .alloc_queue   (alloc_queue),
+      .alloc_external(alloc_external),
+      .entry_valid   (entry_valid),
+      .entry_id      (entry_id),
+      .entry         (entry),
+      .fail_valid    (fail_valid),
+      .fail_ready    (fail_ready),
+      .fail_report   (fail_report),
+      .eng_idle      (eng_idle),
+      .eng_eligible  (eng_eligible),
+      .assign_valid  (assign_valid),
+      .assign_engine (assign_engine),
+      .assign_entry  (assign_entry),
+      .assign_bound  (assign_bound),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job           (job)
+  );
+
+  // Engine assignments
+  alf_sched_engines #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_engines (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lead_time     (lead_time),
+      .eng_start     (eng_start),
+      .eng_done      (eng_done),
+      .eng_remaining (eng_remaining),
+      .assign_valid  (assign_valid),
+      .assign_engine (assign_engine),
+      .assign_entry  (assign_entry),
+      .assign_bound  (assign_bound),
+      .release_valid (release_valid),
+      .release_engine(release_engine),
+      .release_entry (release_entry),
+      .eng_idle      (eng_idle),
+      .eng_eligible  (eng_eligible)
+  );
+
+  // Reports
+  alf_sched_report #(
+      .NUM_REP(NUM_REP)
+  ) u_report (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rep_valid      (rep_valid),
+      .rep_ready      (rep_ready),
+      .rep            (rep),
+      .fail_valid     (fail_valid),
+      .fail_ready     (fail_ready),
+      .fail_report    (fail_report),
+      .result_valid   (result_valid),
+      .result_external(result_external),
+      .result_entry   (result_entry),
+      .result         (result),
+      .release_valid  (release_valid),
+      .release_engine (release_engine),
+      .release_entry  (release_entry)
+  );
+
+  // Reorder buffers and completions
+  alf_sched_cpl #(
+      .mem_req_t   (mem_req_t),
+      .mem_wr_dat_t(mem_wr_dat_t),
+      .mem_wr_rsp_t(mem_wr_rsp_t)
+  ) u_cpl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cq_base        (cq_base),
+      .cq_log2        (cq_log2),
+      .cq_cons        (cq_cons),
+      .cq_prod        (cq_prod),
+      .busy           (cpl_busy),
+      .room           (room),
+      .rob_tail       (rob_tail),
+      .alloc_valid    (alloc_valid),
+      .alloc_queue    (alloc_queue),
+      .alloc_external (alloc_external),
+      .entry_valid    (entry_valid),
+      .entry_id       (entry_id),
+      .entry          (entry),
+      .result_valid   (result_valid),
+      .result_external(result_external),
+      .result_entry   (result_entry),
+      .result         (result),
+      .wr_req_valid   (wr_req_valid),
+      .wr_req_ready   (wr_req_ready),
+      .wr_req         (wr_req),
+      .wr_dat_valid   (wr_dat_valid),
+      .wr_dat_ready   (wr_dat_ready),
+      .wr_dat         (wr_dat),
+      .wr_rsp_valid   (wr_rsp_valid),
+      .wr_rsp_ready   (wr_rsp_ready),
+      .wr_rsp         (wr_rsp),
+      .cpl_event_valid(cpl_event_valid),
+      .cpl_event      (cpl_event)
+  );
+
+`ifndef SYNTHESIS
+  a_engines_supported :
+  assert property (@(posedge clk) NUM_ENGINES >= 1 && NUM_ENGINES <= 4);
+  a_reporters :
+  assert property (@(posedge clk) NUM_REP == NUM_ENGINES + 1);
+`endif
 
 endmodule

@@ -1,0 +1,36 @@
+# Scheduler unit test, run from the repository root
+
+SCHED_BUILD ?= build/sched
+SCHED_SEED ?= 1
+SCHED_FILES := -f rtl/common/common.f -f rtl/sched/sched.f
+SCHED_VFLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
+	dv/unit/sched/sched_lint.vlt
+# The testbench is not held to the lint rules; sched-lint covers the RTL
+SCHED_TBFLAGS := --timing --assert --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-MULTIDRIVEN
+
+.PHONY: sched-test sched-lint
+
+sched-lint:
+	@echo "sched-lint: verilator"
+	verilator --lint-only $(SCHED_VFLAGS) $(SCHED_FILES) --top-module alf_sched
+	@echo "sched-lint: slang"
+	slang -q $(SCHED_FILES) --top alf_sched
+
+$(SCHED_BUILD)/ship/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
+	verilator --binary $(SCHED_TBFLAGS) -j 4 --output-split 4000 \
+		--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(SCHED_BUILD)/ship \
+		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=0
+
+$(SCHED_BUILD)/small/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
+	verilator --binary $(SCHED_TBFLAGS) -j 4 --output-split 4000 \
+		--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(SCHED_BUILD)/small \
+		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=1
+
+sched-test: $(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched
+	@for config in ship small; do \
+		echo "sched-test: $$config configuration"; \
+		( $(SCHED_BUILD)/$$config/Vtb_sched +seed=$(SCHED_SEED) +verilator+rand+reset+2; \
+		  echo $$? > $(SCHED_BUILD)/$$config.status ) | tee $(SCHED_BUILD)/$$config.log; \
+		test "$$(cat $(SCHED_BUILD)/$$config.status)" = 0 || exit 1; \
+		grep -q "^[0-9]* passed, 0 failed$$" $(SCHED_BUILD)/$$config.log || exit 1; \
+	done

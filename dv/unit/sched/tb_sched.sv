@@ -1,0 +1,1305 @@
+// Scheduler unit testbench
+
+module tb_sched;
+  import alf_pkg::*;
+
+  parameter int CFG_SEL = 0;
+
+  localparam alf_cfg_t CFG = (CFG_SEL == 0) ? ALF_CFG_SHIP : ALF_CFG_SMALL;
+  localparam int NUM_ENGINES = int'(CFG.num_engines);
+  localparam int NUM_LANES = int'(CFG.num_lanes);
+  localparam int NUM_REP = NUM_ENGINES + 1;
+  localparam int READ_LATENCY = 200;
+  localparam int DRAIN_LIMIT = 400000;
+  localparam logic [511:0] POISON = {8{64'hDEAD_BEEF_0BAD_F00D}};
+  localparam logic [63:0] DQ_REGION = 64'h0000_0001_0000_0000;
+  localparam logic [63:0] CQ_REGION = 64'h0000_0002_0000_0000;
+  localparam logic [63:0] OUT_REGION = 64'h0000_0003_0000_0000;
+  localparam logic [63:0] QUEUE_STRIDE = 64'h0000_0000_0010_0000;
+
+  // Expectation of one descriptor
+  class Job;
+    int queue;
+    int desc_index;
+    logic [31:0] tag;
+    logic [15:0] k;
+    int max_iter;
+    logic et_en;
+    logic [7:0] llr_scale;
+    logic [63:0] out_addr;
+    logic [63:0] harq_src;
+    logic [63:0] harq_dst;
+    int pset;
+    int rate;
+    int op;
+    logic harq_combine;
+    logic harq_store;
+    int reserved_bit;
+    logic read_error;
+    alf_pset_t set_copy;
+    int check;
+    int input_fail;
+    logic collide;
+    logic crc_pass;
+    int used_iter;
+    int clip;
+    int nonzero;
+    int input_time;
+    logic dispatched;
+    int engine;
+    int rob_idx;
+    logic write_error;
+    int final_status;
+
+    static int tag_count = 0;
+
+    // A good decode job with a random outcome
+    static function Job create(int queue_id, int k, int max_iter, int pset, int rate);
+      Job j;
+      j = new();
+      tag_count++;
+      j.queue = queue_id;
+      j.tag = 32'h5000_0000 + 32'(tag_count);
+      j.k = 16'(k);
+      j.max_iter = max_iter;
+      j.et_en = 1'($urandom_range(0, 1));
+      j.llr_scale = 8'($urandom_range(0, 255));
+      j.out_addr = 64'h0000_0003_0000_0000 + 64'(tag_count) * 64'h4000;
+      j.harq_src = 64'($urandom) << 6;
+      j.harq_dst = 64'($urandom) << 6;
+      j.pset = pset;
+      j.rate = rate;
+      j.op = 1;
+      j.harq_combine = 1'b0;
+      j.harq_store = 1'b0;
+      j.reserved_bit = -1;
+      j.read_error = 1'b0;
+      j.input_fail = 0;
+      j.collide = 1'b0;
+      j.crc_pass = 1'($urandom_range(0, 3) != 0);
+      j.used_iter = $urandom_range(1, (max_iter >= 1 && max_iter <= 16) ? max_iter : 1);
+      j.clip = $urandom_range(0, 65535);
+      j.nonzero = $urandom_range(0, 65535);
+      j.input_time = 10 + k / 64 + $urandom_range(0, 40);
+      j.dispatched = 1'b0;
+      j.write_error = 1'b0;
+      return j;
+    endfunction
+
+    // A descriptor of either kind
+    static function Job random(int queue_id, int bad_percent, int fail_percent);
+      int good_k[8] = '{128, 256, 512, 640, 1024, 2048, 4096, 8192};
+      Job j;
+      int pick;
+      pick = $urandom_range(0, 9);
+      j = create(
+          queue_id,
+          good_k[pick<6?pick%3 : $urandom_range(
+              3, 7
+          )],
+          $urandom_range(
+              1, 6
+          ),
+          $urandom_range(
+              0, 1
+          ),
+          ($urandom_range(
+              0, 3
+          ) == 0) ? 2 : $urandom_range(
+              0, 1)
+      );
+      if ($urandom_range(0, 99) < bad_percent) begin
+        case ($urandom_range(
+            0, 9
+        ))
+          0: j.op = $urandom_range(0, 1) ? 2 : 0;
+          1: j.reserved_bit = $urandom_range(320, 511);
+          2: j.max_iter = $urandom_range(0, 1) ? 0 : $urandom_range(17, 31);
+          3: j.k = 16'($urandom_range(1, 70) * 128 + $urandom_range(0, 1) * 64);
+          4: j.k = 16'(7 * 128 * $urandom_range(1, 9));
+          5: j.pset = $urandom_range(2, 9);
+          6: j.rate = $urandom_range(3, 6);
+          7: j.read_error = 1'b1;
+          8: j.out_addr[5:0] = 6'($urandom_range(1, 63));
+          default: j.harq_store = 1'b1;
+        endcase
+      end
+      if ($urandom_range(0, 99) < fail_percent) begin
+        if ($urandom_range(0, 3) == 0) j.collide = 1'b1;
+        else j.input_fail = $urandom_range(6, 9);
+      end
+      return j;
+    endfunction
+
+    static function int gcd(int a, int b);
+      while (b != 0) begin
+        int t;
+        t = a % b;
+        a = b;
+        b = t;
+      end
+      return a;
+    endfunction
+
+    static function logic is_decoded(int status);
+      return status == 0 || status == 1 || status == 2;
+    endfunction
+
+    // Expected status of the descriptor checks
+    function int expected_check(int k_max);
+      logic [15:0] data_mask;
+      logic [15:0] parity_mask;
+      int period;
+      logic [36:0] entry;
+      if (read_error) return 12;
+      if (op != 1 || reserved_bit >= 0 || max_iter < 1 || max_iter > 16 || out_addr[5:0] != 0 ||
+          harq_combine || harq_store)
+        return 3;
+      if (k % 128 != 0 || k < 128 || int'(k) > k_max || k % 7 == 0) return 5;
+      if (!set_copy.valid) return 4;
+      entry = set_copy.rates[rate];
+      data_mask = entry[36:21];
+      parity_mask = entry[20:5];
+      period = int'(entry[4:0]);
+      if (period < 1 || period > 16) return 4;
+      begin
+        int empty;
+        int values;
+        empty = 0;
+        values = 0;
+        for (int phase = 0; phase < period; phase++) begin
+          if (!data_mask[phase] && !parity_mask[phase]) empty++;
+          values += int'(data_mask[phase]) + 2 * int'(parity_mask[phase]);
+        end
+        if (!data_mask[0] && !parity_mask[0]) return 4;
+        if (empty > 1) return 4;
+        if (empty == 1 && values < period + 1) return 4;
+      end
+      if (set_copy.crc_len > 24) return 4;
+      if (set_copy.crc_len != 0 && !set_copy.crc_poly[0]) return 4;
+      if (int'(set_copy.p) >= int'(k)) return 4;
+      for (int l = 0; l < 4; l++) begin
+        if (int'(set_copy.s[l]) >= int'(k)) return 4;
+      end
+      if (gcd(int'(set_copy.p), int'(k)) != 1) return 4;
+      return 0;
+    endfunction
+
+    // Final status once the set is known
+    function void settle(int k_max);
+      check = expected_check(k_max);
+      if (check != 0) final_status = check;
+      else if (input_fail != 0) final_status = input_fail;
+      else if (collide) final_status = 11;
+      else if (set_copy.crc_len == 0) final_status = 2;
+      else if (crc_pass) final_status = 0;
+      else final_status = 1;
+    endfunction
+
+    // Descriptor beat by byte offsets
+    function logic [511:0] descriptor_beat();
+      logic [511:0] beat;
+      beat = '0;
+      beat[31:0] = tag;
+      beat[32+:4] = 4'(op);
+      beat[36+:4] = 4'(pset);
+      beat[40+:3] = 3'(rate);
+      beat[44+:5] = 5'(max_iter);
+      beat[49] = et_en;
+      beat[50] = harq_combine;
+      beat[51] = harq_store;
+      beat[64+:16] = k;
+      beat[80+:8] = llr_scale;
+      beat[128+:64] = out_addr;
+      beat[192+:64] = harq_src;
+      beat[256+:64] = harq_dst;
+      if (reserved_bit >= 0) beat[reserved_bit] = 1'b1;
+      return beat;
+    endfunction
+
+    // Completion record expected in memory
+    function logic [511:0] record_beat();
+      logic [511:0] beat;
+      logic decoded;
+      decoded = is_decoded(final_status);
+      beat = '0;
+      beat[31:0] = read_error ? 32'd0 : tag;
+      beat[39:32] = 8'(final_status);
+      beat[44:40] = decoded ? 5'(used_iter) : 5'd0;
+      beat[47:46] = 2'(queue);
+      beat[63:48] = 16'(desc_index);
+      beat[79:64] = decoded ? 16'(clip) : 16'd0;
+      beat[95:80] = decoded ? 16'(nonzero) : 16'd0;
+      beat[111:96] = read_error ? 16'd0 : k;
+      return beat;
+    endfunction
+  endclass
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  alf_queue_cfg_t qcfg[NUM_QUEUES];
+  alf_queue_sts_t qsts[NUM_QUEUES];
+  alf_pset_t psets[NUM_PSETS];
+  logic [15:0] lead_time;
+  logic cpl_event_valid;
+  alf_cpl_event_t cpl_event;
+
+  logic rd_req_valid;
+  logic rd_req_ready;
+  alf_mem_req_t rd_req;
+  logic rd_rsp_valid;
+  logic rd_rsp_ready;
+  alf_mem_rd_rsp_t rd_rsp;
+  logic wr_req_valid;
+  logic wr_req_ready;
+  alf_mem_req_t wr_req;
+  logic wr_dat_valid;
+  logic wr_dat_ready;
+  alf_mem_wr_dat_t wr_dat;
+  logic wr_rsp_valid;
+  logic wr_rsp_ready;
+  alf_mem_wr_rsp_t wr_rsp;
+
+  logic job_valid;
+  logic job_ready;
+  alf_job_t job;
+  logic [NUM_REP-1:0] rep_valid;
+  logic [NUM_REP-1:0] rep_ready;
+  alf_report_t rep[NUM_REP];
+  logic [NUM_ENGINES-1:0] eng_start;
+  logic [NUM_ENGINES-1:0] eng_done;
+  logic [NUM_ENGINES-1:0][TIME_W+3:0] eng_remaining;
+
+  alf_sched #(
+      .CFG    (CFG),
+      .NUM_REP(NUM_REP)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qcfg           (qcfg),
+      .qsts           (qsts),
+      .psets          (psets),
+      .lead_time      (lead_time),
+      .cpl_event_valid(cpl_event_valid),
+      .cpl_event      (cpl_event),
+      .rd_req_valid   (rd_req_valid),
+      .rd_req_ready   (rd_req_ready),
+      .rd_req         (rd_req),
+      .rd_rsp_valid   (rd_rsp_valid),
+      .rd_rsp_ready   (rd_rsp_ready),
+      .rd_rsp         (rd_rsp),
+      .wr_req_valid   (wr_req_valid),
+      .wr_req_ready   (wr_req_ready),
+      .wr_req         (wr_req),
+      .wr_dat_valid   (wr_dat_valid),
+      .wr_dat_ready   (wr_dat_ready),
+      .wr_dat         (wr_dat),
+      .wr_rsp_valid   (wr_rsp_valid),
+      .wr_rsp_ready   (wr_rsp_ready),
+      .wr_rsp         (wr_rsp),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .rep_valid      (rep_valid),
+      .rep_ready      (rep_ready),
+      .rep            (rep),
+      .eng_start      (eng_start),
+      .eng_done       (eng_done),
+      .eng_remaining  (eng_remaining)
+  );
+
+  // Test state
+  int seed;
+  int errors;
+  int passed;
+  int failed;
+  logic [NUM_QUEUES-1:0] hold_consume;
+  logic hold_jobs;
+  int write_delay_max;
+  int write_error_rate;
+  logic record_order;
+  int job_order[$];
+  int disabled_queue;
+  longint disabled_since;
+
+  Job jobs_by_tag[logic [31:0]];
+  Job post_list[NUM_QUEUES][$];
+  Job cons_list[NUM_QUEUES][$];
+  Job event_list[NUM_QUEUES][$];
+  Job write_list[NUM_QUEUES][$];
+  logic [RING_IDX_W-1:0] cq_seen[NUM_QUEUES];
+  logic [RING_IDX_W-1:0] cq_write_expect[NUM_QUEUES];
+
+  // Memory model
+  logic [511:0] memory[longint unsigned];
+  logic read_error_at[longint unsigned];
+
+  typedef struct {
+    longint unsigned addr;
+    longint due;
+  } pending_read_t;
+
+  typedef struct {
+    longint unsigned addr;
+    logic [511:0] data;
+    longint due;
+    logic err;
+  } pending_write_t;
+
+  pending_read_t reads[$];
+  longint unsigned write_addrs[$];
+  logic [511:0] write_datas[$];
+  pending_write_t writes[$];
+  longint last_write_due;
+
+  // Rate recovery, engines and packers
+  typedef struct {
+    Job j;
+    longint due;
+  } timed_job_t;
+
+  timed_job_t input_list[$];
+  longint input_free_at;
+  alf_report_t report_list[NUM_REP][$];
+  Job ready_list[NUM_ENGINES][$];
+  Job not_started[NUM_ENGINES][$];
+  timed_job_t packer_list[NUM_ENGINES][$];
+  int assigned[NUM_ENGINES];
+  logic engine_busy[NUM_ENGINES];
+  int engine_left[NUM_ENGINES];
+  Job engine_job[NUM_ENGINES];
+
+  // Report an error
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 40) $display("  ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int ring_size(logic [3:0] log2_size);
+    int bits;
+    bits = int'(log2_size);
+    if (bits < 2) bits = 2;
+    if (bits > 12) bits = 12;
+    return 1 << bits;
+  endfunction
+
+  function automatic int decode_time(int k, int iterations);
+    int windows;
+    int steps;
+    windows = k / 32;
+    if (windows > NUM_LANES) windows = NUM_LANES;
+    steps = k / (2 * windows);
+    return 2 * iterations * (steps + 16) + 40;
+  endfunction
+
+  // Queue a descriptor for the host to write
+  function automatic void post(Job j);
+    post_list[j.queue].push_back(j);
+  endfunction
+
+  // Host writes descriptors as ring space allows
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        int size;
+        logic [RING_IDX_W-1:0] prod;
+        size = ring_size(qcfg[q].dq_log2);
+        prod = qcfg[q].dq_prod;
+        if (post_list[q].size() > 0 && ((int'(prod) + 1) % size) != int'(qsts[q].dq_cons)) begin
+          Job j;
+          longint unsigned addr;
+          j = post_list[q].pop_front();
+          j.set_copy = psets[j.pset];
+          j.settle(int'(CFG.k_max));
+          j.desc_index = int'(prod);
+          addr = qcfg[q].dq_base + 64'(prod) * 64;
+          memory[addr>>6] = j.descriptor_beat();
+          if (j.read_error) read_error_at[addr>>6] = 1'b1;
+          jobs_by_tag[j.tag] = j;
+          cons_list[q].push_back(j);
+          event_list[q].push_back(j);
+          write_list[q].push_back(j);
+          qcfg[q].dq_prod <= RING_IDX_W'((int'(prod) + 1) % size);
+        end
+      end
+    end
+  end
+
+  // Deepest reorder occupancy, read from inside the block
+  int most_in_flight[NUM_QUEUES];
+  always @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) most_in_flight[q] <= 0;
+      else if (int'(dut.u_cpl.inflight[q]) > most_in_flight[q])
+        most_in_flight[q] <= int'(dut.u_cpl.inflight[q]);
+    end
+  end
+
+  // Clock
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Outputs stay quiet in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (rd_req_valid || rd_rsp_ready || wr_req_valid || wr_dat_valid || wr_rsp_ready ||
+          job_valid || (|rep_ready) || cpl_event_valid)
+        fail("a valid or ready output is high in reset");
+    end
+  end
+
+  // Descriptor reads
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads.delete();
+      rd_req_ready <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+      rd_rsp <= '0;
+    end else begin
+      rd_req_ready <= ($urandom_range(0, 3) != 0);
+      if (rd_req_valid && rd_req_ready) begin
+        if (rd_req.beats != 1) fail($sformatf("descriptor read of %0d beats", rd_req.beats));
+        if (rd_req.addr[5:0] != 0) fail("unaligned descriptor read");
+        reads.push_back('{addr: rd_req.addr, due: cycle + READ_LATENCY});
+      end
+      if (!rd_rsp_valid || rd_rsp_ready) begin
+        if (reads.size() > 0 && reads[0].due <= cycle) begin
+          longint unsigned key;
+          key = reads[0].addr >> 6;
+          rd_rsp_valid <= 1'b1;
+          rd_rsp.data  <= memory.exists(key) ? memory[key] : POISON;
+          rd_rsp.last  <= 1'b1;
+          rd_rsp.err   <= read_error_at.exists(key);
+          if (read_error_at.exists(key)) read_error_at.delete(key);
+          reads.pop_front();
+        end else begin
+          rd_rsp_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Record writes land in memory when their response is sent
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_addrs.delete();
+      write_datas.delete();
+      writes.delete();
+      wr_req_ready <= 1'b0;
+      wr_dat_ready <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      wr_rsp <= '0;
+      last_write_due <= 0;
+    end else begin
+      int pending_addrs;
+      pending_addrs = write_addrs.size();
+      wr_req_ready <= ($urandom_range(0, 3) != 0);
+      if (wr_req_valid && wr_req_ready) begin
+        int q;
+        int slot;
+        int size;
+        int cons;
+        int published;
+        q = int'((wr_req.addr - CQ_REGION) / QUEUE_STRIDE);
+        if (wr_req.beats != 1) fail("record write of more than one beat");
+        if (wr_req.addr < CQ_REGION || q >= NUM_QUEUES) begin
+          fail($sformatf("record write outside the completion rings at %h", wr_req.addr));
+        end else begin
+          size = ring_size(qcfg[q].cq_log2);
+          slot = int'((wr_req.addr - qcfg[q].cq_base) >> 6);
+          cons = int'(qcfg[q].cq_cons);
+          published = int'(qsts[q].cq_prod);
+          if (slot != int'(cq_write_expect[q]))
+            fail($sformatf("queue %0d record to slot %0d, expected %0d", q, slot, cq_write_expect[q]
+                 ));
+          if (((slot - cons + size) % size) < ((published - cons + size) % size) ||
+              ((slot - cons + size) % size) == size - 1)
+            fail($sformatf("queue %0d record overwrites unread slot %0d", q, slot));
+          cq_write_expect[q] = RING_IDX_W'((slot + 1) % size);
+        end
+        write_addrs.push_back(wr_req.addr);
+        pending_addrs++;
+      end
+      wr_dat_ready <= ($urandom_range(0, 3) != 0) && (pending_addrs > write_datas.size());
+      if (wr_dat_valid && wr_dat_ready) begin
+        if (!wr_dat.last) fail("record beat without last");
+        if (wr_dat.strb != '1) fail("record beat with partial strobes");
+        write_datas.push_back(wr_dat.data);
+      end
+      if (write_addrs.size() > 0 && write_datas.size() > 0) begin
+        pending_write_t w;
+        longint due;
+        due = cycle + $urandom_range(0, write_delay_max);
+        if (due <= last_write_due) due = last_write_due + 1;
+        w.addr = write_addrs.pop_front();
+        w.data = write_datas.pop_front();
+        w.due  = due;
+        w.err  = ($urandom_range(0, 99) < write_error_rate);
+        writes.push_back(w);
+        last_write_due <= due;
+      end
+      if (!wr_rsp_valid || wr_rsp_ready) begin
+        if (writes.size() > 0 && writes[0].due <= cycle) begin
+          pending_write_t w;
+          int q;
+          w = writes.pop_front();
+          q = int'((w.addr - CQ_REGION) / QUEUE_STRIDE);
+          if (!w.err) memory[w.addr>>6] = w.data;
+          if (q < NUM_QUEUES && write_list[q].size() > 0) begin
+            Job j;
+            j = write_list[q].pop_front();
+            j.write_error = w.err;
+            if (w.data !== j.record_beat())
+              fail($sformatf(
+                   "queue %0d record for tag %h: got %h, expected %h",
+                   q,
+                   j.tag,
+                   w.data[127:0],
+                   j.record_beat() [127:0]
+                   ));
+          end else begin
+            fail($sformatf("record write with no descriptor outstanding on queue %0d", q));
+          end
+          wr_rsp_valid <= 1'b1;
+          wr_rsp.err   <= w.err;
+        end else begin
+          wr_rsp_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Host reads records as soon as the producer index moves
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) cq_seen[q] <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        int size;
+        size = ring_size(qcfg[q].cq_log2);
+        if (cq_seen[q] != qsts[q].cq_prod) begin
+          longint unsigned key;
+          key = (qcfg[q].cq_base + 64'(cq_seen[q]) * 64) >> 6;
+          if (cons_list[q].size() == 0) begin
+            fail($sformatf("queue %0d published a record with no descriptor outstanding", q));
+          end else begin
+            Job j;
+            j = cons_list[q].pop_front();
+            if (j.check == ST_OK && !j.dispatched)
+              fail($sformatf("queue %0d tag %h completed without dispatch", q, j.tag));
+            if (!j.write_error && memory[key] !== j.record_beat())
+              fail($sformatf(
+                   "queue %0d slot %0d holds %h, expected %h (tag %h)",
+                   q,
+                   cq_seen[q],
+                   memory[key][127:0],
+                   j.record_beat() [127:0],
+                   j.tag
+                   ));
+          end
+          memory[key] = POISON;
+          cq_seen[q] <= RING_IDX_W'((int'(cq_seen[q]) + 1) % size);
+        end
+        if (!hold_consume[q]) qcfg[q].cq_cons <= cq_seen[q];
+      end
+    end
+  end
+
+  // Completion events
+  always @(posedge clk) begin
+    if (rst_n && cpl_event_valid) begin
+      int q;
+      q = int'(cpl_event.qid);
+      if (event_list[q].size() == 0) begin
+        fail($sformatf("completion event on idle queue %0d", q));
+      end else begin
+        Job j;
+        int status;
+        int clip;
+        j = event_list[q].pop_front();
+        status = j.write_error ? ST_BUS_ERROR : j.final_status;
+        clip = (j.write_error || !Job::is_decoded(j.final_status)) ? 0 : j.clip;
+        if (int'(cpl_event.status) != status || int'(cpl_event.clip_count) != clip)
+          fail($sformatf(
+               "queue %0d event status %0d clip %0d, expected %0d and %0d",
+               q,
+               cpl_event.status,
+               cpl_event.clip_count,
+               status,
+               clip
+               ));
+      end
+    end
+  end
+
+  // Rate recovery accepts jobs and fails some inputs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_ready <= 1'b0;
+      input_list.delete();
+      input_free_at <= 0;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        ready_list[e].delete();
+        not_started[e].delete();
+        assigned[e] = 0;
+      end
+    end else begin
+      job_ready <= !hold_jobs && ($urandom_range(0, 4) != 0);
+      if (job_valid && job_ready) begin
+        Job j;
+        if (!jobs_by_tag.exists(job.tag)) begin
+          fail($sformatf("job with unknown tag %h", job.tag));
+        end else begin
+          int e;
+          int waiting_time;
+          j = jobs_by_tag[job.tag];
+          e = int'(job.engine);
+          if (j.check != ST_OK)
+            fail($sformatf("descriptor tag %h with status %0d dispatched", j.tag, j.check));
+          if (j.dispatched) fail($sformatf("tag %h dispatched twice", j.tag));
+          if (record_order) job_order.push_back(int'(job.qid));
+          if (int'(job.qid) == disabled_queue && cycle > disabled_since + 4)
+            fail($sformatf("queue %0d dispatched while disabled", disabled_queue));
+          if (int'(job.qid) != j.queue || int'(job.desc_index) != j.desc_index ||
+              job.k != K_W'(j.k) || int'(job.max_iter) != j.max_iter || job.et_en != j.et_en ||
+              job.llr_scale != j.llr_scale || job.out_addr != j.out_addr ||
+              job.harq_combine || job.harq_store || job.harq_src_addr != j.harq_src ||
+              job.harq_dst_addr != j.harq_dst || job.clip_count != 0 || job.nonzero_count != 0)
+            fail($sformatf("job fields of tag %h differ from the descriptor", j.tag));
+          if (job.rate != alf_rate_t'(j.set_copy.rates[j.rate]) || job.p != j.set_copy.p ||
+              job.s != j.set_copy.s || job.ext_scale != j.set_copy.ext_scale ||
+              job.crc_poly != j.set_copy.crc_poly || job.crc_len != j.set_copy.crc_len)
+            fail($sformatf(
+                 "job set fields of tag %h differ from the set at check time (p %0d, expected %0d)",
+                 j.tag,
+                 job.p,
+                 j.set_copy.p
+                 ));
+          if (e >= NUM_ENGINES) begin
+            fail($sformatf("job sent to engine %0d", e));
+          end else begin
+            if (assigned[e] >= 2) fail($sformatf("third job on engine %0d", e));
+            if (assigned[e] == 1) begin
+              waiting_time = int'(eng_remaining[e]);
+              foreach (not_started[e][n]) begin
+                waiting_time += decode_time(int'(not_started[e][n].k), not_started[e][n].max_iter);
+              end
+              if (waiting_time > int'(lead_time))
+                fail($sformatf(
+                     "engine %0d took a second job with %0d cycles left, lead time %0d",
+                     e,
+                     waiting_time,
+                     lead_time
+                     ));
+            end
+            assigned[e] = assigned[e] + 1;
+            not_started[e].push_back(j);
+          end
+          j.dispatched = 1'b1;
+          j.engine = e;
+          j.rob_idx = int'(job.rob_idx);
+          if (input_free_at < cycle) input_free_at = cycle;
+          input_free_at = input_free_at + j.input_time;
+          input_list.push_back('{j: j, due: input_free_at});
+        end
+      end
+
+      // Finish inputs in dispatch order
+      if (input_list.size() > 0 && input_list[0].due <= cycle) begin
+        Job j;
+        j = input_list.pop_front().j;
+        if (j.input_fail != 0) begin
+          alf_report_t r;
+          r = '0;
+          r.qid = QUEUE_W'(j.queue);
+          r.rob_idx = ROB_W'(j.rob_idx);
+          r.engine = 2'(j.engine);
+          r.engine_valid = 1'b1;
+          r.status = 8'(j.input_fail);
+          r.iterations = 5'($urandom_range(0, 31));
+          r.clip_count = 16'($urandom);
+          r.nonzero_count = 16'($urandom);
+          report_list[0].push_back(r);
+        end else begin
+          ready_list[j.engine].push_back(j);
+        end
+      end
+    end
+  end
+
+  // Engines decode in load order
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        eng_start[e] <= 1'b0;
+        eng_done[e] <= 1'b0;
+        eng_remaining[e] <= '0;
+        engine_busy[e] = 1'b0;
+        engine_left[e] = 0;
+        packer_list[e].delete();
+      end else begin
+        eng_start[e] <= 1'b0;
+        eng_done[e]  <= 1'b0;
+        if (engine_busy[e]) begin
+          engine_left[e] = engine_left[e] - 1;
+          if (eng_remaining[e] != 0) eng_remaining[e] <= eng_remaining[e] - 1;
+          if (engine_left[e] == 0) begin
+            eng_done[e] <= 1'b1;
+            eng_remaining[e] <= '0;
+            engine_busy[e] = 1'b0;
+            assigned[e] = assigned[e] - 1;
+            packer_list[e].push_back('{j: engine_job[e], due: cycle + $urandom_range(4, 60)});
+          end
+        end else if (ready_list[e].size() > 0) begin
+          Job j;
+          int bound;
+          j = ready_list[e].pop_front();
+          if (not_started[e].size() == 0 || not_started[e][0] != j)
+            fail($sformatf("engine %0d starts tag %h out of order", e, j.tag));
+          foreach (not_started[e][n]) begin
+            if (not_started[e][n] == j) begin
+              not_started[e].delete(n);
+              break;
+            end
+          end
+          bound = decode_time(int'(j.k), j.max_iter);
+          engine_job[e] = j;
+          engine_busy[e] = 1'b1;
+          engine_left[e] = j.collide ? 30 : decode_time(int'(j.k), j.used_iter);
+          if (engine_left[e] > bound) engine_left[e] = bound;
+          eng_start[e] <= 1'b1;
+          eng_remaining[e] <= (TIME_W + 4)'(bound);
+        end
+
+        // Packer reports after its writes
+        if (packer_list[e].size() > 0 && packer_list[e][0].due <= cycle) begin
+          Job j;
+          alf_report_t r;
+          j = packer_list[e].pop_front().j;
+          r = '0;
+          r.qid = QUEUE_W'(j.queue);
+          r.rob_idx = ROB_W'(j.rob_idx);
+          r.engine = 2'(e);
+          r.engine_valid = 1'b0;
+          r.status = 8'(j.final_status);
+          r.iterations = j.collide ? 5'($urandom_range(1, 31)) : 5'(j.used_iter);
+          r.clip_count = j.collide ? 16'($urandom_range(1, 9999)) : 16'(j.clip);
+          r.nonzero_count = j.collide ? 16'($urandom_range(1, 9999)) : 16'(j.nonzero);
+          report_list[1+e].push_back(r);
+        end
+      end
+    end
+  end
+
+  // Report ports hold each report until it is taken
+  for (genvar r = 0; r < NUM_REP; r++) begin : g_report
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        rep_valid[r] <= 1'b0;
+        rep[r] <= '0;
+        report_list[r].delete();
+      end else begin
+        if (rep_valid[r] && rep_ready[r] && rep[r].engine_valid) begin
+          int e;
+          e = int'(rep[r].engine);
+          assigned[e] = assigned[e] - 1;
+          foreach (not_started[e][n]) begin
+            if (not_started[e][n].queue == int'(rep[r].qid) &&
+                not_started[e][n].rob_idx == int'(rep[r].rob_idx)) begin
+              not_started[e].delete(n);
+              break;
+            end
+          end
+        end
+        if (!rep_valid[r] || rep_ready[r]) begin
+          if (report_list[r].size() > 0 && $urandom_range(0, 2) != 0) begin
+            rep_valid[r] <= 1'b1;
+            rep[r] <= report_list[r].pop_front();
+          end else begin
+            rep_valid[r] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Reset the block and every model
+  task automatic reset_all();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cons_list[q].delete();
+      post_list[q].delete();
+      event_list[q].delete();
+      write_list[q].delete();
+      cq_write_expect[q] = '0;
+      qcfg[q] <= '0;
+      qcfg[q].dq_base <= DQ_REGION + QUEUE_STRIDE * 64'(q);
+      qcfg[q].cq_base <= CQ_REGION + QUEUE_STRIDE * 64'(q);
+      qcfg[q].dq_log2 <= 4'd6;
+      qcfg[q].cq_log2 <= 4'd6;
+      qcfg[q].enable <= 1'b1;
+    end
+    jobs_by_tag.delete();
+    read_error_at.delete();
+    memory.delete();
+    hold_consume = '0;
+    hold_jobs = 1'b0;
+    write_delay_max = 20;
+    write_error_rate = 0;
+    record_order = 1'b0;
+    job_order.delete();
+    disabled_queue = -1;
+    lead_time <= LEAD_TIME_RESET;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Standard parameter sets
+  function automatic alf_pset_t make_set(logic valid, int crc_len, int poly, int p, int s0, int s1,
+                                         int s2, int s3);
+    alf_pset_t set;
+    set = '0;
+    set.valid = valid;
+    set.ext_scale = 4'd6;
+    set.crc_len = 5'(crc_len);
+    set.crc_poly = 24'(poly);
+    set.p = 13'(p);
+    set.s[0] = 13'(s0);
+    set.s[1] = 13'(s1);
+    set.s[2] = 13'(s2);
+    set.s[3] = 13'(s3);
+    set.rates[0] = {16'h0001, 16'h0001, 5'd1};
+    set.rates[1] = {16'h007E, 16'h0083, 5'd8};
+    set.rates[2] = {16'hFEFE, 16'h0005, 5'd16};
+    set.rates[3] = {16'h0001, 16'h0001, 5'd0};
+    set.rates[4] = {16'h0001, 16'h0001, 5'd17};
+    set.rates[5] = {16'h007E, 16'h0081, 5'd8};
+    set.rates[6] = {16'h00FF, 16'h0000, 5'd8};
+    set.rates[7] = {16'h5555, 16'hAAAA, 5'd16};
+    return set;
+  endfunction
+
+  task automatic load_sets();
+    psets[0]  <= make_set(1'b1, 16, 'h1021, 9, 3, 13, 27, 5);
+    psets[1]  <= make_set(1'b1, 0, 0, 31, 1, 2, 3, 4);
+    psets[2]  <= make_set(1'b0, 16, 'h1021, 9, 3, 13, 27, 5);
+    psets[3]  <= make_set(1'b1, 16, 'h1020, 9, 3, 13, 27, 5);
+    psets[4]  <= make_set(1'b1, 25, 'h1021, 9, 3, 13, 27, 5);
+    psets[5]  <= make_set(1'b1, 24, 'h864CFB, 11, 0, 1, 2, 3);
+    psets[6]  <= make_set(1'b1, 16, 'h1021, 3, 3, 13, 27, 5);
+    psets[7]  <= make_set(1'b1, 16, 'h1021, 2, 3, 13, 27, 5);
+    psets[8]  <= make_set(1'b1, 16, 'h1021, 9, 3, 13, 5000, 5);
+    psets[9]  <= make_set(1'b1, 16, 'h1021, 8000, 3, 13, 27, 5);
+    psets[10] <= make_set(1'b1, 16, 'h1021, 9, 3, 13, 27, 5);
+    psets[11] <= make_set(1'b1, 0, 'h1020, 9, 3, 13, 27, 5);
+    for (int n = 12; n < NUM_PSETS; n++) psets[n] <= make_set(1'b1, 8, 'h07, 13, 1, 5, 9, 11);
+    @(posedge clk);
+  endtask
+
+
+  // Wait until every posted descriptor has completed
+  task automatic drain(string name);
+    longint start;
+    logic   pending;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      pending = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (post_list[q].size() != 0 || cons_list[q].size() != 0 ||
+            event_list[q].size() != 0 || qsts[q].busy)
+          pending = 1'b1;
+      end
+    end while (pending && cycle - start < DRAIN_LIMIT);
+    if (pending) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        fail($sformatf(
+             "%s: queue %0d left %0d records, busy %0d, dq_cons %0d of %0d",
+             name,
+             q,
+             cons_list[q].size(),
+             qsts[q].busy,
+             qsts[q].dq_cons,
+             qcfg[q].dq_prod
+             ));
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (qsts[q].busy || qsts[q].dq_cons != qcfg[q].dq_prod)
+        fail($sformatf("%s: queue %0d not idle at the end", name, q));
+    end
+  endtask
+
+  task automatic finish_case(string name, int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("[%0d] PASS %s", cycle, name);
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s (%0d errors)", cycle, name, errors - errors_before);
+    end
+  endtask
+
+  // Scenarios
+  task automatic case_good_jobs();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: good jobs on one queue", cycle);
+    reset_all();
+    for (int n = 0; n < 16; n++) post(Job::create(0, 128 << (n % 4), 1 + n % 6, n % 2, n % 3));
+    drain("good jobs");
+    finish_case("good jobs on one queue", start_errors);
+  endtask
+
+  task automatic case_checks();
+    int start_errors;
+    Job j;
+    start_errors = errors;
+    $display("[%0d] case: every descriptor check", cycle);
+    reset_all();
+    // Descriptor field checks
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.read_error = 1'b1;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.op = 0;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.op = 2;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.reserved_bit = 43;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.reserved_bit = 511;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.reserved_bit = 95;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.reserved_bit = 120;
+    post(j);
+    j = Job::create(1, 1024, 0, 0, 0);
+    post(j);
+    j = Job::create(1, 1024, 17, 0, 0);
+    post(j);
+    j = Job::create(1, 1024, 16, 0, 0);
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.out_addr[5:0] = 6'h20;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_combine = 1'b1;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_store = 1'b1;
+    post(j);
+    // DESC_INVALID ahead of K_INVALID
+    j = Job::create(1, 100, 0, 2, 0);
+    post(j);
+    // K checks
+    post(Job::create(1, 0, 4, 0, 0));
+    post(Job::create(1, 100, 4, 0, 0));
+    post(Job::create(1, 1088, 4, 0, 0));
+    post(Job::create(1, 8320, 4, 0, 0));
+    post(Job::create(1, 896, 4, 0, 0));
+    post(Job::create(1, 7168, 4, 0, 0));
+    post(Job::create(1, 65408, 4, 0, 0));
+    // K_INVALID ahead of PSET_INVALID
+    post(Job::create(1, 896, 4, 2, 0));
+    // Set and rate checks
+    post(Job::create(1, 1024, 4, 2, 0));
+    post(Job::create(1, 1024, 4, 0, 3));
+    post(Job::create(1, 1024, 4, 0, 4));
+    post(Job::create(1, 1024, 4, 0, 5));
+    post(Job::create(1, 1024, 4, 0, 6));
+    post(Job::create(1, 1024, 4, 0, 7));
+    post(Job::create(1, 1024, 4, 4, 0));
+    post(Job::create(1, 1152, 4, 0, 0));
+    post(Job::create(1, 1152, 4, 6, 0));
+    post(Job::create(1, 1024, 4, 6, 0));
+    post(Job::create(1, 1024, 4, 7, 0));
+    post(Job::create(1, 4096, 4, 8, 0));
+    post(Job::create(1, 8192, 4, 8, 0));
+    post(Job::create(1, 4096, 4, 9, 0));
+    post(Job::create(1, 8192, 4, 9, 0));
+    post(Job::create(1, 128, 4, 12, 0));
+    post(Job::create(1, 8192, 4, 0, 2));
+    post(Job::create(1, 128, 16, 5, 1));
+    drain("descriptor checks");
+    finish_case("every descriptor check", start_errors);
+  endtask
+
+  task automatic case_crc_poly();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: CRC length with polynomial bit 0 clear", cycle);
+    reset_all();
+    post(Job::create(2, 1024, 4, 3, 0));
+    post(Job::create(2, 1024, 4, 11, 0));
+    post(Job::create(2, 1024, 4, 5, 0));
+    post(Job::create(2, 1024, 4, 0, 0));
+    post(Job::create(2, 2048, 2, 3, 1));
+    drain("CRC polynomial");
+    finish_case("CRC length with polynomial bit 0 clear", start_errors);
+  endtask
+
+  task automatic case_reorder_full();
+    int start_errors;
+    Job long_job;
+    start_errors = errors;
+    $display("[%0d] case: one long job then 40 short and malformed jobs", cycle);
+    reset_all();
+    long_job = Job::create(0, 8192, 16, 0, 1);
+    long_job.used_iter = 16;
+    post(long_job);
+    for (int n = 0; n < 40; n++) begin
+      Job j;
+      j = Job::create(0, 128, 1, 1, 0);
+      j.used_iter = 1;
+      if (n % 3 == 1) j.max_iter = 0;
+      if (n % 5 == 2) j.k = 16'd896;
+      post(j);
+    end
+    drain("reorder buffer");
+    // A single engine holds the short jobs behind the long one, so only wider builds fill it
+    if (NUM_ENGINES > 1 && most_in_flight[0] != ROB_DEPTH)
+      fail($sformatf(
+           "queue 0 never filled its reorder buffer (%0d entries at most)", most_in_flight[0]));
+    finish_case("one long job then 40 short and malformed jobs", start_errors);
+  endtask
+
+  task automatic case_slow_writes();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: slow record write responses", cycle);
+    reset_all();
+    write_delay_max = 300;
+    begin
+      for (int n = 0; n < 30; n++) post(Job::random(1, 20, 10));
+      for (int n = 0; n < 30; n++) post(Job::random(3, 20, 10));
+    end
+    drain("slow writes");
+    finish_case("slow record write responses", start_errors);
+  endtask
+
+  task automatic case_priority();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: priority between queues", cycle);
+    reset_all();
+    hold_jobs = 1'b1;
+    lead_time <= 16'hFFFF;
+    record_order = 1'b1;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      post(Job::create(q, 128, 1, 0, 0));
+      post(Job::create(q, 128, 1, 0, 0));
+    end
+    repeat (1500) @(posedge clk);
+    hold_jobs = 1'b0;
+    drain("priority");
+    // The first job may leave alone, and every later one competes with all the others
+    for (int n = 2; n < job_order.size(); n++) begin
+      if (job_order[n] < job_order[n-1])
+        fail($sformatf(
+             "job %0d came from queue %0d after a job of queue %0d", n, job_order[n], job_order[n-1]
+             ));
+    end
+    if (job_order.size() != 2 * NUM_QUEUES)
+      fail($sformatf("%0d jobs dispatched, expected %0d", job_order.size(), 2 * NUM_QUEUES));
+    finish_case("priority between queues", start_errors);
+  endtask
+
+  task automatic case_snapshot();
+    int start_errors;
+    alf_pset_t changed;
+    start_errors = errors;
+    $display("[%0d] case: parameter set rewritten after the check", cycle);
+    reset_all();
+    hold_jobs = 1'b1;
+    for (int n = 0; n < 3; n++) post(Job::create(2, 1024, 3, 10, n % 3));
+    while (qsts[2].dq_cons != 3) @(posedge clk);
+    repeat (400) @(posedge clk);
+    changed = make_set(1'b0, 24, 'h864CFB, 11, 7, 6, 5, 4);
+    changed.ext_scale = 4'd3;
+    psets[10] <= changed;
+    @(posedge clk);
+    post(Job::create(2, 1024, 3, 10, 0));
+    repeat (400) @(posedge clk);
+    changed.valid = 1'b1;
+    psets[10] <= changed;
+    @(posedge clk);
+    post(Job::create(2, 1024, 3, 10, 1));
+    repeat (400) @(posedge clk);
+    hold_jobs = 1'b0;
+    drain("snapshot");
+    psets[10] <= make_set(1'b1, 16, 'h1021, 9, 3, 13, 27, 5);
+    finish_case("parameter set rewritten after the check", start_errors);
+  endtask
+
+  task automatic case_ring_full();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: small rings and a slow consumer", cycle);
+    reset_all();
+    qcfg[3].cq_log2 <= 4'd2;
+    qcfg[3].dq_log2 <= 4'd2;
+    qcfg[0].cq_log2 <= 4'd0;
+    hold_consume[3] = 1'b1;
+    @(posedge clk);
+    begin
+      for (int n = 0; n < 14; n++) post(Job::random(3, 30, 0));
+      for (int n = 0; n < 10; n++) post(Job::random(0, 30, 0));
+      begin
+        longint waited;
+        waited = 0;
+        while (qsts[3].cq_prod != 3 && waited < 100000) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (2000) @(posedge clk);
+        if (qsts[3].cq_prod != 3)
+          fail($sformatf("queue 3 published %0d records into a ring of 4", qsts[3].cq_prod));
+        hold_consume[3] = 1'b0;
+      end
+    end
+    drain("ring full");
+    finish_case("small rings and a slow consumer", start_errors);
+  endtask
+
+  task automatic case_failures();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: input failures and collisions", cycle);
+    reset_all();
+    begin
+      for (int n = 0; n < 40; n++) post(Job::random(0, 0, 50));
+      for (int n = 0; n < 40; n++) post(Job::random(2, 10, 50));
+    end
+    drain("failures");
+    finish_case("input failures and collisions", start_errors);
+  endtask
+
+  task automatic case_write_errors();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: record write errors", cycle);
+    reset_all();
+    write_error_rate = 15;
+    for (int n = 0; n < 40; n++) post(Job::random(1, 20, 10));
+    drain("write errors");
+    finish_case("record write errors", start_errors);
+  endtask
+
+  task automatic case_disable();
+    int start_errors;
+    logic [RING_IDX_W-1:0] cons_at_stop;
+    start_errors = errors;
+    $display("[%0d] case: queue disabled in mid-traffic", cycle);
+    reset_all();
+    begin
+      for (int n = 0; n < 30; n++) post(Job::create(1, 256, 2, 0, 0));
+      begin
+        while (qsts[1].cq_prod < 6) @(posedge clk);
+        qcfg[1].enable <= 1'b0;
+        disabled_since = cycle;
+        disabled_queue = 1;
+        repeat (600) @(posedge clk);
+        cons_at_stop = qsts[1].dq_cons;
+        repeat (1500) @(posedge clk);
+        if (qsts[1].dq_cons != cons_at_stop) fail("disabled queue kept fetching");
+        if (!qsts[1].busy) fail("disabled queue with fetched descriptors is not busy");
+        disabled_queue = -1;
+        qcfg[1].enable <= 1'b1;
+      end
+    end
+    drain("disable");
+    finish_case("queue disabled in mid-traffic", start_errors);
+  endtask
+
+  task automatic case_reset_traffic();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: reset in mid-traffic", cycle);
+    reset_all();
+    write_delay_max = 100;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int n = 0; n < 8; n++) post(Job::random(q, 20, 20));
+    end
+    repeat (700) @(posedge clk);
+    reset_all();
+    load_sets();
+    for (int n = 0; n < 6; n++) post(Job::create(0, 512, 2, 0, 1));
+    for (int n = 0; n < 6; n++) post(Job::random(2, 30, 20));
+    drain("reset");
+    finish_case("reset in mid-traffic", start_errors);
+  endtask
+
+  task automatic case_random();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: random traffic on every queue", cycle);
+    reset_all();
+    write_delay_max  = 80;
+    write_error_rate = 3;
+    lead_time <= 16'($urandom_range(0, 3000));
+    qcfg[2].cq_log2 <= 4'd3;
+    qcfg[1].dq_log2 <= 4'd3;
+    begin
+      for (int n = 0; n < 60; n++) post(Job::random(0, 15, 10));
+      for (int n = 0; n < 60; n++) post(Job::random(1, 15, 10));
+      for (int n = 0; n < 60; n++) post(Job::random(2, 15, 10));
+      for (int n = 0; n < 60; n++) post(Job::random(3, 15, 10));
+      begin
+        repeat (3000) @(posedge clk);
+        hold_consume[2] = 1'b1;
+        repeat (2000) @(posedge clk);
+        hold_consume[2] = 1'b0;
+      end
+    end
+    drain("random");
+    finish_case("random traffic on every queue", start_errors);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    cycle  = 0;
+    // Start high so that the first reset has an edge
+    rst_n  = 1'b1;
+    #1 rst_n = 1'b0;
+    hold_jobs = 1'b0;
+    hold_consume = '0;
+    lead_time = LEAD_TIME_RESET;
+    for (int q = 0; q < NUM_QUEUES; q++) qcfg[q] = '0;
+    for (int n = 0; n < NUM_PSETS; n++) psets[n] = '0;
+    $display("Scheduler unit test: %0d engines, %0d lanes, seed %0d", NUM_ENGINES, NUM_LANES, seed);
+    load_sets();
+    case_good_jobs();
+    case_checks();
+    case_crc_poly();
+    case_reorder_full();
+    case_slow_writes();
+    case_priority();
+    case_snapshot();
+    case_ring_full();
+    case_failures();
+    case_write_errors();
+    case_disable();
+    case_reset_traffic();
+    case_random();
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish(0);
+  end
+
+endmodule
