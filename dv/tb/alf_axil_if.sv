@@ -1,0 +1,29 @@
+// Register port bundle
+
+interface alf_axil_if (
+    input logic clk,
+    input logic rst_n
+);
+  import alf_pkg::*;
+
+  logic [AXIL_ADDR_W-1:0] awaddr;
+  logic [            2:0] awprot;
+  logic                   awvalid;
+  logic                   awready;
+  logic [AXIL_DATA_W-1:0] wdata;
+  logic [            3:0] wstrb;
+  logic                   wvalid;
+  logic                   wready;
+  logic [            1:0] bresp;
+  logic                   bvalid;
+  logic                   bready;
+  logic [AXIL_ADDR_W-1:0] araddr;
+  logic [            2:0] arprot;
+  logic                   arvalid;
+  logic                   arready;
+  logic [AXIL_DATA_W-1:0] rdata;
+  logic [            1:0] rresp;
+  logic                   rvalid;
+  logic                   rready;
+
+endinterface

@@ -1,0 +1,8 @@
+// Clock and reset bundle
+
+interface alf_ctl_if (
+    input logic clk
+);
+  logic rst_n;
+
+endinterface

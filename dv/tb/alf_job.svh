@@ -1,0 +1,168 @@
+// Job description and expectation
+
+typedef enum int {
+  FAULT_NONE,
+  FAULT_DELAY,
+  FAULT_STALL,
+  FAULT_SKIP,
+  FAULT_SHORT,
+  FAULT_LONG,
+  FAULT_MISLABEL,
+  FAULT_BAD_CHECK,
+  FAULT_STOP,
+  FAULT_LATE,
+  FAULT_UNANSWERED,
+  FAULT_CUT
+} fault_e;
+
+typedef struct {
+  bit valid;
+  int ext_scale;
+  int crc_len;
+  int unsigned crc_poly;
+  int p;
+  int s[4];
+  int unsigned data_mask[ALF_NUM_RATES];
+  int unsigned parity_mask[ALF_NUM_RATES];
+  int period[ALF_NUM_RATES];
+} pset_t;
+
+class alf_job;
+  // Descriptor fields
+  int q;
+  int unsigned tag;
+  int op = ALF_OP_DECODE;
+  int pset;
+  int rate;
+  int max_iter = 4;
+  bit et;
+  bit harq_combine;
+  bit harq_store;
+  int k = 1024;
+  int llr_scale = 16;
+  longint unsigned out_addr;
+  longint unsigned harq_src;
+  longint unsigned harq_dst;
+  int unsigned ctrl_extra;
+  int unsigned block_extra;
+  int unsigned word_0c;
+  int unsigned tail_word[6];
+
+  // Stimulus
+  int mode;
+  int snr_cdb = 300;
+  int seed = 1;
+  fault_e fault = FAULT_NONE;
+  int fault_amount;
+  bit read_error;
+  bit out_error;
+
+  // Expectation
+  int slot;
+  pset_t ps;
+  int check_status = -1;
+  bit [15:0] allowed;
+  int model_status = -1;
+  int iterations;
+  int clip_count;
+  int nonzero_count;
+  byte unsigned hd_bytes[];
+  byte tx[];
+  int tx_len;
+  int bound;
+  int buf_bytes;
+
+  // Tracking
+  longint fetch_cycle = -1;
+  longint req_cycle = -1;
+  longint input_end_cycle = -1;
+  longint submit_cycle = -1;
+  longint done_cycle = -1;
+  bit written[];
+  int written_count;
+  int req_id = -1;
+  int seen_status = -1;
+
+  function int unsigned ctrl_word();
+    int unsigned word;
+    word = (int'(op) & 'hF) | ((pset & 'hF) << ALF_DESC_PSET_SHIFT) |
+        ((rate & 'h7) << ALF_DESC_RATE_SHIFT) | ((max_iter & 'h1F) << ALF_DESC_MAX_ITER_SHIFT);
+    if (et) word |= ALF_DESC_ET;
+    if (harq_combine) word |= ALF_DESC_HARQ_COMBINE;
+    if (harq_store) word |= ALF_DESC_HARQ_STORE;
+    return word | ctrl_extra;
+  endfunction
+
+  function int unsigned block_word();
+    return (k & 'hFFFF) | ((llr_scale & 'hFF) << ALF_DESC_LLR_SCALE_SHIFT) | block_extra;
+  endfunction
+
+  // Pack the 64-byte descriptor, byte 0 in bits 7:0
+  function bit [511:0] encode();
+    bit [511:0] line;
+    line = '0;
+    line[31:0] = tag;
+    line[63:32] = ctrl_word();
+    line[95:64] = block_word();
+    line[127:96] = word_0c;
+    line[191:128] = out_addr;
+    line[255:192] = harq_src;
+    line[319:256] = harq_dst;
+    for (int i = 0; i < 6; i++) line[320+32*i+:32] = tail_word[i];
+    return line;
+  endfunction
+
+  function bit decodes();
+    return allowed[ALF_ST_OK] || allowed[ALF_ST_CRC_FAIL] || allowed[ALF_ST_NO_CRC];
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d iter %0d et %0d mode %0d fault %s",
+        tag,
+        q,
+        slot,
+        k,
+        pset,
+        rate,
+        max_iter,
+        et,
+        mode,
+        fault.name()
+    );
+  endfunction
+endclass
+
+// Greatest common divisor
+function automatic int gcd(int a, int b);
+  int t;
+  while (b != 0) begin
+    t = a % b;
+    a = b;
+    b = t;
+  end
+  return a;
+endfunction
+
+// Decode bound T(K, I) of the interface specification
+function automatic int decode_time(int k, int iters, int lanes);
+  int windows;
+  int half_steps;
+  windows = k / 32;
+  if (windows > lanes) windows = lanes;
+  if (windows < 1) return 0;
+  half_steps = k / (2 * windows);
+  return 2 * iters * (half_steps + 16) + 40;
+endfunction
+
+// Check word of an input request
+function automatic int check_word_of(int epoch, int id);
+  int reversed;
+  reversed = 0;
+  for (int b = 0; b < 8; b++) if (id[b]) reversed |= 1 << (7 - b);
+  return (epoch ^ reversed ^ ALF_CHECK_SALT) & 'hFF;
+endfunction
+
+function automatic bit decoded_status(int status);
+  return status == ALF_ST_OK || status == ALF_ST_CRC_FAIL || status == ALF_ST_NO_CRC;
+endfunction

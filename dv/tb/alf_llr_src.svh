@@ -1,0 +1,335 @@
+// LLR stream source
+
+class alf_llr_src;
+  typedef struct {
+    int id;
+    int check;
+    int q;
+    int unsigned tag;
+    longint unsigned cycle;
+  } req_t;
+
+  typedef struct {
+    int id;
+    int check;
+    int llrs;
+  } inject_t;
+
+  stream_vif_t vif;
+  alf_job plans[int unsigned];
+  req_t reqs[$];
+  req_t stale[$];
+  inject_t inject_q[$];
+  req_t current;
+  bit busy;
+  int req_log_queue[$];
+  int unsigned req_log_tag[$];
+
+  int req_ready_pct = 80;
+  int valid_pct = 80;
+  int epoch;
+  int timeout_cycles = ALF_INPUT_TIMEOUT_RESET;
+  int timeout_margin = 64;
+  bit hold;
+  int answered;
+  int packets_drained;
+  int requests_total;
+
+  function new(stream_vif_t vif);
+    this.vif = vif;
+  endfunction
+
+  function bit coin(int pct);
+    return int'($urandom_range(99)) < pct;
+  endfunction
+
+  task drive_idle();
+    vif.llr_req_ready <= 1'b0;
+    vif.llr_tvalid <= 1'b0;
+    vif.llr_tdata <= '0;
+    vif.llr_tkeep <= '0;
+    vif.llr_tlast <= 1'b0;
+    vif.llr_tuser <= '0;
+    vif.bit_req_ready <= 1'b0;
+    vif.bit_tvalid <= 1'b0;
+    vif.bit_tdata <= '0;
+    vif.bit_tlast <= 1'b0;
+    vif.bit_tuser <= '0;
+    vif.cod_tready <= 1'b0;
+  endtask
+
+  function void register(alf_job job);
+    plans[job.tag] = job;
+  endfunction
+
+  // Packets meant for requests that a reset abandoned
+  function void inject_stale();
+    foreach (stale[i]) begin
+      inject_t pkt;
+      pkt.id = stale[i].id;
+      pkt.check = stale[i].check;
+      pkt.llrs = 64 + int'($urandom_range(200));
+      inject_q.push_back(pkt);
+    end
+    stale.delete();
+  endfunction
+
+  function void inject_unknown(int id, int llrs);
+    inject_t pkt;
+    pkt.id = id;
+    pkt.check = check_word_of(epoch, id);
+    pkt.llrs = llrs;
+    inject_q.push_back(pkt);
+  endfunction
+
+  // Request channel
+  task req_loop();
+    bit was_reset;
+    was_reset = 1'b1;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        if (!was_reset) begin
+          if (busy) stale.push_back(current);
+          foreach (reqs[i]) stale.push_back(reqs[i]);
+          reqs.delete();
+          busy = 1'b0;
+        end
+        was_reset = 1'b1;
+        vif.llr_req_ready <= 1'b0;
+        vif.bit_req_ready <= 1'b0;
+        vif.cod_tready <= 1'b0;
+        continue;
+      end
+      was_reset = 1'b0;
+      if (vif.llr_req_valid && vif.llr_req_ready)
+        accept(vif.llr_req_id, vif.llr_req_check, vif.llr_req_queue, vif.llr_req_tag);
+      vif.llr_req_ready <= coin(req_ready_pct);
+      vif.bit_req_ready <= 1'b1;
+      vif.cod_tready <= 1'b1;
+    end
+  endtask
+
+  function void accept(int id, int check, int q, int unsigned tag);
+    req_t req;
+    req.id = id;
+    req.check = check;
+    req.q = q;
+    req.tag = tag;
+    req.cycle = now_cycle;
+    requests_total++;
+    req_log_queue.push_back(q);
+    req_log_tag.push_back(tag);
+    if (check != check_word_of(epoch, id))
+      alf_log::fail($sformatf(
+                    "request ID %0d carries check word 0x%02h, expected 0x%02h",
+                    id,
+                    check,
+                    check_word_of(
+                        epoch, id
+                    )
+                    ));
+    foreach (reqs[i])
+    if (reqs[i].id == id) alf_log::fail($sformatf("request ID %0d issued twice", id));
+    if (busy && current.id == id) alf_log::fail($sformatf("request ID %0d issued twice", id));
+    if (!plans.exists(tag)) alf_log::fail($sformatf("request for unknown tag 0x%08h", tag));
+    else begin
+      alf_job job = plans[tag];
+      if (job.q != q)
+        alf_log::fail($sformatf(
+                      "request for tag 0x%08h names queue %0d, job is on queue %0d", tag, q, job.q
+                      ));
+      if (job.req_cycle >= 0) alf_log::fail($sformatf("second request for tag 0x%08h", tag));
+      if (job.check_status >= 0)
+        alf_log::fail($sformatf("request for a job that should fail its checks: %s", job.describe()
+                      ));
+      job.req_cycle = longint'(now_cycle);
+      job.req_id = id;
+    end
+    reqs.push_back(req);
+  endfunction
+
+  // One beat; ok is 0 when a reset cut it off
+  task send_beat(input bit [511:0] data, input bit [63:0] keep, input bit last,
+                 input bit [15:0] user, output bit ok);
+    ok = 1'b0;
+    while (!coin(
+        valid_pct
+    )) begin
+      vif.llr_tvalid <= 1'b0;
+      @(posedge vif.clk);
+      if (!vif.rst_n) return;
+    end
+    vif.llr_tvalid <= 1'b1;
+    vif.llr_tdata  <= data;
+    vif.llr_tkeep  <= keep;
+    vif.llr_tlast  <= last;
+    vif.llr_tuser  <= user;
+    do begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.llr_tvalid <= 1'b0;
+        return;
+      end
+    end while (!vif.llr_tready);
+    vif.llr_tvalid <= 1'b0;
+    ok = 1'b1;
+  endtask
+
+  // Send llrs values (the job's LLRs, then random ones), optionally without TLAST
+  task send_packet(input int id, input int check, input alf_job job, input int llrs,
+                   input bit with_last, input int stall_beat, input int stall_cycles,
+                   output bit ok);
+    int beats;
+    bit [511:0] data;
+    bit [63:0] keep;
+    bit [15:0] user;
+    int count;
+    user = {8'(check), 8'(id)};
+    beats = (llrs + 63) / 64;
+    ok = 1'b1;
+    for (int b = 0; b < beats; b++) begin
+      count = (b == beats - 1) ? llrs - 64 * b : 64;
+      for (int i = 0; i < 64; i++) begin
+        int index = 64 * b + i;
+        if (i < count && job != null && index < job.tx_len) data[8*i+:8] = job.tx[index];
+        else data[8*i+:8] = 8'($urandom);
+      end
+      if (b == beats - 1) keep = (count == 64) ? '1 : (64'(1) << count) - 64'(1);
+      else keep = {$urandom, $urandom};
+      if (b == stall_beat) begin
+        repeat (stall_cycles) begin
+          @(posedge vif.clk);
+          if (!vif.rst_n) begin
+            ok = 1'b0;
+            return;
+          end
+        end
+      end
+      send_beat(data, keep, with_last && (b == beats - 1), user, ok);
+      if (!ok) return;
+    end
+  endtask
+
+  // Idle until the request has certainly timed out
+  task wait_timeout(output bit ok);
+    int ready_cycles;
+    ready_cycles = 0;
+    ok = 1'b1;
+    vif.llr_tvalid <= 1'b0;
+    while (ready_cycles < timeout_cycles + timeout_margin) begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        ok = 1'b0;
+        return;
+      end
+      if (vif.llr_tready) ready_cycles++;
+    end
+  endtask
+
+  task answer(req_t req, alf_job job);
+    bit ok;
+    int llrs;
+    int beats;
+    llrs = job.tx_len;
+    beats = (llrs + 63) / 64;
+    ok = 1'b1;
+    case (job.fault)
+      FAULT_NONE: send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok);
+      FAULT_DELAY: begin
+        repeat (job.fault_amount) @(posedge vif.clk);
+        send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok);
+      end
+      FAULT_STALL: send_packet(req.id, req.check, job, llrs, 1'b1, beats / 2, job.fault_amount, ok);
+      FAULT_SKIP: ;
+      FAULT_SHORT: begin
+        int short_llrs = llrs - job.fault_amount;
+        if (short_llrs < 1) short_llrs = 1;
+        send_packet(req.id, req.check, job, short_llrs, 1'b1, -1, 0, ok);
+      end
+      FAULT_LONG: send_packet(req.id, req.check, job, llrs + job.fault_amount, 1'b1, -1, 0, ok);
+      FAULT_MISLABEL: begin
+        int wrong_id = req.id ^ 'h80;
+        send_packet(wrong_id, check_word_of(epoch, wrong_id), job, llrs, 1'b1, -1, 0, ok);
+        packets_drained++;
+      end
+      FAULT_BAD_CHECK: begin
+        send_packet(req.id, req.check ^ 'h01, job, llrs, 1'b1, -1, 0, ok);
+        packets_drained++;
+      end
+      FAULT_STOP: begin
+        send_packet(req.id, req.check, job, (beats / 2 + 1) * 64, 1'b0, -1, 0, ok);
+        if (ok) wait_timeout(ok);
+      end
+      FAULT_LATE: begin
+        wait_timeout(ok);
+        job.input_end_cycle = longint'(now_cycle);
+        if (ok) send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok);
+        packets_drained++;
+      end
+      FAULT_UNANSWERED: wait_timeout(ok);
+      FAULT_CUT: send_packet(req.id, req.check, job, (beats / 2) * 64, 1'b0, -1, 0, ok);
+      default: ;
+    endcase
+    if (job.input_end_cycle < 0 || job.fault != FAULT_LATE)
+      job.input_end_cycle = longint'(now_cycle);
+  endtask
+
+  // Stream channel, answers in request order
+  task stream_loop();
+    forever begin
+      bit ok;
+      @(posedge vif.clk);
+      vif.llr_tvalid <= 1'b0;
+      if (!vif.rst_n) continue;
+      if (inject_q.size() > 0) begin
+        inject_t pkt = inject_q.pop_front();
+        send_packet(pkt.id, pkt.check, null, pkt.llrs, 1'b1, -1, 0, ok);
+        packets_drained++;
+        continue;
+      end
+      if (hold || reqs.size() == 0) continue;
+      current = reqs.pop_front();
+      busy = 1'b1;
+      if (plans.exists(current.tag)) begin
+        alf_job job = plans[current.tag];
+        answer(current, job);
+        alf_log::note($sformatf(
+                      "request ID %0d (tag 0x%08h, queue %0d) answered, %0d LLRs, %s",
+                      current.id,
+                      current.tag,
+                      current.q,
+                      job.tx_len,
+                      job.fault.name()
+                      ));
+      end
+      busy = 1'b0;
+      answered++;
+    end
+  endtask
+
+  // One beat on the bit stream, which must be accepted and dropped
+  task send_bit_beat(output bit ok);
+    int cycles;
+    ok = 1'b0;
+    vif.bit_tvalid <= 1'b1;
+    vif.bit_tdata  <= {$urandom, $urandom};
+    vif.bit_tlast  <= 1'b1;
+    vif.bit_tuser  <= 16'($urandom);
+    cycles = 0;
+    do begin
+      @(posedge vif.clk);
+      cycles++;
+    end while (!vif.bit_tready && cycles < 100);
+    ok = vif.bit_tready;
+    vif.bit_tvalid <= 1'b0;
+  endtask
+
+  task run();
+    drive_idle();
+    fork
+      req_loop();
+      stream_loop();
+    join_none
+  endtask
+endclass
