@@ -99,6 +99,42 @@ void alf_float_decode(const alf_code_t *c, const double *ys, const double *yp1, 
                       int iterations, double ext_scale, uint8_t *hd);
 void alf_awgn_qpsk(const int8_t *bits, int n, double es_n0_db, uint64_t *seed, double *llr);
 
+/* Class check of the engine and window count of a job */
+int alf_ilv_contention_free(const alf_code_t *c);
+int alf_windows_of(const alf_code_t *c);
+
+/* Stimulus modes and quantization */
+enum {
+  ALF_MODE_AWGN = 0,
+  ALF_MODE_NOISELESS = 1,
+  ALF_MODE_ERASURE = 2,
+  ALF_MODE_SAT_TRUE = 3,
+  ALF_MODE_SAT_RANDOM = 4,
+  ALF_MODE_SAT_WRONG = 5
+};
+
+#define ALF_LLR8_PER_AMPLITUDE 32
+#define ALF_LLR_SCALE_AWGN 4
+
+/* Stimulus and packet rate recovery */
+uint64_t alf_rand64(uint64_t *state);
+double alf_es_n0_sigma2(double es_n0_db);
+void alf_quantize_llr8(const double *llr, int n, double es_n0_db, int8_t *x);
+int alf_make_block(const alf_code_t *c, uint64_t seed, double es_n0_db, int mode, uint8_t *info,
+                   int8_t *tx);
+void alf_rate_recover(const alf_code_t *c, const int8_t *tx, int8_t *chan, int *clip_count,
+                      int *nonzero_count);
+
+/* Metric range statistics of the decoder */
+typedef struct {
+  int64_t max_spread;
+  int64_t max_candidate;
+  int64_t vectors;
+} alf_metric_stats_t;
+
+void alf_metric_stats_enable(int enable);
+void alf_metric_stats_get(alf_metric_stats_t *stats);
+
 #ifdef __cplusplus
 }
 #endif

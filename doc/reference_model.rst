@@ -1,0 +1,141 @@
+Reference model
+===============
+
+The reference model is a C implementation of the code and the fixed-point decoder of the algorithm specification. It is written from the specification alone, and every testbench takes its expected values from it. The fixed-point part is bit-exact with the RTL. It keeps state metrics as exact 64-bit integers, which the algorithm specification shows to be equivalent to the 12-bit modulo metrics of the lanes. A floating-point decoder and an AWGN channel sit beside it for the error-rate measurement.
+
+The sources are in ``dv/model``:
+
+===========================  ===============================================================
+File                         Contents
+===========================  ===============================================================
+``alf_model.h``              the C interface
+``alf_model.c``              interleaver, encoder, puncturing, CRC, rate recovery, decoder
+``alf_float.c``              random numbers, AWGN channel, stimulus, floating-point decoder
+``alf_dpi.c``                job handles for SystemVerilog testbenches
+``alf_model_dpi_pkg.sv``     the DPI imports, package ``alf_model_dpi_pkg``
+``alf_model_dpi_test.sv``    a smoke test that calls every import once
+``test_model.c``             the model self test
+``alf_fer.c``                the fixed-point loss measurement
+``model.mk``                 make targets
+===========================  ===============================================================
+
+Running the model
+-----------------
+
+Run the targets from the repository root. Outputs go to ``build/model``.
+
+============================================  ============================================================
+Command                                       What it does
+============================================  ============================================================
+``make -f dv/model/model.mk model-test``      builds and runs the self test in a few seconds
+``make -f dv/model/model.mk model-dpi-test``  builds the DPI package with Verilator and calls every function
+``make -f dv/model/model.mk fer``             measures the fixed-point loss, a few minutes on 8 free cores
+============================================  ============================================================
+
+Every test prints its progress and ends with a line ``N passed, N failed``. The exit code is non-zero on any failure.
+
+Decoder model
+-------------
+
+The decoder works one radix-2 trellis step at a time, because two radix-2 steps give exactly the numbers of one radix-4 step. A half-iteration first reads Lu, Lp and ys for every step and only then runs the windows, so no window sees a value written in the same half-iteration. Each of the M = min(L, K/32) windows runs its forward recursion from A(w), its backward recursion from B(w) and then its LLRs, extrinsic values and, in D2, hard decisions. The boundary metrics that a window leaves are handed to its neighbours for the same half-iteration of the next iteration, and D1 and D2 keep separate sets. The first iteration starts every window from all-zero metrics.
+
+D1 writes sat(e + ys) and D2 writes sat(e) into the one extrinsic array, and the value e is not saturated before ys is added. The stopping rule, the CRC and the status follow the algorithm specification. In addition to the statuses OK, CRC_FAIL and NO_CRC, ``alf_decode`` returns ILV_COLLISION, with no iterations and all-zero hard decisions, when (P*l + S(l)) mod 4 is not one to one. It also returns PSET_INVALID when P is not coprime with K and K_INVALID for a K that is a multiple of 7 or that M does not split into windows of an even length. Those two cases never reach a hardware engine, and the model only refuses them.
+
+The radix-4 functions ``alf_r4_fwd``, ``alf_r4_bwd`` and ``alf_r4_llr`` take two trellis steps at once (index 0 is the even step). The lane testbench uses them. ``alf_r4_llr`` takes alpha at step 2c and beta at step 2c+2, subtracts the state-0 metric of each vector as the LLR units do, and maximizes over the 32 paths of the two steps.
+
+Using the model over DPI
+------------------------
+
+Import ``alf_model_dpi_pkg`` and add the three C files and the package to the Verilator command line. Verilator compiles the C files as C++, so the sources stay in the common subset of C11 and C++17, and it needs the header directory as an absolute path:
+
+::
+
+    verilator --binary --timing ... -CFLAGS "-I$(CURDIR)/dv/model" \
+      dv/model/alf_model_dpi_pkg.sv <testbench> \
+      dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c
+
+A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
+
+===============================  ==============================================================================
+Function                         Use
+===============================  ==============================================================================
+``alf_dpi_pi``                   pi(i) of the job's permutation
+``alf_dpi_ilv_bijective``        1 when pi is a bijection, tested position by position
+``alf_dpi_ilv_contention_free``  1 when (P*l + S(l)) mod 4 is one to one
+``alf_dpi_tx_len``               number of LLRs in the job's packet
+``alf_dpi_make_block``           random info bits with CRC, encoding, puncturing and 8-bit LLRs
+``alf_dpi_tx_llr``               LLR j of the packet, ``alf_dpi_set_tx_llr`` overwrites it
+``alf_dpi_info_bit``             info bit i, CRC included
+``alf_dpi_run``                  rate recovery of the packet and the whole decode, returns the status
+``alf_dpi_hd``                   hard decision i of the last decode or half-iteration
+``alf_dpi_iterations``           iterations used
+``alf_dpi_clip_count``           clipped LLRs of the packet, saturating at 65,535
+``alf_dpi_nonzero_count``        non-zero channel values of the packet, saturating at 65,535
+``alf_dpi_ys``                   channel values after rate recovery, also ``_yp1`` and ``_yp2``
+``alf_dpi_set_chan``             overwrites the three channel values of position i
+``alf_dpi_dec_start``            starts a decode from the current channel values
+``alf_dpi_dec_half``             runs the next half-iteration, D1 first
+``alf_dpi_dec_ext``              extrinsic memory E(i) after the last half-iteration
+``alf_dpi_dec_hd``               hard decision i after the last D2
+``alf_dpi_decode_chan``          whole decode from the current channel values, returns the status
+``alf_dpi_r4_fwd``               two forward trellis steps, also ``_r4_bwd`` and ``_r4_llr``
+``alf_dpi_ext_value``            sat(floor(((L - Lu) * f + 4) / 8) + ls)
+``alf_dpi_crc_pass``             CRC check of the current hard decisions
+===============================  ==============================================================================
+
+Stimulus
+--------
+
+``alf_dpi_make_block``           draws its bits and noise from a splitmix64 generator seeded by ``seed``, and the Gaussian noise uses the polar method with the model's own logarithm. The stimulus of a seed is therefore the same on every machine and C library. The mode selects the LLRs of the packet:
+
+====  ===========================================================================
+Mode  LLRs
+====  ===========================================================================
+0     QPSK over AWGN at Es/N0 given in hundredths of a dB
+1     noiseless, +64 for a 0 and -64 for a 1
+2     all 0 (an erasure of the block)
+3     saturated with the transmitted sign, +127 for a 0 and -128 for a 1
+4     saturated with random signs
+5     saturated with the sign opposite to the transmitted bit
+====  ===========================================================================
+
+QPSK carries two consecutive coded bits on the I and Q axes with amplitude 1 each, so Es/N0 = 1/sigma^2 with sigma^2 the noise variance per axis, and Eb/N0 = Es/N0 / (2R). The 8-bit LLR of a received value y is
+
+    x = clamp(round(32 * y), -128, 127),
+
+with rounding half away from zero. This is the exact LLR 2y/sigma^2 multiplied by 16 sigma^2, and a common factor does not change a Max-Log-MAP decision, so the quantization costs nothing beyond its step and its clip level. An ``llr_scale`` of 4 maps the amplitude 1 to the channel value 8 and clips at about 3.9. It is the right choice for rates up to 1/2. At R = 8/9 the noise is smaller and an ``llr_scale`` of 8 (amplitude 1 to 16, clip at about 1.9) gives the lower error rate. Both settings put the clip level near the amplitude plus two noise standard deviations at a FER of 1e-2. Note that mode 1 clips every value with ``llr_scale`` 8 or above.
+
+Self test
+---------
+
+The self test takes its expected values from outside the model or from a second implementation in the test itself:
+
+- the permutation P = 9, S = [3, 13, 27, 5] at K = 128 at eight positions computed by hand, its bijection, and permutations that are not bijections,
+- packet lengths of 192 at K = 128 and R = 2/3 and of 9,216 at K = 8,192 and R = 8/9, and a puncturing round trip,
+- the circulation state and both parity sequences against a shift-register encoder for eight block lengths, and no circulation state at K = 896,
+- the CRC-16/CCITT-FALSE check value 0x29B1 and the CRC-8/SAE-J1850 check value (without its final inversion) over "123456789",
+- scale, clip and extrinsic values worked by hand, and the clip and non-zero counts of a packet,
+- the radix-4 functions against two radix-2 steps of the test's own trellis over 20,000 random cases,
+- the decoder against a radix-4 decoder built from the lane functions, bit-exact over six iterations,
+- noiseless, saturated, erased and opposite-sign blocks, early termination, NO_CRC and ILV_COLLISION,
+- the largest state-metric spread (at most 945) and the largest LLR-unit candidate relative to state 0 (at most 2,268) over random, AWGN and all-saturated inputs.
+
+The largest values seen are a spread of 313 and a candidate of 942.
+
+Fixed-point loss
+----------------
+
+``make -f dv/model/model.mk fer`` sends the same QPSK AWGN frames through the floating-point decoder and the fixed-point model. The conditions are K = 1,024, R = 1/3 and 8/9, 8 iterations, early termination off, no CRC and an extrinsic scale of 6 (0.75). The permutation is P = 429, S = [3, 13, 27, 5]. It is contention-free and coprime with K, and its spread is 38, where P = 9 reaches only 8 at this length and gives a flat error-rate curve. The floating-point decoder is the scaled Max-Log-MAP over the whole circular trellis, with one warm-up lap of each recursion instead of windows, on the unquantized LLRs. The fixed-point model runs with 32 lanes, so with 32 windows of 32 steps. A third column runs the fixed-point model with one window to separate the window loss from the quantization loss. Each rate is swept upwards in steps of 0.25 dB until every decoder is below a FER of 1e-2. At each point the frames are shared among eight worker processes, and a decoder stops once it has 100 frame errors or 30,000 frames have run. The Eb/N0 at a FER of 1e-2 is interpolated linearly in log(FER) between the two points around it. The target passes when the fixed-point model needs at most 0.2 dB more than the floating-point decoder. Optional arguments of ``build/model/alf_fer`` set the worker count, the error count and the frame limit of a point.
+
+The table gives the Eb/N0 at a FER of 1e-2 as measured by ``make -f dv/model/model.mk fer``.
+
+======  ==============  ===========  =====================  ================  ======
+Rate    Floating point  Fixed point  Fixed point, 1 window  Fixed-point loss  Target
+======  ==============  ===========  =====================  ================  ======
+1/3     0.826 dB        0.965 dB     0.832 dB               0.138 dB          met
+8/9     4.430 dB        4.847 dB     4.481 dB               0.417 dB          missed
+======  ==============  ===========  =====================  ================  ======
+
+The loss at R = 8/9 misses the 0.2 dB target of the requirements. The one-window column shows that quantization costs only about 0.05 dB and that the rest comes from the 32-step windows. Their boundaries start from zeros in the first iteration and later only from the metrics of the previous iteration, and a heavily punctured code needs a longer run to settle its state metrics. At R = 1/3 the windows cost about 0.13 dB.
+
+The measurement used 11 minutes of processor time in all, so it takes a few minutes on 8 free cores.

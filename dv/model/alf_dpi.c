@@ -1,0 +1,272 @@
+/* Reference model DPI layer */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "alf_model.h"
+
+/* Verilator compiles this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef struct {
+  alf_code_t code;
+  int tx_len;
+  uint8_t info[ALF_K_MAX];
+  int8_t tx[3 * ALF_K_MAX];
+  int8_t ys[ALF_K_MAX];
+  int8_t yp1[ALF_K_MAX];
+  int8_t yp2[ALF_K_MAX];
+  uint8_t hd[ALF_K_MAX];
+  int iterations;
+  int status;
+  int clip_count;
+  int nonzero_count;
+  alf_decoder_t *dec;
+} alf_dpi_job_t;
+
+/* Index guards */
+static int in_range(int i, int n) { return i >= 0 && i < n; }
+
+/* Stop at once on a null handle, which a failed job_new returns */
+static alf_dpi_job_t *job_of(void *handle) {
+  if (handle == NULL) {
+    fprintf(stderr, "alf_dpi: null job handle\n");
+    abort();
+  }
+  return (alf_dpi_job_t *)handle;
+}
+
+void *alf_dpi_job_new(int k, int lanes, int p, int s0, int s1, int s2, int s3, int data_mask,
+                      int parity_mask, int period, int ext_scale, int crc_poly, int crc_len,
+                      int max_iter, int et_en, int llr_scale) {
+  alf_dpi_job_t *job;
+
+  if (k <= 0 || k > ALF_K_MAX || period < 1 || period > 16) return NULL;
+  job = (alf_dpi_job_t *)calloc(1, sizeof(*job));
+  if (job == NULL) return NULL;
+
+  job->code.k = k;
+  job->code.lanes = lanes;
+  job->code.p = p;
+  job->code.s[0] = s0;
+  job->code.s[1] = s1;
+  job->code.s[2] = s2;
+  job->code.s[3] = s3;
+  job->code.data_mask = (uint16_t)data_mask;
+  job->code.parity_mask = (uint16_t)parity_mask;
+  job->code.period = period;
+  job->code.ext_scale = ext_scale;
+  job->code.crc_poly = (uint32_t)crc_poly;
+  job->code.crc_len = crc_len;
+  job->code.max_iter = max_iter;
+  job->code.et_en = et_en;
+  job->code.llr_scale = llr_scale;
+  job->tx_len = alf_tx_len(&job->code);
+  return job;
+}
+
+void alf_dpi_job_free(void *handle) {
+  alf_dpi_job_t *job = (alf_dpi_job_t *)handle;
+
+  if (job == NULL) return;
+  alf_decoder_free(job->dec);
+  free(job);
+}
+
+int alf_dpi_pi(void *handle, int i) {
+  alf_dpi_job_t *job = job_of(handle);
+  return alf_pi(&job->code, i);
+}
+
+int alf_dpi_ilv_bijective(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  return alf_ilv_bijective(&job->code);
+}
+
+int alf_dpi_ilv_contention_free(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  return alf_ilv_contention_free(&job->code);
+}
+
+int alf_dpi_tx_len(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  return job->tx_len;
+}
+
+void alf_dpi_make_block(void *handle, int seed, int es_n0_centi_db, int mode) {
+  alf_dpi_job_t *job = job_of(handle);
+
+  alf_make_block(&job->code, (uint64_t)(uint32_t)seed, es_n0_centi_db / 100.0, mode, job->info,
+                 job->tx);
+}
+
+int alf_dpi_tx_llr(void *handle, int j) {
+  alf_dpi_job_t *job = job_of(handle);
+  return in_range(j, job->tx_len) ? job->tx[j] : 0;
+}
+
+void alf_dpi_set_tx_llr(void *handle, int j, int value) {
+  alf_dpi_job_t *job = job_of(handle);
+  if (in_range(j, job->tx_len)) job->tx[j] = (int8_t)value;
+}
+
+int alf_dpi_info_bit(void *handle, int i) {
+  alf_dpi_job_t *job = job_of(handle);
+  return in_range(i, job->code.k) ? job->info[i] : 0;
+}
+
+/* Decode the current channel values into the job result */
+static int decode_chan(alf_dpi_job_t *job) {
+  alf_dec_result_t res;
+
+  alf_decode(&job->code, job->ys, job->yp1, job->yp2, job->hd, &res);
+  job->iterations = res.iterations;
+  job->status = res.status;
+  return res.status;
+}
+
+int alf_dpi_run(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  int8_t chan[3 * ALF_K_MAX];
+
+  alf_rate_recover(&job->code, job->tx, chan, &job->clip_count, &job->nonzero_count);
+  alf_depuncture(&job->code, chan, job->ys, job->yp1, job->yp2);
+  return decode_chan(job);
+}
+
+int alf_dpi_hd(void *handle, int i) {
+  alf_dpi_job_t *job = job_of(handle);
+  return in_range(i, job->code.k) ? job->hd[i] : 0;
+}
+
+int alf_dpi_iterations(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  return job->iterations;
+}
+
+int alf_dpi_clip_count(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  return job->clip_count;
+}
+
+int alf_dpi_nonzero_count(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  return job->nonzero_count;
+}
+
+int alf_dpi_ys(void *handle, int i) {
+  alf_dpi_job_t *job = job_of(handle);
+  return in_range(i, job->code.k) ? job->ys[i] : 0;
+}
+
+int alf_dpi_yp1(void *handle, int i) {
+  alf_dpi_job_t *job = job_of(handle);
+  return in_range(i, job->code.k) ? job->yp1[i] : 0;
+}
+
+int alf_dpi_yp2(void *handle, int i) {
+  alf_dpi_job_t *job = job_of(handle);
+  return in_range(i, job->code.k) ? job->yp2[i] : 0;
+}
+
+void alf_dpi_set_chan(void *handle, int i, int ys, int yp1, int yp2) {
+  alf_dpi_job_t *job = job_of(handle);
+
+  if (!in_range(i, job->code.k)) return;
+  job->ys[i] = (int8_t)ys;
+  job->yp1[i] = (int8_t)yp1;
+  job->yp2[i] = (int8_t)yp2;
+}
+
+void alf_dpi_dec_start(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+
+  alf_decoder_free(job->dec);
+  job->dec = alf_decoder_new(&job->code, job->ys, job->yp1, job->yp2);
+}
+
+void alf_dpi_dec_half(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+
+  if (job->dec == NULL) alf_dpi_dec_start(handle);
+  alf_decoder_half(job->dec);
+  memcpy(job->hd, alf_decoder_hard(job->dec), (size_t)job->code.k);
+}
+
+int alf_dpi_dec_ext(void *handle, int i) {
+  alf_dpi_job_t *job = job_of(handle);
+
+  if (job->dec == NULL || !in_range(i, job->code.k)) return 0;
+  return alf_decoder_extrinsic(job->dec)[i];
+}
+
+int alf_dpi_dec_hd(void *handle, int i) {
+  alf_dpi_job_t *job = job_of(handle);
+
+  if (job->dec == NULL || !in_range(i, job->code.k)) return 0;
+  return alf_decoder_hard(job->dec)[i];
+}
+
+int alf_dpi_decode_chan(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  return decode_chan(job);
+}
+
+/* Verilator passes a fixed-size longint array as a pointer to long long */
+static void from_sv(const long long *in, int64_t *out, int n) {
+  for (int j = 0; j < n; j++) out[j] = (int64_t)in[j];
+}
+
+static void to_sv(const int64_t *in, long long *out, int n) {
+  for (int j = 0; j < n; j++) out[j] = (long long)in[j];
+}
+
+void alf_dpi_r4_fwd(const long long *alpha_in, int lu0, int lu1, int lp0, int lp1,
+                    long long *alpha_out) {
+  const int lu[2] = {lu0, lu1};
+  const int lp[2] = {lp0, lp1};
+  int64_t in[ALF_STATES], out[ALF_STATES];
+
+  from_sv(alpha_in, in, ALF_STATES);
+  alf_r4_fwd(in, lu, lp, out);
+  to_sv(out, alpha_out, ALF_STATES);
+}
+
+void alf_dpi_r4_bwd(const long long *beta_in, int lu0, int lu1, int lp0, int lp1,
+                    long long *beta_out) {
+  const int lu[2] = {lu0, lu1};
+  const int lp[2] = {lp0, lp1};
+  int64_t in[ALF_STATES], out[ALF_STATES];
+
+  from_sv(beta_in, in, ALF_STATES);
+  alf_r4_bwd(in, lu, lp, out);
+  to_sv(out, beta_out, ALF_STATES);
+}
+
+void alf_dpi_r4_llr(const long long *alpha, const long long *beta, int lu0, int lu1, int lp0,
+                    int lp1, long long *llr) {
+  const int lu[2] = {lu0, lu1};
+  const int lp[2] = {lp0, lp1};
+  int64_t a[ALF_STATES], b[ALF_STATES], out[2];
+
+  from_sv(alpha, a, ALF_STATES);
+  from_sv(beta, b, ALF_STATES);
+  alf_r4_llr(a, b, lu, lp, out);
+  to_sv(out, llr, 2);
+}
+
+int alf_dpi_ext_value(long long llr, int lu, int ls, int ext_scale) {
+  return alf_ext_value((int64_t)llr, lu, ls, ext_scale);
+}
+
+int alf_dpi_crc_pass(void *handle) {
+  alf_dpi_job_t *job = job_of(handle);
+  return alf_crc_pass(job->hd, job->code.k, job->code.crc_poly, job->code.crc_len);
+}
+
+#ifdef __cplusplus
+}
+#endif

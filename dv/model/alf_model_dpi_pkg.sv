@@ -1,0 +1,137 @@
+// Reference model DPI imports
+
+package alf_model_dpi_pkg;
+
+  // Job setup
+  import "DPI-C" function chandle alf_dpi_job_new(
+    int k,
+    int lanes,
+    int p,
+    int s0,
+    int s1,
+    int s2,
+    int s3,
+    int data_mask,
+    int parity_mask,
+    int period,
+    int ext_scale,
+    int crc_poly,
+    int crc_len,
+    int max_iter,
+    int et_en,
+    int llr_scale
+  );
+  import "DPI-C" function void alf_dpi_job_free(chandle job);
+  import "DPI-C" function int alf_dpi_pi(
+    chandle job,
+    int i
+  );
+  import "DPI-C" function int alf_dpi_ilv_bijective(chandle job);
+  import "DPI-C" function int alf_dpi_ilv_contention_free(chandle job);
+  import "DPI-C" function int alf_dpi_tx_len(chandle job);
+
+  // Stimulus
+  // Mode 0 is QPSK over AWGN at es_n0_centi_db (hundredths of a dB), 1 noiseless with
+  // magnitude 64, 2 all erasures, 3 saturated with the transmitted sign, 4 saturated with
+  // random signs and 5 saturated with the sign opposite to the transmitted bit.
+  import "DPI-C" function void alf_dpi_make_block(
+    chandle job,
+    int seed,
+    int es_n0_centi_db,
+    int mode
+  );
+  import "DPI-C" function int alf_dpi_tx_llr(
+    chandle job,
+    int j
+  );
+  import "DPI-C" function void alf_dpi_set_tx_llr(
+    chandle job,
+    int j,
+    int value
+  );
+  import "DPI-C" function int alf_dpi_info_bit(
+    chandle job,
+    int i
+  );
+
+  // Rate recovery and whole decode
+  import "DPI-C" function int alf_dpi_run(chandle job);
+  import "DPI-C" function int alf_dpi_hd(
+    chandle job,
+    int i
+  );
+  import "DPI-C" function int alf_dpi_iterations(chandle job);
+  import "DPI-C" function int alf_dpi_clip_count(chandle job);
+  import "DPI-C" function int alf_dpi_nonzero_count(chandle job);
+
+  // Channel values after rate recovery
+  import "DPI-C" function int alf_dpi_ys(
+    chandle job,
+    int i
+  );
+  import "DPI-C" function int alf_dpi_yp1(
+    chandle job,
+    int i
+  );
+  import "DPI-C" function int alf_dpi_yp2(
+    chandle job,
+    int i
+  );
+  import "DPI-C" function void alf_dpi_set_chan(
+    chandle job,
+    int i,
+    int ys,
+    int yp1,
+    int yp2
+  );
+
+  // Half-iteration stepping
+  import "DPI-C" function void alf_dpi_dec_start(chandle job);
+  import "DPI-C" function void alf_dpi_dec_half(chandle job);
+  import "DPI-C" function int alf_dpi_dec_ext(
+    chandle job,
+    int i
+  );
+  import "DPI-C" function int alf_dpi_dec_hd(
+    chandle job,
+    int i
+  );
+
+  // Decode without rate recovery
+  import "DPI-C" function int alf_dpi_decode_chan(chandle job);
+
+  // Lane arithmetic, index 0 the even step
+  import "DPI-C" function void alf_dpi_r4_fwd(
+    input longint alpha_in[8],
+    input int lu0,
+    input int lu1,
+    input int lp0,
+    input int lp1,
+    output longint alpha_out[8]
+  );
+  import "DPI-C" function void alf_dpi_r4_bwd(
+    input longint beta_in[8],
+    input int lu0,
+    input int lu1,
+    input int lp0,
+    input int lp1,
+    output longint beta_out[8]
+  );
+  import "DPI-C" function void alf_dpi_r4_llr(
+    input longint alpha[8],
+    input longint beta[8],
+    input int lu0,
+    input int lu1,
+    input int lp0,
+    input int lp1,
+    output longint llr[2]
+  );
+  import "DPI-C" function int alf_dpi_ext_value(
+    longint llr,
+    int lu,
+    int ls,
+    int ext_scale
+  );
+  import "DPI-C" function int alf_dpi_crc_pass(chandle job);
+
+endpackage

@@ -1,0 +1,93 @@
+// Reference model DPI smoke test
+
+module alf_model_dpi_test;
+  import alf_model_dpi_pkg::*;
+
+  localparam int K = 128;
+  localparam int DATA_MASK_2_3 = 'h007E;
+  localparam int PARITY_MASK_2_3 = 'h0083;
+  localparam int CRC16_POLY = 'h1021;
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input string name, input bit ok);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  initial begin
+    chandle job;
+    longint alpha[8];
+    longint beta[8];
+    longint alpha_next[8];
+    longint beta_next[8];
+    longint llr[2];
+    int status;
+    int errors;
+    int value;
+
+    // Build a job at rate 2/3
+    $display("job setup");
+    job = alf_dpi_job_new(K, 4, 9, 3, 13, 27, 5, DATA_MASK_2_3, PARITY_MASK_2_3, 8, 6, CRC16_POLY,
+                          16, 8, 1, 4);
+    check("pi(1)", alf_dpi_pi(job, 1) == 22);
+    check("bijective", alf_dpi_ilv_bijective(job) == 1);
+    check("contention-free", alf_dpi_ilv_contention_free(job) == 1);
+    check("tx_len", alf_dpi_tx_len(job) == 192);
+
+    // Decode a noiseless block
+    $display("noiseless decode");
+    alf_dpi_make_block(job, 1, 0, 1);
+    check("tx_llr", alf_dpi_tx_llr(job, 0) == 64 || alf_dpi_tx_llr(job, 0) == -64);
+    status = alf_dpi_run(job);
+    check("status", status == 0);
+    errors = 0;
+    for (int i = 0; i < K; i++) if (alf_dpi_hd(job, i) != alf_dpi_info_bit(job, i)) errors++;
+    check("hd", errors == 0);
+    check("iterations", alf_dpi_iterations(job) == 2);
+    check("clip", alf_dpi_clip_count(job) == 0);
+    check("nonzero", alf_dpi_nonzero_count(job) == 192);
+    check("crc", alf_dpi_crc_pass(job) == 1);
+    value = alf_dpi_ys(job, 1) + alf_dpi_yp1(job, 0) + alf_dpi_yp2(job, 0);
+    check("chan", value != 0);
+
+    // Saturate one input and change one channel value
+    $display("direct setting");
+    alf_dpi_set_tx_llr(job, 0, -128);
+    check("set_tx_llr", alf_dpi_tx_llr(job, 0) == -128);
+    alf_dpi_set_chan(job, 5, 7, -7, 3);
+    check("set_chan", alf_dpi_ys(job, 5) == 7 && alf_dpi_yp1(job, 5) == -7);
+    status = alf_dpi_decode_chan(job);
+    check("decode_chan", status == 0 || status == 1);
+
+    // Step half-iterations
+    $display("half-iteration stepping");
+    alf_dpi_dec_start(job);
+    alf_dpi_dec_half(job);
+    alf_dpi_dec_half(job);
+    value = alf_dpi_dec_ext(job, 3);
+    check("dec_ext", value >= -127 && value <= 127);
+    check("dec_hd", alf_dpi_dec_hd(job, 3) == alf_dpi_info_bit(job, 3));
+
+    // Lane arithmetic
+    $display("lane arithmetic");
+    foreach (alpha[s]) alpha[s] = 0;
+    foreach (beta[s]) beta[s] = 0;
+    alf_dpi_r4_fwd(alpha, 10, -5, 3, 7, alpha_next);
+    check("r4_fwd", alpha_next[0] == 15 && alpha_next[5] == 20);
+    alf_dpi_r4_bwd(beta, 10, -5, 3, 7, beta_next);
+    check("r4_bwd", beta_next[0] == 15 && beta_next[1] == 20);
+    alf_dpi_r4_llr(alpha, beta, 10, -5, 3, 7, llr);
+    check("r4_llr", llr[0] == 10 && llr[1] == -5);
+    check("ext_value", alf_dpi_ext_value(100, 20, 0, 6) == 60);
+
+    alf_dpi_job_free(job);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

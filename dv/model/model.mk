@@ -1,0 +1,36 @@
+# Reference model builds and runs, from the repository root
+
+MODEL_DIR := dv/model
+MODEL_BUILD := build/model
+MODEL_SRC := $(MODEL_DIR)/alf_model.c $(MODEL_DIR)/alf_float.c
+MODEL_HDR := $(MODEL_DIR)/alf_model.h
+MODEL_CC ?= gcc
+MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra -pedantic -Werror -I$(MODEL_DIR)
+MODEL_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique
+
+.PHONY: model-test model-dpi-test fer
+
+model-test: $(MODEL_BUILD)/test_model
+	$(MODEL_BUILD)/test_model
+
+model-dpi-test: $(MODEL_BUILD)/dpi/Valf_model_dpi_test
+	$(MODEL_BUILD)/dpi/Valf_model_dpi_test
+
+fer: $(MODEL_BUILD)/alf_fer
+	$(MODEL_BUILD)/alf_fer
+
+$(MODEL_BUILD):
+	mkdir -p $@
+
+$(MODEL_BUILD)/test_model: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/test_model.c | $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRC) $(MODEL_DIR)/test_model.c -lm
+
+$(MODEL_BUILD)/alf_fer: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/alf_fer.c | $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRC) $(MODEL_DIR)/alf_fer.c -lm
+
+# Verilator compiles the C sources as C++
+$(MODEL_BUILD)/dpi/Valf_model_dpi_test: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/alf_dpi.c \
+    $(MODEL_DIR)/alf_model_dpi_pkg.sv $(MODEL_DIR)/alf_model_dpi_test.sv | $(MODEL_BUILD)
+	verilator $(MODEL_VFLAGS) -Mdir $(MODEL_BUILD)/dpi --top-module alf_model_dpi_test \
+	  -CFLAGS "-O2 -I$(CURDIR)/$(MODEL_DIR)" $(MODEL_DIR)/alf_model_dpi_pkg.sv \
+	  $(MODEL_DIR)/alf_model_dpi_test.sv $(MODEL_DIR)/alf_dpi.c $(MODEL_SRC)

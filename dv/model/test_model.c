@@ -1,0 +1,548 @@
+/* Reference model self test */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "alf_model.h"
+
+static int passed;
+static int failed;
+
+static void check(const char *name, int ok) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    printf("  FAIL %s\n", name);
+  }
+}
+
+static alf_code_t make_code(int k, int lanes, uint16_t data_mask, uint16_t parity_mask,
+                            int period) {
+  alf_code_t c;
+
+  memset(&c, 0, sizeof(c));
+  c.k = k;
+  c.lanes = lanes;
+  c.p = 9;
+  c.s[0] = 3;
+  c.s[1] = 13;
+  c.s[2] = 27;
+  c.s[3] = 5;
+  c.data_mask = data_mask;
+  c.parity_mask = parity_mask;
+  c.period = period;
+  c.ext_scale = 6;
+  c.crc_poly = 0x1021;
+  c.crc_len = 16;
+  c.max_iter = 8;
+  c.et_en = 1;
+  c.llr_scale = ALF_LLR_SCALE_AWGN;
+  return c;
+}
+
+/* Independent shift-register encoder, returns the end state as (s1, s2, s3) */
+static int shift_encode(int k, const uint8_t *u, int start, uint8_t *parity) {
+  int s1 = (start >> 2) & 1, s2 = (start >> 1) & 1, s3 = start & 1;
+
+  for (int i = 0; i < k; i++) {
+    int a = u[i] ^ s2 ^ s3;
+    if (parity != NULL) parity[i] = (uint8_t)(a ^ s1 ^ s3);
+    s3 = s2;
+    s2 = s1;
+    s1 = a;
+  }
+  return 4 * s1 + 2 * s2 + s3;
+}
+
+/* Independent radix-2 steps from the shift-register description */
+static int64_t gamma_of(int state, int u, int lu, int lp) {
+  int s1 = (state >> 2) & 1, s2 = (state >> 1) & 1, s3 = state & 1;
+  int p = u ^ s2 ^ s3 ^ s1 ^ s3;
+  return (u ? 0 : lu) + (p ? 0 : lp);
+}
+
+static int next_of(int state, int u) {
+  int s1 = (state >> 2) & 1, s2 = (state >> 1) & 1, s3 = state & 1;
+  return 4 * (u ^ s2 ^ s3) + 2 * s1 + s2;
+}
+
+static void step_fwd(const int64_t *in, int lu, int lp, int64_t *out) {
+  for (int s = 0; s < 8; s++) out[s] = INT64_MIN;
+  for (int s = 0; s < 8; s++)
+    for (int u = 0; u < 2; u++) {
+      int64_t m = in[s] + gamma_of(s, u, lu, lp);
+      if (m > out[next_of(s, u)]) out[next_of(s, u)] = m;
+    }
+}
+
+static void step_bwd(const int64_t *in, int lu, int lp, int64_t *out) {
+  for (int s = 0; s < 8; s++) {
+    int64_t m0 = gamma_of(s, 0, lu, lp) + in[next_of(s, 0)];
+    int64_t m1 = gamma_of(s, 1, lu, lp) + in[next_of(s, 1)];
+    out[s] = m0 > m1 ? m0 : m1;
+  }
+}
+
+static int64_t step_llr(const int64_t *alpha, const int64_t *beta, int lu, int lp) {
+  int64_t best[2] = {INT64_MIN, INT64_MIN};
+
+  for (int s = 0; s < 8; s++)
+    for (int u = 0; u < 2; u++) {
+      int64_t m = alpha[s] + gamma_of(s, u, lu, lp) + beta[next_of(s, u)];
+      if (m > best[u]) best[u] = m;
+    }
+  return best[0] - best[1];
+}
+
+static int rand_range(uint64_t *state, int lo, int hi) {
+  return lo + (int)(alf_rand64(state) % (uint64_t)(hi - lo + 1));
+}
+
+/* Radix-4 decoder from the lane functions, for comparison with the model decoder */
+typedef struct {
+  int64_t a[2][256][8];
+  int64_t b[2][256][8];
+  int8_t ext[ALF_K_MAX];
+  uint8_t hd[ALF_K_MAX];
+  int half;
+} r4_dec_t;
+
+static void r4_half(const alf_code_t *c, r4_dec_t *d, const int8_t *ys, const int8_t *yp1,
+                    const int8_t *yp2) {
+  static int64_t alpha[ALF_K_MAX / 2 + 1][8], beta[ALF_K_MAX / 2 + 1][8];
+  static int lu[ALF_K_MAX], lp[ALF_K_MAX], ls[ALF_K_MAX], pos[ALF_K_MAX];
+  int64_t end_a[256][8], end_b[256][8];
+  int second = d->half & 1;
+  int m = alf_windows(c->k, c->lanes), n = c->k / m;
+
+  for (int k = 0; k < c->k; k++) {
+    pos[k] = second ? (int)(((int64_t)c->p * k + c->s[k % 4]) % c->k) : k;
+    lu[k] = d->ext[pos[k]] + (second ? 0 : ys[pos[k]]);
+    lp[k] = second ? yp2[k] : yp1[k];
+    ls[k] = second ? 0 : ys[pos[k]];
+  }
+  for (int w = 0; w < m; w++) {
+    int base = w * n;
+    memcpy(alpha[0], d->a[second][w], sizeof(alpha[0]));
+    memcpy(beta[n / 2], d->b[second][w], sizeof(beta[0]));
+    for (int t = 0; t < n / 2; t++) {
+      alf_r4_fwd(alpha[t], &lu[base + 2 * t], &lp[base + 2 * t], alpha[t + 1]);
+      alf_r4_bwd(beta[n / 2 - t], &lu[base + n - 2 - 2 * t], &lp[base + n - 2 - 2 * t],
+                 beta[n / 2 - t - 1]);
+    }
+    for (int t = 0; t < n / 2; t++) {
+      int64_t llr[2];
+      alf_r4_llr(alpha[t], beta[t + 1], &lu[base + 2 * t], &lp[base + 2 * t], llr);
+      for (int h = 0; h < 2; h++) {
+        int k = base + 2 * t + h;
+        d->ext[pos[k]] = (int8_t)alf_ext_value(llr[h], lu[k], ls[k], c->ext_scale);
+        if (second) d->hd[pos[k]] = (uint8_t)(llr[h] < 0);
+      }
+    }
+    memcpy(end_a[w], alpha[n / 2], sizeof(end_a[w]));
+    memcpy(end_b[w], beta[0], sizeof(end_b[w]));
+  }
+  for (int w = 0; w < m; w++) {
+    memcpy(d->a[second][w], end_a[(w + m - 1) % m], sizeof(end_a[0]));
+    memcpy(d->b[second][w], end_b[(w + 1) % m], sizeof(end_b[0]));
+  }
+  d->half++;
+}
+
+/* Rate recovery and decode of one stimulus block */
+static int decode_block(const alf_code_t *c, uint64_t seed, double es_n0_db, int mode,
+                        uint8_t *info, uint8_t *hd, alf_dec_result_t *res) {
+  static int8_t tx[3 * ALF_K_MAX], chan[3 * ALF_K_MAX];
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  int clips, nonzero, errors = 0;
+
+  alf_make_block(c, seed, es_n0_db, mode, info, tx);
+  alf_rate_recover(c, tx, chan, &clips, &nonzero);
+  alf_depuncture(c, chan, ys, yp1, yp2);
+  alf_decode(c, ys, yp1, yp2, hd, res);
+  for (int i = 0; i < c->k; i++) errors += hd[i] != info[i];
+  return errors;
+}
+
+static void test_interleaver(void) {
+  alf_code_t c = make_code(128, 32, 0x7E, 0x83, 8);
+  static const int index[] = {0, 1, 2, 3, 4, 5, 100, 127};
+  static const int expect[] = {3, 22, 45, 32, 39, 58, 7, 124};
+  char name[64];
+
+  printf("interleaver P = 9, S = [3, 13, 27, 5], K = 128\n");
+  for (int j = 0; j < 8; j++) {
+    snprintf(name, sizeof(name), "pi(%d) = %d", index[j], expect[j]);
+    check(name, alf_pi(&c, index[j]) == expect[j]);
+  }
+  check("bijective", alf_ilv_bijective(&c));
+  check("contention-free", alf_ilv_contention_free(&c));
+  c.k = 1024;
+  check("bijective at K = 1024", alf_ilv_bijective(&c));
+
+  c.k = 128;
+  c.s[1] = 0;
+  c.s[0] = 0;
+  c.s[2] = 0;
+  c.s[3] = 0;
+  check("S = 0 is a bijection", alf_ilv_bijective(&c) && alf_ilv_contention_free(&c));
+  c.s[1] = 3;
+  check("S(1) = 3 collides", !alf_ilv_bijective(&c) && !alf_ilv_contention_free(&c));
+  c.s[1] = 0;
+  c.p = 2;
+  check("even P is no bijection", !alf_ilv_bijective(&c));
+
+  check("windows K = 128", alf_windows(128, 32) == 4);
+  check("windows K = 8192", alf_windows(8192, 32) == 32);
+  check("windows K = 1024, 4 lanes", alf_windows(1024, 4) == 4);
+}
+
+static void test_masks(void) {
+  alf_code_t c = make_code(128, 32, 0x7E, 0x83, 8);
+  static int8_t bits[3 * ALF_K_MAX], back[3][ALF_K_MAX], src[3][ALF_K_MAX];
+  int same = 1;
+
+  printf("puncturing masks\n");
+  check("K = 128, R = 2/3 carries 192", alf_tx_len(&c) == 192);
+  c = make_code(8192, 32, 0xFEFE, 0x0005, 16);
+  check("K = 8192, R = 8/9 carries 9216", alf_tx_len(&c) == 9216);
+  c = make_code(128, 32, 0x1, 0x1, 1);
+  check("K = 128, R = 1/3 carries 384", alf_tx_len(&c) == 384);
+
+  /* Round trip through puncture and de-puncture */
+  c = make_code(256, 32, 0x7E, 0x83, 8);
+  for (int i = 0; i < c.k; i++)
+    for (int r = 0; r < 3; r++) src[r][i] = (int8_t)(1 + (i * 3 + r) % 100);
+  check("puncture length", alf_puncture(&c, src[0], src[1], src[2], bits) == 384);
+  check("first value is p1(0)", bits[0] == src[1][0] && bits[1] == src[2][0]);
+  alf_depuncture(&c, bits, back[0], back[1], back[2]);
+  for (int i = 0; i < c.k; i++) {
+    int j = i % 8;
+    int keep_s = (0x7E >> j) & 1, keep_p = (0x83 >> j) & 1;
+    same &= back[0][i] == (keep_s ? src[0][i] : 0);
+    same &= back[1][i] == (keep_p ? src[1][i] : 0);
+    same &= back[2][i] == (keep_p ? src[2][i] : 0);
+  }
+  check("de-puncture restores kept values and zeros", same);
+}
+
+static void test_encoder(void) {
+  static const int sizes[] = {128, 256, 384, 640, 1024, 1152, 4096, 8192};
+  static uint8_t u[ALF_K_MAX], ui[ALF_K_MAX], s[ALF_K_MAX], p1[ALF_K_MAX], p2[ALF_K_MAX];
+  static uint8_t q1[ALF_K_MAX], q2[ALF_K_MAX];
+  uint64_t rng = 7;
+  char name[80];
+
+  printf("circular encoder\n");
+  for (unsigned n = 0; n < sizeof(sizes) / sizeof(sizes[0]); n++) {
+    alf_code_t c = make_code(sizes[n], 32, 1, 1, 1);
+    int z, start, ok = 1;
+
+    for (int i = 0; i < c.k; i++) u[i] = (uint8_t)(alf_rand64(&rng) & 1);
+    for (int i = 0; i < c.k; i++) ui[i] = u[(9LL * i + c.s[i % 4]) % c.k];
+    alf_encode(&c, u, s, p1, p2);
+
+    z = shift_encode(c.k, u, 0, NULL);
+    start = alf_circulation_state(c.k, z);
+    ok &= start >= 0 && shift_encode(c.k, u, start, q1) == start;
+    z = shift_encode(c.k, ui, 0, NULL);
+    start = alf_circulation_state(c.k, z);
+    ok &= start >= 0 && shift_encode(c.k, ui, start, q2) == start;
+    ok &= memcmp(p1, q1, (size_t)c.k) == 0 && memcmp(p2, q2, (size_t)c.k) == 0;
+    ok &= memcmp(s, u, (size_t)c.k) == 0;
+    snprintf(name, sizeof(name), "K = %d ends in its start state", c.k);
+    check(name, ok);
+  }
+  check("K = 896 has no circulation state", alf_circulation_state(896, 5) < 0);
+  check("all-zero input stays in state 0", alf_circulation_state(128, 0) == 0);
+}
+
+static void test_crc(void) {
+  static const char text[] = "123456789";
+  uint8_t bits[128];
+  int n = 0;
+
+  printf("CRC\n");
+  for (int b = 0; b < 9; b++)
+    for (int j = 7; j >= 0; j--) bits[n++] = (uint8_t)((text[b] >> j) & 1);
+
+  /* CRC-16/CCITT-FALSE check value 0x29B1 */
+  for (int j = 15; j >= 0; j--) bits[n++] = (uint8_t)((0x29B1 >> j) & 1);
+  check("CRC-16 check value passes", alf_crc_pass(bits, 88, 0x1021, 16));
+  bits[40] ^= 1;
+  check("CRC-16 with one flipped bit fails", !alf_crc_pass(bits, 88, 0x1021, 16));
+  bits[40] ^= 1;
+  memset(bits + 72, 0, 16);
+  alf_crc_attach(bits, 88, 0x1021, 16);
+  {
+    int r = 0;
+    for (int j = 0; j < 16; j++) r = (r << 1) | bits[72 + j];
+    check("CRC-16 attach gives 0x29B1", r == 0x29B1);
+  }
+
+  /* CRC-8/SAE-J1850 check value 0x4B, without its final xor of 0xFF */
+  n = 72;
+  for (int j = 7; j >= 0; j--) bits[n++] = (uint8_t)((0xB4 >> j) & 1);
+  check("CRC-8 check value passes", alf_crc_pass(bits, 80, 0x1D, 8));
+
+  /* Polynomial bits at and above the length are ignored */
+  check("CRC-8 ignores high polynomial bits", alf_crc_pass(bits, 80, 0xF1D, 8));
+  check("length 0 always passes", alf_crc_pass(bits, 80, 0, 0));
+
+  memset(bits, 0, sizeof(bits));
+  check("all-zero block fails", !alf_crc_pass(bits, 128, 0x1021, 16));
+}
+
+static void test_rate_recovery(void) {
+  static const int cases[][4] = {
+      /* x, scale, y, clipped */
+      {127, 16, 31, 1},  {-128, 4, -31, 1}, {-1, 8, 0, 0},   {-2, 8, -1, 0},  {1, 8, 1, 0},
+      {3, 5, 1, 0},      {-3, 5, -1, 0},    {100, 4, 25, 0}, {124, 4, 31, 0}, {125, 4, 31, 0},
+      {126, 4, 31, 1},   {-124, 4, -31, 0}, {-125, 4, -31, 0}, {-126, 4, -31, 0}, {-127, 4, -31, 1},
+      {77, 0, 0, 0},     {-128, 255, -31, 1}, {8, 2, 1, 0},  {-8, 2, -1, 0},  {7, 2, 1, 0},
+      {-7, 2, -1, 0},    {-9, 2, -1, 0},    {-10, 2, -1, 0}, {-12, 2, -1, 0}, {-13, 2, -2, 0}};
+  static const int ext_cases[][6] = {
+      /* llr, lu, ls, scale, expect */
+      {100, 20, 0, 6, 60},   {-100, -20, 0, 6, -60}, {0, 1, 0, 6, -1},  {1, 0, 0, 6, 1},
+      {0, -1, 0, 6, 1},      {300, 0, 0, 15, 127},   {-300, 0, 0, 15, -127},
+      {100, 20, 31, 6, 91},  {180, 20, 31, 6, 127},  {5, 0, 0, 0, 0},   {-3, 0, 0, 8, -3},
+      {-4, 0, -31, 4, -33}};
+  alf_code_t c = make_code(128, 32, 0x7E, 0x83, 8);
+  static int8_t tx[3 * ALF_K_MAX], chan[3 * ALF_K_MAX];
+  int clips, nonzero;
+  char name[80];
+
+  printf("scale, clip and extrinsic value\n");
+  for (unsigned j = 0; j < sizeof(cases) / sizeof(cases[0]); j++) {
+    int clipped = -1;
+    int y = alf_scale_clip(cases[j][0], cases[j][1], &clipped);
+    snprintf(name, sizeof(name), "scale_clip(%d, %d) = %d", cases[j][0], cases[j][1], cases[j][2]);
+    check(name, y == cases[j][2] && clipped == cases[j][3]);
+  }
+  for (unsigned j = 0; j < sizeof(ext_cases) / sizeof(ext_cases[0]); j++) {
+    int e = alf_ext_value(ext_cases[j][0], ext_cases[j][1], ext_cases[j][2], ext_cases[j][3]);
+    int expect = ext_cases[j][4] < -127 ? -127 : ext_cases[j][4];
+    snprintf(name, sizeof(name), "ext_value(%d, %d, %d, %d) = %d", ext_cases[j][0],
+             ext_cases[j][1], ext_cases[j][2], ext_cases[j][3], expect);
+    check(name, e == expect);
+  }
+
+  /* Counts over one packet */
+  for (int j = 0; j < 192; j++) tx[j] = (int8_t)(j % 3 == 0 ? 100 : (j % 3 == 1 ? 1 : -2));
+  c.llr_scale = 4;
+  alf_rate_recover(&c, tx, chan, &clips, &nonzero);
+  check("clip count 0 at scale 4", clips == 0);
+  check("non-zero count at scale 4", nonzero == 64);
+  c.llr_scale = 16;
+  alf_rate_recover(&c, tx, chan, &clips, &nonzero);
+  check("clip count 64 at scale 16", clips == 64);
+  check("non-zero count at scale 16", nonzero == 192);
+}
+
+static void test_radix4(void) {
+  uint64_t rng = 11;
+  int ok_fwd = 1, ok_bwd = 1, ok_llr = 1;
+
+  printf("radix-4 lane functions against two radix-2 steps\n");
+  for (int trial = 0; trial < 20000; trial++) {
+    int64_t a[8], b[8], mid[8], two[8], four[8], bm[8], llr[2];
+    int lu[2], lp[2];
+    int span = trial % 2 ? 945 : 4000000;
+
+    for (int s = 0; s < 8; s++) {
+      a[s] = rand_range(&rng, -span, span) + (trial % 3 ? 0 : 1000000000000LL);
+      b[s] = rand_range(&rng, -span, span);
+    }
+    for (int h = 0; h < 2; h++) {
+      lu[h] = rand_range(&rng, -158, 158);
+      lp[h] = rand_range(&rng, -31, 31);
+    }
+
+    step_fwd(a, lu[0], lp[0], mid);
+    step_fwd(mid, lu[1], lp[1], two);
+    alf_r4_fwd(a, lu, lp, four);
+    ok_fwd &= memcmp(two, four, sizeof(two)) == 0;
+
+    step_bwd(b, lu[1], lp[1], bm);
+    step_bwd(bm, lu[0], lp[0], two);
+    alf_r4_bwd(b, lu, lp, four);
+    ok_bwd &= memcmp(two, four, sizeof(two)) == 0;
+
+    alf_r4_llr(a, b, lu, lp, llr);
+    ok_llr &= llr[0] == step_llr(a, bm, lu[0], lp[0]);
+    ok_llr &= llr[1] == step_llr(mid, b, lu[1], lp[1]);
+  }
+  check("r4_fwd equals two forward steps", ok_fwd);
+  check("r4_bwd equals two backward steps", ok_bwd);
+  check("r4_llr equals two radix-2 LLRs", ok_llr);
+}
+
+static void test_decoder_equivalence(void) {
+  static const int sizes[][2] = {{128, 32}, {1024, 32}, {1024, 4}, {2048, 32}, {384, 32}};
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  static r4_dec_t ref;
+  uint64_t rng = 99;
+
+  printf("model decoder against a radix-4 decoder from the lane functions\n");
+  for (unsigned n = 0; n < sizeof(sizes) / sizeof(sizes[0]); n++) {
+    alf_code_t c = make_code(sizes[n][0], sizes[n][1], 0xFEFE, 0x5, 16);
+    alf_decoder_t *d;
+    int ok = 1;
+    char name[80];
+
+    for (int i = 0; i < c.k; i++) {
+      ys[i] = (int8_t)rand_range(&rng, -31, 31);
+      yp1[i] = (int8_t)rand_range(&rng, -31, 31);
+      yp2[i] = (int8_t)rand_range(&rng, -31, 31);
+    }
+    memset(&ref, 0, sizeof(ref));
+    d = alf_decoder_new(&c, ys, yp1, yp2);
+    for (int h = 0; h < 12; h++) {
+      alf_decoder_half(d);
+      r4_half(&c, &ref, ys, yp1, yp2);
+      ok &= memcmp(alf_decoder_extrinsic(d), ref.ext, (size_t)c.k) == 0;
+      if (h & 1) ok &= memcmp(alf_decoder_hard(d), ref.hd, (size_t)c.k) == 0;
+    }
+    alf_decoder_free(d);
+    snprintf(name, sizeof(name), "K = %d, %d lanes, 6 iterations bit-exact", c.k, c.lanes);
+    check(name, ok);
+  }
+}
+
+static void test_decode(void) {
+  static const struct {
+    int k;
+    int lanes;
+    uint16_t data_mask;
+    uint16_t parity_mask;
+    int period;
+  } jobs[] = {{128, 32, 1, 1, 1},       {128, 4, 0x7E, 0x83, 8},     {1024, 32, 0xFEFE, 5, 16},
+              {8192, 32, 0xFEFE, 5, 16}, {6016, 32, 1, 1, 1},          {2048, 4, 0x7E, 0x83, 8}};
+  static uint8_t info[ALF_K_MAX], hd[ALF_K_MAX];
+  char name[96];
+
+  printf("whole decode\n");
+  for (unsigned n = 0; n < sizeof(jobs) / sizeof(jobs[0]); n++) {
+    alf_code_t c = make_code(jobs[n].k, jobs[n].lanes, jobs[n].data_mask, jobs[n].parity_mask,
+                             jobs[n].period);
+    alf_dec_result_t res;
+    int errors;
+
+    errors = decode_block(&c, 1000 + n, 0.0, ALF_MODE_NOISELESS, info, hd, &res);
+    snprintf(name, sizeof(name), "K = %d noiseless decodes and stops early", c.k);
+    check(name, errors == 0 && res.status == ALF_ST_OK && res.iterations >= 2 &&
+                    res.iterations < c.max_iter);
+
+    errors = decode_block(&c, 2000 + n, 0.0, ALF_MODE_SAT_TRUE, info, hd, &res);
+    snprintf(name, sizeof(name), "K = %d saturated true signs decode", c.k);
+    check(name, errors == 0 && res.status == ALF_ST_OK);
+
+    errors = decode_block(&c, 3000 + n, 0.0, ALF_MODE_ERASURE, info, hd, &res);
+    snprintf(name, sizeof(name), "K = %d erasure gives zeros and CRC_FAIL after 8", c.k);
+    check(name, memchr(hd, 1, (size_t)c.k) == NULL && res.status == ALF_ST_CRC_FAIL &&
+                    res.iterations == 8);
+
+    decode_block(&c, 4000 + n, 0.0, ALF_MODE_SAT_WRONG, info, hd, &res);
+    snprintf(name, sizeof(name), "K = %d opposite signs fail the CRC", c.k);
+    check(name, res.status == ALF_ST_CRC_FAIL && res.iterations == 8);
+  }
+
+  /* Early termination off runs to the bound */
+  {
+    alf_code_t c = make_code(1024, 32, 1, 1, 1);
+    alf_dec_result_t res;
+    int errors;
+
+    c.et_en = 0;
+    c.max_iter = 5;
+    errors = decode_block(&c, 77, 0.0, ALF_MODE_NOISELESS, info, hd, &res);
+    check("early termination off runs 5 iterations", errors == 0 && res.iterations == 5 &&
+                                                          res.status == ALF_ST_OK);
+    c.crc_len = 0;
+    c.et_en = 1;
+    errors = decode_block(&c, 78, 0.0, ALF_MODE_NOISELESS, info, hd, &res);
+    check("no CRC gives NO_CRC at the bound", errors == 0 && res.iterations == 5 &&
+                                                  res.status == ALF_ST_NO_CRC);
+    c.crc_len = 16;
+    errors = decode_block(&c, 79, 2.0, ALF_MODE_AWGN, info, hd, &res);
+    check("R = 1/3 at Es/N0 = 2 dB decodes", errors == 0 && res.status == ALF_ST_OK);
+    c.s[1] = 0;
+    decode_block(&c, 80, 0.0, ALF_MODE_NOISELESS, info, hd, &res);
+    check("colliding permutation gives ILV_COLLISION", res.status == ALF_ST_ILV_COLLISION &&
+                                                           res.iterations == 0);
+  }
+}
+
+static void test_metric_range(void) {
+  static const int modes[] = {ALF_MODE_AWGN,     ALF_MODE_SAT_TRUE, ALF_MODE_SAT_RANDOM,
+                              ALF_MODE_SAT_WRONG, ALF_MODE_ERASURE,  ALF_MODE_NOISELESS};
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  static uint8_t info[ALF_K_MAX], hd[ALF_K_MAX];
+  alf_metric_stats_t st;
+  alf_dec_result_t res;
+  uint64_t rng = 5;
+  int64_t spread = 0, cand = 0;
+
+  printf("state-metric range\n");
+  alf_metric_stats_enable(1);
+  for (unsigned n = 0; n < sizeof(modes) / sizeof(modes[0]); n++) {
+    for (int rate = 0; rate < 2; rate++) {
+      alf_code_t c = rate ? make_code(1024, 32, 0xFEFE, 5, 16) : make_code(1024, 4, 1, 1, 1);
+      c.llr_scale = modes[n] == ALF_MODE_AWGN ? ALF_LLR_SCALE_AWGN : 16;
+      c.et_en = 0;
+      c.max_iter = 16;
+      decode_block(&c, 500 + n, 1.0, modes[n], info, hd, &res);
+    }
+  }
+
+  /* Random and extreme channel values straight into the decoder */
+  for (int trial = 0; trial < 6; trial++) {
+    alf_code_t c = make_code(1024, 32, 1, 1, 1);
+    c.et_en = 0;
+    c.max_iter = 16;
+    for (int i = 0; i < c.k; i++) {
+      int sign = (alf_rand64(&rng) & 1) ? 31 : -31;
+      switch (trial % 3) {
+        case 0:
+          ys[i] = (int8_t)rand_range(&rng, -31, 31);
+          yp1[i] = (int8_t)rand_range(&rng, -31, 31);
+          yp2[i] = (int8_t)rand_range(&rng, -31, 31);
+          break;
+        case 1:
+          ys[i] = (int8_t)sign;
+          yp1[i] = (int8_t)-sign;
+          yp2[i] = (int8_t)((alf_rand64(&rng) & 1) ? 31 : -31);
+          break;
+        default:
+          ys[i] = 31;
+          yp1[i] = -31;
+          yp2[i] = -31;
+          break;
+      }
+    }
+    alf_decode(&c, ys, yp1, yp2, hd, &res);
+  }
+  alf_metric_stats_get(&st);
+  spread = st.max_spread;
+  cand = st.max_candidate;
+  alf_metric_stats_enable(0);
+  printf("  %lld vectors, largest spread %lld, largest LLR-unit candidate %lld\n",
+         (long long)st.vectors, (long long)spread, (long long)cand);
+  check("state-metric spread at most 945", spread <= 945 && st.vectors > 0);
+  check("LLR-unit candidates at most 2268", cand <= 2268 && cand > 0);
+}
+
+int main(void) {
+  test_interleaver();
+  test_masks();
+  test_encoder();
+  test_crc();
+  test_rate_recovery();
+  test_radix4();
+  test_decoder_equivalence();
+  test_decode();
+  test_metric_range();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
