@@ -15,3 +15,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*wr_rsp_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*wr_rsp'*"
 // Assertions use the asynchronous reset in their disable condition
 lint_off -rule SYNCASYNCNET
+// Helper functions of the package take whole structs and read only some fields
+lint_off -rule UNUSEDSIGNAL -file "*/alf_pkg.sv"

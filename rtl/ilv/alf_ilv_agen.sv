@@ -8,24 +8,366 @@ module alf_ilv_agen
     localparam int ROW_W = $clog2(K_MAX / NUM_LANES / 4),
     localparam int WIN_W = $clog2(NUM_LANES + 1)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              setup_start,
-    input  logic        [K_W-1:0]             k,
-    input  logic        [P_W-1:0]             p,
-    input  logic        [3:0][P_W-1:0]        s,
-    output logic                              setup_done,
-    output logic        [WIN_W-1:0]           windows,
-    output logic        [K_W-1:0]             win_len,
-    output logic        [WIN_W-1:0]           p_mod_m,
-    input  logic                              hi_start,
-    input  logic                              hi_d2,
-    input  logic                              adv,
-    output logic                              addr_valid,
-    output logic        [3:0][1:0]            addr_cls,
-    output logic        [3:0][ROW_W-1:0]      addr_row,
-    output logic        [3:0][WIN_W-1:0]      addr_rot,
-    output logic                              collision
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        setup_start,
+    input  logic [  K_W-1:0]            k,
+    input  logic [  P_W-1:0]            p,
+    input  logic [      3:0][  P_W-1:0] s,
+    output logic                        setup_done,
+    output logic [WIN_W-1:0]            windows,
+    output logic [  K_W-1:0]            win_len,
+    output logic [WIN_W-1:0]            p_mod_m,
+    input  logic                        hi_start,
+    input  logic                        hi_d2,
+    input  logic                        adv,
+    output logic                        addr_valid,
+    output logic [      3:0][      1:0] addr_cls,
+    output logic [      3:0][ROW_W-1:0] addr_row,
+    output logic [      3:0][WIN_W-1:0] addr_rot,
+    output logic                        collision
 );
+
+  localparam int NUM_PORTS = 4;
+  localparam int LANE_BITS = $clog2(NUM_LANES);
+  localparam int OFF_W = ROW_W + 2;
+  localparam int VAL_W = K_W + 2;
+  localparam int MOD_W = P_W + WIN_W;
+  localparam int STEP_BITS = $clog2(P_W);
+  localparam int SMALL_LEN = 32;
+
+  // Setup values, each reduced modulo K and then split into (window, offset)
+  localparam int V_FWD_EVEN = 0;
+  localparam int V_FWD_ODD = 1;
+  localparam int V_BWD_EVEN = 2;
+  localparam int V_BWD_ODD = 3;
+  localparam int V_DELTA_02 = 4;
+  localparam int V_DELTA_13 = 5;
+  localparam int V_DELTA_20 = 6;
+  localparam int V_DELTA_31 = 7;
+  localparam int NUM_VALUES = 8;
+
+  typedef logic [VAL_W-1:0] value_t;
+
+  typedef struct packed {
+    logic [WIN_W-1:0] win;
+    logic [OFF_W-1:0] off;
+  } pos_t;
+
+  typedef enum logic [2:0] {
+    SETUP_IDLE,
+    SETUP_REDUCE,
+    SETUP_DIFF,
+    SETUP_DELTA,
+    SETUP_DIVIDE,
+    SETUP_SHIFT
+  } setup_state_e;
+
+  // Subtract modulo K, both operands below K
+  function automatic value_t sub_mod(value_t a, value_t b, value_t modulus);
+    return (a >= b) ? a - b : a + modulus - b;
+  endfunction
+
+  // Step a position forward by a delta in (window, offset) form
+  function automatic pos_t pos_add(pos_t a, pos_t d, logic [WIN_W-1:0] m, logic [OFF_W:0] n);
+    logic [OFF_W:0] off_sum;
+    logic [OFF_W-1:0] off_wrap;
+    logic carry;
+    logic [WIN_W:0] win_sum;
+    logic [WIN_W:0] win_sum_inc;
+    logic [WIN_W-1:0] win_next;
+    logic [WIN_W-1:0] win_next_inc;
+    pos_t result;
+    off_sum = {1'b0, a.off} + {1'b0, d.off};
+    off_wrap = OFF_W'(off_sum - n);
+    carry = (off_sum >= n);
+    win_sum = {1'b0, a.win} + {1'b0, d.win};
+    win_sum_inc = win_sum + 1'b1;
+    win_next = (win_sum >= {1'b0, m}) ? WIN_W'(win_sum - {1'b0, m}) : WIN_W'(win_sum);
+    win_next_inc = (win_sum_inc >= {1'b0, m}) ? WIN_W'(win_sum_inc - {1'b0, m}) : WIN_W'(win_sum_inc);
+    result.off = carry ? off_wrap : OFF_W'(off_sum);
+    result.win = carry ? win_next_inc : win_next;
+    return result;
+  endfunction
+
+  // Step a position backward by a delta in (window, offset) form
+  function automatic pos_t pos_sub(pos_t a, pos_t d, logic [WIN_W-1:0] m, logic [OFF_W:0] n);
+    logic [OFF_W:0] off_diff;
+    logic [OFF_W-1:0] off_wrap;
+    logic borrow;
+    logic [WIN_W:0] win_diff;
+    logic [WIN_W:0] win_diff_dec;
+    logic [WIN_W-1:0] win_next;
+    logic [WIN_W-1:0] win_next_dec;
+    pos_t result;
+    off_diff = {1'b0, a.off} - {1'b0, d.off};
+    off_wrap = OFF_W'(off_diff + n);
+    borrow = (a.off < d.off);
+    win_diff = {1'b0, a.win} - {1'b0, d.win};
+    win_diff_dec = win_diff - 1'b1;
+    win_next = (a.win >= d.win) ? WIN_W'(win_diff) : WIN_W'(win_diff + {1'b0, m});
+    win_next_dec = (a.win > d.win) ? WIN_W'(win_diff_dec) : WIN_W'(win_diff_dec + {1'b0, m});
+    result.off = borrow ? off_wrap : OFF_W'(off_diff);
+    result.win = borrow ? win_next_dec : win_next;
+    return result;
+  endfunction
+
+  // Setup registers
+  setup_state_e setup_state;
+  logic [1:0] reduce_count;
+  logic [STEP_BITS-1:0] divide_bit;
+  value_t k_value;
+  value_t [NUM_VALUES-1:0] value;
+  logic [NUM_VALUES-1:0][WIN_W-1:0] quotient;
+  logic [MOD_W-1:0] p_rem;
+  logic [WIN_W-1:0] m_reg;
+  logic [K_W-1:0] n_reg;
+  logic big_block;
+
+  assign big_block = (k >= K_W'(SMALL_LEN * NUM_LANES));
+
+  // Run the setup sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_state  <= SETUP_IDLE;
+      setup_done   <= 1'b0;
+      reduce_count <= '0;
+      divide_bit   <= '0;
+    end else if (setup_start) begin
+      setup_state  <= SETUP_REDUCE;
+      setup_done   <= 1'b0;
+      reduce_count <= 2'd2;
+    end else begin
+      case (setup_state)
+        SETUP_REDUCE: begin
+          reduce_count <= reduce_count - 1'b1;
+          if (reduce_count == 2'd0) setup_state <= SETUP_DIFF;
+        end
+        SETUP_DIFF: setup_state <= SETUP_DELTA;
+        SETUP_DELTA: begin
+          setup_state <= SETUP_DIVIDE;
+          divide_bit  <= STEP_BITS'(P_W - 1);
+        end
+        SETUP_DIVIDE: begin
+          divide_bit <= divide_bit - 1'b1;
+          if (divide_bit == '0) setup_state <= SETUP_SHIFT;
+        end
+        SETUP_SHIFT: begin
+          setup_state <= SETUP_IDLE;
+          setup_done  <= 1'b1;
+        end
+        default: setup_state <= SETUP_IDLE;
+      endcase
+    end
+  end
+
+  // Compute the setup values
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_value <= '0;
+      m_reg <= '0;
+      n_reg <= '0;
+      p_rem <= '0;
+      value <= '0;
+      quotient <= '0;
+    end else if (setup_start) begin
+      k_value <= value_t'(k);
+      m_reg <= big_block ? WIN_W'(NUM_LANES) : WIN_W'(k >> 5);
+      n_reg <= big_block ? (k >> LANE_BITS) : K_W'(SMALL_LEN);
+      p_rem <= MOD_W'(p);
+      value[V_FWD_EVEN] <= value_t'(s[0]);
+      value[V_FWD_ODD] <= value_t'(p) + value_t'(s[1]);
+      value[V_BWD_EVEN] <= (value_t'(p) << 1) + value_t'(s[2]);
+      value[V_BWD_ODD] <= (value_t'(p) << 1) + value_t'(p) + value_t'(s[3]);
+      value[V_DELTA_02] <= '0;
+      value[V_DELTA_13] <= '0;
+      value[V_DELTA_20] <= value_t'(p) << 2;
+      value[V_DELTA_31] <= value_t'(p) << 2;
+      quotient <= '0;
+    end else begin
+      case (setup_state)
+
+        // Reduce below K, each value starts below 4K
+        SETUP_REDUCE: begin
+          for (int i = 0; i < NUM_VALUES; i++) begin
+            if (value[i] >= k_value) value[i] <= value[i] - k_value;
+          end
+        end
+
+        // Form pi(2) - pi(0), pi(3) - pi(1), pi(-2) and pi(-1)
+        SETUP_DIFF: begin
+          value[V_DELTA_02] <= sub_mod(value[V_BWD_EVEN], value[V_FWD_EVEN], k_value);
+          value[V_DELTA_13] <= sub_mod(value[V_BWD_ODD], value[V_FWD_ODD], k_value);
+          value[V_BWD_EVEN] <= sub_mod(value[V_BWD_EVEN], value[V_DELTA_20], k_value);
+          value[V_BWD_ODD]  <= sub_mod(value[V_BWD_ODD], value[V_DELTA_31], k_value);
+        end
+
+        // Form the deltas that complete 4P
+        SETUP_DELTA: begin
+          value[V_DELTA_20] <= sub_mod(value[V_DELTA_20], value[V_DELTA_02], k_value);
+          value[V_DELTA_31] <= sub_mod(value[V_DELTA_31], value[V_DELTA_13], k_value);
+        end
+
+        // Divide by N for the window and by M for P mod M, one quotient bit per cycle
+        SETUP_DIVIDE: begin
+          if (32'(divide_bit) < LANE_BITS) begin
+            for (int i = 0; i < NUM_VALUES; i++) begin
+              if (value[i] >= (value_t'(n_reg) << divide_bit)) begin
+                value[i] <= value[i] - (value_t'(n_reg) << divide_bit);
+                quotient[i] <= quotient[i] | (WIN_W'(1) << divide_bit);
+              end
+            end
+          end
+          if (p_rem >= (MOD_W'(m_reg) << divide_bit)) begin
+            p_rem <= p_rem - (MOD_W'(m_reg) << divide_bit);
+          end
+        end
+
+        // Move the backward starts by N windows' worth of P, which is P mod M windows
+        SETUP_SHIFT: begin
+          for (int i = V_BWD_EVEN; i <= V_BWD_ODD; i++) begin
+            if ({1'b0, quotient[i]} + {1'b0, p_rem[WIN_W-1:0]} >= {1'b0, m_reg}) begin
+              quotient[i] <= quotient[i] + p_rem[WIN_W-1:0] - m_reg;
+            end else begin
+              quotient[i] <= quotient[i] + p_rem[WIN_W-1:0];
+            end
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  assign windows = m_reg;
+  assign win_len = n_reg;
+  assign p_mod_m = p_rem[WIN_W-1:0];
+
+  // Setup results as positions
+  pos_t [NUM_PORTS-1:0] start_d2;
+  pos_t [NUM_PORTS-1:0] start_d1;
+  pos_t delta_d1;
+  pos_t [1:0] delta_even;
+  pos_t [1:0] delta_odd;
+  logic [OFF_W:0] n_short;
+
+  assign n_short = (OFF_W + 1)'(n_reg);
+
+  always_comb begin
+    for (int t = 0; t < NUM_PORTS; t++) begin
+      start_d2[t].win = quotient[t];
+      start_d2[t].off = OFF_W'(value[t]);
+    end
+    start_d1[0] = '{win: '0, off: OFF_W'(0)};
+    start_d1[1] = '{win: '0, off: OFF_W'(1)};
+    start_d1[2] = '{win: '0, off: OFF_W'(n_short - 2'd2)};
+    start_d1[3] = '{win: '0, off: OFF_W'(n_short - 2'd1)};
+    delta_d1 = '{win: '0, off: OFF_W'(2)};
+    delta_even[0] = '{win: quotient[V_DELTA_02], off: OFF_W'(value[V_DELTA_02])};
+    delta_even[1] = '{win: quotient[V_DELTA_20], off: OFF_W'(value[V_DELTA_20])};
+    delta_odd[0] = '{win: quotient[V_DELTA_13], off: OFF_W'(value[V_DELTA_13])};
+    delta_odd[1] = '{win: quotient[V_DELTA_31], off: OFF_W'(value[V_DELTA_31])};
+  end
+
+  // Trackers: forward even, forward odd, backward even, backward odd
+  pos_t [NUM_PORTS-1:0] tracker;
+  logic d2_mode;
+  logic phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_valid <= 1'b0;
+      d2_mode <= 1'b0;
+      phase <= 1'b0;
+    end else begin
+      addr_valid <= adv;
+      if (adv) begin
+        if (hi_start) begin
+          d2_mode <= hi_d2;
+          phase   <= 1'b0;
+        end else begin
+          phase <= !phase;
+        end
+      end
+    end
+  end
+
+  // Step every tracker by two offsets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker <= '0;
+    end else if (adv) begin
+      if (hi_start) begin
+        tracker <= hi_d2 ? start_d2 : start_d1;
+      end else if (d2_mode) begin
+        tracker[0] <= pos_add(tracker[0], delta_even[phase], m_reg, n_short);
+        tracker[1] <= pos_add(tracker[1], delta_odd[phase], m_reg, n_short);
+        tracker[2] <= pos_sub(tracker[2], delta_even[phase], m_reg, n_short);
+        tracker[3] <= pos_sub(tracker[3], delta_odd[phase], m_reg, n_short);
+      end else begin
+        tracker[0] <= pos_add(tracker[0], delta_d1, m_reg, n_short);
+        tracker[1] <= pos_add(tracker[1], delta_d1, m_reg, n_short);
+        tracker[2] <= pos_sub(tracker[2], delta_d1, m_reg, n_short);
+        tracker[3] <= pos_sub(tracker[3], delta_d1, m_reg, n_short);
+      end
+    end
+  end
+
+  // Split the positions into class, row and rotation
+  always_comb begin
+    for (int t = 0; t < NUM_PORTS; t++) begin
+      addr_cls[t] = tracker[t].off[1:0];
+      addr_row[t] = tracker[t].off[OFF_W-1:2];
+      addr_rot[t] = tracker[t].win;
+    end
+  end
+
+  // Flag two ports on one class
+  always_comb begin
+    collision = 1'b0;
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      for (int b = a + 1; b < NUM_PORTS; b++) begin
+        if (addr_cls[a] == addr_cls[b]) collision = addr_valid && d2_mode;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert ((1 << LANE_BITS) == NUM_LANES && K_MAX >= SMALL_LEN * NUM_LANES && K_MAX <= (1 << (K_W - 1)))
+    else $fatal(1, "alf_ilv_agen: unsupported NUM_LANES %0d or K_MAX %0d", NUM_LANES, K_MAX);
+  end
+
+  a_setup_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_start ##1 !setup_start [* 63] |-> setup_done)
+  else $error("alf_ilv_agen: setup not done within 64 cycles");
+
+  a_setup_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    setup_start |-> (k >= K_W'(K_MIN) && k <= K_W'(K_MAX) && k[6:0] == '0 && value_t'(p) < value_t'(k)))
+  else $error("alf_ilv_agen: bad setup, K %0d P %0d", k, p);
+
+  a_hi_start_with_adv :
+  assert property (@(posedge clk) disable iff (!rst_n) hi_start |-> adv)
+  else $error("alf_ilv_agen: hi_start without adv");
+
+  a_adv_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) adv |-> setup_done)
+  else $error("alf_ilv_agen: adv before setup is done");
+
+  for (genvar t = 0; t < NUM_PORTS; t++) begin : g_port_check
+    a_rot_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      addr_valid |-> (addr_rot[t] < windows && (OFF_W + 1)'(tracker[t].off) < n_short))
+    else $error("alf_ilv_agen: port %0d address outside the block", t);
+
+    a_d1_rot_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) addr_valid && !d2_mode |-> addr_rot[t] == '0)
+    else $error("alf_ilv_agen: port %0d rotation in D1", t);
+  end
+
+  a_collision_d2 :
+  assert property (@(posedge clk) disable iff (!rst_n) collision |-> addr_valid && d2_mode);
+`endif
 
 endmodule
