@@ -7,16 +7,21 @@ export TMPDIR ?= /tmp
 RTL_F := rtl/alf.f
 LINT_WAIVERS := dv/lint/waivers.vlt
 
-UNIT_TESTS := \
-	dv/model/model.mk:model-test \
-	dv/unit/crc/crc.mk:crc-test \
-	dv/unit/ilv/ilv.mk:ilv-test \
-	dv/unit/lane/lane.mk:lane-test \
-	dv/unit/engine/engine.mk:engine-test \
-	dv/unit/rate_rec/rate_rec.mk:rate-rec-test \
-	dv/unit/loader/loader.mk:loader-test \
-	dv/unit/axi/axi.mk:axi-test \
-	dv/unit/sched/sched.mk:sched-test
+# Unit tests: target name and the Makefile fragment that holds it
+UNIT_TESTS := model-test crc-test ilv-test lane-test engine-test rate-rec-test loader-test \
+	axi-test sched-test packer-test host-test
+mk.model-test := dv/model/model.mk
+mk.crc-test := dv/unit/crc/crc.mk
+mk.ilv-test := dv/unit/ilv/ilv.mk
+mk.lane-test := dv/unit/lane/lane.mk
+mk.engine-test := dv/unit/engine/engine.mk
+mk.rate-rec-test := dv/unit/rate_rec/rate_rec.mk
+mk.loader-test := dv/unit/loader/loader.mk
+mk.axi-test := dv/unit/axi/axi.mk
+mk.sched-test := dv/unit/sched/sched.mk
+mk.packer-test := dv/unit/packer/packer.mk
+mk.host-test := dv/unit/host/host.mk
+mk.tb-test := dv/tb/tb.mk
 
 .PHONY: all ci lint elab test unit-test top-test fer synth-lane synth-bank-net lane-formal tb-ship tb-campaign clean
 
@@ -42,15 +47,19 @@ elab:
 
 test: unit-test top-test
 
-unit-test:
-	@set -e; for entry in $(UNIT_TESTS); do \
-	  file=$${entry%%:*}; target=$${entry##*:}; \
-	  echo "test: $$target"; \
-	  $(MAKE) --no-print-directory -f $$file $$target; \
-	done
+# Each test runs in its own build folder, so they run side by side under make -j
+unit-test: $(addprefix run.,$(UNIT_TESTS))
 
-top-test:
-	$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-test
+top-test: run.tb-test
+
+run.%:
+	@mkdir -p $(BUILD)/logs
+	@echo "test: $* started"
+	@if $(MAKE) --no-print-directory -f $(mk.$*) $* > $(BUILD)/logs/$*.log 2>&1; then \
+	  echo "test: $* passed ($$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/logs/$*.log | tail -1))"; \
+	else \
+	  tail -30 $(BUILD)/logs/$*.log; echo "test: $* FAILED, log in $(BUILD)/logs/$*.log"; exit 1; \
+	fi
 
 tb-ship:
 	$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-ship

@@ -1,0 +1,637 @@
+// Host register and statistics unit testbench
+
+module tb_host;
+  import alf_pkg::*;
+
+  localparam alf_cfg_t CFG = ALF_CFG_SHIP;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  logic                                        clk;
+  logic                                        rst_n;
+
+  logic           [AXIL_ADDR_W-1:0]            awaddr;
+  logic                                        awvalid;
+  logic                                        awready;
+  logic           [AXIL_DATA_W-1:0]            wdata;
+  logic           [            3:0]            wstrb;
+  logic                                        wvalid;
+  logic                                        wready;
+  logic           [            1:0]            bresp;
+  logic                                        bvalid;
+  logic                                        bready;
+  logic           [AXIL_ADDR_W-1:0]            araddr;
+  logic                                        arvalid;
+  logic                                        arready;
+  logic           [AXIL_DATA_W-1:0]            rdata;
+  logic           [            1:0]            rresp;
+  logic                                        rvalid;
+  logic                                        rready;
+
+  alf_queue_cfg_t                              qcfg            [NUM_QUEUES];
+  alf_queue_sts_t                              qsts            [NUM_QUEUES];
+  alf_pset_t                                   psets           [ NUM_PSETS];
+  logic           [           15:0]            lead_time;
+  logic           [           23:0]            input_timeout;
+  logic           [            7:0]            epoch;
+  logic                                        cpl_event_valid;
+  alf_cpl_event_t                              cpl_event;
+  logic                                        drop_event;
+  logic           [           31:0]            drop_count;
+  logic                                        drop_clear;
+  logic           [ NUM_QUEUES-1:0][3:0][31:0] q_counters;
+  logic           [ NUM_QUEUES-1:0][3:0]       q_counter_clear;
+  logic                                        irq;
+
+  alf_host_regs #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_awprot  (3'b000),
+      .s_axil_awvalid (awvalid),
+      .s_axil_awready (awready),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (wstrb),
+      .s_axil_wvalid  (wvalid),
+      .s_axil_wready  (wready),
+      .s_axil_bresp   (bresp),
+      .s_axil_bvalid  (bvalid),
+      .s_axil_bready  (bready),
+      .s_axil_araddr  (araddr),
+      .s_axil_arprot  (3'b000),
+      .s_axil_arvalid (arvalid),
+      .s_axil_arready (arready),
+      .s_axil_rdata   (rdata),
+      .s_axil_rresp   (rresp),
+      .s_axil_rvalid  (rvalid),
+      .s_axil_rready  (rready),
+      .qcfg           (qcfg),
+      .qsts           (qsts),
+      .psets          (psets),
+      .lead_time      (lead_time),
+      .input_timeout  (input_timeout),
+      .epoch          (epoch),
+      .cpl_event_valid(cpl_event_valid),
+      .cpl_event      (cpl_event),
+      .drop_count     (drop_count),
+      .drop_clear     (drop_clear),
+      .q_counters     (q_counters),
+      .q_counter_clear(q_counter_clear),
+      .irq            (irq)
+  );
+
+  alf_stats u_stats (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cpl_event_valid(cpl_event_valid),
+      .cpl_event      (cpl_event),
+      .drop_event     (drop_event),
+      .drop_clear     (drop_clear),
+      .q_counter_clear(q_counter_clear),
+      .drop_count     (drop_count),
+      .q_counters     (q_counters)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  int passed;
+  int failed;
+  int stall_pct;
+
+  function automatic logic chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic void check(logic ok, string msg);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed <= 40) $display("[%0t] FAIL: %s", $time, msg);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register model
+  // ---------------------------------------------------------------------------
+
+  typedef enum {
+    K_NONE,
+    K_RO_CONST,
+    K_RW,
+    K_W1C,
+    K_TIMEOUT,
+    K_SIZE,
+    K_STATUS,
+    K_COUNTER,
+    K_DROP
+  } kind_e;
+
+  logic [31:0] model   [int];
+  logic [31:0] counters[NUM_QUEUES] [4];
+  logic [31:0] drops;
+  logic [15:0] dq_cons [NUM_QUEUES];
+  logic [15:0] cq_prod [NUM_QUEUES];
+  logic        busy    [NUM_QUEUES];
+
+  function automatic kind_e kind_of(int addr, output logic [31:0] mask);
+    mask = 32'hFFFF_FFFF;
+    if (addr[1:0] != 0) return K_NONE;
+    if (addr >= 'h1000 && addr < 'h1800) begin
+      int offset = addr & 'h7F;
+      if (offset == 'h00) mask = 32'h0000_1FF1;
+      else if (offset >= 'h04 && offset <= 'h14) mask = 32'h0000_1FFF;
+      else if (offset == 'h18) mask = 32'h00FF_FFFF;
+      else if (offset >= 'h40 && offset[2]) mask = 32'h0000_001F;
+      else if (offset >= 'h40) mask = 32'hFFFF_FFFF;
+      else return K_NONE;
+      return K_RW;
+    end
+    if (addr >= 'h100 && addr < 'h200) begin
+      case (addr & 'h3F)
+        'h00, 'h14: mask = 32'hFFFF_FFC0;
+        'h04, 'h18: mask = 32'hFFFF_FFFF;
+        'h08, 'h1C: begin
+          mask = 32'hF;
+          return K_SIZE;
+        end
+        'h0C, 'h24: mask = 32'hFFFF;
+        'h10, 'h20, 'h2C: return K_STATUS;
+        'h28: mask = 32'h1;
+        default: return K_COUNTER;
+      endcase
+      return K_RW;
+    end
+    case (addr)
+      'h000, 'h004: return K_RO_CONST;
+      'h010: begin
+        mask = 32'hF0F;
+        return K_W1C;
+      end
+      'h014: mask = 32'hF0F;
+      'h018: mask = 32'hFFFF;
+      'h01C: begin
+        mask = 32'hFF_FFFF;
+        return K_TIMEOUT;
+      end
+      'h020: mask = 32'hFF;
+      'h024: return K_DROP;
+      default: return K_NONE;
+    endcase
+    return K_RW;
+  endfunction
+
+  function automatic void model_reset();
+    model.delete();
+    w1c_armed = 1'b0;
+    irq_set_last = 0;
+    model['h018] = 1536;
+    model['h01C] = 2048;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      model['h108+'h40*q] = 2;
+      model['h11C+'h40*q] = 2;
+      for (int i = 0; i < 4; i++) counters[q][i] = 0;
+    end
+    drops = 0;
+  endfunction
+
+  function automatic logic [31:0] stored(int addr);
+    if (model.exists(addr)) return model[addr];
+    return 0;
+  endfunction
+
+  function automatic logic [1:0] model_read(int addr, output logic [31:0] value);
+    logic [31:0] mask;
+    kind_e kind = kind_of(addr, mask);
+    int q = (addr - 'h100) / 'h40;
+    value = 0;
+    case (kind)
+      K_NONE: return SLVERR;
+      K_RO_CONST:
+      value = (addr == 0) ? 32'h414C_4631 : {16'(CFG.k_max), 8'(CFG.num_lanes), 8'(CFG.num_engines)};
+      K_STATUS: begin
+        case (addr & 'h3F)
+          'h10: value = 32'(dq_cons[q]);
+          'h20: value = 32'(cq_prod[q]);
+          default: value = 32'(busy[q]);
+        endcase
+      end
+      K_COUNTER: value = counters[q][((addr&'h3F)-'h30)/4];
+      K_DROP: value = drops;
+      default: value = stored(addr) & mask;
+    endcase
+    return OKAY;
+  endfunction
+
+  function automatic logic [1:0] model_write(int addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] mask;
+    logic [31:0] merged;
+    kind_e kind = kind_of(addr, mask);
+    merged = stored(addr);
+    for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+    case (kind)
+      K_NONE: return SLVERR;
+      K_RW: model[addr] = merged & mask;
+      K_W1C: begin
+        logic [31:0] ones = 0;
+        for (int b = 0; b < 4; b++) if (strb[b]) ones[8*b+:8] = data[8*b+:8];
+        w1c_bits  = ones & mask;
+        w1c_armed = 1'b1;
+      end
+      K_TIMEOUT: if ((merged & mask) != 0) model[addr] = merged & mask;
+      K_SIZE: begin
+        logic [3:0] size = merged[3:0];
+        if (size < 2) size = 2;
+        if (size > 12) size = 12;
+        model[addr] = 32'(size);
+      end
+      default: ;
+    endcase
+    return OKAY;
+  endfunction
+
+  logic [31:0] w1c_bits;
+  logic        w1c_armed;
+  logic [31:0] irq_set_last;
+
+  // Completion events and clears, as the statistics see them each cycle. A write takes effect
+  // at the edge before its response is first seen, where a hardware set in that edge wins.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (w1c_armed && bvalid) begin
+        model['h010] = (stored('h010) & ~w1c_bits) | irq_set_last;
+        w1c_armed = 1'b0;
+      end
+      irq_set_last = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int i = 0; i < 4; i++) if (q_counter_clear[q][i]) counters[q][i] = 0;
+      end
+      if (drop_clear) drops = 0;
+      if (drop_event) drops++;
+      if (cpl_event_valid) begin
+        automatic int q = int'(cpl_event.qid);
+        automatic logic [7:0] status = cpl_event.status;
+        irq_set_last = (32'h1 << q) | ((status >= 3) ? (32'h100 << q) : 0);
+        model['h010] = stored('h010) | irq_set_last;
+        if (status <= 2) counters[q][0]++;
+        if (status == 1) counters[q][1]++;
+        counters[q][2] += 32'(cpl_event.clip_count);
+        if (status >= 3) counters[q][3] = {counters[q][3][31:8] + 24'd1, status};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bus tasks
+  // ---------------------------------------------------------------------------
+
+  task automatic send_aw(int addr);
+    repeat ($urandom % 3) @(posedge clk);
+    awaddr  <= AXIL_ADDR_W'(addr);
+    awvalid <= 1'b1;
+    do @(posedge clk); while (!awready);
+    awvalid <= 1'b0;
+  endtask
+
+  task automatic send_w(logic [31:0] data, logic [3:0] strb);
+    repeat ($urandom % 3) @(posedge clk);
+    wdata  <= data;
+    wstrb  <= strb;
+    wvalid <= 1'b1;
+    do @(posedge clk); while (!wready);
+    wvalid <= 1'b0;
+  endtask
+
+  task automatic bus_write(int addr, logic [31:0] data, logic [3:0] strb, output logic [1:0] resp);
+    fork
+      send_aw(addr);
+      send_w(data, strb);
+    join
+    while (chance(stall_pct)) @(posedge clk);
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    resp = bresp;
+    bready <= 1'b0;
+    // Let the model monitor run for this edge first
+    #1;
+  endtask
+
+  task automatic bus_read(int addr, output logic [31:0] data, output logic [1:0] resp);
+    arvalid <= 1'b1;
+    araddr  <= AXIL_ADDR_W'(addr);
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    while (chance(stall_pct)) @(posedge clk);
+    rready <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    resp = rresp;
+    rready <= 1'b0;
+    #1;
+  endtask
+
+  // Write through the bus and the model, and check the response
+  task automatic reg_write(int addr, logic [31:0] data, logic [3:0] strb);
+    logic [ 1:0] resp;
+    logic [ 1:0] want;
+    logic [31:0] mask;
+    if (kind_of(addr, mask) == K_W1C) begin
+      want = model_write(addr, data, strb);
+      bus_write(addr, data, strb, resp);
+    end else begin
+      bus_write(addr, data, strb, resp);
+      want = model_write(addr, data, strb);
+    end
+    check(resp === want, $sformatf("write %h: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  task automatic reg_check(int addr);
+    logic [31:0] data;
+    logic [31:0] want;
+    logic [ 1:0] resp;
+    logic [ 1:0] want_resp;
+    bus_read(addr, data, resp);
+    want_resp = model_read(addr, want);
+    check(resp === want_resp && data === want, $sformatf(
+          "read %h: %h/%0d, expected %h/%0d", addr, data, resp, want, want_resp));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Address lists
+  // ---------------------------------------------------------------------------
+
+  int all_addrs[$];
+  int rw_addrs [$];
+
+  function automatic void build_lists();
+    logic [31:0] mask;
+    all_addrs.delete();
+    rw_addrs.delete();
+    for (int a = 0; a < 'h200; a += 4) all_addrs.push_back(a);
+    for (int a = 'h1000; a < 'h1800; a += 4) all_addrs.push_back(a);
+    all_addrs.push_back('h0FFC);
+    all_addrs.push_back('h1800);
+    all_addrs.push_back('h2000);
+    all_addrs.push_back('hFFFC);
+    foreach (all_addrs[i]) begin
+      kind_e kind = kind_of(all_addrs[i], mask);
+      if (kind != K_NONE && kind != K_RO_CONST && kind != K_STATUS && kind != K_COUNTER &&
+          kind != K_DROP)
+        rw_addrs.push_back(all_addrs[i]);
+    end
+  endfunction
+
+  // Compare every output port with the model
+  task automatic check_outputs();
+    logic ok = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int b = 'h100 + 'h40 * q;
+      ok &= qcfg[q].enable === stored(b + 'h28) [0];
+      ok &= qcfg[q].dq_base === {stored(b + 'h04), stored(b + 'h00)};
+      ok &= qcfg[q].dq_log2 === stored(b + 'h08) [3:0];
+      ok &= qcfg[q].dq_prod === stored(b + 'h0C) [15:0];
+      ok &= qcfg[q].cq_base === {stored(b + 'h18), stored(b + 'h14)};
+      ok &= qcfg[q].cq_log2 === stored(b + 'h1C) [3:0];
+      ok &= qcfg[q].cq_cons === stored(b + 'h24) [15:0];
+    end
+    check(ok, "queue configuration outputs");
+    ok = 1'b1;
+    for (int n = 0; n < NUM_PSETS; n++) begin
+      int b = 'h1000 + 'h80 * n;
+      logic [31:0] ctrl = stored(b);
+      ok &= psets[n].valid === ctrl[0];
+      ok &= psets[n].ext_scale === ctrl[7:4];
+      ok &= psets[n].crc_len === ctrl[12:8];
+      ok &= psets[n].p === stored(b + 'h04) [12:0];
+      for (int l = 0; l < 4; l++) ok &= psets[n].s[l] === stored(b + 'h08 + 4 * l) [12:0];
+      ok &= psets[n].crc_poly === stored(b + 'h18) [23:0];
+      for (int r = 0; r < NUM_RATES; r++) begin
+        logic [31:0] mask_word = stored(b + 'h40 + 8 * r);
+        ok &= psets[n].rates[r] === {mask_word[15:0], mask_word[31:16], stored(
+            b + 'h44 + 8 * r
+        ) [4:0]};
+      end
+    end
+    check(ok, "parameter set outputs");
+    check(lead_time === stored('h018) [15:0] && input_timeout === stored('h01C
+          ) [23:0] && epoch === stored('h020) [7:0], "timing and epoch outputs");
+    check(irq === ((stored('h010) & stored('h014)) != 0), "interrupt output");
+  endtask
+
+  task automatic pulse_event(int q, int status, int clip);
+    cpl_event_valid <= 1'b1;
+    cpl_event <= '{qid: QUEUE_W'(q), status: 8'(status), clip_count: 16'(clip)};
+    @(posedge clk);
+    cpl_event_valid <= 1'b0;
+  endtask
+
+  // Nothing is offered or taken during reset
+  always @(negedge clk) begin
+    if (!rst_n)
+      check(!awready && !wready && !arready && !bvalid && !rvalid,
+            "a valid or ready output is high during reset");
+  end
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_reset();
+    rst_n <= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    logic [31:0] data;
+    logic [1:0] resp;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("Host register test, seed %0d", seed);
+    passed = 0;
+    failed = 0;
+    stall_pct = 30;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    bready = 1'b0;
+    rready = 1'b0;
+    cpl_event_valid = 1'b0;
+    cpl_event = '0;
+    drop_event = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      dq_cons[q] = 16'($urandom);
+      cq_prod[q] = 16'($urandom);
+      busy[q] = 1'($urandom);
+      qsts[q] = '{dq_cons: dq_cons[q], cq_prod: cq_prod[q], busy: busy[q]};
+    end
+    build_lists();
+    model_reset();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Read in the first cycle after reset
+    $display("[%0t] reset values", $time);
+    reg_check('h000);
+    foreach (all_addrs[i]) reg_check(all_addrs[i]);
+    check_outputs();
+
+    // Random writes with byte strobes, then a full read back
+    $display("[%0t] random writes over %0d registers", $time, rw_addrs.size());
+    for (int n = 0; n < 1500; n++) begin
+      automatic int addr = rw_addrs[$urandom%rw_addrs.size()];
+      automatic logic [31:0] value = $urandom;
+      automatic logic [3:0] strb = chance(60) ? 4'hF : 4'($urandom);
+      if (chance(5)) value = 0;
+      if (chance(10)) value = $urandom % 16;
+      reg_write(addr, value, strb);
+      if (chance(30)) reg_check(addr);
+    end
+    foreach (all_addrs[i]) reg_check(all_addrs[i]);
+    check_outputs();
+
+    // Writes to read-only and unmapped addresses
+    $display("[%0t] read-only and unmapped writes", $time);
+    foreach (all_addrs[i]) begin
+      logic [31:0] mask;
+      automatic kind_e kind = kind_of(all_addrs[i], mask);
+      if (kind == K_NONE || kind == K_RO_CONST || kind == K_STATUS) begin
+        reg_write(all_addrs[i], $urandom, 4'hF);
+      end
+    end
+    foreach (all_addrs[i]) reg_check(all_addrs[i]);
+    check_outputs();
+
+    // Completion events, interrupts and counters
+    $display("[%0t] completion events", $time);
+    reg_write('h014, 32'hF0F, 4'hF);
+    for (int n = 0; n < 400; n++) begin
+      pulse_event($urandom % 4, $urandom % 13, $urandom);
+      if (chance(30)) drop_event <= 1'b1;
+      @(posedge clk);
+      drop_event <= 1'b0;
+      if (chance(10)) begin
+        automatic int q = $urandom % 4;
+        reg_write('h130 + 'h40 * q + 4 * ($urandom % 4), $urandom, 4'($urandom));
+      end
+      if (chance(10)) reg_write('h010, $urandom, 4'hF);
+      if (chance(5)) reg_write('h014, $urandom, 4'hF);
+      if (chance(5)) reg_write('h024, 0, 4'hF);
+      if (chance(10)) reg_check('h010);
+      if (chance(10)) check_outputs();
+    end
+    for (int a = 'h130; a < 'h200; a += 'h40) for (int i = 0; i < 4; i++) reg_check(a + 4 * i);
+    reg_check('h024);
+    reg_check('h010);
+    check_outputs();
+
+    // Clears that meet updates, and a hardware set that meets a software clear
+    $display("[%0t] clears that meet updates", $time);
+    for (int n = 0; n < 40; n++) begin
+      automatic int q = $urandom % 4;
+      automatic int status = (n % 2 == 1) ? 1 : 5;
+      automatic int stream = 3 + $urandom % 6;
+      fork
+        begin
+          for (int c = 0; c < stream; c++) begin
+            cpl_event_valid <= 1'b1;
+            cpl_event <= '{qid: QUEUE_W'(q), status: 8'(status), clip_count: 16'(c + 1)};
+            drop_event <= 1'b1;
+            @(posedge clk);
+          end
+          cpl_event_valid <= 1'b0;
+          drop_event <= 1'b0;
+        end
+        begin
+          repeat ($urandom % 4) @(posedge clk);
+          case (n % 3)
+            0: reg_write('h130 + 'h40 * q + 4 * ($urandom % 4), 0, 4'hF);
+            1: reg_write('h024, 0, 4'hF);
+            default: reg_write('h010, 32'hF0F, 4'hF);
+          endcase
+        end
+      join
+      repeat (2) @(posedge clk);
+      for (int i = 0; i < 4; i++) reg_check('h130 + 'h40 * q + 4 * i);
+      reg_check('h024);
+      reg_check('h010);
+      check_outputs();
+    end
+
+    // A read and a write of one register accepted in the same cycle
+    $display("[%0t] read and write in one cycle", $time);
+    for (int n = 0; n < 60; n++) begin
+      automatic int addr = rw_addrs[$urandom%rw_addrs.size()];
+      logic [31:0] old_value;
+      automatic logic [31:0] value = $urandom;
+      logic seen_together;
+      void'(model_read(addr, old_value));
+      @(posedge clk);
+      awaddr  <= AXIL_ADDR_W'(addr);
+      awvalid <= 1'b1;
+      wdata   <= value;
+      wstrb   <= 4'hF;
+      wvalid  <= 1'b1;
+      araddr  <= AXIL_ADDR_W'(addr);
+      arvalid <= 1'b1;
+      @(posedge clk);
+      seen_together = awready && wready && arready;
+      void'(model_write(addr, value, 4'hF));
+      awvalid <= 1'b0;
+      wvalid  <= 1'b0;
+      arvalid <= 1'b0;
+      bready  <= 1'b1;
+      rready  <= 1'b1;
+      fork
+        begin
+          do @(posedge clk); while (!bvalid);
+          bready <= 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!rvalid);
+          data = rdata;
+          rready <= 1'b0;
+        end
+      join
+      check(seen_together && data === old_value, $sformatf(
+            "read of %h with a write in the same cycle: %h, expected old %h", addr, data, old_value
+            ));
+      reg_check(addr);
+    end
+
+    // Reset in mid-traffic, then an access in the first cycle after reset
+    $display("[%0t] reset with a write open", $time);
+    for (int n = 0; n < 5; n++) begin
+      fork
+        begin
+          awaddr  <= 16'h0020;
+          awvalid <= 1'b1;
+          wdata   <= 32'h55;
+          wstrb   <= 4'hF;
+          wvalid  <= 1'b1;
+          repeat (n) @(posedge clk);
+          apply_reset();
+          awvalid <= 1'b0;
+          wvalid  <= 1'b0;
+        end
+      join
+      reg_check('h020);
+      reg_check('h018);
+      check_outputs();
+    end
+    foreach (all_addrs[i]) reg_check(all_addrs[i]);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
