@@ -1,0 +1,33 @@
+# Decoder engine unit test, run from the repository root
+
+ENGINE_BUILD := build/engine
+ENGINE_TB := dv/unit/engine/tb_engine.sv
+ENGINE_RTL_F := rtl/common/common.f rtl/lane/lane.f rtl/ilv/ilv.f rtl/engine/engine.f
+ENGINE_RTL := $(shell cat $(ENGINE_RTL_F) 2>/dev/null)
+ENGINE_MODEL_C := dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c
+ENGINE_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+  -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME -Wno-BLKSEQ -Wno-WIDTHEXPAND \
+  -Wno-WIDTHTRUNC -fno-inline -CFLAGS "-O0 -I$(CURDIR)/dv/model" -LDFLAGS -lm \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+ENGINE_SEED ?= 1
+
+.PHONY: engine-test engine-test-32 engine-lint
+
+# Four lanes by default, the shipped 32 lanes as a separate target because its build is slower
+engine-test: $(ENGINE_BUILD)/l4/Vtb_engine
+	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet | tee $(ENGINE_BUILD)/l4/test.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l4/test.log | tail -n 1 | grep -q ' 0 failed$$'
+
+engine-test-32: $(ENGINE_BUILD)/l32/Vtb_engine
+	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet | tee $(ENGINE_BUILD)/l32/test.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l32/test.log | tail -n 1 | grep -q ' 0 failed$$'
+
+$(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
+	mkdir -p $(ENGINE_BUILD)/l$*
+	verilator $(ENGINE_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
+	  -j 2 $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
+
+engine-lint:
+	verilator --lint-only -Wall dv/unit/engine/engine_lint.vlt $(addprefix -f ,$(ENGINE_RTL_F)) \
+	  --top-module alf_engine
+	slang --top alf_engine $(addprefix -f ,$(ENGINE_RTL_F))

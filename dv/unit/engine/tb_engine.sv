@@ -1,0 +1,512 @@
+// Decoder engine testbench
+
+module tb_engine;
+  import alf_pkg::*;
+  import alf_model_dpi_pkg::*;
+
+`ifndef TB_LANES
+  `define TB_LANES 4
+`endif
+
+  localparam int LANES = `TB_LANES;
+  localparam alf_cfg_t CFG = '{num_engines: 1, num_lanes: LANES, k_max: 8192, radix: 4};
+  localparam int ROW_W = $clog2(CFG.k_max / (2 * LANES));
+  localparam int TIMEOUT = 400000;
+
+  typedef struct {
+    string name;
+    int k;
+    int p;
+    int s0;
+    int s1;
+    int s2;
+    int s3;
+    int data_mask;
+    int parity_mask;
+    int period;
+    int ext_scale;
+    int crc_poly;
+    int crc_len;
+    int max_iter;
+    int et_en;
+    int mode;
+    int es_n0;
+    int seed;
+    bit reset_before;
+  } case_t;
+
+  typedef struct {
+    string name;
+    chandle job;
+    int k;
+    int status;
+    int iterations;
+    int bound;
+    int windows;
+    int steps;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  logic ld_valid;
+  logic ld_ready;
+  logic ld_sop;
+  logic ld_eop;
+  logic [ROW_W-1:0] ld_row;
+  logic [LANES*STEP_W-1:0] ld_data;
+  alf_job_t ld_job;
+  logic res_valid;
+  logic res_ready;
+  alf_dec_res_t res;
+  logic hd_valid;
+  logic hd_ready;
+  alf_hd_beat_t hd;
+  logic eng_start;
+  logic eng_done;
+  logic [TIME_W+3:0] eng_remaining;
+
+  alf_engine #(
+      .CFG(CFG)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ld_valid     (ld_valid),
+      .ld_ready     (ld_ready),
+      .ld_sop       (ld_sop),
+      .ld_eop       (ld_eop),
+      .ld_row       (ld_row),
+      .ld_data      (ld_data),
+      .ld_job       (ld_job),
+      .res_valid    (res_valid),
+      .res_ready    (res_ready),
+      .res          (res),
+      .hd_valid     (hd_valid),
+      .hd_ready     (hd_ready),
+      .hd           (hd),
+      .eng_start    (eng_start),
+      .eng_done     (eng_done),
+      .eng_remaining(eng_remaining)
+  );
+
+  case_t cases[$];
+  expect_t pending[$];
+  expect_t decoding[$];
+  int passed;
+  int failed;
+  int checked;
+  longint cycle;
+  int ready_percent;
+  int max_half_seen;
+  bit loader_done;
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string what);
+    failed++;
+    $display("FAIL %s", what);
+  endfunction
+
+  function automatic void pass(string what);
+    passed++;
+    $display("pass %s", what);
+  endfunction
+
+  // Add one case
+  function automatic void add(string name, int k, int p, int s0, int s1, int s2, int s3,
+                              int data_mask, int parity_mask, int period, int crc_len, int max_iter,
+                              int et_en, int mode, int es_n0, int seed, bit reset_before = 1'b0);
+    case_t c;
+    c.name = name;
+    c.k = k;
+    c.p = p;
+    c.s0 = s0;
+    c.s1 = s1;
+    c.s2 = s2;
+    c.s3 = s3;
+    c.data_mask = data_mask;
+    c.parity_mask = parity_mask;
+    c.period = period;
+    c.ext_scale = 6;
+    c.crc_len = crc_len;
+    c.crc_poly = (crc_len == 24) ? 32'h864CFB : 32'h1021;
+    c.max_iter = max_iter;
+    c.et_en = et_en;
+    c.mode = mode;
+    c.es_n0 = es_n0;
+    c.seed = seed;
+    c.reset_before = reset_before;
+    cases.push_back(c);
+  endfunction
+
+  // Cases of this lane count
+  initial begin
+    // Early termination right after reset, then the same block again
+    add("et-after-reset", 1024, 9, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 50, 11, 1'b1);
+    add("et-same-again", 1024, 9, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 50, 11);
+    add("k128-ref-ilv", 128, 9, 3, 13, 27, 5, 1, 1, 1, 16, 4, 0, 0, 0, 21);
+    add("rate-2/3", 1024, 11, 3, 13, 27, 5, 'h7E, 'h83, 8, 24, 5, 0, 0, 500, 31);
+    add("rate-8/9", 1024, 9, 3, 13, 27, 5, 'hFEFE, 'h0005, 16, 16, 8, 1, 0, 950, 41);
+    add("all-erasure", 512, 11, 3, 13, 27, 5, 1, 1, 1, 16, 3, 1, 2, 0, 51);
+    add("all-saturated-opposite", 256, 9, 3, 13, 27, 5, 1, 1, 1, 16, 3, 0, 5, 0, 61);
+    add("collision", 1024, 9, 3, 13, 27, 6, 1, 1, 1, 16, 4, 0, 0, 0, 71);
+    add("after-collision", 640, 11, 3, 13, 27, 5, 1, 1, 1, 0, 3, 0, 0, 0, 81);
+    if (LANES == 32) begin
+      add("k384-m12", 384, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 0, 91);
+      add("k640-m20", 640, 11, 3, 13, 27, 5, 1, 1, 1, 16, 4, 0, 0, 0, 101);
+      add("k1152-n36", 1152, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 50, 111);
+      add("k8192-r8/9-6it", 8192, 9, 3, 13, 27, 5, 'hFEFE, 'h0005, 16, 24, 6, 0, 0, 950, 121);
+      add("k128-small-after-big", 128, 9, 3, 13, 27, 5, 1, 1, 1, 16, 2, 0, 0, 0, 131);
+    end else begin
+      add("k8192-r1/3-6it", 8192, 9, 3, 13, 27, 5, 1, 1, 1, 24, 6, 0, 0, 100, 121);
+      add("k2048-et", 2048, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 50, 141);
+      add("k128-small-after-big", 128, 9, 3, 13, 27, 5, 1, 1, 1, 16, 2, 0, 0, 0, 131);
+    end
+    add("k1024-et-last", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 6, 1, 1, 0, 151);
+  end
+
+  // Build one model job and its expected result
+  function automatic expect_t model_run(case_t c);
+    expect_t e;
+    e.name = c.name;
+    e.job = alf_dpi_job_new(
+        c.k,
+        LANES,
+        c.p,
+        c.s0,
+        c.s1,
+        c.s2,
+        c.s3,
+        c.data_mask,
+        c.parity_mask,
+        c.period,
+        c.ext_scale,
+        c.crc_poly,
+        c.crc_len,
+        c.max_iter,
+        c.et_en,
+        16
+    );
+    alf_dpi_make_block(e.job, c.seed, c.es_n0, c.mode);
+    e.status = alf_dpi_run(e.job);
+    e.iterations = alf_dpi_iterations(e.job);
+    e.k = c.k;
+    e.windows = (c.k / 32 < LANES) ? c.k / 32 : LANES;
+    e.steps = c.k / e.windows / 2;
+    e.bound = int'(decode_bound(K_W'(c.k), ITER_W'(c.max_iter), LANES));
+    return e;
+  endfunction
+
+  function automatic alf_job_t job_of(case_t c, int index);
+    alf_job_t j;
+    j = '0;
+    j.tag = 32'(index);
+    j.k = K_W'(c.k);
+    j.max_iter = ITER_W'(c.max_iter);
+    j.et_en = 1'(c.et_en);
+    j.llr_scale = 8'd16;
+    j.rate.data_mask = 16'(c.data_mask);
+    j.rate.parity_mask = 16'(c.parity_mask);
+    j.rate.period = 5'(c.period);
+    j.p = P_W'(c.p);
+    j.s[0] = P_W'(c.s0);
+    j.s[1] = P_W'(c.s1);
+    j.s[2] = P_W'(c.s2);
+    j.s[3] = P_W'(c.s3);
+    j.ext_scale = 4'(c.ext_scale);
+    j.crc_poly = CRC_MAX'(c.crc_poly);
+    j.crc_len = 5'(c.crc_len);
+    return j;
+  endfunction
+
+  // Channel record of one position, p2 taken from the interleaved window
+  function automatic logic [POS_W-1:0] pos_record(chandle job, int natural, int interleaved);
+    logic [CH_W-1:0] s;
+    logic [CH_W-1:0] p1;
+    logic [CH_W-1:0] p2;
+    s  = CH_W'(alf_dpi_ys(job, natural));
+    p1 = CH_W'(alf_dpi_yp1(job, natural));
+    p2 = CH_W'(alf_dpi_yp2(job, interleaved));
+    return {p2, p1, s};
+  endfunction
+
+  // Load one block row by row, with random gaps
+  task automatic load_block(case_t c, expect_t e, int index);
+    int m;
+    int n;
+    int w;
+    int sigma[];
+    m = e.windows;
+    n = c.k / m;
+    w = n / 2;
+    sigma = new[m];
+    for (int v = 0; v < m; v++) sigma[(c.p*v)%m] = v;
+    for (int t = 0; t < w; t++) begin
+      while ($urandom_range(
+          99
+      ) < 15) begin
+        ld_valid = 1'b0;
+        @(negedge clk);
+      end
+      ld_valid = 1'b1;
+      ld_sop   = (t == 0);
+      ld_eop   = (t == w - 1);
+      ld_row   = ROW_W'(t);
+      ld_job   = job_of(c, index);
+      for (int j = 0; j < LANES; j++) begin
+        if (j < m) begin
+          ld_data[j*STEP_W+:POS_W] = pos_record(e.job, j * n + 2 * t, sigma[j] * n + 2 * t);
+          ld_data[j*STEP_W+POS_W+:POS_W] =
+              pos_record(e.job, j * n + 2 * t + 1, sigma[j] * n + 2 * t + 1);
+        end else begin
+          ld_data[j*STEP_W+:STEP_W] = '0;
+        end
+      end
+      while (!ld_ready) @(negedge clk);
+      @(negedge clk);
+    end
+    ld_valid = 1'b0;
+    ld_sop   = 1'b0;
+    ld_eop   = 1'b0;
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    while (pending.size() != 0) alf_dpi_job_free(pending.pop_front().job);
+    to_start.delete();
+    repeat (20) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Wait until every block so far has been checked
+  task automatic drain();
+    int guard;
+    guard = 0;
+    while (pending.size() != 0 && guard < TIMEOUT) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= TIMEOUT) fail("drain timed out");
+  endtask
+
+  // Loader
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    ld_valid = 1'b0;
+    ld_sop = 1'b0;
+    ld_eop = 1'b0;
+    ld_row = '0;
+    ld_data = '0;
+    ld_job = '0;
+    loader_done = 1'b0;
+    ready_percent = 70;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    checked = 0;
+    repeat (20) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    $display("engine test: %0d lanes, %0d cases", LANES, cases.size());
+    for (int i = 0; i < cases.size(); i++) begin
+      expect_t e;
+      if (cases[i].reset_before) begin
+        drain();
+        apply_reset();
+      end
+      e = model_run(cases[i]);
+      $display("load %s: K %0d, model status %0d, %0d iterations", e.name, e.k, e.status,
+               e.iterations);
+      pending.push_back(e);
+      to_start.push_back(e);
+      load_block(cases[i], e, i);
+    end
+    drain();
+
+    // Reset in mid-decode with a second block waiting, then load in the first cycle after reset
+    begin
+      expect_t first;
+      expect_t second;
+      int waited;
+      first  = model_run(cases[0]);
+      second = model_run(cases[2]);
+      $display("load %s and %s, then reset during the decode", first.name, second.name);
+      pending.push_back(first);
+      to_start.push_back(first);
+      load_block(cases[0], first, 100);
+      pending.push_back(second);
+      to_start.push_back(second);
+      load_block(cases[2], second, 101);
+      waited = 0;
+      while (decoding.size() == 0 && waited < TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      repeat (first.steps + 40) @(negedge clk);
+      if (checked != cases.size()) fail("a block finished before the reset");
+      apply_reset();
+      pass("reset in mid-decode abandons both blocks");
+      first = model_run(cases[0]);
+      first.name = {first.name, "-after-mid-reset"};
+      pending.push_back(first);
+      to_start.push_back(first);
+      load_block(cases[0], first, 102);
+      drain();
+    end
+    loader_done = 1'b1;
+  end
+
+  // Nothing is offered or accepted in reset
+  always @(negedge clk) begin
+    #3;
+    if (!rst_n && (ld_ready || res_valid || hd_valid || eng_start || eng_done ||
+                   eng_remaining != '0))
+      fail("engine port active in reset");
+  end
+
+  // Random backpressure
+  always @(negedge clk) begin
+    res_ready = ($urandom_range(99) < ready_percent);
+    hd_ready  = ($urandom_range(99) < ready_percent);
+  end
+
+  // Decode time of each block and the half-iteration period, not counting waits for a CRC check
+  expect_t to_start[$];
+  longint start_cycle;
+  int half_count;
+  int half_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decoding.delete();
+    end else begin
+      if (dut.u_ctrl.state != 2'd2) half_count <= half_count + 1;
+      if (dut.u_ctrl.agen_hi_start) begin
+        half_count <= 1;
+        if (!eng_start && half_count > half_max && !(dut.u_ctrl.iter == 1 && !dut.u_ctrl.half_d2))
+          half_max <= half_count;
+      end
+      if (eng_start) begin
+        start_cycle <= cycle;
+        half_max <= 0;
+        if (to_start.size() == 0) fail("eng_start without a loaded block");
+        else decoding.push_back(to_start.pop_front());
+      end
+      if (eng_done) begin
+        expect_t e;
+        int took;
+        took = int'(cycle - start_cycle);
+        if (decoding.size() == 0) begin
+          fail("eng_done without a block");
+        end else begin
+          e = decoding.pop_front();
+          $display("  %s: M %0d, W %0d, half-iteration %0d (budget %0d), block %0d (bound %0d)",
+                   e.name, e.windows, e.steps, half_max, e.steps + HALF_LAT, took, e.bound);
+          if (took > e.bound) fail($sformatf("%s: block took %0d cycles", e.name, took));
+          if (half_max > e.steps + HALF_LAT)
+            fail($sformatf("%s: half-iteration took %0d cycles", e.name, half_max));
+        end
+      end
+    end
+  end
+
+  // Scoreboard of results and beats
+  initial begin
+    @(posedge rst_n);
+    forever begin
+      expect_t e;
+      int beats;
+      int errors;
+      @(negedge clk);
+      #2;
+      if (!(rst_n && res_valid && res_ready)) continue;
+      if (pending.size() == 0) begin
+        fail("result without a loaded block");
+        continue;
+      end
+      e = pending[0];
+      errors = 0;
+      if (e.status == int'(ST_ILV_COLLISION)) begin
+        if (res.decoded || res.status != ST_ILV_COLLISION) begin
+          fail($sformatf(
+               "%s: expected ILV_COLLISION, got decoded %0d status %0d",
+               e.name,
+               res.decoded,
+               res.status
+               ));
+          errors++;
+        end
+      end else begin
+        if (!res.decoded) begin
+          fail($sformatf("%s: not decoded, status %0d", e.name, res.status));
+          errors++;
+        end
+        if (int'(res.iterations) != e.iterations) begin
+          fail($sformatf("%s: %0d iterations, model %0d", e.name, res.iterations, e.iterations));
+          errors++;
+        end
+        beats = e.k / 64;
+        for (int n = 0; n < beats; n++) begin
+          int bit_errors;
+          do begin
+            @(negedge clk);
+            #2;
+          end while (!(hd_valid && hd_ready) && rst_n);
+          if (!rst_n) break;
+          bit_errors = 0;
+          for (int b = 0; b < 64; b++) begin
+            if (int'(hd.data[b]) != alf_dpi_hd(e.job, 64 * n + b)) bit_errors++;
+          end
+          if (bit_errors != 0) begin
+            if (errors < 4)
+              fail($sformatf("%s: beat %0d has %0d wrong bits", e.name, n, bit_errors));
+            errors++;
+          end
+          if (hd.last != (n == beats - 1)) begin
+            fail($sformatf("%s: last flag wrong on beat %0d", e.name, n));
+            errors++;
+          end
+          if (n == beats - 1 && int'(hd.status) != e.status) begin
+            fail($sformatf("%s: status %0d, model %0d", e.name, hd.status, e.status));
+            errors++;
+          end
+        end
+      end
+      if (!rst_n) continue;
+      if (errors == 0)
+        pass($sformatf("%s: status %0d, %0d iterations", e.name, e.status, e.iterations));
+      checked++;
+      alf_dpi_job_free(e.job);
+      void'(pending.pop_front());
+    end
+  end
+
+  // Stray beats
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && hd_valid && hd_ready && pending.size() == 0) fail("beat without a block");
+  end
+
+  // Finish
+  initial begin
+    int guard;
+    guard = 0;
+    while (!loader_done && guard < 50 * TIMEOUT) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!loader_done) fail("test timed out");
+    if (checked != cases.size() + 1)
+      fail($sformatf("%0d of %0d blocks checked", checked, cases.size() + 1));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,50 @@
+// Decoder engine local types
+
+package alf_engine_pkg;
+  import alf_pkg::*;
+
+  // Control pipeline stages, counted from the cycle of adv
+  localparam int ST_ADDR = 1;
+  localparam int ST_READ = 2;
+  localparam int ST_LANE = 3;
+  localparam int ST_MET = ST_LANE + LANE_MET_LAT;
+  localparam int ST_CAPT = ST_MET + 1;
+  localparam int ST_EXT = ST_LANE + LANE_EXT_LAT;
+  localparam int ST_WR = ST_EXT + BANK_NET_LAT;
+  localparam int CTL_DEPTH = ST_WR + 1;
+
+  // Idle cycles between the two halves of the schedule, so that the metric stacks can forward
+  localparam int MID_GAP = 2;
+
+  // Cycles of a half-iteration beyond W
+  localparam int HALF_EXTRA = MID_GAP + ST_WR - 1;
+
+  // Step control word, one per adv
+  typedef struct packed {
+    logic           valid;
+    logic           second;
+    logic           first;
+    logic           last;
+    logic           d2;
+    logic           iter1;
+    logic [K_W-1:0] step;
+  } eng_step_t;
+
+  // Finished block waiting for its output
+  typedef struct packed {
+    alf_job_t          job;
+    logic              decoded;
+    logic [7:0]        status;
+    logic [ITER_W-1:0] iterations;
+    logic              hd_buf;
+    logic [K_W-1:0]    quads;
+    logic [K_W-1:0]    beats;
+  } eng_rec_t;
+
+  // Quads per window (N/4) of a block, with N = K/M and M = min(lanes, K/32)
+  function automatic logic [K_W-1:0] quads_of(logic [K_W-1:0] k, int unsigned lanes);
+    if (k >= K_W'(32 * lanes)) return k >> $clog2(4 * lanes);
+    else return K_W'(8);
+  endfunction
+
+endpackage

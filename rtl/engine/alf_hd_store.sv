@@ -1,0 +1,384 @@
+// Hard-decision buffers and their natural-order reader
+
+module alf_hd_store
+  import alf_pkg::*;
+#(
+    parameter alf_cfg_t CFG = ALF_CFG_SHIP,
+    localparam int NUM_LANES = int'(CFG.num_lanes),
+    localparam int DEPTH = int'(CFG.k_max / (4 * CFG.num_lanes)),
+    localparam int ADDR_W = $clog2(DEPTH),
+    localparam int WIN_W = $clog2(NUM_LANES + 1)
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [WIN_W-1:0] windows,
+
+    // D2 write-back at the extrinsic stage, through the same rotation as the extrinsics
+    input  logic                      wr_en,
+    input  logic                      wr_buf,
+    input  logic [3:0][          1:0] wr_cls,
+    input  logic [3:0][   ADDR_W-1:0] wr_row,
+    input  logic [3:0][    WIN_W-1:0] wr_rot,
+    input  logic [3:0][NUM_LANES-1:0] wr_bits,
+    input  logic                      diff_clear,
+    output logic                      stable,
+
+    // Early-termination check of a finished buffer
+    input  logic               chk_cfg_load,
+    input  logic [CRC_MAX-1:0] chk_poly,
+    input  logic [        4:0] chk_len,
+    input  logic               chk_req,
+    input  logic               chk_buf,
+    input  logic [    K_W-1:0] chk_quads,
+    input  logic [    K_W-1:0] chk_beats,
+    output logic               chk_busy,
+    output logic               chk_pass,
+
+    // Output reader, one beat a cycle when granted
+    input  logic           out_init,
+    input  logic           out_buf,
+    input  logic [K_W-1:0] out_quads,
+    input  logic           out_adv,
+    output logic           out_grant,
+    output logic           out_data_valid,
+    output logic [   63:0] out_data
+);
+
+  localparam int NUM_SLOTS = 16;
+  localparam int NUM_USERS = 2;
+  localparam int USER_CHK = 0;
+  localparam int USER_OUT = 1;
+  localparam int R_W = $clog2(DEPTH + NUM_SLOTS) + 1;
+  localparam int SLOT_W = $clog2(NUM_SLOTS);
+  localparam int LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam int CFG_WAIT = 2;
+
+  typedef enum logic [2:0] {
+    C_IDLE,
+    C_CFG,
+    C_START,
+    C_READ,
+    C_RESULT
+  } chk_state_e;
+
+  logic [1:0][3:0][DEPTH-1:0][NUM_LANES-1:0] hd_mem;
+
+  logic [3:0][1:0] wr_cls_q;
+  logic [3:0][ADDR_W-1:0] wr_row_q;
+  logic wr_buf_q;
+  logic net_valid;
+  logic [3:0][NUM_LANES-1:0] net_bits;
+  logic [3:0] net_we;
+  logic [3:0][ADDR_W-1:0] cls_row;
+  logic [NUM_LANES-1:0] lane_live;
+  logic row_diff;
+  logic diff_q;
+
+  logic [NUM_USERS-1:0] cur_buf;
+  logic [NUM_USERS-1:0][R_W-1:0] cur_quads;
+  logic [NUM_USERS-1:0][WIN_W-1:0] cur_win;
+  logic [NUM_USERS-1:0][R_W-1:0] cur_row;
+  logic [NUM_USERS-1:0] cur_init;
+  logic [NUM_USERS-1:0] cur_adv;
+  logic [NUM_USERS-1:0][K_W-1:0] init_quads;
+  logic [NUM_USERS-1:0] init_buf;
+
+  logic rd_user;
+  logic rd_en;
+  logic [1:0] rd_chk_q;
+  logic [1:0] rd_out_q;
+  logic [1:0] rd_last_q;
+  logic [3:0][DEPTH-1:0] head_col;
+  logic [1:0][3:0][NUM_SLOTS-1:0] next_col;
+  logic [3:0][DEPTH-1:0] head_col_q;
+  logic [1:0][3:0][NUM_SLOTS-1:0] next_col_q;
+  logic [R_W-1:0] head_row_q;
+  logic [R_W-1:0] quads_q;
+  logic [63:0] rd_bits;
+  logic [63:0] rd_data_q;
+
+  chk_state_e chk_state;
+  logic chk_buf_q;
+  logic [K_W-1:0] chk_quads_q;
+  logic [K_W-1:0] chk_left;
+  logic [$clog2(CFG_WAIT+1)-1:0] cfg_age;
+  logic crc_cfg_ready;
+  logic crc_start;
+  logic crc_valid;
+  logic crc_last;
+  logic crc_result_valid;
+  logic crc_result_pass;
+  logic chk_done;
+
+  // Rotate the decisions onto class rows
+  alf_bank_net #(
+      .NUM_LANES(NUM_LANES),
+      .WIDTH(1),
+      .WRITE(1'b1)
+  ) u_net (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .windows  (windows),
+      .in_valid (wr_en),
+      .sel_cls  (wr_cls),
+      .sel_rot  (wr_rot),
+      .in_data  (wr_bits),
+      .out_valid(net_valid),
+      .out_data (net_bits),
+      .out_we   (net_we)
+  );
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      wr_cls_q <= wr_cls;
+      wr_row_q <= wr_row;
+      wr_buf_q <= wr_buf;
+    end
+  end
+
+  // Find the row of each class
+  always_comb begin
+    cls_row = '0;
+    for (int c = 0; c < 4; c++) begin
+      for (int p = 3; p >= 0; p--) begin
+        if (wr_cls_q[p] == 2'(c)) cls_row[c] = wr_row_q[p];
+      end
+    end
+  end
+
+  // Compare against the previous iteration before the row is overwritten
+  always_comb begin
+    for (int j = 0; j < NUM_LANES; j++) lane_live[j] = (WIN_W'(j) < windows);
+    row_diff = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      if (net_we[c] && (((hd_mem[wr_buf_q][c][cls_row[c]] ^ net_bits[c]) & lane_live) != '0))
+        row_diff = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 4; c++) begin
+      if (net_we[c]) hd_mem[wr_buf_q][c][cls_row[c]] <= net_bits[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) diff_q <= 1'b0;
+    else if (diff_clear) diff_q <= 1'b0;
+    else if (row_diff) diff_q <= 1'b1;
+  end
+
+  assign stable = !diff_q;
+
+  // Reader cursors, sixteen quads of one class row each per beat
+  assign cur_init[USER_CHK] = (chk_state == C_START);
+  assign init_buf[USER_CHK] = chk_buf_q;
+  assign init_quads[USER_CHK] = chk_quads_q;
+  assign cur_init[USER_OUT] = out_init;
+  assign init_buf[USER_OUT] = out_buf;
+  assign init_quads[USER_OUT] = out_quads;
+
+  assign cur_adv[USER_CHK] = (chk_state == C_READ);
+  assign cur_adv[USER_OUT] = out_adv && (chk_state != C_READ);
+  assign out_grant = cur_adv[USER_OUT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_buf   <= '0;
+      cur_quads <= '0;
+      cur_win   <= '0;
+      cur_row   <= '0;
+    end else begin
+      for (int u = 0; u < NUM_USERS; u++) begin
+        if (cur_init[u]) begin
+          cur_buf[u]   <= init_buf[u];
+          cur_quads[u] <= R_W'(init_quads[u]);
+          cur_win[u]   <= '0;
+          cur_row[u]   <= '0;
+        end else if (cur_adv[u]) begin
+          cur_win[u] <= cur_win[u] + next_win_step(cur_row[u], cur_quads[u]);
+          cur_row[u] <= next_row(cur_row[u], cur_quads[u]);
+        end
+      end
+    end
+  end
+
+  // Advance by sixteen quads, which crosses at most two window edges as N/4 >= 8
+  function automatic logic [R_W-1:0] next_row(logic [R_W-1:0] row, logic [R_W-1:0] quads);
+    logic [R_W-1:0] sum;
+    sum = row + R_W'(NUM_SLOTS);
+    if (sum >= quads) sum = sum - quads;
+    if (sum >= quads) sum = sum - quads;
+    return sum;
+  endfunction
+
+  function automatic logic [WIN_W-1:0] next_win_step(logic [R_W-1:0] row, logic [R_W-1:0] quads);
+    logic [  R_W-1:0] sum;
+    logic [WIN_W-1:0] step;
+    sum  = row + R_W'(NUM_SLOTS);
+    step = '0;
+    if (sum >= quads) begin
+      sum  = sum - quads;
+      step = WIN_W'(1);
+    end
+    if (sum >= quads) step = WIN_W'(2);
+    return step;
+  endfunction
+
+  // Shared read port, the check pass first
+  assign rd_user = (chk_state == C_READ) ? 1'(USER_CHK) : 1'(USER_OUT);
+  assign rd_en   = cur_adv[USER_CHK] || cur_adv[USER_OUT];
+
+  // Select the window of the first quad whole, and the first rows of the next two windows
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      for (int r = 0; r < DEPTH; r++) begin
+        head_col[c][r] = hd_mem[cur_buf[rd_user]][c][r][lane_index(cur_win[rd_user], 2'd0)];
+      end
+      for (int n = 0; n < 2; n++) begin
+        for (int r = 0; r < NUM_SLOTS; r++) begin
+          next_col[n][c][r] = (r < DEPTH) ?
+              hd_mem[cur_buf[rd_user]][c][r%DEPTH][lane_index(cur_win[rd_user], 2'(n+1))] : 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic [LANE_W-1:0] lane_index(logic [WIN_W-1:0] win, logic [1:0] offset);
+    logic [WIN_W:0] sum;
+    sum = (WIN_W + 1)'(win) + (WIN_W + 1)'(offset);
+    return (sum >= (WIN_W + 1)'(NUM_LANES)) ? LANE_W'(NUM_LANES - 1) : LANE_W'(sum);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      head_col_q <= head_col;
+      next_col_q <= next_col;
+      head_row_q <= cur_row[rd_user];
+      quads_q <= cur_quads[rd_user];
+    end
+  end
+
+  // Place each quad, taking the rows left in the first window before the next ones
+  always_comb begin
+    logic [R_W-1:0] left;
+    logic [ADDR_W-1:0] head_row;
+    logic [R_W-1:0] next_row_index;
+    left = quads_q - head_row_q;
+    for (int q = 0; q < NUM_SLOTS; q++) begin
+      head_row = ADDR_W'(head_row_q + R_W'(q));
+      next_row_index = R_W'(q) - left;
+      if (R_W'(q) >= left + quads_q) next_row_index = next_row_index - quads_q;
+      for (int c = 0; c < 4; c++) begin
+        if (R_W'(q) < left) rd_bits[4*q+c] = head_col_q[c][head_row];
+        else if (R_W'(q) < left + quads_q)
+          rd_bits[4*q+c] = next_col_q[0][c][next_row_index[SLOT_W-1:0]];
+        else rd_bits[4*q+c] = next_col_q[1][c][next_row_index[SLOT_W-1:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_chk_q  <= '0;
+      rd_out_q  <= '0;
+      rd_last_q <= '0;
+    end else begin
+      rd_chk_q  <= {rd_chk_q[0], cur_adv[USER_CHK]};
+      rd_out_q  <= {rd_out_q[0], cur_adv[USER_OUT]};
+      rd_last_q <= {rd_last_q[0], (chk_state == C_READ) && (chk_left == K_W'(1))};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_chk_q[0] || rd_out_q[0]) rd_data_q <= rd_bits;
+  end
+
+  assign out_data_valid = rd_out_q[1];
+  assign out_data = rd_data_q;
+
+  // Check pass sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_state <= C_IDLE;
+      chk_buf_q <= 1'b0;
+      chk_quads_q <= '0;
+      chk_left <= '0;
+      chk_pass <= 1'b0;
+      cfg_age <= '0;
+    end else begin
+      if (chk_cfg_load) cfg_age <= '0;
+      else if (32'(cfg_age) < CFG_WAIT) cfg_age <= cfg_age + 1'b1;
+      case (chk_state)
+        C_IDLE: begin
+          if (chk_req) begin
+            chk_state <= C_CFG;
+            chk_buf_q <= chk_buf;
+            chk_quads_q <= chk_quads;
+            chk_left <= chk_beats;
+          end
+        end
+        C_CFG: begin
+          if (32'(cfg_age) >= CFG_WAIT && crc_cfg_ready) chk_state <= C_START;
+        end
+        C_START: chk_state <= C_READ;
+        C_READ: begin
+          chk_left <= chk_left - K_W'(1);
+          if (chk_left == K_W'(1)) chk_state <= C_RESULT;
+        end
+        C_RESULT: begin
+          if (crc_result_valid) begin
+            chk_state <= C_IDLE;
+            chk_pass  <= crc_result_pass;
+          end
+        end
+        default: chk_state <= C_IDLE;
+      endcase
+    end
+  end
+
+  assign chk_busy  = (chk_state != C_IDLE);
+  assign chk_done  = (chk_state == C_RESULT) && crc_result_valid;
+  assign crc_start = (chk_state == C_START);
+  assign crc_valid = rd_chk_q[1];
+  assign crc_last  = rd_last_q[1];
+
+  alf_crc_par u_crc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_load    (chk_cfg_load),
+      .poly        (chk_poly),
+      .len         (chk_len),
+      .cfg_ready   (crc_cfg_ready),
+      .start       (crc_start),
+      .data_valid  (crc_valid),
+      .data        (rd_data_q),
+      .data_last   (crc_last),
+      .result_valid(crc_result_valid),
+      .result_pass (crc_result_pass)
+  );
+
+`ifndef SYNTHESIS
+  a_net_we_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (net_we != '0) |-> net_valid)
+  else $error("alf_hd_store: write enable without network output");
+
+  a_chk_done_result :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_done |-> !chk_req)
+  else $error("alf_hd_store: check requested as the previous one ends");
+
+  a_chk_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_req |-> (chk_state == C_IDLE))
+  else $error("alf_hd_store: check requested while one runs");
+
+  a_cfg_not_during_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_cfg_load |-> (chk_state == C_IDLE))
+  else $error("alf_hd_store: CRC set up during a check pass");
+
+  a_write_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((net_we != '0) && chk_state == C_READ) |-> (wr_buf_q != chk_buf_q))
+  else $error("alf_hd_store: D2 write into the buffer under check");
+`endif
+
+endmodule
