@@ -1,0 +1,45 @@
+# SISO lane: unit test, lint, spread proof and timing run
+# Run from the repository root.
+
+LANE_BUILD := build/lane
+LANE_RTL := rtl/common/alf_pkg.sv $(shell cat rtl/lane/lane.f)
+LANE_MODEL := $(wildcard dv/model/*.c)
+LANE_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/lane/alf_lane_tb.sv
+LANE_VLT := dv/unit/lane/lane_waivers.vlt
+LANE_SEED ?= 1
+FLOW_HOME ?= /opt/orfs/flow
+
+.PHONY: lane-test lane-lint lane-formal synth-lane place-lane
+
+lane-lint:
+	@echo "lane-lint: verilator"
+	verilator --lint-only -Wall --timing $(LANE_VLT) $(LANE_RTL) --top-module alf_siso_lane
+	@echo "lane-lint: slang"
+	slang --quiet $(LANE_RTL) --top alf_siso_lane
+
+$(LANE_BUILD)/model/libalfmodel.a: $(LANE_MODEL) dv/model/alf_model.h
+	@mkdir -p $(LANE_BUILD)/model
+	cd $(LANE_BUILD)/model && gcc -O2 -std=c11 -fPIC -I$(CURDIR)/dv/model -c $(addprefix $(CURDIR)/,$(LANE_MODEL))
+	ar rcs $@ $(LANE_BUILD)/model/*.o
+
+$(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)/model/libalfmodel.a
+	@mkdir -p $(LANE_BUILD)/sim
+	verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+	  -j 4 --Mdir $(LANE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
+	  $(LANE_VLT) $(LANE_RTL) $(LANE_TB) $(CURDIR)/$(LANE_BUILD)/model/libalfmodel.a -LDFLAGS -lm
+
+lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
+	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED)
+
+lane-formal:
+	@mkdir -p $(LANE_BUILD)/formal
+	TMPDIR=/tmp sby -f -j 8 --prefix $(LANE_BUILD)/formal/acs dv/unit/lane/formal/alf_acs_r4.sby
+
+synth-lane:
+	@mkdir -p $(LANE_BUILD)/flow
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/lane/config.mk floorplan
+	@grep -h -A2 "report_worst_slack\|report_tns" $(LANE_BUILD)/flow/reports/asap7/alf_siso_lane/base/2_floorplan_final.rpt
+
+place-lane: synth-lane
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/lane/config.mk \
+	  do-3_1_place_gp_skip_io do-3_2_place_iop do-3_3_place_gp

@@ -1,0 +1,97 @@
+// SISO lane trellis helpers
+
+package alf_lane_pkg;
+
+  import alf_pkg::*;
+
+  // Radix-4 sizes
+  localparam int NUM_CANDIDATES = 4;
+  localparam int NUM_PATHS = NUM_STATES * NUM_CANDIDATES;
+  localparam int NUM_BRANCHES = 16;
+
+  // Datapath widths
+  localparam int BM_W = LU_W + 1;
+  localparam int PATH_W = SM_W + 1;
+  localparam int LLR_W = SM_W + 2;
+  localparam int LE_W = LLR_W + 1;
+  localparam int SCALED_W = LE_W + 5;
+  localparam int SUM_W = SCALED_W - 2;
+
+  // Input and metric bounds
+  localparam int LU_MAX = 158;
+  localparam int CH_MAX = 31;
+  localparam int EXT_MAX = 127;
+  localparam int SPREAD_SETTLED = 567;
+  localparam int SPREAD_FIRST = 945;
+  localparam int CANDIDATE_GAP = 1323;
+
+  function automatic int trellis_next(int state, int u);
+    int s1;
+    int s2;
+    int s3;
+    int a;
+    s1 = (state >> 2) & 1;
+    s2 = (state >> 1) & 1;
+    s3 = state & 1;
+    a  = u ^ s2 ^ s3;
+    return 4 * a + 2 * s1 + s2;
+  endfunction
+
+  function automatic int trellis_parity(int state, int u);
+    int s1;
+    int s2;
+    int s3;
+    s1 = (state >> 2) & 1;
+    s2 = (state >> 1) & 1;
+    s3 = state & 1;
+    return u ^ s2 ^ s3 ^ s1 ^ s3;
+  endfunction
+
+  // Path index 4*s + 2*u0 + u1 names the two steps taken from state s
+  function automatic int path_origin(int path);
+    return path >> 2;
+  endfunction
+
+  function automatic int path_middle(int path);
+    return trellis_next(path_origin(path), (path >> 1) & 1);
+  endfunction
+
+  function automatic int path_end(int path);
+    return trellis_next(path_middle(path), path & 1);
+  endfunction
+
+  // Branch index {u0, p0, u1, p1}
+  function automatic int path_branch(int path);
+    int u0;
+    int u1;
+    int p0;
+    int p1;
+    u0 = (path >> 1) & 1;
+    u1 = path & 1;
+    p0 = trellis_parity(path_origin(path), u0);
+    p1 = trellis_parity(path_middle(path), u1);
+    return 8 * u0 + 4 * p0 + 2 * u1 + p1;
+  endfunction
+
+  // Path of the given rank among those ending in a state
+  function automatic int path_into(int state, int rank);
+    int count;
+    int found;
+    count = 0;
+    found = 0;
+    for (int path = 0; path < NUM_PATHS; path++) begin
+      if (path_end(path) == state) begin
+        if (count == rank) found = path;
+        count++;
+      end
+    end
+    return found;
+  endfunction
+
+  // Path of the given rank among those with input bit `bit_index` equal to `value`
+  function automatic int path_in_group(int bit_index, int value, int rank);
+    if (bit_index == 0) return 4 * (rank >> 1) + 2 * value + (rank & 1);
+    return 2 * rank + value;
+  endfunction
+
+endpackage

@@ -1,0 +1,18 @@
+# SISO lane at 533 MHz, times in picoseconds
+
+current_design alf_siso_lane
+
+set clk_name core_clock
+set clk_period 1876
+set io_max [expr {$clk_period * 0.2}]
+set io_min 0
+
+create_clock -name $clk_name -period $clk_period [get_ports clk]
+
+set_input_delay -max $io_max -clock $clk_name [all_inputs -no_clocks]
+set_input_delay -min $io_min -clock $clk_name [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock $clk_name [all_outputs]
+set_output_delay -min $io_min -clock $clk_name [all_outputs]
+
+# Leave the reset tree out of setup timing because it is unbuffered before placement
+set_false_path -from [get_ports rst_n]
