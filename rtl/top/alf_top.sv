@@ -457,13 +457,21 @@ module alf_top
     );
   end
 
+  logic bit_sink_ready;
+
+  // Accept and drop the bit stream until the encoder is built
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) bit_sink_ready <= 1'b0;
+    else bit_sink_ready <= 1'b1;
+  end
+
   // Encoder ports, idle until the encoder is built
   assign bit_req_valid = 1'b0;
   assign bit_req_id = '0;
   assign bit_req_check = '0;
   assign bit_req_queue = '0;
   assign bit_req_tag = '0;
-  assign s_bit_tready = rst_n_sync;
+  assign s_bit_tready = bit_sink_ready;
   assign m_cod_tdata = '0;
   assign m_cod_tlast = 1'b0;
   assign m_cod_tuser = '0;
