@@ -247,12 +247,19 @@ module alf_chan_loader
   end
 
   // Copy rows: read, rotate, then move p2 to its lanes
+  logic [NUM_ENGINES-1:0] target_engine;
+  logic target_ready;
+
   assign copy_job = buffer_job[copy_sel];
   assign copy_windows = windows_of_k(copy_job.k);
   assign copy_steps = steps_of_k(copy_job.k);
   assign copy_active = (full_count != '0) && map_done[copy_sel];
-  assign advance = !out_valid || ld_ready[copy_job.engine];
-  assign out_fire = out_valid && ld_ready[copy_job.engine];
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) target_engine[e] = (copy_job.engine == 2'(e));
+  end
+  assign target_ready = |(ld_ready & target_engine);
+  assign advance = !out_valid || target_ready;
+  assign out_fire = out_valid && target_ready;
   assign issue_read = advance && copy_active && (copy_row < copy_steps) && !(out_fire && ld_eop);
 
   always_comb begin
@@ -300,10 +307,8 @@ module alf_chan_loader
     end
   end
 
-  assign ld_job = copy_job;
-  always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) ld_valid[e] = out_valid && (copy_job.engine == 2'(e));
-  end
+  assign ld_job   = copy_job;
+  assign ld_valid = out_valid ? target_engine : '0;
 
 `ifndef SYNTHESIS
   a_grp_stable :
@@ -312,7 +317,7 @@ module alf_chan_loader
   ));
   a_ld_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !ld_ready[copy_job.engine] |=> out_valid && $stable(
+                   out_valid && !target_ready |=> out_valid && $stable(
       ld_data
   ) && $stable(
       ld_row

@@ -192,7 +192,7 @@ module alf_sched_dispatch
                    stage_valid && (stage_status != ST_OK) |-> !fail_valid);
   a_engine_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   assign_valid |-> eng_eligible[assign_engine]);
+                   assign_valid |-> eng_eligible[32'(assign_engine)]);
   a_strict_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fire |-> ((go & ((NUM_QUEUES'(1) << queue) - NUM_QUEUES'(1))) == '0));

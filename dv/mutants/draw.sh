@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# Draw one-line RTL faults and append them to the mutant table
+# Usage: dv/mutants/draw.sh COUNT SEED
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+count=${1:?count}
+seed=${2:?seed}
+table=dv/mutants/mutants.tsv
+
+# Units whose logic is mostly control, and the test that exercises each unit
+control_re='^rtl/(sched|host|axi|out)/|^rtl/front/alf_rate_rec|^rtl/front/alf_rr_|^rtl/engine/alf_engine_ctrl'
+test_for() {
+  case "$1" in
+    rtl/lane/*) echo "dv/unit/lane/lane.mk:lane-test" ;;
+    rtl/ilv/*) echo "dv/unit/ilv/ilv.mk:ilv-test" ;;
+    rtl/common/alf_crc_par.sv) echo "dv/unit/crc/crc.mk:crc-test" ;;
+    rtl/engine/*) echo "dv/unit/engine/engine.mk:engine-test" ;;
+    rtl/front/alf_rate_rec* | rtl/front/alf_rr_*) echo "dv/unit/rate_rec/rate_rec.mk:rate-rec-test" ;;
+    rtl/axi/*) echo "dv/unit/axi/axi.mk:axi-test" ;;
+    rtl/sched/*) echo "dv/unit/sched/sched.mk:sched-test" ;;
+    rtl/front/alf_chan_loader.sv | rtl/front/alf_loader_*) echo "dv/unit/loader/loader.mk:loader-test" ;;
+    rtl/host/*) echo "dv/unit/host/host.mk:host-test" ;;
+    rtl/out/*) echo "dv/unit/packer/packer.mk:packer-test" ;;
+    *) echo "dv/tb/tb.mk:tb-test" ;;
+  esac
+}
+
+# List logic lines outside assertion blocks and declarations
+candidates() {
+  for f in $(grep -hv '^-f' rtl/*/*.f | grep -v alf_pkg.sv | sort -u); do
+    awk -v file="$f" '
+      /`ifndef SYNTHESIS/ { skip = 1; next }
+      skip && /`endif/ { skip = 0; next }
+      skip { next }
+      /^[[:space:]]*(\/\/|input|output|logic|localparam|parameter|typedef|import|module|endmodule|function|endfunction|for |\.)/ { next }
+      NF > 0 { print file ":" FNR }' "$f"
+  done
+}
+
+# Apply the first operator of the fixed list that the line holds
+mutate() {
+  local text=$1 i old new
+  local olds=(' == ' ' != ' ' && ' ' || ' ' >= ' ' < ' ' > ' ' + ' ' - ' "1'b1" "1'b0" ' & ' ' | ' '!' '~')
+  local news=(' != ' ' == ' ' || ' ' && ' ' > ' ' <= ' ' >= ' ' - ' ' + ' "1'b0" "1'b1" ' | ' ' & ' '' '')
+  for i in "${!olds[@]}"; do
+    old=${olds[$i]}
+    new=${news[$i]}
+    if [[ "$text" == *"$old"* ]]; then
+      printf '%s\n' "${text/"$old"/"$new"}"
+      return 0
+    fi
+  done
+  return 1
+}
+
+if [ ! -f "$table" ]; then
+  echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of the design, never to the product" > "$table"
+  printf 'id\tfile\tline\told text\tnew text\ttest\n' >> "$table"
+fi
+next=$(($(wc -l < "$table") - 1))
+all=$(candidates)
+half=$((count / 2))
+
+# Draw each class from its own shuffled list
+draw_class() {
+  local want=$1 got=0 file line text new
+  while IFS=: read -r file line; do
+    [ "$got" -lt "$want" ] || break
+    grep -q "	$file	$line	" "$table" && continue
+    text=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+    if new=$(mutate "$text"); then
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$text" "$new" "$(test_for "$file")" >> "$table"
+      next=$((next + 1))
+      got=$((got + 1))
+    fi
+  done
+}
+grep -E "$control_re" <<< "$all" | shuf --random-source=<(yes "$seed") | draw_class "$half" || true
+next=$(($(wc -l < "$table") - 1))
+grep -vE "$control_re" <<< "$all" | shuf --random-source=<(yes "$seed") | draw_class $((count - half)) || true
+echo "draw: table has $(($(wc -l < "$table") - 2)) rows"

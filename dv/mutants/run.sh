@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+# Run the mutants of the table side by side and sum up
+# Usage: dv/mutants/run.sh [ID ...]; MUTANT_JOBS sets the parallelism
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+mkdir -p build/mutants
+if [ $# -gt 0 ]; then ids=("$@"); else mapfile -t ids < <(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' dv/mutants/mutants.tsv); fi
+waived=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' dv/mutants/waived.tsv 2>/dev/null)
+
+printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} sh -c 'dv/mutants/run_one.sh {} > build/mutants/{}.result 2>&1; echo "$?" > build/mutants/{}.status; tail -1 build/mutants/{}.result'
+
+# Summarize: a kill passes, a survivor fails unless it is waived with a reason
+killed=0
+failed=0
+for id in "${ids[@]}"; do
+  status=$(cat "build/mutants/$id.status")
+  if [ "$status" = 0 ]; then
+    killed=$((killed + 1))
+  elif printf '%s\n' "$waived" | grep -qx "$id"; then
+    echo "mutant $id: waived"
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "mutants: $killed killed of ${#ids[@]}"
+echo "$killed passed, $failed failed"
+[ "$failed" -eq 0 ]
