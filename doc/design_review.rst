@@ -39,12 +39,12 @@ First review
      - A permutation that is not contention-free commits HARQ data before the collision is found.
      - major
      - Commit at the end of a good decode, a coprime check in the checker, and the run-time collision detector before any output.
-     - Engine test ``collision``, top-level tests ``ilv_collision`` and ``p_not_coprime``.
+     - Engine case ``collision``, top-level tests ``ilv_collision`` and ``p_not_coprime``.
    * - DR-6
      - With early termination on, the first iteration is compared with the previous block's decisions and the block stops one iteration early.
      - major
      - Stable is forced false in every block's first iteration.
-     - Engine test ``et_repeat``, top-level test ``dr6_et``.
+     - Engine cases ``et-after-reset`` and ``et-same-again``, top-level test ``dr6_et``.
    * - DR-7
      - Encoder pass 2 needs a natural and an interleaved read of one bank in one cycle.
      - major
@@ -69,7 +69,7 @@ First review
      - All-saturated inputs push the radix-4 candidate spread beyond a 10-bit modulo range.
      - minor
      - The state-metric width follows from the spread bound (12 bits, see the algorithm specification).
-     - Lane proof ``lane-formal`` and the lane test with saturated opposite-sign inputs.
+     - Lane proof ``lane-formal`` (undecided, see the known issues), the lane test with saturated opposite-sign inputs, and the spread assertions of the lane.
 
 Second review
 -------------

@@ -88,7 +88,15 @@ wr E+1  9          HARQ writes (idle)
 Decoder engine
 --------------
 
-The engine holds two channel buffers, the extrinsic class memories, the a-priori reuse memory, the forward and backward state-metric stacks, the window boundary registers, the two hard-decision buffers and the CRC unit. It runs the X-shaped schedule of the reference (section "New high throughput architecture"): in cycle c of a half-iteration (c = 0 to W-1) every lane advances its forward recursion by radix-4 step c and its backward recursion by step W-1-c. A half-iteration takes at most W + 16 cycles. The lanes run in lockstep, so every large memory is a few wide RAMs, and every RAM write is a whole row.
+The engine holds two channel buffers, the extrinsic class memories, the a-priori reuse memory, the forward and backward state-metric stacks, the window boundary registers, the two hard-decision buffers and two CRC units. It runs the X-shaped schedule of the reference (section "New high throughput architecture"): in cycle c of a half-iteration (c = 0 to W-1) every lane advances its forward recursion by radix-4 step c and its backward recursion by step W-1-c. A half-iteration takes at most W + 16 cycles (W + 15 as built). The lanes run in lockstep, so every large memory is a few wide RAMs, and every RAM write is a whole row.
+
+The engine is organized as follows.
+
+- Two idle cycles separate the storing half from the emitting half of a half-iteration. With LANE_MET_LAT = 2, the first emit step needs a metric that the lane shows only then, so the last two stack rows are held in flops and forwarded.
+- Each block keeps one hard-decision buffer for all its iterations, and the two buffers alternate between blocks. Stability is found by comparing each bit with the value it overwrites. A block waits before ``eng_start`` only while both buffers hold results that the packer has not read, so the decode bound holds from ``eng_start``.
+- One CRC unit checks the decoding block for early termination and is set up at ``eng_start``. A second one in the output stage computes the final status of each result.
+- Each channel buffer has its own address generator, set up when the first row of its block arrives, so the setup overlaps the load.
+- ``res.status`` is 0 when ``decoded`` is set, and the final status travels on the last hard-decision beat.
 
 SISO lane
 ~~~~~~~~~
@@ -103,7 +111,8 @@ The lane promises:
 
 - ``fwd_metric`` shows, LANE_MET_LAT = 2 cycles after a forward step is presented, that step's input metric (alpha at trellis step 2c). One cycle after the last step's input metric it shows the metric after the last step, and holds it until the next step. ``bwd_metric`` does the same for the backward recursion (beta at 2t+2, then beta at 0 after the last step).
 - ``fwd_out_valid`` rises LANE_EXT_LAT = 10 cycles after an emit step is presented, with ``fwd_ext`` and ``fwd_hd`` for trellis steps 2c and 2c+1. ``fwd_ext`` is sat(e + ls), with e and sat as in the algorithm specification, and ``fwd_hd`` is 1 where L < 0. The backward side is the same for steps 2t and 2t+1.
-- Steps of consecutive half-iterations may be presented back to back.
+- Steps of consecutive half-iterations may be presented back to back, but then the final metric of the first is not shown. The emitting half must start at least one idle cycle after the storing half, so that the peer metric of its first step is available.
+- ``ext_scale`` must stay stable while emit steps are in flight.
 
 The metrics are 12-bit modulo values. The engine only stores them and hands them back.
 

@@ -33,6 +33,7 @@ module tb_engine;
     int es_n0;
     int seed;
     bit reset_before;
+    bit burst;
   } case_t;
 
   typedef struct {
@@ -120,8 +121,10 @@ module tb_engine;
   // Add one case
   function automatic void add(string name, int k, int p, int s0, int s1, int s2, int s3,
                               int data_mask, int parity_mask, int period, int crc_len, int max_iter,
-                              int et_en, int mode, int es_n0, int seed, bit reset_before = 1'b0);
+                              int et_en, int mode, int es_n0, int seed, bit reset_before = 1'b0,
+                              bit burst = 1'b0);
     case_t c;
+    c.burst = burst;
     c.name = name;
     c.k = k;
     c.p = p;
@@ -150,6 +153,8 @@ module tb_engine;
     add("et-after-reset", 1024, 9, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 50, 11, 1'b1);
     add("et-same-again", 1024, 9, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 50, 11);
     add("k128-ref-ilv", 128, 9, 3, 13, 27, 5, 1, 1, 1, 16, 4, 0, 0, 0, 21);
+    // Small block loaded without gaps into an idle engine, so the load ends before a slow setup would
+    add("k128-burst-load", 128, 9, 3, 13, 27, 5, 1, 1, 1, 16, 4, 0, 0, 0, 23, 1'b1, 1'b1);
     add("rate-2/3", 1024, 11, 3, 13, 27, 5, 'h7E, 'h83, 8, 24, 5, 0, 0, 500, 31);
     add("rate-8/9", 1024, 9, 3, 13, 27, 5, 'hFEFE, 'h0005, 16, 16, 8, 1, 0, 950, 41);
     add("all-erasure", 512, 11, 3, 13, 27, 5, 1, 1, 1, 16, 3, 1, 2, 0, 51);
@@ -247,7 +252,7 @@ module tb_engine;
     sigma = new[m];
     for (int v = 0; v < m; v++) sigma[(c.p*v)%m] = v;
     for (int t = 0; t < w; t++) begin
-      while ($urandom_range(
+      while (!c.burst && $urandom_range(
           99
       ) < 15) begin
         ld_valid = 1'b0;
