@@ -23,7 +23,7 @@ mk.packer-test := dv/unit/packer/packer.mk
 mk.host-test := dv/unit/host/host.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test fer synth-lane synth-bank-net lane-formal tb-ship tb-campaign clean
+.PHONY: all ci lint elab test unit-test top-test fer synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
 
 all: ci
 
@@ -78,6 +78,9 @@ synth-lane:
 
 synth-bank-net:
 	$(MAKE) --no-print-directory -f dv/unit/ilv/ilv.mk synth-bank-net
+
+mutants:
+	dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -501,4 +501,13 @@ module alf_lane_tb;
     $finish;
   end
 
+  // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
+  localparam int WATCHDOG_CYCLES = 20_000_000;
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
 endmodule

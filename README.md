@@ -1,0 +1,70 @@
+# Allegheny-FEC
+
+Allegheny-FEC is a rate-compatible, tail-biting turbo decoder subsystem in SystemVerilog for the baseband SoC of a D-band point-to-point backhaul radio. Software queues jobs in four prioritized descriptor rings in memory; the block fetches and checks each descriptor, takes the soft input from an LLR stream, decodes it on one of four radix-4 engines of 32 SISO lanes, writes the hard decisions over AXI4 and returns one completion record per descriptor. It runs on one 533 MHz clock on ASAP7.
+
+```
+ AXI4-Lite --> alf_host_regs <--> alf_stats                 irq <--
+                   |
+ memory <--> alf_axi_master <--> alf_sched --job--> alf_rate_rec <-- LLR stream (512 bit)
+                   ^                 ^   ^              |  --> LLR requests
+                   |                 |   +---reports----+
+                   |                 |                  v
+                   |                 |           alf_chan_loader (two staging buffers)
+                   |                 |                  |  rows
+                   |                 |                  v
+                   +--- alf_out_packer x4 <------ alf_engine x4 (32 lanes, interleaver, CRC)
+```
+
+## Features
+
+- Two 8-state (13, 15) recursive systematic constituents with circular termination, almost regular permutation interleaver, periodic puncturing of period up to 16.
+- K from 128 to 8,192 in steps of 128 (multiples of 7 rejected), code rates from 1/3 to 8/9, up to 16 iterations, early termination on CRC pass with stable decisions.
+- Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule and next-iteration initialization of window boundaries.
+- 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
+- Input requests with block-assigned IDs and check words, input timeout, short and long stream detection, error containment per job.
+
+The HARQ combiner and the encoder are not built yet; see the known issues.
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL, one module per file, file list `rtl/alf.f` |
+| `dv/model/` | C reference model and its DPI layer |
+| `dv/unit/` | unit testbenches |
+| `dv/tb/` | top-level testbench |
+| `dv/mutants/` | mutant table and scripts |
+| `doc/` | interface, algorithm, microarchitecture, design review, test plan, known issues |
+| `sw/alf_regs.h` | register header for software |
+| `syn/` | elaboration script and synthesis configurations |
+
+## Building and testing
+
+The test command is `make lint elab test` (`.ci/run` runs it after installing what it needs). You need Verilator 5, slang, Yosys with the slang frontend, gcc and GNU make.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped and the reduced configuration |
+| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | model self test, unit testbenches and top-level tests |
+| `make fer` | fixed-point loss against the floating-point decoder (not in CI) |
+| `make lane-formal` | state-metric spread proof on the radix-4 add-compare-select |
+| `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
+| `make mutants` | applies each fault of the mutant table to a copy and runs its test |
+
+## Measured results
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Half-iteration at K = 8,192, 32 lanes | at most 144 cycles | 143 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
+| Block at K = 8,192, 6 iterations, 32 lanes | at most 1,768 cycles | 1,717 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
+| Fixed-point loss at FER 1e-2, K = 1,024, R = 1/3 | at most 0.2 dB | 0.138 dB | `make fer` |
+| Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9 | at most 0.2 dB | 0.417 dB (missed) | `make fer` |
+| Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
+| Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
+| Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
+| Encoder throughput | at least 12 Gb/s | not built | |
+
+The known issues (`doc/known_issues.rst`) list every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes). The engine and lane testbenches also cover 32 lanes.
+
+A one-line fault table of 30 deliberate test bugs (`dv/mutants/mutants.tsv`) is run with `make mutants`.
