@@ -27,7 +27,7 @@ mk.tb-test := dv/tb/tb.mk
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # Verilator and slang on the shipped and the reduced configuration
 lint:
@@ -36,7 +36,7 @@ lint:
 	@echo "lint: verilator, reduced configuration"
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) dv/lint/alf_top_small.sv --top-module alf_top_small
 	@echo "lint: slang, both configurations"
-	slang --quiet -Weverything -Wno-unused-param -f $(RTL_F) dv/lint/alf_top_small.sv --top alf_top --top alf_top_small
+	slang --quiet -Werror -f $(RTL_F) dv/lint/alf_top_small.sv --top alf_top --top alf_top_small
 	@echo "lint: passed"
 
 # Yosys reads the whole design and checks its structure

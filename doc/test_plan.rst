@@ -8,15 +8,22 @@ Testbench
 
 The testbench is made of plain SystemVerilog classes that share one clock and the interfaces of ``alf_tb_top``.
 
-=====================  ===================================================================================
-Component              Role
-=====================  ===================================================================================
-Register driver        AXI4-Lite master. Presents address and data with random skew, random BREADY and RREADY, and can present a write and a read in the same cycle.
-Memory model           AXI4 slave with sparse 64-byte lines, a configurable read latency (200 cycles for the targets), random backpressure on every channel, reordering of read data across IDs, delayed write responses and error responses by address range. It has no limit on outstanding reads and records every write beat for the scoreboard.
-LLR source             Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also send packets with unknown IDs and, after a reset, packets of the old epoch.
-Host model             Programs parameter sets and rings with the constants of the register header, writes descriptors, rings doorbells, and reads each completion record as soon as CQ_PROD moves, then advances CQ_CONS. Consumed slots are refilled with a poison pattern.
-Scoreboard             Holds the expected jobs per queue in ring order and checks each completion, the output buffer and the latency bound. It also checks every write and read of the block against the buffers the block may touch.
-=====================  ===================================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Component
+     - Role
+   * - Register driver
+     - AXI4-Lite master. Presents address and data with random skew, random BREADY and RREADY, and can present a write and a read in the same cycle.
+   * - Memory model
+     - AXI4 slave with sparse 64-byte lines, a configurable read latency (200 cycles for the targets), random backpressure on every channel, reordering of read data across IDs, delayed write responses and error responses by address range. It has no limit on outstanding reads and records every write beat for the scoreboard.
+   * - LLR source
+     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also send packets with unknown IDs and, after a reset, packets of the old epoch.
+   * - Host model
+     - Programs parameter sets and rings with the constants of the register header, writes descriptors, rings doorbells, and reads each completion record as soon as CQ_PROD moves, then advances CQ_CONS. Consumed slots are refilled with a poison pattern.
+   * - Scoreboard
+     - Holds the expected jobs per queue in ring order and checks each completion, the output buffer and the latency bound. It also checks every write and read of the block against the buffers the block may touch.
 
 The register header is mirrored in an SV package. At the start of every test a small C function compiled with the header returns each constant, and the test fails if one differs from the mirror.
 
@@ -25,79 +32,191 @@ Expected values
 
 The descriptor checks of the interface specification are computed in the testbench, in their stated order, from the descriptor and the host's copy of the parameter set at the time of submission. A job that passes them is run through the reference model (rate recovery and decode) with ``lanes`` set to the build's lane count. The model gives the status, hard decisions, iterations and the clip and non-zero counts. An input fault replaces the model status with the input status it must produce.
 
-======================  ===================================================================================
-Check                   Rule
-======================  ===================================================================================
-One completion          Every descriptor completes exactly once, in ring order per queue, at the slot the block is due to write. A record never overwrites a slot that the host has not consumed.
-Record                  TAG, STATUS, ITERATIONS, QUEUE, DESC_INDEX, CLIP_COUNT, NONZERO_COUNT and K match. Reserved bits and bytes 0x10 to 0x3F are 0. TAG and K are 0 after a descriptor read error.
-Output buffer           For a decoded job, every one of the 64 + K/8 bytes was written, the header equals the first 16 bytes of the record, and the hard decisions equal the model bit for bit.
-No stray writes         Every strobed byte lies in the output buffer of a job in flight or in a completion ring. A failed job writes nothing, except a job failed by an output write error.
-Reads                   The block reads only descriptor slots that hold a new descriptor, with ID 0.
-Latency                 A completion arrives within 4,000 cycles plus T_I after the last beat of the job's input (or its descriptor read, for a job that fails before input). T_I covers the job and the earlier jobs of its queue still in flight.
-Counters                Q_BLOCKS, Q_CRC_FAIL, Q_CLIPPED and Q_ERRORS match the completions seen, and DROP_COUNT matches the packets drained where that number is fixed by the test.
-Bus rules               Bursts are INCR of 64-byte beats, at most 16 beats, never across a 4 KB boundary (DR-9), with the fixed AW attributes. WLAST marks the last beat. Handshake signals of the block hold until accepted.
-Reset                   Every valid and ready output of the block is low while ``rst_n`` is low and for two clock edges after it rises.
-======================  ===================================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - One completion
+     - Every descriptor completes exactly once, in ring order per queue, at the slot the block is due to write. A record never overwrites a slot that the host has not consumed.
+   * - Record
+     - TAG, STATUS, ITERATIONS, QUEUE, DESC_INDEX, CLIP_COUNT, NONZERO_COUNT and K match. Reserved bits and bytes 0x10 to 0x3F are 0. TAG and K are 0 after a descriptor read error.
+   * - Output buffer
+     - For a decoded job, every one of the 64 + K/8 bytes was written, the header equals the first 16 bytes of the record, and the hard decisions equal the model bit for bit.
+   * - No stray writes
+     - Every strobed byte lies in the output buffer of a job in flight or in a completion ring. A failed job writes nothing, except a job failed by an output write error.
+   * - Reads
+     - The block reads only descriptor slots that hold a new descriptor, with ID 0.
+   * - Latency
+     - A completion arrives within 4,000 cycles plus T_I after the last beat of the job's input (or its descriptor read, for a job that fails before input). T_I covers the job and the earlier jobs of its queue still in flight.
+   * - Counters
+     - Q_BLOCKS, Q_CRC_FAIL, Q_CLIPPED and Q_ERRORS match the completions seen, and DROP_COUNT matches the packets drained where that number is fixed by the test.
+   * - Bus rules
+     - Bursts are INCR of 64-byte beats, at most 16 beats, never across a 4 KB boundary (DR-9), with the fixed AW attributes. WLAST marks the last beat. Handshake signals of the block hold until accepted.
+   * - Reset
+     - Every valid and ready output of the block is low while ``rst_n`` is low and for two clock edges after it rises.
 
 Tests
 -----
 
-Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no bit in phase 8, so the rule of the algorithm specification (section "Puncturing and transmission order") makes it invalid, and a descriptor that names it completes with PSET_INVALID. Rate entry 3 is therefore an 8/9 entry that the block accepts (data 0xFEFE, parity 0x0101, period 16), and the tests that must decode at 8/9 use it.
+Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no value in phase 8, which the rule of the algorithm specification (section "Puncturing and transmission order") allows once per period. Rate entry 3 is a second 8/9 entry without an empty phase (data 0xFEFE, parity 0x0101, period 16).
 
 The quick tests run at the small build (one engine of four lanes) on seed 1. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them, ``tb-ship`` runs the two ship-build tests, and ``tb-campaign`` runs the random test with 2,000 jobs.
 
-======================  ====================================================================  ===============
-Test                    What it does                                                           Covers
-======================  ====================================================================  ===============
-regs                    Reset values, field widths, reserved bits, byte strobes, read-only and clear-on-write registers, SLVERR outside the map, a read and a write of one register together  Register map
-smoke                   One decode with early termination, one without CRC, one failed descriptor, with the interrupt raised and cleared  Basic flow
-masks                   R = 2/3 (0x7E, 0x83, period 8) and R = 8/9 (0xFEFE, 0x0005, period 16) at K = 1,024 and 2,048, and the interleaver P = 9, S = [3, 13, 27, 5] at K = 128 for four rate entries  Reference values
-k_invalid               K of 896, 1,792, 7,168 (multiples of 7), above the largest K, not a multiple of 128, 0 and 64  K_INVALID
-desc_checks             Every DESC_INVALID condition, every PSET_INVALID condition, the check order, and the valid neighbours of each case  Descriptor checks
-p_not_coprime           P = 3 at K = 1,152, and the same set at K = 1,024                     DR-5
-dr3_crc_poly            CRC length 24 with polynomial bit 0 clear, then erased and saturated blocks with valid CRC sets, none of which may report OK  DR-3, DR-11
-dr6_et                  The same block twice with early termination, once more on another queue, and again as the first block after a reset  DR-6
-ilv_collision           P = 9, S = [3, 13, 27, 6] at K = 1,024 and 128, nothing written to the output  DR-5
-input_short             TLAST 100, 64 and 1 LLRs early                                         Stream length
-input_stall             A stall of 500 cycles inside a packet, a packet that stops without TLAST until the timeout, and a late start  SR-1
-input_long              One and 200 LLRs too many                                              Stream length
-input_tuser_change      A packet cut by the next packet's TUSER                                SR-1
-input_mislabel          A packet with an ID that is not outstanding; only its own job fails  SR-2
-input_bad_check         A packet with the right ID and a wrong check word                      SR-2
-input_skip              A request left unanswered while the next one is answered               DR-2
-input_late              A packet sent after its request timed out, drained                     DR-2
-input_unknown           Two packets with unknown IDs ahead of the real ones                    DR-2
-input_unanswered        A request never answered                                               DR-2
-lead_time               Short jobs on three queues while a long job waits for its input        SR-6
-dr1_reorder             One long job, then 40 short and malformed jobs on one queue            DR-1
-dr8_slow_bresp          Write responses delayed 150 to 400 cycles while the host reads each record as soon as CQ_PROD moves  DR-8
-priority                Jobs on all four queues waiting for one engine, dispatched queue 0 first  Dispatch order
-pset_rewrite            A set rewritten and then invalidated while a checked descriptor that names it waits, and descriptors submitted after each change  SR-3
-reset_traffic           Reset with jobs in flight and requests unanswered, then a register write and read, a bit-stream beat and old-epoch packets from the first cycle after reset, then normal traffic  SR-5, reset
-bus_error               An error on a descriptor read, on an output write and on a completion record write  BUS_ERROR
-random                  150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere  Campaign
-ship_smoke              The smoke test and K = 8,192 blocks at the ship build                 Ship build
-throughput              Ship build, K = 8,192, R = 8/9 (rate entry 3), 6 iterations, no early termination, 200-cycle read latency, 20 jobs. Reports decoded Gb/s at 533 MHz in steady state and fails below 9 Gb/s  DR-10, target
-======================  ====================================================================  ===============
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it does
+     - Covers
+   * - regs
+     - Reset values, field widths, reserved bits, byte strobes, read-only and clear-on-write registers, SLVERR outside the map, a read and a write of one register together
+     - Register map
+   * - smoke
+     - One decode with early termination, one without CRC, one failed descriptor, with the interrupt raised and cleared
+     - Basic flow
+   * - masks
+     - R = 2/3 (0x7E, 0x83, period 8) and R = 8/9 (0xFEFE, 0x0005, period 16) at K = 1,024 and 2,048, and the interleaver P = 9, S = [3, 13, 27, 5] at K = 128 for four rate entries
+     - Reference values
+   * - k_invalid
+     - K of 896, 1,792, 7,168 (multiples of 7), above the largest K, not a multiple of 128, 0 and 64
+     - K_INVALID
+   * - desc_checks
+     - Every DESC_INVALID condition, every PSET_INVALID condition, the check order, and the valid neighbours of each case
+     - Descriptor checks
+   * - p_not_coprime
+     - P = 3 at K = 1,152, and the same set at K = 1,024
+     - DR-5
+   * - dr3_crc_poly
+     - CRC length 24 with polynomial bit 0 clear, then erased and saturated blocks with valid CRC sets, none of which may report OK
+     - DR-3, DR-11
+   * - dr6_et
+     - The same block twice with early termination, once more on another queue, and again as the first block after a reset
+     - DR-6
+   * - ilv_collision
+     - P = 9, S = [3, 13, 27, 6] at K = 1,024 and 128, nothing written to the output
+     - DR-5
+   * - input_short
+     - TLAST 100, 64 and 1 LLRs early
+     - Stream length
+   * - input_stall
+     - A stall of 500 cycles inside a packet, a packet that stops without TLAST until the timeout, and a late start
+     - SR-1
+   * - input_long
+     - One and 200 LLRs too many
+     - Stream length
+   * - input_tuser_change
+     - A packet cut by the next packet's TUSER
+     - SR-1
+   * - input_mislabel
+     - A packet with an ID that is not outstanding; only its own job fails
+     - SR-2
+   * - input_bad_check
+     - A packet with the right ID and a wrong check word
+     - SR-2
+   * - input_skip
+     - A request left unanswered while the next one is answered
+     - DR-2
+   * - input_late
+     - A packet sent after its request timed out, drained
+     - DR-2
+   * - input_unknown
+     - Two packets with unknown IDs ahead of the real ones
+     - DR-2
+   * - input_unanswered
+     - A request never answered
+     - DR-2
+   * - lead_time
+     - Short jobs on three queues while a long job waits for its input
+     - SR-6
+   * - dr1_reorder
+     - One long job, then 40 short and malformed jobs on one queue
+     - DR-1
+   * - dr8_slow_bresp
+     - Write responses delayed 150 to 400 cycles while the host reads each record as soon as CQ_PROD moves
+     - DR-8
+   * - priority
+     - Jobs on all four queues waiting for one engine, dispatched queue 0 first
+     - Dispatch order
+   * - pset_rewrite
+     - A set rewritten and then invalidated while a checked descriptor that names it waits, and descriptors submitted after each change
+     - SR-3
+   * - reset_traffic
+     - Reset with jobs in flight and requests unanswered, then a register write and read, a bit-stream beat and old-epoch packets from the first cycle after reset, then normal traffic
+     - SR-5, reset
+   * - bus_error
+     - An error on a descriptor read, on an output write and on a completion record write
+     - BUS_ERROR
+   * - random
+     - 150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere
+     - Campaign
+   * - ship_smoke
+     - The smoke test and K = 8,192 blocks at the ship build
+     - Ship build
+   * - throughput
+     - Ship build, K = 8,192, R = 8/9 (rate entry 2, the reference masks), 6 iterations, no early termination, 200-cycle read latency, 20 jobs. Reports decoded Gb/s at 533 MHz in steady state and fails below 9 Gb/s
+     - DR-10, target
 
 Cover points
 ------------
 
 The tests are built so that each of these is reached at least once. The scoreboard prints every completion with its status, so you can confirm them from the logs.
 
-=======================================  ==============================================
-Cover point                              Reached by
-=======================================  ==============================================
-Every status code except HARQ_MISMATCH   desc_checks, k_invalid, input tests, ilv_collision, bus_error, masks
-All 16 read bursts outstanding           throughput (200-cycle latency)
-Read data of two IDs interleaved         every test (the memory model reorders across IDs)
-Write data before its address            every test (random AW and W readiness)
-Ring wrap of descriptor and completion    random, dr1_reorder
-Reorder buffer full                      dr1_reorder
-Record write while CQ_CONS lags          dr8_slow_bresp
-Interrupt set and cleared                smoke, bus_error
-Early termination before the bound       dr6_et, random
-Clip and non-zero counts at saturation   dr3_crc_poly (saturated modes)
-=======================================  ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cover point
+     - Reached by
+   * - Every status code except HARQ_MISMATCH
+     - desc_checks, k_invalid, input tests, ilv_collision, bus_error, masks
+   * - All 16 read bursts outstanding
+     - throughput (200-cycle latency)
+   * - Read data of two IDs interleaved
+     - every test (the memory model reorders across IDs)
+   * - Write data before its address
+     - every test (random AW and W readiness)
+   * - Ring wrap of descriptor and completion
+     - random, dr1_reorder
+   * - Reorder buffer full
+     - dr1_reorder
+   * - Record write while CQ_CONS lags
+     - dr8_slow_bresp
+   * - Interrupt set and cleared
+     - smoke, bus_error
+   * - Early termination before the bound
+     - dr6_et, random
+   * - Clip and non-zero counts at saturation
+     - dr3_crc_poly (saturated modes)
 
 HARQ combining and the encoder are not built, so their descriptors are only checked for DESC_INVALID, and the bit stream is only checked to accept and drop beats.
+
+Planned tests
+-------------
+
+These tests are written once the parts they need are built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it does
+     - Covers
+   * - harq_truncated
+     - A retransmission cut off, mislabeled or bus-errored, then a good one that must combine with the untouched source buffer, and a reset during write-back
+     - DR-4
+   * - harq_mismatch
+     - A source header with another K, parameter set or a clear valid flag
+     - HARQ_MISMATCH
+   * - encoder_throughput
+     - K = 8,192 encode jobs back to back, at least 22.5 information bits per cycle
+     - DR-7, target
+   * - encoder_reference
+     - The K = 128 interleaver P = 9, S = [3, 13, 27, 5] against the model encoder
+     - DR-7
+   * - encoder_lost_packet
+     - An encode job whose bit-stream packet never arrives, followed by decode jobs on the same queue: the encode job completes with INPUT_TIMEOUT and the queue keeps running
+     - SR-4

@@ -157,8 +157,10 @@ module alf_bank_net
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid));
 
-  a_we_write_only :
-  assert property (@(posedge clk) disable iff (!rst_n) !WRITE |-> (out_we == '0));
+  if (!WRITE) begin : g_read_check
+    a_we_write_only :
+    assert property (@(posedge clk) disable iff (!rst_n) out_we == '0);
+  end
 
   a_we_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (out_we != '0) |-> out_valid);

@@ -879,8 +879,9 @@ module tb_sched;
     set.rates[2] = {16'hFEFE, 16'h0005, 5'd16};
     set.rates[3] = {16'h0001, 16'h0001, 5'd0};
     set.rates[4] = {16'h0001, 16'h0001, 5'd17};
-    set.rates[5] = {16'h007E, 16'h0081, 5'd8};
-    set.rates[6] = {16'h00FF, 16'h0000, 5'd8};
+    // One empty phase: paid for by an extra value (valid), and not paid for (invalid)
+    set.rates[5] = {16'h0004, 16'h0003, 5'd4};
+    set.rates[6] = {16'h0006, 16'h0001, 5'd4};
     set.rates[7] = {16'h5555, 16'hAAAA, 5'd16};
     return set;
   endfunction

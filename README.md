@@ -40,7 +40,7 @@ The HARQ combiner and the encoder are not built yet; see the known issues.
 
 ## Building and testing
 
-The test command is `make lint elab test` (`.ci/run` runs it after installing what it needs). You need Verilator 5, slang, Yosys with the slang frontend, gcc and GNU make.
+The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (`.ci/run` runs them one by one after installing what it needs). You need Verilator 5, slang, Yosys with the slang frontend, gcc and GNU make.
 
 | Target | What it does |
 |---|---|
