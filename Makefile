@@ -43,6 +43,8 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@if grep -En "^  connect .*[0-9]+'[01]*x" $(BUILD)/elab/netlist.il; then \
+	  echo "elab: undriven nets above"; exit 1; fi
 	@echo "elab: passed"
 
 test: unit-test top-test

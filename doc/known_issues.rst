@@ -48,6 +48,8 @@ Checks that fail or have not run
      - Not run. The quick suite runs a shorter random campaign on a fixed seed.
    * - Coverage, formal and completion-latency proofs at the top level
      - Not yet set up. They join CI once the encoder and the HARQ combiner run at the top level.
+   * - Yosys elaboration of the shipped configuration
+     - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Synthesis and timing
      - Only one lane and one rotation network were taken through the stock flow, to global placement and global route (``make synth-lane``, ``make synth-bank-net``). The full design has not been synthesized (``make synth``) or laid out (``make pnr``), and the other units are not timed.
 

@@ -65,6 +65,6 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
 | Encoder throughput | at least 12 Gb/s | not built | |
 
-The known issues (`doc/known_issues.rst`) list every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes). The engine and lane testbenches also cover 32 lanes.
+The Known issues document in `doc/` lists every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes). The engine and lane testbenches also cover 32 lanes.
 
 A one-line fault table of 30 deliberate test bugs (`dv/mutants/mutants.tsv`) is run with `make mutants`.
