@@ -45,10 +45,10 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped and the reduced configuration |
-| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the whole design in the reduced configuration and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | model self test, unit testbenches and top-level tests |
 | `make fer` | fixed-point loss against the floating-point decoder (not in CI) |
-| `make lane-formal` | state-metric spread proof on the radix-4 add-compare-select |
+| `make lane-formal` | state-metric spread proof on the radix-4 add-compare-select (not yet decided, see the known issues) |
 | `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
 | `make mutants` | applies each fault of the mutant table to a copy and runs its test |
 
@@ -67,4 +67,4 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 
 The Known issues document in `doc/` lists every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes). The engine and lane testbenches also cover 32 lanes.
 
-A one-line fault table of 30 deliberate test bugs (`dv/mutants/mutants.tsv`) is run with `make mutants`.
+A table of 30 deliberate one-line test bugs (`dv/mutants/mutants.tsv`) is run with `make mutants`: 29 are caught by their tests, and one is waived as equivalent with its reason in `dv/mutants/waived.tsv`.
