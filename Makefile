@@ -63,23 +63,17 @@ run.%:
 	  tail -30 $(BUILD)/logs/$*.log; echo "test: $* FAILED, log in $(BUILD)/logs/$*.log"; exit 1; \
 	fi
 
-tb-ship:
-	$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-ship
+# Targets kept in the Makefile fragments beside their sources
+PASS_THROUGH := tb-ship tb-campaign fer lane-formal synth-lane synth-bank-net
+mk.tb-ship := dv/tb/tb.mk
+mk.tb-campaign := dv/tb/tb.mk
+mk.fer := dv/model/model.mk
+mk.lane-formal := dv/unit/lane/lane.mk
+mk.synth-lane := dv/unit/lane/lane.mk
+mk.synth-bank-net := dv/unit/ilv/ilv.mk
 
-tb-campaign:
-	$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-campaign
-
-fer:
-	$(MAKE) --no-print-directory -f dv/model/model.mk fer
-
-lane-formal:
-	$(MAKE) --no-print-directory -f dv/unit/lane/lane.mk lane-formal
-
-synth-lane:
-	$(MAKE) --no-print-directory -f dv/unit/lane/lane.mk synth-lane
-
-synth-bank-net:
-	$(MAKE) --no-print-directory -f dv/unit/ilv/ilv.mk synth-bank-net
+$(PASS_THROUGH):
+	$(MAKE) --no-print-directory -f $(mk.$@) $@
 
 mutants:
 	dv/mutants/run.sh
