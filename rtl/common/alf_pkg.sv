@@ -58,6 +58,11 @@ package alf_pkg;
   localparam int RING_LOG2_MAX = 12;
   localparam int RING_IDX_W = 16;
   localparam int MAX_BEATS_W = 9;
+  localparam int HARQ_CNT_W = 8;
+  localparam int HARQ_W = 8;
+  localparam int HARQ_MAX = 127;
+  localparam int BIT_BEAT_W = 64;
+  localparam int COD_BEAT_W = 128;
 
   localparam int QUEUE_W = $clog2(NUM_QUEUES);
   localparam int ROB_W = $clog2(ROB_DEPTH);
@@ -138,6 +143,7 @@ package alf_pkg;
     logic [RING_IDX_W-1:0] desc_index;
     logic [TAG_W-1:0]      tag;
     logic [1:0]            engine;
+    logic [PSET_W-1:0]     pset;
     logic [K_W-1:0]        k;
     logic [ITER_W-1:0]     max_iter;
     logic                  et_en;
@@ -153,6 +159,7 @@ package alf_pkg;
     logic                  harq_store;
     logic [AXI_ADDR_W-1:0] harq_src_addr;
     logic [AXI_ADDR_W-1:0] harq_dst_addr;
+    logic [HARQ_CNT_W-1:0] harq_count;
     logic [COUNT_W-1:0]    clip_count;
     logic [COUNT_W-1:0]    nonzero_count;
   } alf_job_t;
@@ -170,6 +177,17 @@ package alf_pkg;
     logic [7:0]            status;
     logic [31:0]           tag;
   } alf_cpl_t;
+
+  // HARQ buffer header, the first 64-byte beat of a buffer
+  typedef struct packed {
+    logic [439:0]            reserved_hi;   // bytes 0x09-0x3F
+    logic [HARQ_CNT_W-1:0]   count;         // byte 0x08
+    logic [11:0]             reserved_06;
+    logic [PSET_W-1:0]       pset;          // byte 0x06 bits 3:0
+    logic [15:0]             k;             // bytes 0x04-0x05
+    logic [30:0]             reserved_00;
+    logic                    valid;         // byte 0x00 bit 0
+  } alf_harq_hdr_t;
 
   // Job report returned to the scheduler
   typedef struct packed {
