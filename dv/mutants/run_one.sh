@@ -15,9 +15,16 @@ rm -rf "$copy"
 mkdir -p "$copy"
 tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+
+# Follow a line that moved when the text occurs exactly once
 if [ "$current" != "$old" ]; then
-  echo "mutant $id: line gone ($file:$line)"
-  exit 3
+  moved=$(WANT="$old" awk '{ text = $0; sub(/^[[:space:]]+/, "", text) } text == ENVIRON["WANT"] { print FNR }' "$copy/$file")
+  if [ "$(printf '%s\n' "$moved" | grep -c .)" -ne 1 ]; then
+    echo "mutant $id: line gone ($file:$line)"
+    exit 3
+  fi
+  echo "mutant $id: line moved from $line to $moved"
+  line=$moved
 fi
 indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
 NEW_LINE="$indent$new" awk -v n="$line" 'FNR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
