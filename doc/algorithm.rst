@@ -49,7 +49,7 @@ Decoder
 Windows
 ~~~~~~~
 
-With L lanes per engine, a block is split into M = min(L, K/32) windows of N = K/M trellis steps. Window w covers steps w*N to (w+1)*N - 1 of a half-iteration.
+With L lanes per engine, a block is split into M = min(L, K/32) windows of N = K/M trellis steps. Window w covers steps w*N to (w+1)*N - 1 of a half-iteration, and its own local offset x runs from 0 to N-1. Each recursion of a window also runs through a warm-up of G = 16 trellis steps that belong to the neighbouring window, so the window is decoded over the local offsets -G to N+G-1. Note that N is at least 32, so a warm-up never reaches beyond the neighbouring window.
 
 Half-iterations
 ~~~~~~~~~~~~~~~
@@ -72,7 +72,7 @@ For a transition at step k with input bit u and parity bit p, the branch metric 
 
     g_k(u, p) = (u = 0 ? Lu(k) : 0) + (p = 0 ? Lp(k) : 0).
 
-In window w, the forward metrics start from alpha_(wN) = A(w) and the backward metrics from beta_((w+1)N) = B(w):
+Step k below is the half-iteration step that a local offset stands for (see Window boundaries). In window w, the forward metrics start from alpha_(wN-G) = A(w) and the backward metrics from beta_((w+1)N+G) = B(w), with step indices taken modulo K:
 
     alpha_(k+1)(s') = max over (s, u) leading to s' of alpha_k(s) + g_k(u, p(s, u))
 
@@ -89,7 +89,18 @@ The hard decision of D2 step k is hd(pi(k)) = 1 when L(k) < 0, else 0.
 Window boundaries
 ~~~~~~~~~~~~~~~~~
 
-At the end of a half-iteration, window w leaves its last forward metrics alpha_((w+1)N) and its last backward metrics beta_(wN). In the next iteration the same half-iteration starts window w with A(w) = the forward metrics left by window (w - 1) mod M, and B(w) = the backward metrics left by window (w + 1) mod M. D1 and D2 keep separate boundary sets. In the first iteration of a block every A(w) and B(w) is all zeros. Window 0 takes its forward start from window M-1, which closes the circular trellis. Only differences between the metrics of one vector matter, so the RTL may add any constant to a vector.
+The forward recursion of window w starts at local offset x = -G and runs through G warm-up steps and then the window's own N steps. The backward recursion starts at x = N+G and runs down through G warm-up steps and then the N own steps to x = 0. LLRs, extrinsic values and hard decisions are produced only for x = 0 to N-1, from the alpha and beta of the window's own recursions.
+
+A warm-up step at local offset x (x < 0 or x >= N) uses exactly the values of the half-iteration step k = (w*N + x) mod K that it stands for, that is Lu(k) and Lp(k) of the table above, and every read happens before every write of the half-iteration as for any other step. For window 0 the forward warm-up covers steps K-G to K-1, and for window M-1 the backward warm-up covers steps 0 to G-1, so the circular trellis is closed inside every half-iteration. In D2, step k is the interleaved order, so the warm-up of window w reads the natural positions pi((w*N + x) mod K).
+
+The start vectors come from the same half-iteration (D1 or D2) of the previous iteration, and D1 and D2 keep separate sets:
+
+- A(w) is the forward vector that window (w - 1) mod M held at its local offset N-G, after its step N-G-1.
+- B(w) is the backward vector that window (w + 1) mod M held at its local offset G, after it had processed its steps N-1 down to G (beta_G in that window's own indexing).
+
+Both are the previous iteration's metrics at the trellis point where the recursion of window w now starts, because local offset N-G of window w-1 and local offset -G of window w name the same step, as do local offset G of window w+1 and local offset N+G of window w. In the first iteration of a block every A(w) and B(w) is all zeros. Only differences between the metrics of one vector matter, so the RTL may add any constant to a vector.
+
+The interleaved windows line up with the natural windows. For an offset x in the extended range and the interleaved window v, pi((v*N + x) mod K) = (j*N + pi(x mod K)) mod K with j = (P*v) mod M, because N is a multiple of 4 and P*v*N = j*N modulo K. The lane that decodes window v therefore reads the same local address as every other lane, and only the window that holds it differs.
 
 Stopping and the result
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -122,6 +133,6 @@ State metric           12 bits, modulo   spread at most 945, compared by subtrac
 LLR unit candidates    13 bits           metrics taken relative to state 0 first
 =====================  ================  ==============================================
 
-State-metric spread bound. Any state reaches any state in exactly three trellis steps, so a forward vector computed three or more steps into a recursion spreads by at most 3 * 189 = 567. A window starts from a vector left by another window, which satisfies that bound. The vector after one radix-4 step spreads by at most 567 + 2 * 189 = 945, and every vector after two radix-4 steps again by at most 567. The four candidates of a radix-4 add-compare-select differ by at most 945 + 378 = 1,323. A 12-bit modulo metric (range 4,096) keeps every comparison below half the range (2,048), so every comparison by subtraction is correct. The backward recursion is bounded the same way. An 11-bit metric would not be safe for the first step of a window.
+State-metric spread bound. Any state reaches any state in exactly three trellis steps, so a forward vector computed three or more steps into a recursion spreads by at most 3 * 189 = 567. A window starts from all zeros or from a vector that another window's recursion reached after more than three steps, which satisfies that bound. The vector after one radix-4 step spreads by at most 567 + 2 * 189 = 945, and every vector after two radix-4 steps again by at most 567. The four candidates of a radix-4 add-compare-select differ by at most 945 + 378 = 1,323. A 12-bit modulo metric (range 4,096) keeps every comparison below half the range (2,048), so every comparison by subtraction is correct. The backward recursion is bounded the same way. An 11-bit metric would not be safe for the first step of a window.
 
 The LLR units first subtract each vector's state-0 metric (a signed difference of at most 945), then add the branch metrics of the two steps exactly. L(k) and Le(k) are exact, so e(k) equals the integer formula above.

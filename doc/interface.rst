@@ -79,7 +79,7 @@ Offset      Name             Access  Reset        Fields
 0x004       CONFIG           RO      per build    7:0 engines, 15:8 lanes per engine, 31:16 largest K
 0x010       IRQ_STATUS       W1C     0            3:0 CPL(q): a completion was published on queue q; 11:8 ERR(q): a completion with status 3 or above was published on queue q
 0x014       IRQ_ENABLE       RW      0            same bit positions as IRQ_STATUS
-0x018       LEAD_TIME        RW      1536         15:0 cycles, see Dispatch
+0x018       LEAD_TIME        RW      1632         15:0 cycles, see Dispatch
 0x01C       INPUT_TIMEOUT    RW      2048         23:0 cycles; a write of 0 is ignored
 0x020       EPOCH            RW      0            7:0 epoch, part of every request check word
 0x024       DROP_COUNT       RW      0            31:0 stream packets drained without a job; any write clears it
@@ -248,7 +248,7 @@ The bit stream follows the same request, check word, matching, length and timeou
 Decode dispatch
 ---------------
 
-Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 16) + 40 cycles, with W = K/(2M) and I the iteration bound. Which eligible engine takes a job is not visible at the ports.
+Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 24) + 40 cycles, with W = K/(2M) and I the iteration bound. At K = 8,192 with 32 lanes and I = 6, T = 1,864 cycles. Which eligible engine takes a job is not visible at the ports.
 
 Completion latency
 ------------------

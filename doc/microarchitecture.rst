@@ -88,11 +88,17 @@ wr E+1  9          HARQ writes (idle)
 Decoder engine
 --------------
 
-The engine holds two channel buffers, the extrinsic class memories, the a-priori reuse memory, the forward and backward state-metric stacks, the window boundary registers, the two hard-decision buffers and two CRC units. It runs the X-shaped schedule of the reference (section "New high throughput architecture"): in cycle c of a half-iteration (c = 0 to W-1) every lane advances its forward recursion by radix-4 step c and its backward recursion by step W-1-c. A half-iteration takes at most W + 16 cycles (W + 15 as built). The lanes run in lockstep, so every large memory is a few wide RAMs, and every RAM write is a whole row.
+The engine holds two channel buffers, the extrinsic class memories, the a-priori reuse memory, the forward and backward state-metric stacks, the window boundary registers, the two hard-decision buffers and two CRC units. Lane j decodes natural window j in D1 and interleaved window sigma(j) in D2 (the window v with (P*v) mod M = j). The lanes run in lockstep, so every large memory is a few wide RAMs, and every RAM write is a whole row.
+
+A half-iteration presents W + 8 radix-4 steps to each recursion of every lane. In cycle c = 0 to 7 the forward recursion takes warm-up step c-8 and the backward recursion warm-up step W+7-c, which are the G = 16 trellis steps on each side of the window (see the algorithm specification, section "Window boundaries"). From cycle 8 on, the X-shaped schedule of the reference (section "New high throughput architecture") follows unchanged: in its cycle c = 0 to W-1 every lane advances its forward recursion by radix-4 step c and its backward recursion by step W-1-c. The warm-up reuses the lane's own add-compare-select units, as it is just the first eight steps of each recursion. A half-iteration takes at most W + 24 cycles (W + 23 as built: W + 8 steps, two idle cycles in the middle and 13 cycles of pipeline).
 
 The engine is organized as follows.
 
-- Two idle cycles separate the storing half from the emitting half of a half-iteration. With LANE_MET_LAT = 2, the first emit step needs a metric that the lane shows only then, so the last two stack rows are held in flops and forwarded.
+- Two idle cycles separate the storing half from the emitting half of the X schedule. With LANE_MET_LAT = 2, the first emit step needs a metric that the lane shows only then, so the last two stack rows are held in flops and forwarded. Warm-up steps are neither stored nor emitted, so the metric stacks and the reuse memory keep W/2 rows.
+- The channel buffer of a block is two RAMs, one for rows 0 to W/2-1 and one for rows W/2 to W-1. A warm-up cycle c reads row W-8+c for the forward recursion and row 7-c for the backward one, so each RAM is read once per cycle, as in the X schedule.
+- A warm-up step needs the values of the neighbouring window, which sit in another lane of the same row. The engine reads each channel row one stage ahead of the lanes and registers it after a rotation across the M lanes: in a forward warm-up cycle lane j takes lane (j - r) mod M, in a backward warm-up cycle lane (j + r) mod M, with r = 1 in D1 and r = P mod M in D2, and the rotation is 0 in every other cycle. D1 uses the s and p1 fields and D2 the p2 field of the rotated row. No lane has a second read port.
+- The a-priori values of a warm-up step come through the class memories and the read network with the rotation of the address generator, like those of any other step.
+- The window boundaries are captured in the emitting half, in the cycle of X step W-8, when the forward recursion shows alpha at local offset N-G and the backward one beta at local offset G. The forward vectors are then rotated up by r lanes and the backward vectors down by r lanes, one lane per cycle, into the register set of D1 or D2. The rotation ends long before the next half-iteration of the same kind starts. The first iteration of a block starts every lane from zeros.
 - Each block keeps one hard-decision buffer for all its iterations, and the two buffers alternate between blocks. Stability is found by comparing each bit with the value it overwrites. A block waits before ``eng_start`` only while both buffers hold results that the packer has not read, so the decode bound holds from ``eng_start``.
 - One CRC unit checks the decoding block for early termination and is set up at ``eng_start``. A second one in the output stage computes the final status of each result.
 - Each channel buffer has its own address generator, set up when the first row of its block arrives, so the setup overlaps the load.
@@ -103,14 +109,14 @@ SISO lane
 
 ``alf_siso_lane`` has no memory. The engine presents, in one cycle, the inputs of one forward and one backward radix-4 step:
 
-- ``fwd_valid`` with ``fwd_lu``, ``fwd_lp`` and ``fwd_ls`` for trellis steps 2c (index 0) and 2c+1 (index 1). ``fwd_ls`` is ys in D1 and 0 in D2. ``fwd_first`` marks c = 0, where the step starts from ``fwd_init`` instead of the lane's own metric.
-- ``bwd_valid`` with the inputs of steps 2t and 2t+1, t = W-1-c, and ``bwd_first`` with ``bwd_init`` at c = 0.
-- ``fwd_emit`` and ``bwd_emit`` in the second half (c >= W/2), with ``fwd_peer`` = the backward metric that ``bwd_metric`` showed for step c, and ``bwd_peer`` = the forward metric that ``fwd_metric`` showed for step t.
+- ``fwd_valid`` with ``fwd_lu``, ``fwd_lp`` and ``fwd_ls`` for the two trellis steps of one radix-4 step (index 0 the earlier one). ``fwd_ls`` is ys in D1 and 0 in D2. ``fwd_first`` marks the first step of the recursion (the first warm-up step), which starts from ``fwd_init`` instead of the lane's own metric.
+- ``bwd_valid`` with the inputs of the two trellis steps of one backward radix-4 step, and ``bwd_first`` with ``bwd_init`` on the first.
+- ``fwd_emit`` and ``bwd_emit`` in the emitting half of the X schedule, with ``fwd_peer`` = the backward metric that ``bwd_metric`` showed for the same radix-4 step, and ``bwd_peer`` = the forward metric that ``fwd_metric`` showed for it.
 
 The lane promises:
 
-- ``fwd_metric`` shows, LANE_MET_LAT = 2 cycles after a forward step is presented, that step's input metric (alpha at trellis step 2c). One cycle after the last step's input metric it shows the metric after the last step, and holds it until the next step. ``bwd_metric`` does the same for the backward recursion (beta at 2t+2, then beta at 0 after the last step).
-- ``fwd_out_valid`` rises LANE_EXT_LAT = 10 cycles after an emit step is presented, with ``fwd_ext`` and ``fwd_hd`` for trellis steps 2c and 2c+1. ``fwd_ext`` is sat(e + ls), with e and sat as in the algorithm specification, and ``fwd_hd`` is 1 where L < 0. The backward side is the same for steps 2t and 2t+1.
+- ``fwd_metric`` shows, LANE_MET_LAT = 2 cycles after a forward step is presented, that step's input metric (alpha at its first trellis step). One cycle after the last step's input metric it shows the metric after the last step, and holds it until the next step. ``bwd_metric`` does the same for the backward recursion (beta after its second trellis step, then beta at 0 after the last step).
+- ``fwd_out_valid`` rises LANE_EXT_LAT = 10 cycles after an emit step is presented, with ``fwd_ext`` and ``fwd_hd`` for its two trellis steps. ``fwd_ext`` is sat(e + ls), with e and sat as in the algorithm specification, and ``fwd_hd`` is 1 where L < 0. The backward side is the same.
 - Steps of consecutive half-iterations may be presented back to back, but then the final metric of the first is not shown. The emitting half must start at least one idle cycle after the storing half, so that the peer metric of its first step is available.
 - ``ext_scale`` must stay stable while emit steps are in flight.
 
@@ -121,7 +127,11 @@ Interleaver address generator
 
 ``alf_ilv_agen`` is set up once per block: ``setup_start`` with K, P and S stable until ``setup_done``, which rises within 64 cycles and stays high until the next setup. It then gives M (``windows``), N (``win_len``) and P mod M (``p_mod_m``). Its only arithmetic on signals is addition, subtraction, comparison and shifts, and a sequential divider during setup.
 
-A half-iteration starts with ``hi_start`` together with the first ``adv``, and ``hi_d2`` is stable through it. For each ``adv`` (cycle c), AGEN_LAT = 1 cycle later ``addr_valid`` is high with four addresses: port 0 for offset 2c, port 1 for 2c+1, port 2 for 2t and port 3 for 2t+1, t = W-1-c. For an offset x, D1 gives class x mod 4, row x div 4 and rotation 0. D2 gives, with v = pi(x), rotation v div N, class (v mod N) mod 4 and row (v mod N) div 4. ``collision`` is high with an address set of D2 in which two ports share a class.
+A half-iteration starts with ``hi_start`` together with the first ``adv``, and ``hi_d2`` is stable through it. It has W + 8 ``adv`` cycles. For ``adv`` cycle c (c = 0 to W+7), AGEN_LAT = 1 cycle later ``addr_valid`` is high with four addresses: port 0 for local offset 2c-16, port 1 for 2c-15, port 2 for 2t and port 3 for 2t+1, t = W+7-c. The offsets therefore run over -G to N+G-1, and the first eight cycles are the warm-up.
+
+For an offset x, D1 gives class x mod 4, row (x mod N) div 4 and rotation M-1 for x < 0, 0 for 0 <= x < N and 1 for x >= N. That is the neighbouring window, one lane down or up. D2 gives, with v = pi(x mod K), rotation v div N, class (v mod N) mod 4 and row (v mod N) div 4, so the window of a warm-up position is carried in the rotation like any other. ``collision`` is high with an address set of D2 in which two ports share a class.
+
+The trackers step by two offsets per ``adv``. In D2 the forward ones start at pi(K-16) and pi(K-15), and the backward ones at pi(N+14) and pi(N+15). The setup forms these from pi(0), pi(1), pi(-2) and pi(-1) with 16*P mod K, and moves the backward ones by P mod M windows (N*P is (P mod M)*N modulo K). Because G is a multiple of 4, the trackers step through the same phases of the pattern S as without the warm-up.
 
 Bank network
 ~~~~~~~~~~~~

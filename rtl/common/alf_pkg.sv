@@ -45,7 +45,7 @@ package alf_pkg;
   localparam int TAG_W = 32;
   localparam int COUNT_W = 16;
   localparam int TIME_W = 16;
-  localparam int HALF_LAT = 16;
+  localparam int HALF_LAT = 24;
   localparam int LANE_MET_LAT = 2;
   localparam int LANE_EXT_LAT = 10;
   localparam int AGEN_LAT = 1;
@@ -71,7 +71,7 @@ package alf_pkg;
   localparam int ITER_W = 5;
 
   localparam logic [AXIL_DATA_W-1:0] ALF_ID_VALUE = 32'h414C_4631;
-  localparam logic [15:0] LEAD_TIME_RESET = 16'd1536;
+  localparam logic [15:0] LEAD_TIME_RESET = 16'd1632;
   localparam logic [23:0] INPUT_TIMEOUT_RESET = 24'd2048;
 
   // Completion status codes
