@@ -11,12 +11,12 @@ module alf_boundary
     input logic             rst_n,
     input logic [WIN_W-1:0] windows,
 
-    // Final metrics of a half-iteration
+    // Metrics at the warm-up start points of the neighbouring windows
     input logic                                           capture,
     input logic                                           capture_d2,
     input logic [    WIN_W-1:0]                           capture_shift,
-    input logic [NUM_LANES-1:0][NUM_STATES-1:0][SM_W-1:0] fwd_final,
-    input logic [NUM_LANES-1:0][NUM_STATES-1:0][SM_W-1:0] bwd_final,
+    input logic [NUM_LANES-1:0][NUM_STATES-1:0][SM_W-1:0] fwd_capt,
+    input logic [NUM_LANES-1:0][NUM_STATES-1:0][SM_W-1:0] bwd_capt,
 
     // Start metrics of the next half-iteration of a constituent
     input  logic                                           sel_d2,
@@ -65,8 +65,8 @@ module alf_boundary
   always_ff @(posedge clk) begin
     for (int d = 0; d < 2; d++) begin
       if (capture && capture_d2 == 1'(d)) begin
-        fwd_reg[d] <= fwd_final;
-        bwd_reg[d] <= bwd_final;
+        fwd_reg[d] <= fwd_capt;
+        bwd_reg[d] <= bwd_capt;
       end else if (shift_left[d] != '0) begin
         fwd_reg[d] <= fwd_rot[d];
         bwd_reg[d] <= bwd_rot[d];

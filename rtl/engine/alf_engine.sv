@@ -90,8 +90,8 @@ module alf_engine
   port_addr_t [ADDR_DELAY:1] addr_pipe;
 
   // Datapath
-  logic [NUM_LANES*STEP_W-1:0] ch_fwd_row;
-  logic [NUM_LANES*STEP_W-1:0] ch_bwd_row;
+  logic [NUM_LANES-1:0][4*CH_W-1:0] ch_fwd_item;
+  logic [NUM_LANES-1:0][4*CH_W-1:0] ch_bwd_item;
   logic [3:0][NUM_LANES-1:0][EXT_W-1:0] apr_data;
   logic [3:0][NUM_LANES-1:0][EXT_W-1:0] ext_wr_data;
   logic [3:0][NUM_LANES-1:0] hd_wr_bits;
@@ -220,14 +220,18 @@ module alf_engine
       .ld_row   (ld_row),
       .ld_quads (ld_quads),
       .ld_data  (ld_data),
-      .rd_en    (ctl[ST_READ].valid),
+      .rd_en    (ctl[ST_ADDR].valid),
       .rd_slot  (act_slot),
-      .rd_second(ctl[ST_READ].second),
-      .rd_step  (ctl[ST_READ].step),
+      .rd_warm  (ctl[ST_ADDR].warm),
+      .rd_second(ctl[ST_ADDR].second),
+      .rd_d2    (ctl[ST_ADDR].d2),
+      .rd_step  (ctl[ST_ADDR].step),
       .blk_steps(blk_steps),
       .blk_quads(blk_quads),
-      .fwd_row  (ch_fwd_row),
-      .bwd_row  (ch_bwd_row)
+      .windows  (blk_windows),
+      .p_mod_m  (agen_p_mod_m[act_slot]),
+      .fwd_item (ch_fwd_item),
+      .bwd_item (ch_bwd_item)
   );
 
   // Extrinsic and a-priori values
@@ -243,7 +247,7 @@ module alf_engine
       .rd_cls      (rd_addr.cls),
       .rd_row      (rd_addr.row),
       .rd_rot      (rd_addr.rot),
-      .reuse_we    (ctl[ST_LANE].valid && !ctl[ST_LANE].second),
+      .reuse_we    (ctl[ST_LANE].valid && !ctl[ST_LANE].second && !ctl[ST_LANE].warm),
       .reuse_wr_row(ADDR_W'(ctl[ST_LANE].step)),
       .reuse_re    (ctl[ST_READ].valid && ctl[ST_READ].second),
       .reuse_rd_row(ADDR_W'(pop_row)),
@@ -266,7 +270,7 @@ module alf_engine
       .clk      (clk),
       .rst_n    (rst_n),
       .blk_quads(blk_quads),
-      .wr_en    (ctl[ST_MET].valid && !ctl[ST_MET].second),
+      .wr_en    (ctl[ST_MET].valid && !ctl[ST_MET].second && !ctl[ST_MET].warm),
       .wr_row   (ctl[ST_MET].step),
       .wr_data  (fwd_metric),
       .rd_en    (ctl[ST_READ].valid && ctl[ST_READ].second),
@@ -280,7 +284,7 @@ module alf_engine
       .clk      (clk),
       .rst_n    (rst_n),
       .blk_quads(blk_quads),
-      .wr_en    (ctl[ST_MET].valid && !ctl[ST_MET].second),
+      .wr_en    (ctl[ST_MET].valid && !ctl[ST_MET].second && !ctl[ST_MET].warm),
       .wr_row   (ctl[ST_MET].step),
       .wr_data  (bwd_metric),
       .rd_en    (ctl[ST_READ].valid && ctl[ST_READ].second),
@@ -298,8 +302,8 @@ module alf_engine
       .capture      (capture),
       .capture_d2   (capture_d2),
       .capture_shift(capture_shift),
-      .fwd_final    (fwd_metric),
-      .bwd_final    (bwd_metric),
+      .fwd_capt     (fwd_metric),
+      .bwd_capt     (bwd_metric),
       .sel_d2       (ctl[ST_LANE].d2),
       .sel_zero     (ctl[ST_LANE].iter1),
       .fwd_init     (fwd_init),
@@ -309,8 +313,6 @@ module alf_engine
 
   // Lanes
   for (genvar j = 0; j < NUM_LANES; j++) begin : g_lane
-    logic [STEP_W-1:0] fwd_rec;
-    logic [STEP_W-1:0] bwd_rec;
     logic [1:0][LU_W-1:0] fwd_lu;
     logic [1:0][CH_W-1:0] fwd_lp;
     logic [1:0][CH_W-1:0] fwd_ls;
@@ -319,27 +321,16 @@ module alf_engine
     logic [1:0][CH_W-1:0] bwd_ls;
 
     assign lane_live[j] = (WIN_W'(j) < blk_windows);
-    assign fwd_rec = ch_fwd_row[j*STEP_W+:STEP_W];
-    assign bwd_rec = ch_bwd_row[j*STEP_W+:STEP_W];
 
-    // Build the branch inputs of both steps
+    // Build the branch inputs of both steps, the systematic value being 0 in D2
     always_comb begin
       for (int i = 0; i < 2; i++) begin
-        fwd_lu[i] = LU_W'(signed'(apr_data[i][j]));
-        bwd_lu[i] = LU_W'(signed'(apr_data[2+i][j]));
-        if (ctl[ST_LANE].d2) begin
-          fwd_lp[i] = fwd_rec[i*POS_W+2*CH_W+:CH_W];
-          bwd_lp[i] = bwd_rec[i*POS_W+2*CH_W+:CH_W];
-          fwd_ls[i] = '0;
-          bwd_ls[i] = '0;
-        end else begin
-          fwd_lp[i] = fwd_rec[i*POS_W+CH_W+:CH_W];
-          bwd_lp[i] = bwd_rec[i*POS_W+CH_W+:CH_W];
-          fwd_ls[i] = fwd_rec[i*POS_W+:CH_W];
-          bwd_ls[i] = bwd_rec[i*POS_W+:CH_W];
-          fwd_lu[i] = fwd_lu[i] + LU_W'(signed'(fwd_ls[i]));
-          bwd_lu[i] = bwd_lu[i] + LU_W'(signed'(bwd_ls[i]));
-        end
+        fwd_ls[i] = ch_fwd_item[j][i*2*CH_W+:CH_W];
+        bwd_ls[i] = ch_bwd_item[j][i*2*CH_W+:CH_W];
+        fwd_lp[i] = ch_fwd_item[j][i*2*CH_W+CH_W+:CH_W];
+        bwd_lp[i] = ch_bwd_item[j][i*2*CH_W+CH_W+:CH_W];
+        fwd_lu[i] = LU_W'(signed'(apr_data[i][j])) + LU_W'(signed'(fwd_ls[i]));
+        bwd_lu[i] = LU_W'(signed'(apr_data[2+i][j])) + LU_W'(signed'(bwd_ls[i]));
       end
     end
 
@@ -470,7 +461,7 @@ module alf_engine
   assign wr_offset = port_offsets(ctl[ST_EXT].step, blk_steps);
 
   always_ff @(posedge clk) begin
-    if (ctl[ST_ADDR].valid && !ctl[ST_ADDR].second) begin
+    if (ctl[ST_ADDR].valid && !ctl[ST_ADDR].second && !ctl[ST_ADDR].warm) begin
       for (int p = 0; p < 4; p++) begin
         shadow_addr[rd_offset[p][OFFSET_W-1:0]] <= '{
             rd_addr.cls[p],

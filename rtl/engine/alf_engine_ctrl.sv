@@ -111,6 +111,7 @@ module alf_engine_ctrl
   logic stop_decoded;
   logic [K_W-1:0] half_len;
   logic [K_W-1:0] second_start;
+  logic warm_adv;
   logic first_adv;
   logic second_adv;
   logic continue_d2;
@@ -170,27 +171,30 @@ module alf_engine_ctrl
   assign start_now = (state == B_IDLE) && slot_state[dec_ptr] == SLOT_LOADED && setup_ok[dec_ptr] &&
       (hd_own != 2'b11) && rec_space;
 
-  // Half-iteration timing
+  // Half-iteration timing, warm-up first and then the X schedule
   assign half_len = blk_steps + K_W'(HALF_EXTRA);
-  assign second_start = blk_quads + K_W'(MID_GAP);
-  assign first_adv = (state == B_RUN) && (cyc < blk_quads);
+  assign second_start = blk_quads + K_W'(WARM_STEPS + MID_GAP);
+  assign warm_adv = (state == B_RUN) && (cyc < K_W'(WARM_STEPS));
+  assign first_adv = (state == B_RUN) && (cyc >= K_W'(WARM_STEPS)) &&
+      (cyc < blk_quads + K_W'(WARM_STEPS));
   assign second_adv = (state == B_RUN) && (cyc >= second_start) &&
-      (cyc < blk_steps + K_W'(MID_GAP));
+      (cyc < blk_steps + K_W'(WARM_STEPS + MID_GAP));
   assign half_end = (state == B_RUN) && (cyc == half_len - K_W'(1));
 
-  assign agen_adv = first_adv || second_adv;
+  assign agen_adv = warm_adv || first_adv || second_adv;
   assign agen_hi_start = (state == B_RUN) && (cyc == '0);
   assign agen_hi_d2 = half_d2;
 
   // Control word of the step issued this cycle
   always_comb begin
     ctl_issue.valid = agen_adv && !abort;
+    ctl_issue.warm = warm_adv;
     ctl_issue.second = second_adv;
-    ctl_issue.first = (step == '0);
-    ctl_issue.last = (step == blk_steps - K_W'(1));
+    ctl_issue.first = warm_adv && (cyc == '0);
+    ctl_issue.capt = second_adv && (step == blk_steps - K_W'(WARM_STEPS));
     ctl_issue.d2 = half_d2;
     ctl_issue.iter1 = (iter == ITER_W'(1));
-    ctl_issue.step = step;
+    ctl_issue.step = warm_adv ? cyc : step;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,7 +258,7 @@ module alf_engine_ctrl
         end
         B_RUN: begin
           cyc <= cyc + K_W'(1);
-          if (agen_adv) step <= step + K_W'(1);
+          if (first_adv || second_adv) step <= step + K_W'(1);
           if (abort) begin
             state <= B_STOP;
             stop_iter <= '0;
@@ -322,10 +326,10 @@ module alf_engine_ctrl
     end
   end
 
-  // Final metrics of every half-iteration
-  assign capture = ctl[ST_CAPT].valid && ctl[ST_CAPT].last;
-  assign capture_d2 = ctl[ST_CAPT].d2;
-  assign capture_shift = ctl[ST_CAPT].d2 ? agen_p_mod_m : WIN_W'(1);
+  // Boundary metrics, alpha at offset N-G and beta at offset G, both shown by X step W-8
+  assign capture = ctl[ST_MET].valid && ctl[ST_MET].capt;
+  assign capture_d2 = ctl[ST_MET].d2;
+  assign capture_shift = ctl[ST_MET].d2 ? agen_p_mod_m : WIN_W'(1);
 
   // Decisions and the check pass
   assign diff_clear = agen_hi_start && half_d2;
@@ -402,6 +406,27 @@ module alf_engine_ctrl
   a_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n) hd_release |-> hd_own[hd_release_buf])
   else $error("alf_engine_ctrl: release of a free decision buffer");
+
+  a_half_in_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    half_end |-> (cyc < blk_steps + K_W'(HALF_LAT)))
+  else $error("alf_engine_ctrl: half-iteration of %0d cycles over W + %0d", cyc + 1, HALF_LAT);
+
+  a_warm_leads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agen_hi_start |-> (warm_adv && !first_adv && !second_adv))
+  else $error("alf_engine_ctrl: half-iteration starts without its warm-up");
+
+  a_warm_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ctl_issue.valid && ctl_issue.warm) |-> (ctl_issue.step < K_W'(WARM_STEPS) && step == '0))
+  else $error("alf_engine_ctrl: warm-up step after the X schedule started");
+
+  a_capture_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    capture |-> (ctl[ST_MET].second && !ctl[ST_MET].warm &&
+                 ctl[ST_MET].step == blk_steps - K_W'(WARM_STEPS)))
+  else $error("alf_engine_ctrl: boundary capture off X step W-8");
 
   a_sop_first :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,7 +8,6 @@ package alf_engine_pkg;
   localparam int ST_READ = 2;
   localparam int ST_LANE = 3;
   localparam int ST_MET = ST_LANE + LANE_MET_LAT;
-  localparam int ST_CAPT = ST_MET + 1;
   localparam int ST_EXT = ST_LANE + LANE_EXT_LAT;
   localparam int ST_WR = ST_EXT + BANK_NET_LAT;
   localparam int CTL_DEPTH = ST_WR + 1;
@@ -16,15 +15,20 @@ package alf_engine_pkg;
   // Idle cycles between the two halves of the schedule, so that the metric stacks can forward
   localparam int MID_GAP = 2;
 
-  // Cycles of a half-iteration beyond W
-  localparam int HALF_EXTRA = MID_GAP + ST_WR - 1;
+  // Warm-up radix-4 steps in front of each recursion, G = 16 trellis steps
+  localparam int WARM_STEPS = 8;
 
-  // Step control word, one per adv
+  // Cycles of a half-iteration beyond W
+  localparam int HALF_EXTRA = WARM_STEPS + MID_GAP + ST_WR - 1;
+
+  // Step control word, one per adv. A warm-up step carries its warm-up cycle in step, any other
+  // step its cycle of the X schedule.
   typedef struct packed {
     logic           valid;
+    logic           warm;
     logic           second;
     logic           first;
-    logic           last;
+    logic           capt;
     logic           d2;
     logic           iter1;
     logic [K_W-1:0] step;

@@ -35,6 +35,10 @@ module alf_ilv_agen
   localparam int MOD_W = P_W + WIN_W;
   localparam int STEP_BITS = $clog2(P_W);
   localparam int SMALL_LEN = 32;
+  localparam int WARM_LEN = 16;
+  localparam int WARM_STEPS = WARM_LEN / 2;
+  localparam int WARM_W = VAL_W + 2;
+  localparam int REDUCE_STEPS = 4;
 
   // Setup values, each reduced modulo K and then split into (window, offset)
   localparam int V_FWD_EVEN = 0;
@@ -66,6 +70,13 @@ module alf_ilv_agen
   // Subtract modulo K, both operands below K
   function automatic value_t sub_mod(value_t a, value_t b, value_t modulus);
     return (a >= b) ? a - b : a + modulus - b;
+  endfunction
+
+  // Add modulo K, both operands below K
+  function automatic value_t add_mod(value_t a, value_t b, value_t modulus);
+    value_t sum;
+    sum = a + b;
+    return (sum >= modulus) ? sum - modulus : sum;
   endfunction
 
   // Step a position forward by a delta in (window, offset) form
@@ -118,6 +129,7 @@ module alf_ilv_agen
   logic [STEP_BITS-1:0] divide_bit;
   value_t k_value;
   value_t [NUM_VALUES-1:0] value;
+  logic [WARM_W-1:0] warm_shift;
   logic [NUM_VALUES-1:0][WIN_W-1:0] quotient;
   logic [MOD_W-1:0] p_rem;
   logic [WIN_W-1:0] m_reg;
@@ -136,7 +148,7 @@ module alf_ilv_agen
     end else if (setup_start) begin
       setup_state  <= SETUP_REDUCE;
       setup_done   <= 1'b0;
-      reduce_count <= 2'd2;
+      reduce_count <= 2'(REDUCE_STEPS - 1);
     end else begin
       case (setup_state)
         SETUP_REDUCE: begin
@@ -169,6 +181,7 @@ module alf_ilv_agen
       n_reg <= '0;
       p_rem <= '0;
       value <= '0;
+      warm_shift <= '0;
       quotient <= '0;
     end else if (setup_start) begin
       k_value <= value_t'(k);
@@ -183,29 +196,37 @@ module alf_ilv_agen
       value[V_DELTA_13] <= '0;
       value[V_DELTA_20] <= value_t'(p) << 2;
       value[V_DELTA_31] <= value_t'(p) << 2;
+      warm_shift <= WARM_W'(p) << $clog2(WARM_LEN);
       quotient <= '0;
     end else begin
       case (setup_state)
 
-        // Reduce below K, each value starts below 4K
+        // Reduce below K, each value starts below 4K and the warm-up shift 16P below 16K
         SETUP_REDUCE: begin
           for (int i = 0; i < NUM_VALUES; i++) begin
             if (value[i] >= k_value) value[i] <= value[i] - k_value;
           end
+          if (warm_shift >= (WARM_W'(k_value) << reduce_count)) begin
+            warm_shift <= warm_shift - (WARM_W'(k_value) << reduce_count);
+          end
         end
 
-        // Form pi(2) - pi(0), pi(3) - pi(1), pi(-2) and pi(-1)
+        // Form pi(2) - pi(0), pi(3) - pi(1), pi(-2), pi(-1), pi(-16) and pi(-15)
         SETUP_DIFF: begin
           value[V_DELTA_02] <= sub_mod(value[V_BWD_EVEN], value[V_FWD_EVEN], k_value);
           value[V_DELTA_13] <= sub_mod(value[V_BWD_ODD], value[V_FWD_ODD], k_value);
           value[V_BWD_EVEN] <= sub_mod(value[V_BWD_EVEN], value[V_DELTA_20], k_value);
           value[V_BWD_ODD]  <= sub_mod(value[V_BWD_ODD], value[V_DELTA_31], k_value);
+          value[V_FWD_EVEN] <= sub_mod(value[V_FWD_EVEN], value_t'(warm_shift), k_value);
+          value[V_FWD_ODD]  <= sub_mod(value[V_FWD_ODD], value_t'(warm_shift), k_value);
         end
 
-        // Form the deltas that complete 4P
+        // Form the deltas that complete 4P, and pi(14) and pi(15)
         SETUP_DELTA: begin
           value[V_DELTA_20] <= sub_mod(value[V_DELTA_20], value[V_DELTA_02], k_value);
           value[V_DELTA_31] <= sub_mod(value[V_DELTA_31], value[V_DELTA_13], k_value);
+          value[V_BWD_EVEN] <= add_mod(value[V_BWD_EVEN], value_t'(warm_shift), k_value);
+          value[V_BWD_ODD]  <= add_mod(value[V_BWD_ODD], value_t'(warm_shift), k_value);
         end
 
         // Divide by N for the window and by M for P mod M, one quotient bit per cycle
@@ -223,7 +244,8 @@ module alf_ilv_agen
           end
         end
 
-        // Move the backward starts by N windows' worth of P, which is P mod M windows
+        // Move the backward starts by N windows' worth of P, which is P mod M windows, to pi(N+14)
+        // and pi(N+15)
         SETUP_SHIFT: begin
           for (int i = V_BWD_EVEN; i <= V_BWD_ODD; i++) begin
             if ({1'b0, quotient[i]} + {1'b0, p_rem[WIN_W-1:0]} >= {1'b0, m_reg}) begin
@@ -250,18 +272,20 @@ module alf_ilv_agen
   pos_t [1:0] delta_even;
   pos_t [1:0] delta_odd;
   logic [OFF_W:0] n_short;
+  logic [WIN_W-1:0] last_win;
 
   assign n_short = (OFF_W + 1)'(n_reg);
+  assign last_win = m_reg - WIN_W'(1);
 
   always_comb begin
     for (int t = 0; t < NUM_PORTS; t++) begin
       start_d2[t].win = quotient[t];
       start_d2[t].off = OFF_W'(value[t]);
     end
-    start_d1[0] = '{win: '0, off: OFF_W'(0)};
-    start_d1[1] = '{win: '0, off: OFF_W'(1)};
-    start_d1[2] = '{win: '0, off: OFF_W'(n_short - 2'd2)};
-    start_d1[3] = '{win: '0, off: OFF_W'(n_short - 2'd1)};
+    start_d1[0] = '{win: last_win, off: OFF_W'(n_short - (OFF_W + 1)'(WARM_LEN))};
+    start_d1[1] = '{win: last_win, off: OFF_W'(n_short - (OFF_W + 1)'(WARM_LEN - 1))};
+    start_d1[2] = '{win: WIN_W'(1), off: OFF_W'(WARM_LEN - 2)};
+    start_d1[3] = '{win: WIN_W'(1), off: OFF_W'(WARM_LEN - 1)};
     delta_d1 = '{win: '0, off: OFF_W'(2)};
     delta_even[0] = '{win: quotient[V_DELTA_02], off: OFF_W'(value[V_DELTA_02])};
     delta_even[1] = '{win: quotient[V_DELTA_20], off: OFF_W'(value[V_DELTA_20])};
@@ -355,16 +379,40 @@ module alf_ilv_agen
   assert property (@(posedge clk) disable iff (!rst_n) adv |-> setup_done)
   else $error("alf_ilv_agen: adv before setup is done");
 
+  // Steps of the half-iteration so far, and whether the last address set is a warm-up one
+  logic [K_W-1:0] adv_count;
+  logic addr_warm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) adv_count <= '0;
+    else if (adv) adv_count <= hi_start ? K_W'(1) : adv_count + K_W'(1);
+  end
+
+  assign addr_warm = (adv_count <= K_W'(WARM_STEPS));
+
   for (genvar t = 0; t < NUM_PORTS; t++) begin : g_port_check
     a_rot_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       addr_valid |-> (addr_rot[t] < windows && (OFF_W + 1)'(tracker[t].off) < n_short))
     else $error("alf_ilv_agen: port %0d address outside the block", t);
 
-    a_d1_rot_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) addr_valid && !d2_mode |-> addr_rot[t] == '0)
-    else $error("alf_ilv_agen: port %0d rotation in D1", t);
+    a_d1_rot_neighbour :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      addr_valid && !d2_mode |-> addr_rot[t] == (!addr_warm ? WIN_W'(0) : (t < 2) ? last_win : WIN_W'(1)))
+    else $error("alf_ilv_agen: port %0d rotation %0d in D1", t, addr_rot[t]);
   end
+
+  a_half_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (adv && !hi_start) |-> (32'(adv_count) < 32'(n_reg) / 2 + WARM_STEPS))
+  else $error("alf_ilv_agen: more than W + %0d steps in a half-iteration", WARM_STEPS);
+
+  a_d1_track_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    addr_valid && !d2_mode |->
+      (32'(tracker[0].off) == (32'(adv_count) * 2 + 32'(n_reg) - WARM_LEN - 2) % 32'(n_reg) &&
+       32'(tracker[3].off) == (32'(n_reg) + WARM_LEN + 1 - 32'(adv_count) * 2) % 32'(n_reg)))
+  else $error("alf_ilv_agen: D1 trackers off their offsets after %0d steps", adv_count);
 
   a_collision_d2 :
   assert property (@(posedge clk) disable iff (!rst_n) collision |-> addr_valid && d2_mode);

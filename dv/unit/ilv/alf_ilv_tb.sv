@@ -12,6 +12,8 @@ module alf_ilv_tb;
   localparam int SMALL_ROW_W = $clog2(8192 / SMALL_LANES / 4);
   localparam int NET_WIDTH = 8;
   localparam int SETUP_LIMIT = 64;
+  localparam int WARM_LEN = 16;
+  localparam int WARM_STEPS = WARM_LEN / 2;
 
   int   passed = 0;
   int   failed = 0;
@@ -256,7 +258,7 @@ module alf_ilv_tb;
     int offsets[4];
     windows_m = agen_windows();
     len_n = agen_win_len();
-    steps = len_n / 2;
+    steps = len_n / 2 + WARM_STEPS;
     seen[0] = new[k_value];
     seen[1] = new[k_value];
     issued = 0;
@@ -271,8 +273,8 @@ module alf_ilv_tb;
             "addr_valid %0d, expected %0d", agen_valid(), pending_valid));
       if (pending_valid && agen_valid()) begin
         int classes_used;
-        offsets[0]   = 2 * pending;
-        offsets[1]   = 2 * pending + 1;
+        offsets[0]   = 2 * pending - WARM_LEN;
+        offsets[1]   = 2 * pending - WARM_LEN + 1;
         offsets[2]   = 2 * (steps - 1 - pending);
         offsets[3]   = 2 * (steps - 1 - pending) + 1;
         classes_used = 0;
@@ -280,9 +282,16 @@ module alf_ilv_tb;
           int v;
           int rot_expected;
           int off_expected;
-          v = d2 ? alf_dpi_pi(job, offsets[port]) : offsets[port];
-          rot_expected = v / len_n;
-          off_expected = v % len_n;
+          // Take an offset outside the window from the neighbouring window, modulo K in D2
+          if (d2) begin
+            v = alf_dpi_pi(job, (offsets[port] + k_value) % k_value);
+            rot_expected = v / len_n;
+            off_expected = v % len_n;
+          end else begin
+            v = offsets[port] + len_n;
+            rot_expected = (v / len_n + windows_m - 1) % windows_m;
+            off_expected = v % len_n;
+          end
           check(agen_rot(port) == rot_expected && agen_cls(port) == off_expected % 4 && agen_row(
                 port) == off_expected / 4, $sformatf(
                 "%s c %0d port %0d x %0d: rot %0d cls %0d row %0d, expected %0d %0d %0d",
@@ -305,8 +314,8 @@ module alf_ilv_tb;
                 ));
           classes_used |= 1 << agen_cls(port);
 
-          // Mark the natural position of every lane, forward and backward ports apart
-          for (int lane = 0; lane < windows_m; lane++) begin
+          // Mark the natural position of every lane, forward and backward ports apart, outside the warm-up
+          for (int lane = 0; lane < windows_m && pending >= WARM_STEPS; lane++) begin
             int natural;
             natural = ((lane + agen_rot(port)) % windows_m) * len_n + agen_cls(port) +
                 4 * agen_row(port);
