@@ -359,8 +359,8 @@ struct alf_decoder {
   int64_t start_beta[2][ALF_K_MAX / 32][ALF_STATES];
   int64_t end_alpha[ALF_K_MAX / 32][ALF_STATES];
   int64_t end_beta[ALF_K_MAX / 32][ALF_STATES];
-  int64_t alpha[ALF_K_MAX + 1][ALF_STATES];
-  int64_t beta[ALF_K_MAX + 1][ALF_STATES];
+  int64_t alpha[ALF_K_MAX + ALF_WARMUP + 1][ALF_STATES];
+  int64_t beta[ALF_K_MAX + ALF_WARMUP + 1][ALF_STATES];
 };
 
 alf_decoder_t *alf_decoder_new(const alf_code_t *c, const int8_t *ys, const int8_t *yp1,
@@ -368,7 +368,8 @@ alf_decoder_t *alf_decoder_new(const alf_code_t *c, const int8_t *ys, const int8
   alf_decoder_t *d;
   int m = alf_windows(c->k, c->lanes);
 
-  if (c->k <= 0 || c->k > ALF_K_MAX || m <= 0 || c->k % m != 0 || (c->k / m) % 2 != 0)
+  if (c->k <= 0 || c->k > ALF_K_MAX || m <= 0 || c->k % m != 0 || (c->k / m) % 2 != 0 ||
+      c->k / m < ALF_WARMUP)
     return NULL;
   fill_tables();
   d = (alf_decoder_t *)calloc(1, sizeof(*d));
@@ -388,44 +389,57 @@ const int8_t *alf_decoder_extrinsic(const alf_decoder_t *d) { return d->ext; }
 
 const uint8_t *alf_decoder_hard(const alf_decoder_t *d) { return d->hd; }
 
+/* Step of the half-iteration order at local offset x of window w */
+static int window_step(const alf_decoder_t *d, int w, int x) {
+  int k = d->code.k;
+  return ((w * d->win_len + x) % k + k) % k;
+}
+
 /* Run one window of a half-iteration on exact metrics */
 static void run_window(alf_decoder_t *d, int second, int w) {
-  int n = d->win_len;
-  int base = w * n;
   const alf_code_t *c = &d->code;
+  int n = d->win_len;
+  int g = ALF_WARMUP;
 
+  /* Forward from x = -G, alpha[x + G] */
   memcpy(d->alpha[0], d->start_alpha[second][w], sizeof(d->alpha[0]));
-  for (int j = 0; j < n; j++) {
-    r2_fwd(d->alpha[j], d->lu[base + j], d->lp[base + j], d->alpha[j + 1]);
-    if (stats_on) note_vector(d->alpha[j + 1]);
+  for (int x = -g; x < n; x++) {
+    int k = window_step(d, w, x);
+    r2_fwd(d->alpha[x + g], d->lu[k], d->lp[k], d->alpha[x + g + 1]);
+    if (stats_on) note_vector(d->alpha[x + g + 1]);
   }
 
-  memcpy(d->beta[n], d->start_beta[second][w], sizeof(d->beta[0]));
-  for (int j = n - 1; j >= 0; j--) {
-    r2_bwd(d->beta[j + 1], d->lu[base + j], d->lp[base + j], d->beta[j]);
-    if (stats_on) note_vector(d->beta[j]);
+  /* Backward from x = N + G, beta[x] */
+  memcpy(d->beta[n + g], d->start_beta[second][w], sizeof(d->beta[0]));
+  for (int x = n + g - 1; x >= 0; x--) {
+    int k = window_step(d, w, x);
+    r2_bwd(d->beta[x + 1], d->lu[k], d->lp[k], d->beta[x]);
+    if (stats_on) note_vector(d->beta[x]);
   }
 
   /* Check the radix-4 candidate range on even step pairs */
   if (stats_on) {
-    for (int j = 0; j + 1 < n; j += 2) {
-      int lu[2] = {d->lu[base + j], d->lu[base + j + 1]};
-      int lp[2] = {d->lp[base + j], d->lp[base + j + 1]};
+    for (int x = 0; x + 1 < n; x += 2) {
+      int k = window_step(d, w, x);
+      int lu[2] = {d->lu[k], d->lu[k + 1]};
+      int lp[2] = {d->lp[k], d->lp[k + 1]};
       int64_t llr[2];
-      alf_r4_llr(d->alpha[j], d->beta[j + 2], lu, lp, llr);
+      alf_r4_llr(d->alpha[x + g], d->beta[x + 2], lu, lp, llr);
     }
   }
 
-  for (int j = 0; j < n; j++) {
-    int k = base + j;
+  /* Write outputs of the window's own steps only */
+  for (int x = 0; x < n; x++) {
+    int k = window_step(d, w, x);
     int i = d->pos[k];
-    int64_t l = r2_llr(d->alpha[j], d->beta[j + 1], d->lu[k], d->lp[k]);
+    int64_t l = r2_llr(d->alpha[x + g], d->beta[x + 1], d->lu[k], d->lp[k]);
     d->ext[i] = (int8_t)alf_ext_value(l, d->lu[k], d->ls[k], c->ext_scale);
     if (second) d->hd[i] = (uint8_t)(l < 0);
   }
 
+  /* Capture alpha at x = N - G and beta at x = G for the neighbours */
   memcpy(d->end_alpha[w], d->alpha[n], sizeof(d->end_alpha[w]));
-  memcpy(d->end_beta[w], d->beta[0], sizeof(d->end_beta[w]));
+  memcpy(d->end_beta[w], d->beta[g], sizeof(d->end_beta[w]));
 }
 
 void alf_decoder_half(alf_decoder_t *d) {

@@ -10,6 +10,7 @@ extern "C" {
 
 #define ALF_K_MAX 8192
 #define ALF_STATES 8
+#define ALF_WARMUP 16
 
 /* Code and job parameters */
 typedef struct {

@@ -99,7 +99,9 @@ static int rand_range(uint64_t *state, int lo, int hi) {
   return lo + (int)(alf_rand64(state) % (uint64_t)(hi - lo + 1));
 }
 
-/* Radix-4 decoder from the lane functions, for comparison with the model decoder */
+/* Radix-4 decoder from the lane functions, in the order of the X schedule with warm-up */
+#define WARM_R4 8
+
 typedef struct {
   int64_t a[2][256][8];
   int64_t b[2][256][8];
@@ -110,11 +112,11 @@ typedef struct {
 
 static void r4_half(const alf_code_t *c, r4_dec_t *d, const int8_t *ys, const int8_t *yp1,
                     const int8_t *yp2) {
-  static int64_t alpha[ALF_K_MAX / 2 + 1][8], beta[ALF_K_MAX / 2 + 1][8];
+  static int64_t alpha[ALF_K_MAX / 2 + 2 * WARM_R4 + 1][8], beta[ALF_K_MAX / 2 + 2 * WARM_R4 + 1][8];
   static int lu[ALF_K_MAX], lp[ALF_K_MAX], ls[ALF_K_MAX], pos[ALF_K_MAX];
-  int64_t end_a[256][8], end_b[256][8];
+  int64_t cap_a[256][8], cap_b[256][8];
   int second = d->half & 1;
-  int m = alf_windows(c->k, c->lanes), n = c->k / m;
+  int m = alf_windows(c->k, c->lanes), n = c->k / m, steps = n / 2;
 
   for (int k = 0; k < c->k; k++) {
     pos[k] = second ? (int)(((int64_t)c->p * k + c->s[k % 4]) % c->k) : k;
@@ -123,29 +125,46 @@ static void r4_half(const alf_code_t *c, r4_dec_t *d, const int8_t *ys, const in
     ls[k] = second ? 0 : ys[pos[k]];
   }
   for (int w = 0; w < m; w++) {
-    int base = w * n;
-    memcpy(alpha[0], d->a[second][w], sizeof(alpha[0]));
-    memcpy(beta[n / 2], d->b[second][w], sizeof(beta[0]));
-    for (int t = 0; t < n / 2; t++) {
-      alf_r4_fwd(alpha[t], &lu[base + 2 * t], &lp[base + 2 * t], alpha[t + 1]);
-      alf_r4_bwd(beta[n / 2 - t], &lu[base + n - 2 - 2 * t], &lp[base + n - 2 - 2 * t],
-                 beta[n / 2 - t - 1]);
-    }
-    for (int t = 0; t < n / 2; t++) {
-      int64_t llr[2];
-      alf_r4_llr(alpha[t], beta[t + 1], &lu[base + 2 * t], &lp[base + 2 * t], llr);
+    /* Radix-4 step t covers trellis steps 2t and 2t + 1 of the window, t from -8 to W + 7 */
+    int first[ALF_K_MAX / 2 + 2 * WARM_R4];
+    int plu[ALF_K_MAX / 2 + 2 * WARM_R4][2], plp[ALF_K_MAX / 2 + 2 * WARM_R4][2];
+
+    for (int t = -WARM_R4; t < steps + WARM_R4; t++) {
+      int k0 = ((w * n + 2 * t) % c->k + c->k) % c->k;
+      first[t + WARM_R4] = k0;
       for (int h = 0; h < 2; h++) {
-        int k = base + 2 * t + h;
+        plu[t + WARM_R4][h] = lu[k0 + h];
+        plp[t + WARM_R4][h] = lp[k0 + h];
+      }
+    }
+
+    /* Cycle c runs forward step c - 8 and backward step W + 7 - c */
+    memcpy(alpha[0], d->a[second][w], sizeof(alpha[0]));
+    memcpy(beta[steps + 2 * WARM_R4], d->b[second][w], sizeof(beta[0]));
+    for (int cyc = 0; cyc < steps + WARM_R4; cyc++) {
+      int tf = cyc - WARM_R4, tb = steps + WARM_R4 - 1 - cyc;
+      alf_r4_fwd(alpha[tf + WARM_R4], plu[tf + WARM_R4], plp[tf + WARM_R4], alpha[tf + WARM_R4 + 1]);
+      alf_r4_bwd(beta[tb + WARM_R4 + 1], plu[tb + WARM_R4], plp[tb + WARM_R4],
+                 beta[tb + WARM_R4]);
+    }
+    for (int t = 0; t < steps; t++) {
+      int64_t llr[2];
+      alf_r4_llr(alpha[t + WARM_R4], beta[t + WARM_R4 + 1], plu[t + WARM_R4], plp[t + WARM_R4],
+                 llr);
+      for (int h = 0; h < 2; h++) {
+        int k = first[t + WARM_R4] + h;
         d->ext[pos[k]] = (int8_t)alf_ext_value(llr[h], lu[k], ls[k], c->ext_scale);
         if (second) d->hd[pos[k]] = (uint8_t)(llr[h] < 0);
       }
     }
-    memcpy(end_a[w], alpha[n / 2], sizeof(end_a[w]));
-    memcpy(end_b[w], beta[0], sizeof(end_b[w]));
+
+    /* Keep alpha at radix-4 step W - 8 and beta at radix-4 step 8 */
+    memcpy(cap_a[w], alpha[steps], sizeof(cap_a[w]));
+    memcpy(cap_b[w], beta[2 * WARM_R4], sizeof(cap_b[w]));
   }
   for (int w = 0; w < m; w++) {
-    memcpy(d->a[second][w], end_a[(w + m - 1) % m], sizeof(end_a[0]));
-    memcpy(d->b[second][w], end_b[(w + 1) % m], sizeof(end_b[0]));
+    memcpy(d->a[second][w], cap_a[(w + m - 1) % m], sizeof(cap_a[0]));
+    memcpy(d->b[second][w], cap_b[(w + 1) % m], sizeof(cap_b[0]));
   }
   d->half++;
 }
@@ -379,7 +398,7 @@ static void test_radix4(void) {
 }
 
 static void test_decoder_equivalence(void) {
-  static const int sizes[][2] = {{128, 32}, {1024, 32}, {1024, 4}, {2048, 32}, {384, 32}};
+  static const int sizes[][2] = {{128, 4}, {128, 32}, {1024, 32}, {1024, 4}, {2048, 32}, {384, 32}, {8192, 32}};
   static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
   static r4_dec_t ref;
   uint64_t rng = 99;
@@ -408,6 +427,180 @@ static void test_decoder_equivalence(void) {
     snprintf(name, sizeof(name), "K = %d, %d lanes, 6 iterations bit-exact", c.k, c.lanes);
     check(name, ok);
   }
+}
+
+/* Expected half-iteration from explicit recursion chains that start from zeros */
+#define WARM 16
+#define CHAIN_HALVES 6
+
+static int step_mod(int x, int k) { return ((x % k) + k) % k; }
+
+static void chain_half(const alf_code_t *c, int half, int (*lu)[ALF_K_MAX],
+                       int (*lp)[ALF_K_MAX], const int8_t *ys, int8_t *ext, uint8_t *hd) {
+  static int64_t fwd[ALF_K_MAX + 1][8], bwd[ALF_K_MAX + 1][8];
+  int m = alf_windows(c->k, c->lanes), n = c->k / m, k = c->k;
+  int second = half & 1, iter = half / 2;
+
+  for (int w = 0; w < m; w++) {
+    int64_t v[8], t[8];
+
+    /* Walk forward through the earlier iterations' runs of the windows to the left */
+    memset(v, 0, sizeof(v));
+    for (int j = iter; j >= 1; j--) {
+      int h = 2 * (iter - j) + second;
+      for (int x = (w - j) * n - WARM; x < (w - j + 1) * n - WARM; x++) {
+        step_fwd(v, lu[h][step_mod(x, k)], lp[h][step_mod(x, k)], t);
+        memcpy(v, t, sizeof(v));
+      }
+    }
+    for (int x = w * n - WARM; x < w * n; x++) {
+      step_fwd(v, lu[half][step_mod(x, k)], lp[half][step_mod(x, k)], t);
+      memcpy(v, t, sizeof(v));
+    }
+    for (int x = 0; x < n; x++) {
+      memcpy(fwd[x], v, sizeof(v));
+      step_fwd(v, lu[half][w * n + x], lp[half][w * n + x], t);
+      memcpy(v, t, sizeof(v));
+    }
+
+    /* Walk backward through the earlier iterations' runs of the windows to the right */
+    memset(v, 0, sizeof(v));
+    for (int j = iter; j >= 1; j--) {
+      int h = 2 * (iter - j) + second;
+      for (int x = (w + 1 + j) * n + WARM - 1; x >= (w + j) * n + WARM; x--) {
+        step_bwd(v, lu[h][step_mod(x, k)], lp[h][step_mod(x, k)], t);
+        memcpy(v, t, sizeof(v));
+      }
+    }
+    for (int x = (w + 1) * n + WARM - 1; x >= (w + 1) * n; x--) {
+      step_bwd(v, lu[half][step_mod(x, k)], lp[half][step_mod(x, k)], t);
+      memcpy(v, t, sizeof(v));
+    }
+    memcpy(bwd[n], v, sizeof(v));
+    for (int x = n - 1; x >= 0; x--) {
+      step_bwd(bwd[x + 1], lu[half][w * n + x], lp[half][w * n + x], bwd[x]);
+    }
+
+    for (int x = 0; x < n; x++) {
+      int st = w * n + x;
+      int i = second ? (int)(((int64_t)c->p * st + c->s[st % 4]) % k) : st;
+      int64_t l = step_llr(fwd[x], bwd[x + 1], lu[half][st], lp[half][st]);
+      ext[i] = (int8_t)alf_ext_value(l, lu[half][st], second ? 0 : ys[i], c->ext_scale);
+      if (second) hd[i] = (uint8_t)(l < 0);
+    }
+  }
+}
+
+static void test_warmup_chains(void) {
+  static const int sizes[][2] = {{128, 4}, {128, 32}, {256, 4}, {1024, 32}, {1024, 4}};
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX], ext[ALF_K_MAX];
+  static uint8_t hd[ALF_K_MAX];
+  static int lu[CHAIN_HALVES][ALF_K_MAX], lp[CHAIN_HALVES][ALF_K_MAX];
+  uint64_t rng = 31;
+
+  printf("window warm-up against recursion chains from zeros\n");
+  for (unsigned n = 0; n < sizeof(sizes) / sizeof(sizes[0]); n++) {
+    alf_code_t c = make_code(sizes[n][0], sizes[n][1], 1, 1, 1);
+    alf_decoder_t *d;
+    char name[96];
+
+    for (int i = 0; i < c.k; i++) {
+      ys[i] = (int8_t)rand_range(&rng, -12, 12);
+      yp1[i] = (int8_t)rand_range(&rng, -20, 20);
+      yp2[i] = (int8_t)rand_range(&rng, -20, 20);
+    }
+    d = alf_decoder_new(&c, ys, yp1, yp2);
+    memset(ext, 0, sizeof(ext));
+    for (int h = 0; h < CHAIN_HALVES; h++) {
+      int second = h & 1, ok;
+
+      /* Take this half's inputs from the extrinsic memory it starts with */
+      for (int st = 0; st < c.k; st++) {
+        int i = second ? (int)(((int64_t)c.p * st + c.s[st % 4]) % c.k) : st;
+        lu[h][st] = ext[i] + (second ? 0 : ys[i]);
+        lp[h][st] = second ? yp2[st] : yp1[st];
+      }
+      alf_decoder_half(d);
+      chain_half(&c, h, lu, lp, ys, ext, hd);
+      ok = memcmp(alf_decoder_extrinsic(d), ext, (size_t)c.k) == 0;
+      if (second) ok &= memcmp(alf_decoder_hard(d), hd, (size_t)c.k) == 0;
+      snprintf(name, sizeof(name), "K = %d, %d lanes, %s of iteration %d", c.k, c.lanes,
+               second ? "D2" : "D1", h / 2 + 1);
+      check(name, ok);
+      memcpy(ext, alf_decoder_extrinsic(d), (size_t)c.k);
+    }
+    alf_decoder_free(d);
+  }
+}
+
+/* Extrinsic values of the first D1 after changing the channel values of some steps */
+static void first_d1(const alf_code_t *c, const int8_t *ys, const int8_t *yp1, const int8_t *yp2,
+                     int8_t *ext) {
+  alf_decoder_t *d = alf_decoder_new(c, ys, yp1, yp2);
+
+  alf_decoder_half(d);
+  memcpy(ext, alf_decoder_extrinsic(d), (size_t)c->k);
+  alf_decoder_free(d);
+}
+
+static void test_warmup_reach(void) {
+  static int8_t ys[128], yp1[128], yp2[128], ys2[128], yp12[128];
+  static int8_t base[128], moved[128];
+  alf_code_t c = make_code(128, 4, 1, 1, 1);
+  uint64_t rng = 41;
+
+  printf("reach of the warm-up at K = 128, 4 windows\n");
+  for (int i = 0; i < 128; i++) {
+    ys[i] = (int8_t)rand_range(&rng, -31, 31);
+    yp1[i] = (int8_t)rand_range(&rng, -31, 31);
+    yp2[i] = (int8_t)rand_range(&rng, -31, 31);
+  }
+  first_d1(&c, ys, yp1, yp2, base);
+
+  /* Change step 111, just before window 0's forward warm-up */
+  memcpy(ys2, ys, 128);
+  memcpy(yp12, yp1, 128);
+  ys2[111] = (int8_t)-ys2[111];
+  yp12[111] = (int8_t)(yp12[111] > 0 ? -31 : 31);
+  first_d1(&c, ys2, yp12, yp2, moved);
+  check("step 111 does not reach window 0", memcmp(base, moved, 32) == 0);
+  check("step 111 reaches window 3", memcmp(base + 96, moved + 96, 32) != 0);
+
+  /* Change steps 112 to 127, window 0's forward warm-up in window 3 */
+  memcpy(ys2, ys, 128);
+  memcpy(yp12, yp1, 128);
+  for (int i = 112; i < 128; i++) {
+    ys2[i] = (int8_t)-ys2[i];
+    yp12[i] = (int8_t)-yp12[i];
+  }
+  first_d1(&c, ys2, yp12, yp2, moved);
+  check("steps 112 to 127 reach window 0", memcmp(base, moved, 32) != 0);
+  check("steps 112 to 127 do not reach windows 1 and 2", memcmp(base + 32, moved + 32, 64) == 0);
+
+  /* Change step 16, just after window 3's backward warm-up in window 0 */
+  memcpy(ys2, ys, 128);
+  memcpy(yp12, yp1, 128);
+  ys2[16] = (int8_t)-ys2[16];
+  yp12[16] = (int8_t)(yp12[16] > 0 ? -31 : 31);
+  first_d1(&c, ys2, yp12, yp2, moved);
+  check("step 16 does not reach window 3", memcmp(base + 96, moved + 96, 32) == 0);
+
+  /* Change steps 0 to 15, window 3's backward warm-up in window 0 */
+  memcpy(ys2, ys, 128);
+  memcpy(yp12, yp1, 128);
+  for (int i = 0; i < 16; i++) {
+    ys2[i] = (int8_t)-ys2[i];
+    yp12[i] = (int8_t)-yp12[i];
+  }
+  first_d1(&c, ys2, yp12, yp2, moved);
+  check("steps 0 to 15 reach window 3", memcmp(base + 96, moved + 96, 32) != 0);
+  check("steps 0 to 15 do not reach windows 1 and 2", memcmp(base + 32, moved + 32, 64) == 0);
+
+  /* The D2 channel values take no part in D1 */
+  memcpy(ys2, yp2, 128);
+  for (int i = 0; i < 128; i++) ys2[i] = (int8_t)-ys2[i];
+  first_d1(&c, ys, yp1, ys2, moved);
+  check("yp2 does not reach D1", memcmp(base, moved, 128) == 0);
 }
 
 static void test_decode(void) {
@@ -541,6 +734,8 @@ int main(void) {
   test_rate_recovery();
   test_radix4();
   test_decoder_equivalence();
+  test_warmup_chains();
+  test_warmup_reach();
   test_decode();
   test_metric_range();
   printf("%d passed, %d failed\n", passed, failed);
