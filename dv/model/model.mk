@@ -6,6 +6,7 @@ MODEL_SRC := $(MODEL_DIR)/alf_model.c $(MODEL_DIR)/alf_float.c
 MODEL_HDR := $(MODEL_DIR)/alf_model.h
 MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra -pedantic -Werror -I$(MODEL_DIR)
+FER_WORKERS ?= 8
 MODEL_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique
 
 .PHONY: model-test model-dpi-test fer
@@ -17,7 +18,7 @@ model-dpi-test: $(MODEL_BUILD)/dpi/Valf_model_dpi_test
 	$(MODEL_BUILD)/dpi/Valf_model_dpi_test
 
 fer: $(MODEL_BUILD)/alf_fer
-	$(MODEL_BUILD)/alf_fer
+	$(MODEL_BUILD)/alf_fer $(FER_WORKERS)
 
 $(MODEL_BUILD):
 	mkdir -p $@

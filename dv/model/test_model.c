@@ -533,6 +533,34 @@ static void test_warmup_chains(void) {
   }
 }
 
+/* Warm-up positions of an interleaved window as a rotation of offset x's position */
+static void test_warmup_rotation(void) {
+  static const int jobs[][3] = {{128, 4, 9}, {128, 32, 9}, {384, 32, 25}, {1024, 32, 429},
+                                {1024, 4, 429}, {6016, 32, 9}, {8192, 32, 4097}};
+  char name[96];
+
+  printf("interleaved warm-up positions as window rotations\n");
+  for (unsigned n = 0; n < sizeof(jobs) / sizeof(jobs[0]); n++) {
+    alf_code_t c = make_code(jobs[n][0], jobs[n][1], 1, 1, 1);
+    int m, w, ok = 1;
+
+    c.p = jobs[n][2];
+    m = alf_windows(c.k, c.lanes);
+    w = c.k / m;
+    for (int v = 0; v < m; v++) {
+      int j = (int)(((int64_t)c.p * v) % m);
+      for (int x = -WARM; x < w + WARM; x++) {
+        int st = step_mod(v * w + x, c.k), off = step_mod(x, c.k);
+        int64_t lhs = ((int64_t)c.p * st + c.s[st % 4]) % c.k;
+        int64_t rhs = ((int64_t)j * w + ((int64_t)c.p * off + c.s[off % 4]) % c.k) % c.k;
+        ok &= lhs == rhs;
+      }
+    }
+    snprintf(name, sizeof(name), "K = %d, %d lanes, P = %d", c.k, c.lanes, c.p);
+    check(name, ok && alf_ilv_bijective(&c));
+  }
+}
+
 /* Extrinsic values of the first D1 after changing the channel values of some steps */
 static void first_d1(const alf_code_t *c, const int8_t *ys, const int8_t *yp1, const int8_t *yp2,
                      int8_t *ext) {
@@ -735,6 +763,7 @@ int main(void) {
   test_radix4();
   test_decoder_equivalence();
   test_warmup_chains();
+  test_warmup_rotation();
   test_warmup_reach();
   test_decode();
   test_metric_range();
