@@ -13,6 +13,10 @@ module tb_engine;
   localparam int ROW_W = $clog2(CFG.k_max / (2 * LANES));
   localparam int TIMEOUT = 400000;
 
+  // Half-iteration budget beyond W and block overhead of the decode bound T(K, I)
+  localparam int SPEC_HALF_EXTRA = 24;
+  localparam int SPEC_BLOCK_EXTRA = 40;
+
   typedef struct {
     string name;
     int k;
@@ -173,6 +177,15 @@ module tb_engine;
       add("k128-small-after-big", 128, 9, 3, 13, 27, 5, 1, 1, 1, 16, 2, 0, 0, 0, 131);
     end
     add("k1024-et-last", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 6, 1, 1, 0, 151);
+    // Blocks that do not converge, so that every warm-up value reaches the decisions
+    add("warmup-k128-noisy", 128, 9, 3, 13, 27, 5, 1, 1, 1, 16, 6, 0, 0, -600, 161);
+    add("warmup-r8/9-noisy", 1024, 11, 3, 13, 27, 5, 'hFEFE, 'h0005, 16, 16, 6, 0, 0, 600, 171);
+    if (LANES == 32) begin
+      add("warmup-k2048-m32-noisy", 2048, 13, 3, 13, 27, 5, 1, 1, 1, 16, 5, 0, 0, -450, 181);
+      add("warmup-k1536-m32-noisy", 1536, 11, 3, 13, 27, 5, 'h7E, 'h83, 8, 24, 5, 0, 0, 250, 191);
+    end else begin
+      add("warmup-k8192-n2048-noisy", 8192, 13, 3, 13, 27, 5, 'h7E, 'h83, 8, 24, 3, 0, 0, 250, 181);
+    end
   end
 
   // Build one model job and its expected result
@@ -203,7 +216,7 @@ module tb_engine;
     e.k = c.k;
     e.windows = (c.k / 32 < LANES) ? c.k / 32 : LANES;
     e.steps = c.k / e.windows / 2;
-    e.bound = int'(decode_bound(K_W'(c.k), ITER_W'(c.max_iter), LANES));
+    e.bound = 2 * c.max_iter * (e.steps + SPEC_HALF_EXTRA) + SPEC_BLOCK_EXTRA;
     return e;
   endfunction
 
@@ -413,9 +426,9 @@ module tb_engine;
         end else begin
           e = decoding.pop_front();
           $display("  %s: M %0d, W %0d, half-iteration %0d (budget %0d), block %0d (bound %0d)",
-                   e.name, e.windows, e.steps, half_max, e.steps + HALF_LAT, took, e.bound);
+                   e.name, e.windows, e.steps, half_max, e.steps + SPEC_HALF_EXTRA, took, e.bound);
           if (took > e.bound) fail($sformatf("%s: block took %0d cycles", e.name, took));
-          if (half_max > e.steps + HALF_LAT)
+          if (half_max > e.steps + SPEC_HALF_EXTRA)
             fail($sformatf("%s: half-iteration took %0d cycles", e.name, half_max));
         end
       end

@@ -12,6 +12,7 @@ module alf_lane_tb;
   localparam int SPREAD_START = 567;
   localparam int MODULO = 2 ** SM_W;
   localparam int IDLE = -1;
+  localparam int WARM_STEPS = 8;
 
   typedef logic [NUM_STATES-1:0][SM_W-1:0] vector_t;
 
@@ -180,10 +181,10 @@ module alf_lane_tb;
   endfunction
 
   // Build a window and run the model recursions over it
-  function automatic void make_window(int id, pattern_e pattern);
+  function automatic void make_window(int id, pattern_e pattern, bit warm);
     window_t window;
     longint next[NUM_STATES];
-    window.steps = 2 * pick(1, MAX_STEPS / 2);
+    window.steps = 2 * pick(warm ? WARM_STEPS + 1 : 1, MAX_STEPS / 2);
     for (int k = 0; k < 2 * window.steps; k++) begin
       case (pattern)
         PATTERN_D1: begin
@@ -237,20 +238,31 @@ module alf_lane_tb;
     return result;
   endfunction
 
-  // Schedule one window: first half, at least one idle cycle, second half
-  function automatic void add_window(ref slot_t slots[$], input int id, input bit gaps);
+  // Schedule one window: warm-up steps on both ends if asked, first half, at least one idle
+  // cycle, second half. Only the steps between the warm-up ends are emitted.
+  function automatic void add_window(ref slot_t slots[$], input int id, input bit gaps,
+                                     input bit warm);
     slot_t slot;
     slot_t idle;
     int steps;
+    int lead;
+    int own;
     steps = windows[id].steps;
-    idle  = '{window: IDLE, fwd_step: 0, bwd_step: 0, emit: 1'b0};
-    for (int c = 0; c < steps; c++) begin
-      if (c == steps / 2) begin
+    lead = warm ? WARM_STEPS : 0;
+    own = steps - 2 * lead;
+    idle = '{window: IDLE, fwd_step: 0, bwd_step: 0, emit: 1'b0};
+    for (int c = 0; c < lead; c++) begin
+      if (c > 0 && gaps && pick(0, 9) == 0) slots.push_back(idle);
+      slot = '{window: id, fwd_step: c, bwd_step: steps - 1 - c, emit: 1'b0};
+      slots.push_back(slot);
+    end
+    for (int c = 0; c < own; c++) begin
+      if (c == own / 2) begin
         repeat (gaps ? pick(1, 3) : 1) slots.push_back(idle);
-      end else if (c > 0 && gaps && pick(0, 9) == 0) begin
+      end else if ((c > 0 || warm) && gaps && pick(0, 9) == 0) begin
         slots.push_back(idle);
       end
-      slot = '{window: id, fwd_step: c, bwd_step: steps - 1 - c, emit: c >= steps / 2};
+      slot = '{window: id, fwd_step: lead + c, bwd_step: steps - 1 - lead - c, emit: c >= own / 2};
       slots.push_back(slot);
     end
   endfunction
@@ -441,7 +453,9 @@ module alf_lane_tb;
     int windows_in_run;
     int abort_at;
     int window_total;
+    int warm_total;
     bit gaps;
+    bit warm;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -449,6 +463,7 @@ module alf_lane_tb;
     failed = 0;
     cycle = 0;
     window_total = 0;
+    warm_total = 0;
     has_output = 1'b0;
     ext_scale = 4'd0;
     drive_idle();
@@ -480,8 +495,10 @@ module alf_lane_tb;
           7, 8: pattern = PATTERN_SATURATED;
           default: pattern = PATTERN_EXTREME;
         endcase
-        make_window(w, pattern);
-        add_window(slots, w, gaps);
+        warm = pick(0, 1) == 1;
+        warm_total += int'(warm);
+        make_window(w, pattern, warm);
+        add_window(slots, w, gaps, warm);
       end
       window_total += windows_in_run;
 
@@ -490,8 +507,8 @@ module alf_lane_tb;
       run_slots(slots, scale, abort_at);
       if (abort_at < 0) drain(DRAIN_CYCLES);
       if (run % 50 == 49) begin
-        $display("run %0d of %0d: %0d windows, %0d passed, %0d failed", run + 1, NUM_RUNS,
-                 window_total, passed, failed);
+        $display("run %0d of %0d: %0d windows, %0d with warm-up, %0d passed, %0d failed", run + 1,
+                 NUM_RUNS, window_total, warm_total, passed, failed);
       end
     end
 
