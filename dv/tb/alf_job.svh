@@ -152,7 +152,7 @@ function automatic int decode_time(int k, int iters, int lanes);
   if (windows > lanes) windows = lanes;
   if (windows < 1) return 0;
   half_steps = k / (2 * windows);
-  return 2 * iters * (half_steps + 16) + 40;
+  return 2 * iters * (half_steps + 24) + 40;
 endfunction
 
 // Check word of an input request

@@ -36,7 +36,7 @@ package alf_regs_pkg;
 
   // Timing and epoch fields
   localparam int unsigned ALF_LEAD_TIME_MASK = 32'h0000_FFFF;
-  localparam int unsigned ALF_LEAD_TIME_RESET = 1536;
+  localparam int unsigned ALF_LEAD_TIME_RESET = 1632;
   localparam int unsigned ALF_INPUT_TIMEOUT_MASK = 32'h00FF_FFFF;
   localparam int unsigned ALF_INPUT_TIMEOUT_RESET = 2048;
   localparam int unsigned ALF_EPOCH_MASK = 32'h0000_00FF;

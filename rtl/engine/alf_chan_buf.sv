@@ -96,9 +96,9 @@ module alf_chan_buf
 
   // Split a loader row into the lower or upper half of the window
   assign ld_upper = (K_W'(ld_row) >= ld_quads);
-  assign ld_addr = ld_upper ? (K_W'(ld_row) - ld_quads) : K_W'(ld_row);
+  assign ld_addr  = ld_upper ? (K_W'(ld_row) - ld_quads) : K_W'(ld_row);
 
-  // Pick the rows of both halves: warm-up step c reads rows W-8+c and 7-c, X step c rows c and W-1-c
+  // Pick one row of each half, W-8+c and 7-c in warm-up cycle c
   always_comb begin
     if (rd_warm) begin
       lower_addr = K_W'(WARM_STEPS - 1) - rd_step;
@@ -214,8 +214,13 @@ module alf_chan_buf
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_en |-> (rd_warm ? (fwd_rot < windows && bwd_rot < windows && bwd_rot != '0) :
                          (fwd_rot == '0 && bwd_rot == '0)))
-  else $error("alf_chan_buf: channel rotation %0d/%0d in a %s step", fwd_rot, bwd_rot,
-              rd_warm ? "warm-up" : "window");
+  else
+    $error(
+        "alf_chan_buf: channel rotation %0d/%0d in a %s step",
+        fwd_rot,
+        bwd_rot,
+        rd_warm ? "warm-up" : "window"
+    );
 
   a_load_row :
   assert property (@(posedge clk) disable iff (!rst_n) ld_we |-> (ld_addr < K_W'(DEPTH)))

@@ -274,7 +274,7 @@ module alf_ilv_agen
   logic [OFF_W:0] n_short;
   logic [WIN_W-1:0] last_win;
 
-  assign n_short = (OFF_W + 1)'(n_reg);
+  assign n_short  = (OFF_W + 1)'(n_reg);
   assign last_win = m_reg - WIN_W'(1);
 
   always_comb begin

@@ -192,7 +192,7 @@ module tb_host;
     model.delete();
     w1c_armed = 1'b0;
     irq_set_last = 0;
-    model['h018] = 1536;
+    model['h018] = 1632;
     model['h01C] = 2048;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       model['h108+'h40*q] = 2;

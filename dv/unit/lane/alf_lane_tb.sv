@@ -248,9 +248,9 @@ module alf_lane_tb;
     int lead;
     int own;
     steps = windows[id].steps;
-    lead = warm ? WARM_STEPS : 0;
-    own = steps - 2 * lead;
-    idle = '{window: IDLE, fwd_step: 0, bwd_step: 0, emit: 1'b0};
+    lead  = warm ? WARM_STEPS : 0;
+    own   = steps - 2 * lead;
+    idle  = '{window: IDLE, fwd_step: 0, bwd_step: 0, emit: 1'b0};
     for (int c = 0; c < lead; c++) begin
       if (c > 0 && gaps && pick(0, 9) == 0) slots.push_back(idle);
       slot = '{window: id, fwd_step: c, bwd_step: steps - 1 - c, emit: 1'b0};
@@ -262,7 +262,12 @@ module alf_lane_tb;
       end else if ((c > 0 || warm) && gaps && pick(0, 9) == 0) begin
         slots.push_back(idle);
       end
-      slot = '{window: id, fwd_step: lead + c, bwd_step: steps - 1 - lead - c, emit: c >= own / 2};
+      slot = '{
+          window: id,
+          fwd_step: lead + c,
+          bwd_step: steps - 1 - lead - c,
+          emit: c >= own / 2
+      };
       slots.push_back(slot);
     end
   endfunction

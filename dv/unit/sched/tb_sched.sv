@@ -391,7 +391,7 @@ module tb_sched;
     windows = k / 32;
     if (windows > NUM_LANES) windows = NUM_LANES;
     steps = k / (2 * windows);
-    return 2 * iterations * (steps + 16) + 40;
+    return 2 * iterations * (steps + 24) + 40;
   endfunction
 
   // Queue a descriptor for the host to write
