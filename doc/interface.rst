@@ -79,10 +79,11 @@ Offset      Name             Access  Reset        Fields
 0x004       CONFIG           RO      per build    7:0 engines, 15:8 lanes per engine, 31:16 largest K
 0x010       IRQ_STATUS       W1C     0            3:0 CPL(q): a completion was published on queue q; 11:8 ERR(q): a completion with status 3 or above was published on queue q
 0x014       IRQ_ENABLE       RW      0            same bit positions as IRQ_STATUS
-0x018       LEAD_TIME        RW      1536         15:0 cycles, see Dispatch
+0x018       LEAD_TIME        RW      1632         15:0 cycles, see Dispatch
 0x01C       INPUT_TIMEOUT    RW      2048         23:0 cycles; a write of 0 is ignored
 0x020       EPOCH            RW      0            7:0 epoch, part of every request check word
-0x024       DROP_COUNT       RW      0            31:0 stream packets drained without a job; any write clears it
+0x024       DROP_COUNT_LO    RW      0            31:0 low word of the drop counter, see Statistics
+0x028       DROP_COUNT_HI    RW      0            31:0 high word of the drop counter, see Statistics
 ==========  ===============  ======  ===========  =================================================================
 
 ``irq`` is high when any bit of IRQ_STATUS AND IRQ_ENABLE is set. When hardware sets a bit of IRQ_STATUS in the same cycle as software clears it, the bit stays set.
@@ -107,13 +108,47 @@ Offset  Name         Access  Reset  Fields
 0x24    CQ_CONS      RW      0      15:0 consumer index, written by software after it reads records
 0x28    Q_CTRL       RW      0      0 ENABLE
 0x2C    Q_STATUS     RO      0      0 BUSY (a descriptor of the queue is fetched, checked or in flight)
-0x30    Q_BLOCKS     RW      0      31:0 completions published with status OK, CRC_FAIL or NO_CRC
-0x34    Q_CRC_FAIL   RW      0      31:0 completions published with status CRC_FAIL
-0x38    Q_CLIPPED    RW      0      31:0 sum of the clip counts of published completions
-0x3C    Q_ERRORS     RW      0      7:0 status of the last completion with status 3 or above, 31:8 count of such completions
 ======  ===========  ======  =====  ====================================================================
 
-Indices run from 0 to size-1 and wrap. A ring is empty when producer and consumer are equal and full when the producer is one slot behind the consumer, so a ring of size E holds at most E-1 entries. Software changes base and size only while the queue is disabled and Q_STATUS.BUSY is 0. Any write to a counter (Q_BLOCKS, Q_CRC_FAIL, Q_CLIPPED, Q_ERRORS) clears it. When a clear and an update meet in one cycle, the update is applied to the cleared value.
+Offsets 0x30 to 0x3C of a queue are reserved. They read as 0 with an OKAY response and ignore writes.
+
+Indices run from 0 to size-1 and wrap. A ring is empty when producer and consumer are equal and full when the producer is one slot behind the consumer, so a ring of size E holds at most E-1 entries. Software changes base and size only while the queue is disabled and Q_STATUS.BUSY is 0.
+
+Statistics
+~~~~~~~~~~
+
+Queue q (0 to 3) has its statistics at 0x200 + 0x40*q. Every event counter is 64 bits wide and is read as two 32-bit words.
+
+======  =================  ======  =====  ========================================================================
+Offset  Name               Access  Reset  Counts
+======  =================  ======  =====  ========================================================================
+0x00    ST_BLOCKS_LO       RW      0      decode completions published with status OK, CRC_FAIL or NO_CRC
+0x04    ST_BLOCKS_HI       RW      0
+0x08    ST_CRC_FAIL_LO     RW      0      decode completions published with status CRC_FAIL
+0x0C    ST_CRC_FAIL_HI     RW      0
+0x10    ST_CLIPPED_LO      RW      0      sum of CLIP_COUNT over the published completions
+0x14    ST_CLIPPED_HI      RW      0
+0x18    ST_ENC_BLOCKS_LO   RW      0      encode completions published with status OK
+0x1C    ST_ENC_BLOCKS_HI   RW      0
+0x20    ST_DEC_ERRORS_LO   RW      0      decode completions published with status 3 or above
+0x24    ST_DEC_ERRORS_HI   RW      0
+0x28    ST_ENC_ERRORS_LO   RW      0      encode completions published with status 3 or above
+0x2C    ST_ENC_ERRORS_HI   RW      0
+0x30    ST_LAST_ERROR      RO      0      7:0 status of the last decode completion with status 3 or above, 15:8 the same for encode
+======  =================  ======  =====  ========================================================================
+
+Offsets 0x34 to 0x3C of a queue's statistics are reserved, read as 0 with an OKAY response and ignore writes. DROP_COUNT_LO and DROP_COUNT_HI form a counter of the same kind. It counts the packets drained without a job on the LLR stream and on the bit stream (see Input requests and the LLR stream), and it advances by two when both streams drain a packet in the same cycle.
+
+A completion is counted when it is published, that is in the cycle in which CQ_PROD advances for it. A completion whose own record write returned an error is counted with status BUS_ERROR and a CLIP_COUNT of 0. Whether a completion counts as decode or encode follows the OP of its descriptor. A descriptor that failed its checks counts as a decode completion when its OP field is 1 and as an encode completion when it is 2. Every other descriptor that fails its checks, including one whose read returned an error, counts as decode.
+
+Read and clear rules:
+
+- A read of a low word returns the low 32 bits of the counter and copies the high 32 bits of the same counter, as they were in that cycle, into the counter's own shadow register. A read of the high word returns that shadow. So software reads the low word first and then the high word, and gets one consistent 64-bit value even while the counter moves.
+- A write to either word, with any data and byte strobes, clears the counter. It leaves the shadow unchanged, as only a read of the low word loads it. ST_LAST_ERROR is read-only in its contents, and any write to it clears both of its fields.
+- When a clear and an update of one counter fall in the same cycle, the update is applied to the cleared value. For ST_LAST_ERROR, a clear and a new error status in one cycle leave the new status.
+- A read of a low word and a clear of its counter accepted in the same cycle: the read returns the low word before the clear, and the shadow gets the high word before the clear.
+
+Counters wrap at 2^64. A clip count of up to 65,535 is added in the cycle of the completion.
 
 Parameter sets
 ~~~~~~~~~~~~~~
@@ -159,7 +194,7 @@ Offset  Bits    Field
 0x20    63:0    HARQ_DST, the destination HARQ buffer, 64-byte aligned
 ======  ======  ==========================================================================
 
-Every other bit of the 64 bytes is reserved and must be 0.
+Every other bit of the 64 bytes is reserved and must be 0. An encode descriptor (OP = 2) uses TAG, PSET, RATE and K. Its MAX_ITER, ET, LLR_SCALE, OUT_ADDR, HARQ_SRC and HARQ_DST are ignored and not checked, and its HARQ_COMBINE and HARQ_STORE must be 0. A decode descriptor ignores HARQ_SRC when HARQ_COMBINE is 0 and HARQ_DST when HARQ_STORE is 0.
 
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
@@ -170,12 +205,12 @@ The block checks every descriptor before dispatch. The first check that fails, i
 Status             Condition
 =================  =========================================================================================
 BUS_ERROR          the descriptor read returned an error response (TAG is reported as 0)
-DESC_INVALID       OP not 1, a reserved bit set, MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE or HARQ_STORE set, or OP = 2
+DESC_INVALID       OP neither 1 nor 2, or a reserved bit set; for a decode descriptor also MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE set with HARQ_SRC not 64-byte aligned, HARQ_STORE set with HARQ_DST not 64-byte aligned, or both set with HARQ_SRC equal to HARQ_DST; for an encode descriptor also HARQ_COMBINE or HARQ_STORE set
 K_INVALID          K not a multiple of 128, below 128, above the largest K, or a multiple of 7
 PSET_INVALID       set not VALID, rate period outside 1..16, phase 0 of the rate keeping no value, more than one phase keeping no value, one phase keeping no value while the period keeps fewer than period + 1 values, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K, or P not coprime with K
 =================  =========================================================================================
 
-HARQ combining and the encoder are not yet built, so their descriptors are rejected as DESC_INVALID (see the known issues).
+The K and parameter set checks are the same for decode and encode descriptors. The HARQ addresses are compared as whole 64-bit values.
 
 Completion ring
 ---------------
@@ -195,7 +230,9 @@ Offset  Bits    Field
 0x0C    15:0    K
 ======  ======  ==============================================================
 
-Bytes 0x10 to 0x3F are 0. TAG and K are the descriptor's, or 0 after a descriptor read error. ITERATIONS, CLIP_COUNT and NONZERO_COUNT are reported only with status OK, CRC_FAIL and NO_CRC, and are 0 with every other status. If the write of a record returns an error, CQ_PROD still advances and the error is counted in Q_ERRORS with status BUS_ERROR.
+Bytes 0x10 to 0x3F are 0. TAG and K are the descriptor's, or 0 after a descriptor read error. ITERATIONS, CLIP_COUNT and NONZERO_COUNT are reported only with status OK, CRC_FAIL and NO_CRC, and are 0 with every other status. If the write of a record returns an error, CQ_PROD still advances and the error is counted in the statistics with status BUS_ERROR.
+
+An encode job completes with status OK when its coded block has been sent, or with an INPUT status, ILV_COLLISION or a check status. Its record carries the descriptor's TAG and K, and ITERATIONS, CLIP_COUNT and NONZERO_COUNT are 0. Nothing else is written to memory for an encode job.
 
 Status codes
 ~~~~~~~~~~~~
@@ -203,7 +240,7 @@ Status codes
 =====  ===============  ===================================================================
 Code   Name             Meaning
 =====  ===============  ===================================================================
-0      OK               decoded, the CRC passed
+0      OK               decoded and the CRC passed, or encoded
 1      CRC_FAIL         decoded, the CRC failed
 2      NO_CRC           decoded, the parameter set has no CRC
 3      DESC_INVALID     descriptor field check failed
@@ -245,10 +282,14 @@ The timeout also runs for the oldest outstanding request before its packet start
 
 The bit stream follows the same request, check word, matching, length and timeout rules for encode jobs, with 64 bits per beat and the block length K.
 
-Decode dispatch
----------------
+Dispatch
+--------
 
 Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 16) + 40 cycles, with W = K/(2M) and I the iteration bound. Which eligible engine takes a job is not visible at the ports.
+
+An encode job (OP = 2) leaves its queue in the same strict priority and ring order. It needs no engine, but it waits until the encoder has a free input buffer. A queue whose head waits for an engine, for the encoder or for a HARQ buffer (below) holds back only its own later descriptors, and a lower-priority queue may dispatch in the meantime.
+
+A HARQ job is held back while another job uses its buffer. A STORE job is in flight from its dispatch until its own completion is reported inside the block, which is no later than the publication of its record. A decode job is not dispatched while its HARQ_SRC (with HARQ_COMBINE) or its HARQ_DST (with HARQ_STORE) equals the HARQ_DST of a STORE job in flight. It waits at the head of its queue until that job has completed, so a combining job always reads a buffer whose write-back has finished or failed. The block tracks at most eight STORE jobs in flight, and a further STORE job waits until one of them completes. Two jobs that only read the same source buffer are not held back.
 
 Completion latency
 ------------------
@@ -280,3 +321,7 @@ Where requests meet
 - Reads and writes of the block to different buffers: the order is free. The block never reads or writes a job's buffers after that job's completion.
 - A register read and write in the same cycle: the read returns the old value.
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.
+- A statistics update and a clear of the same counter in the same cycle: the update is applied to the cleared value.
+- A drained packet on the LLR stream and one on the bit stream in the same cycle: DROP_COUNT advances by two.
+- A HARQ job whose source or destination is the destination of a STORE job in flight: it is dispatched only after that job has completed, in its queue's order.
+- Two STORE jobs with the same destination: the second is dispatched only after the first has completed, so the last one dispatched writes the buffer last.

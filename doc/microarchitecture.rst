@@ -29,7 +29,7 @@ Every internal transfer uses a valid and ready pair. A sender holds its data sta
 Job flow
 --------
 
-1. ``alf_sched`` fetches descriptors, checks them against a one-cycle snapshot of the named parameter set, and builds an ``alf_job_t`` for each good decode descriptor. It fills every field except the clip and non-zero counts, including the target engine.
+1. ``alf_sched`` fetches descriptors, checks them against a one-cycle snapshot of the named parameter set, and builds an ``alf_job_t`` for each good descriptor. It fills every field except the clip and non-zero counts and the HARQ count, including ``pset`` and, for a decode job, the target engine. Decode jobs leave on ``job``, encode jobs on ``enc_job``.
 2. ``alf_rate_rec`` takes the job, issues the LLR request, matches packets, and sends position groups to the loader. On an input failure it sends a report to the scheduler.
 3. ``alf_chan_loader`` builds the block in a staging buffer and copies it row by row into the target engine.
 4. ``alf_engine`` decodes and hands the result and hard decisions to its ``alf_out_packer``.
@@ -44,7 +44,18 @@ Scheduler to rate recovery
 Reports
 -------
 
-A report (``alf_report_t``) names the job by queue and reorder index and gives its final status. Reporter 0 is rate recovery, reporter 1+e is the packer of engine e. Rate recovery reports only input failures (INPUT_LABEL, INPUT_SHORT, INPUT_LONG, INPUT_TIMEOUT), with ``engine_valid`` set so that the scheduler releases the job's engine assignment. Packers report every job that reached an engine, with ``engine_valid`` clear. Iterations and counts are meaningful only with status OK, CRC_FAIL or NO_CRC. Every dispatched decode job gets exactly one report.
+A report (``alf_report_t``) names the job by queue and reorder index and gives its final status. The scheduler has NUM_REP = E + 3 report ports:
+
+=============  ===================  ============================================================  ================
+Port           Reporter             Statuses                                                      ``engine_valid``
+=============  ===================  ============================================================  ================
+``rep[0]``     rate recovery        INPUT_LABEL, INPUT_SHORT, INPUT_LONG, INPUT_TIMEOUT           set
+``rep[1+e]``   packer of engine e   every job that reached the engine                             clear
+``rep[E+1]``   ``alf_harq``         HARQ_MISMATCH, BUS_ERROR                                      set
+``rep[E+2]``   encoder              every encode job (OK, an INPUT status or ILV_COLLISION)       clear
+=============  ===================  ============================================================  ================
+
+A report with ``engine_valid`` set releases the named job's engine assignment. Iterations and counts are meaningful only with status OK, CRC_FAIL or NO_CRC, and the scheduler writes them as 0 for an encode job whatever the report carries. Every dispatched job gets exactly one report. The reports are taken round robin, one per cycle, together with the scheduler's own check failures.
 
 Rate recovery to the loader
 ---------------------------
@@ -68,7 +79,14 @@ Engine status to the scheduler
 
 ``eng_start`` pulses when the engine starts decoding a loaded block. ``eng_done`` pulses when that block has stopped decoding and its channel buffer is free. ``eng_remaining`` is loaded with the block's decode bound T(K, I) at the start and counts down to 0, and it is 0 while the engine is idle. The engine raises ``eng_done`` no later than T(K, I) cycles after ``eng_start``.
 
-The scheduler keeps, per engine, the count of assigned jobs (dispatched and not yet released by ``eng_done`` or an input-failure report) and a first-in first-out list of the bounds of jobs not yet started. Jobs of one engine start or fail in dispatch order, so ``eng_start`` and an input-failure report for that engine both remove the head of its list.
+The scheduler keeps two assignment entries per engine, oldest first. An entry names its job (queue and reorder index), holds the job's decode bound and a started flag, and lives from dispatch until the job is released. The events act on them as follows:
+
+- Dispatch appends an entry that is not started.
+- ``eng_start`` marks the oldest entry that is not started.
+- ``eng_done`` removes the started entry.
+- A report with ``engine_valid`` set removes exactly the entry that names the reported job.
+
+Jobs of one engine start in dispatch order, but they do not fail in that order: a header mismatch in ``alf_harq`` can be reported while an older job of the same engine still waits for its input. So a failure removes its own entry and never the oldest. A failed job never starts. If its report arrives only after the next job of the engine has started, ``eng_start`` has marked the failed entry, and the removal then passes the started flag to the remaining entry. An engine is eligible for a job when it has no entry, or one entry and a remaining time (``eng_remaining`` plus the bounds of its entries not started) of at most LEAD_TIME. The bound of a job is computed by the checker with a shift-and-add loop while the GCD runs, and an assertion compares it with ``decode_bound`` of ``alf_pkg``.
 
 Memory clients
 --------------
@@ -139,7 +157,22 @@ Parallel CRC
 Scheduler
 ---------
 
-``alf_sched`` keeps, per queue, a prefetch buffer of four descriptors, the checked jobs waiting for dispatch, a 16-entry reorder buffer indexed by dispatch sequence, and the completion ring state. The checker takes one descriptor at a time, so the sequential GCD (at most 30 cycles) is shared by all queues. Completion records are written one at a time in ring order per queue. CQ_PROD advances and the completion event is raised only when the record's write response has returned.
+``alf_sched`` keeps, per queue, a prefetch buffer of four descriptors, the checked jobs waiting for dispatch, a 16-entry reorder buffer indexed by dispatch sequence, and the completion ring state. The field checks that need no parameter set are made on the read data, and the checker takes one descriptor at a time for the rest, so the sequential GCD (at most 30 cycles) is shared by all queues. Completion records are written one at a time in ring order per queue. CQ_PROD advances and the completion event is raised only when the record's write response has returned. The event (``alf_cpl_event_t``) carries the queue, the status, the clip count and ``encode``, which is set for a job whose descriptor had OP = 2.
+
+Dispatch takes at most one job every two cycles, so every count and flag it changes is seen before the next choice. The head of each queue may leave when it has passed its checks and has a reorder entry and a completion slot, and then:
+
+- a decode job needs an eligible engine, a free ``job`` register and no HARQ hazard;
+- an encode job needs ``enc_job_ready`` high and a free ``enc_job`` register;
+- a failed descriptor needs only the report path.
+
+The lowest queue number among the heads that may leave is taken. ``enc_job`` carries an ``alf_job_t`` with ``engine`` 0 and the same fields as a decode job. ``enc_job_ready`` means that the encoder has a free input buffer, so an encode job does not wait in the scheduler's register behind a busy encoder.
+
+The HARQ hazard table has eight entries. Each holds the reorder entry and the HARQ_DST of a STORE job, from its dispatch until its report. The hazard flag of each queue head is registered. It is set when the head has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. A flag is one cycle old when it is used, which is safe because an entry is added only in a dispatch cycle, and the cycle after a dispatch never dispatches. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks.
+
+Statistics
+----------
+
+``alf_stats`` sits inside ``alf_host_regs`` and owns the statistics registers and their shadows. It takes the completion event and one drop event from each stream (``llr_drop_event`` from rate recovery and ``bit_drop_event`` from the encoder) and applies them in the cycle they are presented. Each 64-bit counter is a 32-bit low word, a registered carry and a 32-bit high word. The low word adds its increment (1 or 2, or a clip count of up to 16 bits) in one cycle, and its carry out is added into the high word in the next cycle, so no path carries through more than 32 bits. The value of a counter is the high word plus the pending carry, followed by the low word. A read of the low word loads the shadow with that sum, which is the high word's own next value, so the pair read is exact. A clear zeroes the low word, the carry and the high word, and an update in the same cycle is then applied to zero. The shadow changes only on a read of its low word.
 
 Rate recovery and loader
 ------------------------

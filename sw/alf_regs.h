@@ -20,7 +20,8 @@
 #define ALF_REG_LEAD_TIME 0x018u
 #define ALF_REG_INPUT_TIMEOUT 0x01Cu
 #define ALF_REG_EPOCH 0x020u
-#define ALF_REG_DROP_COUNT 0x024u
+#define ALF_REG_DROP_COUNT_LO 0x024u
+#define ALF_REG_DROP_COUNT_HI 0x028u
 
 /* CONFIG fields */
 #define ALF_CONFIG_ENGINES_SHIFT 0u
@@ -40,7 +41,7 @@
 
 /* Timing and epoch fields */
 #define ALF_LEAD_TIME_MASK 0x0000FFFFu
-#define ALF_LEAD_TIME_RESET 1536u
+#define ALF_LEAD_TIME_RESET 1632u
 #define ALF_INPUT_TIMEOUT_MASK 0x00FFFFFFu
 #define ALF_INPUT_TIMEOUT_RESET 2048u
 #define ALF_EPOCH_MASK 0x000000FFu
@@ -60,10 +61,6 @@
 #define ALF_Q_CQ_CONS 0x24u
 #define ALF_Q_CTRL 0x28u
 #define ALF_Q_STATUS 0x2Cu
-#define ALF_Q_BLOCKS 0x30u
-#define ALF_Q_CRC_FAIL 0x34u
-#define ALF_Q_CLIPPED 0x38u
-#define ALF_Q_ERRORS 0x3Cu
 #define ALF_Q_REG(q, r) (ALF_Q_BASE(q) + (r))
 
 /* Queue register fields */
@@ -72,10 +69,32 @@
 #define ALF_Q_INDEX_MASK 0x0000FFFFu
 #define ALF_Q_CTRL_ENABLE 0x00000001u
 #define ALF_Q_STATUS_BUSY 0x00000001u
-#define ALF_Q_ERRORS_STATUS_SHIFT 0u
-#define ALF_Q_ERRORS_STATUS_MASK 0x000000FFu
-#define ALF_Q_ERRORS_COUNT_SHIFT 8u
-#define ALF_Q_ERRORS_COUNT_MASK 0xFFFFFF00u
+
+/* Statistics registers, 64-bit counters read low word first */
+#define ALF_STAT_BASE(q) (0x200u + 0x40u * (q))
+#define ALF_STAT_STRIDE 0x40u
+#define ALF_STAT_BLOCKS 0x00u
+#define ALF_STAT_CRC_FAIL 0x08u
+#define ALF_STAT_CLIPPED 0x10u
+#define ALF_STAT_ENC_BLOCKS 0x18u
+#define ALF_STAT_DEC_ERRORS 0x20u
+#define ALF_STAT_ENC_ERRORS 0x28u
+#define ALF_STAT_LAST_ERROR 0x30u
+#define ALF_STAT_LO 0x0u
+#define ALF_STAT_HI 0x4u
+#define ALF_STAT_REG(q, r) (ALF_STAT_BASE(q) + (r))
+
+#define ALF_STAT_LAST_ERROR_DEC_SHIFT 0u
+#define ALF_STAT_LAST_ERROR_DEC_MASK 0x000000FFu
+#define ALF_STAT_LAST_ERROR_ENC_SHIFT 8u
+#define ALF_STAT_LAST_ERROR_ENC_MASK 0x0000FF00u
+
+/* Read a 64-bit counter whose low word is at offset lo, low word first */
+static inline uint64_t alf_read_counter(uint32_t (*read32)(uint32_t offset), uint32_t lo) {
+  uint64_t low = read32(lo);
+  uint64_t high = read32(lo + ALF_STAT_HI);
+  return (high << 32) | low;
+}
 
 /* Parameter set registers */
 #define ALF_PS_BASE(n) (0x1000u + 0x80u * (n))
