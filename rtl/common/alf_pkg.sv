@@ -71,7 +71,7 @@ package alf_pkg;
   localparam int ITER_W = 5;
 
   localparam logic [AXIL_DATA_W-1:0] ALF_ID_VALUE = 32'h414C_4631;
-  localparam logic [15:0] LEAD_TIME_RESET = 16'd1536;
+  localparam logic [15:0] LEAD_TIME_RESET = 16'd1632;
   localparam logic [23:0] INPUT_TIMEOUT_RESET = 24'd2048;
 
   // Completion status codes
@@ -204,6 +204,7 @@ package alf_pkg;
   // Published completion, seen by statistics and interrupt logic
   typedef struct packed {
     logic [QUEUE_W-1:0] qid;
+    logic               encode;
     logic [7:0]         status;
     logic [COUNT_W-1:0] clip_count;
   } alf_cpl_event_t;

@@ -35,10 +35,8 @@ module alf_host_regs
     output logic           [           7:0]            epoch,
     input  logic                                       cpl_event_valid,
     input  alf_cpl_event_t                             cpl_event,
-    input  logic           [          31:0]            drop_count,
-    output logic                                       drop_clear,
-    input  logic           [NUM_QUEUES-1:0][3:0][31:0] q_counters,
-    output logic           [NUM_QUEUES-1:0][3:0]       q_counter_clear,
+    input  logic                                       llr_drop_event,
+    input  logic                                       bit_drop_event,
     output logic                                       irq
 );
 
@@ -53,7 +51,6 @@ module alf_host_regs
   localparam logic [AXIL_ADDR_W-1:2] G_LEAD_TIME = 14'h006;
   localparam logic [AXIL_ADDR_W-1:2] G_INPUT_TIMEOUT = 14'h007;
   localparam logic [AXIL_ADDR_W-1:2] G_EPOCH = 14'h008;
-  localparam logic [AXIL_ADDR_W-1:2] G_DROP_COUNT = 14'h009;
 
   // Queue register words, at 0x100 + 0x40*q
   localparam logic [7:0] QUEUE_PAGE = 8'h01;
@@ -69,7 +66,6 @@ module alf_host_regs
   localparam logic [5:2] Q_CQ_CONS = 4'h9;
   localparam logic [5:2] Q_CTRL = 4'hA;
   localparam logic [5:2] Q_STATUS = 4'hB;
-  localparam logic [5:2] Q_COUNTER0 = 4'hC;
 
   // Parameter sets, at 0x1000 + 0x80*n
   localparam logic [4:0] PSET_PAGE = 5'b00010;
@@ -165,7 +161,7 @@ module alf_host_regs
   assign aw_queue = (aw_word[AXIL_ADDR_W-1:8] == QUEUE_PAGE);
   assign aw_pset = (aw_word[AXIL_ADDR_W-1:11] == PSET_PAGE);
   assign aw_global = (aw_word == G_ID) || (aw_word == G_CONFIG) ||
-      (aw_word >= G_IRQ_STATUS && aw_word <= G_DROP_COUNT);
+      (aw_word >= G_IRQ_STATUS && aw_word <= G_EPOCH);
   assign ar_queue = (ar_word[AXIL_ADDR_W-1:8] == QUEUE_PAGE);
   assign ar_pset = (ar_word[AXIL_ADDR_W-1:11] == PSET_PAGE);
 
@@ -195,8 +191,12 @@ module alf_host_regs
   logic                          pset_write_hit;
   logic        [  NUM_PSETS-1:0] pset_read_hit;
   logic        [AXIL_DATA_W-1:0] pset_read_data [ NUM_PSETS];
+  logic                          ar_held;
+  logic                          stats_write_hit;
+  logic                          stats_read_hit;
+  logic        [AXIL_DATA_W-1:0] stats_read_data;
 
-  assign write_hit = aw_global || aw_queue || (aw_pset && pset_write_hit);
+  assign write_hit = aw_global || aw_queue || stats_write_hit || (aw_pset && pset_write_hit);
 
   // Completion events set the interrupt status
   always_comb begin
@@ -212,9 +212,9 @@ module alf_host_regs
   )) & IRQ_MASK) : '0;
   assign timeout_merged = 24'(merge(32'(input_timeout), w_data, w_strb));
 
-  // Clip counts go to the statistics only
-  logic clip_unused;
-  assign clip_unused = ^cpl_event.clip_count;
+  // Clip counts and the operation go to the statistics only
+  logic event_unused;
+  assign event_unused = ^{cpl_event.clip_count, cpl_event.encode};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,7 +240,6 @@ module alf_host_regs
   end
 
   assign irq = (irq_status & irq_enable) != '0;
-  assign drop_clear = write_fire && (aw_word == G_DROP_COUNT);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic       hit;
@@ -282,11 +281,6 @@ module alf_host_regs
       end
     end
 
-    // Any write to a counter clears it
-    for (genvar i = 0; i < 4; i++) begin : g_clear
-      assign q_counter_clear[q][i] = hit && (word == Q_COUNTER0 + 4'(i));
-    end
-
     assign qcfg[q] = '{
             enable: queues[q].enable,
             dq_base: {queues[q].dq_base_hi, queues[q].dq_base_lo, 6'b0},
@@ -325,10 +319,29 @@ module alf_host_regs
   assign pset_write_hit = (aw_word[6:2] <= 5'h06) || (aw_word[6:2] >= 5'h10);
 
   // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+
+  alf_stats u_stats (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cpl_event_valid(cpl_event_valid),
+      .cpl_event      (cpl_event),
+      .llr_drop_event (llr_drop_event),
+      .bit_drop_event (bit_drop_event),
+      .write_en       (write_fire),
+      .write_word     (aw_word),
+      .read_en        (ar_held),
+      .read_word      (ar_word),
+      .write_hit      (stats_write_hit),
+      .read_hit       (stats_read_hit),
+      .read_data      (stats_read_data)
+  );
+
+  // ---------------------------------------------------------------------------
   // Read channel
   // ---------------------------------------------------------------------------
 
-  logic                   ar_held;
   logic [AXIL_DATA_W-1:0] read_value;
   logic                   read_hit;
 
@@ -355,7 +368,7 @@ module alf_host_regs
         Q_CQ_CONS: read_value = 32'(queues[ar_word[7:6]].cq_cons);
         Q_CTRL: read_value = 32'(queues[ar_word[7:6]].enable);
         Q_STATUS: read_value = 32'(qsts[ar_word[7:6]].busy);
-        default: read_value = q_counters[ar_word[7:6]][ar_word[3:2]];
+        default: read_value = '0;
       endcase
     end else begin
       case (ar_word)
@@ -366,8 +379,10 @@ module alf_host_regs
         G_LEAD_TIME: read_value = 32'(lead_time);
         G_INPUT_TIMEOUT: read_value = 32'(input_timeout);
         G_EPOCH: read_value = 32'(epoch);
-        G_DROP_COUNT: read_value = drop_count;
-        default: read_hit = 1'b0;
+        default: begin
+          read_value = stats_read_data;
+          read_hit   = stats_read_hit;
+        end
       endcase
     end
   end

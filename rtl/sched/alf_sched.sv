@@ -5,7 +5,7 @@ module alf_sched
   import alf_sched_pkg::*;
 #(
     parameter alf_cfg_t CFG = ALF_CFG_SHIP,
-    parameter int NUM_REP = 5,
+    parameter int NUM_REP = 7,
     parameter type mem_req_t = alf_mem_req_t,
     parameter type mem_rd_rsp_t = alf_mem_rd_rsp_t,
     parameter type mem_wr_dat_t = alf_mem_wr_dat_t,
@@ -43,6 +43,9 @@ module alf_sched
     output logic                                      job_valid,
     input  logic                                      job_ready,
     output alf_job_t                                  job,
+    output logic                                      enc_job_valid,
+    input  logic                                      enc_job_ready,
+    output alf_job_t                                  enc_job,
     input  logic        [    NUM_REP-1:0]             rep_valid,
     output logic        [    NUM_REP-1:0]             rep_ready,
     input  alf_report_t                               rep          [NUM_REP],
@@ -78,6 +81,8 @@ module alf_sched
   logic [NUM_QUEUES-1:0][STATUS_W-1:0] head_status;
   logic [NUM_QUEUES-1:0][BOUND_W-1:0] head_bound;
   logic [NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index;
+  alf_sched_harq_t head_harq[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] head_hazard;
   logic pop_valid;
   logic [QUEUE_W-1:0] pop_queue;
   alf_sched_desc_t pop_desc;
@@ -161,6 +166,7 @@ module alf_sched
       .head_status (head_status),
       .head_bound  (head_bound),
       .head_index  (head_index),
+      .head_harq   (head_harq),
       .pop_valid   (pop_valid),
       .pop_queue   (pop_queue),
       .pop_desc    (pop_desc)
@@ -199,6 +205,8 @@ module alf_sched
       .head_status   (head_status),
       .head_bound    (head_bound),
       .head_index    (head_index),
+      .head_harq     (head_harq),
+      .head_hazard   (head_hazard),
       .pop_valid     (pop_valid),
       .pop_queue     (pop_queue),
       .pop_desc      (pop_desc),
@@ -224,7 +232,23 @@ module alf_sched
       .assign_bound  (assign_bound),
       .job_valid     (job_valid),
       .job_ready     (job_ready),
-      .job           (job)
+      .job           (job),
+      .enc_job_valid (enc_job_valid),
+      .enc_job_ready (enc_job_ready),
+      .enc_job       (enc_job)
+  );
+
+  // HARQ buffers in flight
+  alf_sched_hazard u_hazard (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head_harq    (head_harq),
+      .head_hazard  (head_hazard),
+      .take_valid   (assign_valid),
+      .take_queue   (pop_queue),
+      .take_entry   (assign_entry),
+      .release_valid(result_valid && result_external),
+      .release_entry(result_entry)
   );
 
   // Engine assignments
@@ -311,7 +335,7 @@ module alf_sched
   a_engines_supported :
   assert property (@(posedge clk) NUM_ENGINES >= 1 && NUM_ENGINES <= 4);
   a_reporters :
-  assert property (@(posedge clk) NUM_REP == NUM_ENGINES + 1);
+  assert property (@(posedge clk) NUM_REP == NUM_ENGINES + 3);
 `endif
 
 endmodule

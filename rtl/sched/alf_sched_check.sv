@@ -211,6 +211,11 @@ module alf_sched_check
 `ifndef SYNTHESIS
   a_one_check :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> state == CHK_IDLE);
+  a_bound_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_valid && (done_status == ST_OK) |->
+                   done_bound == decode_bound(K_W'(info.k), info.max_iter, NUM_LANES))
+  else $error("alf_sched_check: bound %0d differs from the decode bound", done_bound);
   a_gcd_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state == CHK_RULES) |-> ##[1:40] done_valid);

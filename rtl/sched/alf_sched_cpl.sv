@@ -156,21 +156,24 @@ module alf_sched_cpl
   assign read_entry  = alf_sched_entry_t'(entry_word);
   assign read_result = alf_sched_result_t'(result_word);
 
-  // Build the record
+  // Build the record, with no counts for an encode job
   always_comb begin
     record = '0;
     record.tag = read_entry.tag;
     record.status = read_result.status;
-    record.iterations = read_result.iterations;
     record.qid = write_queue;
     record.desc_index = read_entry.desc_index;
-    record.clip_count = read_result.clip_count;
-    record.nonzero_count = read_result.nonzero_count;
     record.k = read_entry.k;
+    if (!read_entry.encode) begin
+      record.iterations = read_result.iterations;
+      record.clip_count = read_result.clip_count;
+      record.nonzero_count = read_result.nonzero_count;
+    end
     record_push.qid = write_queue;
     record_push.rob_idx = write_rob;
+    record_push.encode = read_entry.encode;
     record_push.status = read_result.status;
-    record_push.clip_count = read_result.clip_count;
+    record_push.clip_count = record.clip_count;
   end
 
   // Record write request and data
@@ -241,6 +244,7 @@ module alf_sched_cpl
       cpl_event_valid <= response;
       if (response) begin
         cpl_event.qid <= record_head.qid;
+        cpl_event.encode <= record_head.encode;
         cpl_event.status <= wr_rsp.err ? ST_BUS_ERROR : record_head.status;
         cpl_event.clip_count <= wr_rsp.err ? '0 : record_head.clip_count;
       end

@@ -18,6 +18,8 @@ module alf_sched_dispatch
     input  logic            [NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
     input  logic            [NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
     input  logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index,
+    input  alf_sched_harq_t                                  head_harq  [NUM_QUEUES],
+    input  logic            [NUM_QUEUES-1:0]                 head_hazard,
     output logic                                             pop_valid,
     output logic            [   QUEUE_W-1:0]                 pop_queue,
     input  alf_sched_desc_t                                  pop_desc,
@@ -46,10 +48,14 @@ module alf_sched_dispatch
 
     output logic     job_valid,
     input  logic     job_ready,
-    output alf_job_t job
+    output alf_job_t job,
+    output logic     enc_job_valid,
+    input  logic     enc_job_ready,
+    output alf_job_t enc_job
 );
 
   logic [NUM_QUEUES-1:0] head_good;
+  logic [NUM_QUEUES-1:0] head_encode;
   logic [NUM_QUEUES-1:0] go;
   logic [QUEUE_W-1:0] queue;
   logic [1:0] engine;
@@ -61,13 +67,18 @@ module alf_sched_dispatch
   logic [STATUS_W-1:0] stage_status;
   logic [1:0] stage_engine;
   logic [RING_IDX_W-1:0] stage_index;
+  logic stage_encode;
+  alf_job_t stage_job;
 
   // Heads that may leave this cycle
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       head_good[q] = (head_status[q] == ST_OK);
-      go[q] = enable[q] && head_valid[q] && room[q] &&
-          (head_good[q] ? (!job_valid && (|eng_eligible)) : !fail_valid);
+      head_encode[q] = head_harq[q].encode;
+      if (!head_good[q]) go[q] = !fail_valid;
+      else if (head_encode[q]) go[q] = !enc_job_valid && enc_job_ready;
+      else go[q] = !job_valid && (|eng_eligible) && !head_hazard[q];
+      go[q] = go[q] && enable[q] && head_valid[q] && room[q];
     end
     queue = '0;
     for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
@@ -95,7 +106,7 @@ module alf_sched_dispatch
     alloc_valid = fire;
     alloc_queue = queue;
     alloc_external = head_good[queue];
-    assign_valid = fire && head_good[queue];
+    assign_valid = fire && head_good[queue] && !head_encode[queue];
     assign_engine = engine;
     assign_entry = {queue, rob_tail[queue]};
     assign_bound = head_bound[queue];
@@ -109,6 +120,7 @@ module alf_sched_dispatch
       stage_status <= '0;
       stage_engine <= '0;
       stage_index <= '0;
+      stage_encode <= 1'b0;
     end else begin
       stage_valid <= fire;
       if (fire) begin
@@ -117,6 +129,7 @@ module alf_sched_dispatch
         stage_status <= head_status[queue];
         stage_engine <= engine;
         stage_index <= head_index[queue];
+        stage_encode <= head_encode[queue];
       end
     end
   end
@@ -128,6 +141,33 @@ module alf_sched_dispatch
     entry.tag = pop_desc.tag;
     entry.k = pop_desc.k;
     entry.desc_index = stage_index;
+    entry.encode = stage_encode;
+  end
+
+  // Job fields from the descriptor store and the snapshot
+  always_comb begin
+    stage_job = '0;
+    stage_job.qid = stage_queue;
+    stage_job.rob_idx = stage_rob;
+    stage_job.desc_index = stage_index;
+    stage_job.tag = pop_desc.tag;
+    stage_job.engine = stage_encode ? 2'd0 : stage_engine;
+    stage_job.pset = pop_desc.pset;
+    stage_job.k = K_W'(pop_desc.k);
+    stage_job.max_iter = pop_desc.max_iter;
+    stage_job.et_en = pop_desc.et_en;
+    stage_job.llr_scale = pop_desc.llr_scale;
+    stage_job.rate = snap_rdata.rate;
+    stage_job.p = snap_rdata.p;
+    stage_job.s = snap_rdata.s;
+    stage_job.ext_scale = snap_rdata.ext_scale;
+    stage_job.crc_poly = snap_rdata.crc_poly;
+    stage_job.crc_len = snap_rdata.crc_len;
+    stage_job.out_addr = pop_desc.out_addr;
+    stage_job.harq_combine = pop_desc.harq_combine;
+    stage_job.harq_store = pop_desc.harq_store;
+    stage_job.harq_src_addr = pop_desc.harq_src_addr;
+    stage_job.harq_dst_addr = pop_desc.harq_dst_addr;
   end
 
   // Job and failure registers
@@ -135,35 +175,23 @@ module alf_sched_dispatch
     if (!rst_n) begin
       job_valid <= 1'b0;
       job <= '0;
+      enc_job_valid <= 1'b0;
+      enc_job <= '0;
       fail_valid <= 1'b0;
       fail_report <= '0;
     end else begin
-      if (stage_valid && (stage_status == ST_OK)) begin
+      if (stage_valid && (stage_status == ST_OK) && !stage_encode) begin
         job_valid <= 1'b1;
-        job.qid <= stage_queue;
-        job.rob_idx <= stage_rob;
-        job.desc_index <= stage_index;
-        job.tag <= pop_desc.tag;
-        job.engine <= stage_engine;
-        job.k <= K_W'(pop_desc.k);
-        job.max_iter <= pop_desc.max_iter;
-        job.et_en <= pop_desc.et_en;
-        job.llr_scale <= pop_desc.llr_scale;
-        job.rate <= snap_rdata.rate;
-        job.p <= snap_rdata.p;
-        job.s <= snap_rdata.s;
-        job.ext_scale <= snap_rdata.ext_scale;
-        job.crc_poly <= snap_rdata.crc_poly;
-        job.crc_len <= snap_rdata.crc_len;
-        job.out_addr <= pop_desc.out_addr;
-        job.harq_combine <= pop_desc.harq_combine;
-        job.harq_store <= pop_desc.harq_store;
-        job.harq_src_addr <= pop_desc.harq_src_addr;
-        job.harq_dst_addr <= pop_desc.harq_dst_addr;
-        job.clip_count <= '0;
-        job.nonzero_count <= '0;
+        job <= stage_job;
       end else if (job_ready) begin
         job_valid <= 1'b0;
+      end
+
+      if (stage_valid && (stage_status == ST_OK) && stage_encode) begin
+        enc_job_valid <= 1'b1;
+        enc_job <= stage_job;
+      end else if (enc_job_ready) begin
+        enc_job_valid <= 1'b0;
       end
 
       if (stage_valid && (stage_status != ST_OK)) begin
@@ -184,9 +212,15 @@ module alf_sched_dispatch
                    job_valid && !job_ready |=> job_valid && $stable(
       job
   ));
+  a_enc_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enc_job_valid && !enc_job_ready |=> enc_job_valid && $stable(
+      enc_job
+  ));
   a_job_free_at_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid && (stage_status == ST_OK) |-> !job_valid);
+                   stage_valid && (stage_status == ST_OK) |->
+                   (stage_encode ? !enc_job_valid : !job_valid));
   a_fail_free_at_load :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid && (stage_status != ST_OK) |-> !fail_valid);

@@ -33,69 +33,84 @@ module alf_sched_engines
 
   typedef struct packed {
     logic                  valid;
+    logic                  started;
     logic [ENTRY_ID_W-1:0] entry;
     logic [BOUND_W-1:0]    bound;
-  } waiting_t;
+  } assignment_t;
 
-  logic [NUM_ENGINES-1:0][1:0] assigned;
-  waiting_t [NUM_ENGINES-1:0][JOBS_PER_ENGINE-1:0] waiting;
-  waiting_t [NUM_ENGINES-1:0][JOBS_PER_ENGINE-1:0] waiting_next;
+  assignment_t [NUM_ENGINES-1:0][JOBS_PER_ENGINE-1:0] assigned;
+  assignment_t [NUM_ENGINES-1:0][JOBS_PER_ENGINE-1:0] assigned_next;
   logic [NUM_ENGINES-1:0] push;
   logic [NUM_ENGINES-1:0] released;
+  logic [NUM_ENGINES-1:0][JOBS_PER_ENGINE-1:0] named;
   logic [NUM_ENGINES-1:0][SUM_W-1:0] remaining;
 
-  // Not-started jobs, oldest in place 0
+  // Entries of each engine, oldest in place 0
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
       push[e] = assign_valid && (assign_engine == 2'(e));
       released[e] = release_valid && (release_engine == 2'(e));
-      waiting_next[e] = waiting[e];
+      for (int i = 0; i < JOBS_PER_ENGINE; i++) begin
+        named[e][i] = released[e] && assigned[e][i].valid &&
+            (assigned[e][i].entry == release_entry);
+      end
+      assigned_next[e] = assigned[e];
 
-      // Remove a failed job by its entry, since it may fail before an older job starts
-      if (released[e] && waiting_next[e][1].valid &&
-          (waiting_next[e][1].entry == release_entry)) begin
-        waiting_next[e][1] = '0;
-      end else if (released[e] && waiting_next[e][0].valid &&
-                   (waiting_next[e][0].entry == release_entry)) begin
-        waiting_next[e][0] = waiting_next[e][1];
-        waiting_next[e][1] = '0;
+      // Remove the failed job by name. A start that was taken for it belongs to the other job,
+      // because its report can arrive after the engine started the next block.
+      if (named[e][0]) begin
+        assigned_next[e][0] = assigned_next[e][1];
+        assigned_next[e][1] = '0;
+        if (assigned[e][0].started) assigned_next[e][0].started = assigned_next[e][0].valid;
+      end else if (named[e][1]) begin
+        assigned_next[e][1] = '0;
+        if (assigned[e][1].started) assigned_next[e][0].started = 1'b1;
       end
 
-      // Remove the oldest on a start
+      // Remove the finished block
+      if (eng_done[e]) begin
+        if (assigned_next[e][0].started) begin
+          assigned_next[e][0] = assigned_next[e][1];
+          assigned_next[e][1] = '0;
+        end else if (assigned_next[e][1].started) begin
+          assigned_next[e][1] = '0;
+        end
+      end
+
+      // Mark the oldest job not started
       if (eng_start[e]) begin
-        waiting_next[e][0] = waiting_next[e][1];
-        waiting_next[e][1] = '0;
+        if (assigned_next[e][0].valid && !assigned_next[e][0].started) begin
+          assigned_next[e][0].started = 1'b1;
+        end else if (assigned_next[e][1].valid && !assigned_next[e][1].started) begin
+          assigned_next[e][1].started = 1'b1;
+        end
       end
 
       // Append the new job
       if (push[e]) begin
-        if (!waiting_next[e][0].valid) begin
-          waiting_next[e][0] = '{valid: 1'b1, entry: assign_entry, bound: assign_bound};
+        if (!assigned_next[e][0].valid) begin
+          assigned_next[e][0] = '{valid: 1'b1, started: 1'b0, entry: assign_entry, bound: assign_bound};
         end else begin
-          waiting_next[e][1] = '{valid: 1'b1, entry: assign_entry, bound: assign_bound};
+          assigned_next[e][1] = '{valid: 1'b1, started: 1'b0, entry: assign_entry, bound: assign_bound};
         end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assigned <= '0;
-      waiting  <= '0;
-    end else begin
-      waiting <= waiting_next;
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        assigned[e] <= assigned[e] + 2'(push[e]) - 2'(eng_done[e]) - 2'(released[e]);
-      end
-    end
+    if (!rst_n) assigned <= '0;
+    else assigned <= assigned_next;
   end
 
-  // Eligibility for the next dispatch, one cycle behind the counts
+  // Eligibility for the next dispatch, one cycle behind the entries
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      remaining[e] = SUM_W'(eng_remaining[e]) +
-          (waiting[e][0].valid ? SUM_W'(waiting[e][0].bound) : '0) +
-          (waiting[e][1].valid ? SUM_W'(waiting[e][1].bound) : '0);
+      remaining[e] = SUM_W'(eng_remaining[e]);
+      for (int i = 0; i < JOBS_PER_ENGINE; i++) begin
+        if (assigned[e][i].valid && !assigned[e][i].started) begin
+          remaining[e] = remaining[e] + SUM_W'(assigned[e][i].bound);
+        end
+      end
     end
   end
 
@@ -105,39 +120,48 @@ module alf_sched_engines
       eng_eligible <= '0;
     end else begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        eng_idle[e] <= (assigned[e] == 2'd0);
-        eng_eligible[e] <= (assigned[e] == 2'd0) ||
-            ((assigned[e] == 2'd1) && (remaining[e] <= SUM_W'(lead_time)));
+        eng_idle[e] <= !assigned[e][0].valid;
+        eng_eligible[e] <= !assigned[e][0].valid ||
+            (!assigned[e][1].valid && (remaining[e] <= SUM_W'(lead_time)));
       end
     end
   end
 
 `ifndef SYNTHESIS
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine_checks
-    logic released_here;
-    logic failed_found;
-    assign released_here = release_valid && (release_engine == 2'(e));
-    assign failed_found = (waiting[e][0].valid && (waiting[e][0].entry == release_entry)) ||
-        (waiting[e][1].valid && (waiting[e][1].entry == release_entry));
+    logic waiting_any;
+    logic started_any;
+    assign waiting_any = (assigned[e][0].valid && !assigned[e][0].started) ||
+        (assigned[e][1].valid && !assigned[e][1].started);
+    assign started_any = assigned[e][0].started || assigned[e][1].started;
 
-    a_assigned_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) assigned[e] <= 2'(JOBS_PER_ENGINE));
-    a_push_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     push[e] |-> assigned[e] < 2'(JOBS_PER_ENGINE));
-    a_no_release_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     (2'(eng_done[e]) + 2'(released_here)) <= assigned[e])
-    else $error("alf_sched_engines: engine %0d released with no job assigned", e);
-    a_start_has_job :
-    assert property (@(posedge clk) disable iff (!rst_n) eng_start[e] |-> waiting[e][0].valid)
-    else $error("alf_sched_engines: engine %0d started with no job waiting", e);
-    a_failure_not_started :
-    assert property (@(posedge clk) disable iff (!rst_n) released_here |-> failed_found)
-    else $error("alf_sched_engines: input failure for a job engine %0d has started", e);
     a_list_compact :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     waiting[e][1].valid |-> waiting[e][0].valid);
+                     assigned[e][1].valid |-> assigned[e][0].valid);
+    a_started_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (!assigned[e][0].started || assigned[e][0].valid) &&
+                     (!assigned[e][1].started || assigned[e][1].valid));
+    a_started_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     assigned[e][1].started |-> assigned[e][0].started);
+    a_push_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     push[e] |-> !assigned[e][1].valid);
+    a_start_has_job :
+    assert property (@(posedge clk) disable iff (!rst_n) eng_start[e] |-> waiting_any)
+    else $error("alf_sched_engines: engine %0d started with no job waiting", e);
+    a_done_has_job :
+    assert property (@(posedge clk) disable iff (!rst_n) eng_done[e] |-> started_any)
+    else $error("alf_sched_engines: engine %0d finished with no job started", e);
+    a_release_named :
+    assert property (@(posedge clk) disable iff (!rst_n) released[e] |-> named[e] != '0)
+    else $error("alf_sched_engines: report for a job not assigned to engine %0d", e);
+    a_release_not_running :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     named[e][0] && assigned[e][0].started |-> assigned[e][1].valid &&
+                     !assigned[e][1].started)
+    else $error("alf_sched_engines: engine %0d reported a failure for its running block", e);
   end
   a_engine_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

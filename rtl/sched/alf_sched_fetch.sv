@@ -42,6 +42,7 @@ module alf_sched_fetch
     output logic            [NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
     output logic            [NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
     output logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index,
+    output alf_sched_harq_t                                  head_harq  [NUM_QUEUES],
     input  logic                                             pop_valid,
     input  logic            [   QUEUE_W-1:0]                 pop_queue,
     output alf_sched_desc_t                                  pop_desc
@@ -71,6 +72,7 @@ module alf_sched_fetch
   logic [NUM_SLOTS-1:0][RING_IDX_W-1:0] slot_index;
   logic [NUM_SLOTS-1:0][STATUS_W-1:0] slot_status;
   logic [NUM_SLOTS-1:0][BOUND_W-1:0] slot_bound;
+  alf_sched_harq_t slot_harq[NUM_SLOTS];
 
   logic [NUM_QUEUES-1:0] can_issue;
   logic issue;
@@ -86,6 +88,10 @@ module alf_sched_fetch
 
   alf_desc_t rsp_desc;
   logic rsp_reserved;
+  logic rsp_decode;
+  logic rsp_encode;
+  logic rsp_decode_bad;
+  logic rsp_encode_bad;
   logic rsp_desc_bad;
   logic rsp_k_bad;
   logic [STATUS_W-1:0] rsp_status;
@@ -94,6 +100,7 @@ module alf_sched_fetch
   logic [SLOT_ID_W-1:0] stage_slot;
   alf_sched_slot_t stage_info;
   alf_sched_desc_t stage_desc;
+  alf_sched_harq_t stage_harq;
 
   logic [SLOT_ID_W-1:0] pop_slot;
   logic [$bits(alf_sched_desc_t)-1:0] desc_rdata;
@@ -183,9 +190,17 @@ module alf_sched_fetch
     rsp_desc = alf_desc_t'(rd_rsp.data);
     rsp_reserved = (|rsp_desc.reserved_hi) || (|rsp_desc.reserved_0c) ||
         (|rsp_desc.reserved_0b) || (|rsp_desc.reserved_04) || rsp_desc.reserved_04b;
-    rsp_desc_bad = (rsp_desc.op != OP_DECODE) || rsp_reserved || (rsp_desc.max_iter == '0) ||
-        (rsp_desc.max_iter > ITER_W'(MAX_ITER)) || (rsp_desc.out_addr[5:0] != '0) ||
-        rsp_desc.harq_combine || rsp_desc.harq_store;
+    rsp_decode = (rsp_desc.op == OP_DECODE);
+    rsp_encode = (rsp_desc.op == OP_ENCODE);
+    rsp_decode_bad = (rsp_desc.max_iter == '0) || (rsp_desc.max_iter > ITER_W'(MAX_ITER)) ||
+        (rsp_desc.out_addr[5:0] != '0) ||
+        (rsp_desc.harq_combine && (rsp_desc.harq_src_addr[5:0] != '0)) ||
+        (rsp_desc.harq_store && (rsp_desc.harq_dst_addr[5:0] != '0)) ||
+        (rsp_desc.harq_combine && rsp_desc.harq_store &&
+         (rsp_desc.harq_src_addr == rsp_desc.harq_dst_addr));
+    rsp_encode_bad = rsp_desc.harq_combine || rsp_desc.harq_store;
+    rsp_desc_bad = !(rsp_decode || rsp_encode) || rsp_reserved ||
+        (rsp_decode && rsp_decode_bad) || (rsp_encode && rsp_encode_bad);
     rsp_k_bad = (rsp_desc.k[6:0] != '0) || (rsp_desc.k < DESC_K_W'(K_MIN)) ||
         (rsp_desc.k > K_MAX) || multiple_of_7(rsp_desc.k);
     if (rd_rsp.err) rsp_status = ST_BUS_ERROR;
@@ -201,6 +216,7 @@ module alf_sched_fetch
       stage_slot  <= '0;
       stage_info  <= '0;
       stage_desc  <= '0;
+      stage_harq  <= '0;
     end else begin
       stage_valid <= rsp_accept;
       if (rsp_accept) begin
@@ -212,8 +228,15 @@ module alf_sched_fetch
         stage_info.status <= rsp_status;
         if (rd_rsp.err) begin
           stage_desc <= '0;
+          stage_harq <= '0;
         end else begin
+          stage_harq.encode <= rsp_encode;
+          stage_harq.combine <= rsp_desc.harq_combine;
+          stage_harq.store <= rsp_desc.harq_store;
+          stage_harq.src <= rsp_desc.harq_src_addr[AXI_ADDR_W-1:HARQ_ADDR_LSB];
+          stage_harq.dst <= rsp_desc.harq_dst_addr[AXI_ADDR_W-1:HARQ_ADDR_LSB];
           stage_desc.tag <= rsp_desc.tag;
+          stage_desc.pset <= rsp_desc.pset;
           stage_desc.k <= rsp_desc.k;
           stage_desc.llr_scale <= rsp_desc.llr_scale;
           stage_desc.et_en <= rsp_desc.et_en;
@@ -261,7 +284,10 @@ module alf_sched_fetch
       slot_status <= '0;
       slot_bound <= '0;
       slot_index <= '0;
-      for (int s = 0; s < NUM_SLOTS; s++) slot_info[s] <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        slot_info[s] <= '0;
+        slot_harq[s] <= '0;
+      end
     end else begin
       // Allocate a slot at issue
       if (issue) begin
@@ -285,6 +311,7 @@ module alf_sched_fetch
         slot_info[stage_slot].k <= stage_info.k;
         slot_info[stage_slot].max_iter <= stage_info.max_iter;
         slot_info[stage_slot].status <= stage_info.status;
+        slot_harq[stage_slot] <= stage_harq;
       end
 
       // Hand the slot to the checker
@@ -328,6 +355,7 @@ module alf_sched_fetch
       head_status[q] = slot_status[{QUEUE_W'(q), disp_ptr[q]}];
       head_bound[q] = slot_bound[{QUEUE_W'(q), disp_ptr[q]}];
       head_index[q] = slot_index[{QUEUE_W'(q), disp_ptr[q]}];
+      head_harq[q] = slot_harq[{QUEUE_W'(q), disp_ptr[q]}];
       busy[q] = (alloc_count[q] != '0);
     end
   end

@@ -13,11 +13,14 @@ package alf_sched_pkg;
   localparam int BOUND_W = TIME_W + 4;
   localparam int STATUS_W = 8;
   localparam int DESC_K_W = 16;
+  localparam int HARQ_ADDR_LSB = 6;
+  localparam int HAZARD_DEPTH = 8;
   // verilator lint_on UNUSEDPARAM
 
   // Descriptor fields carried to dispatch
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
+    logic [PSET_W-1:0]     pset;
     logic [DESC_K_W-1:0]   k;
     logic [7:0]            llr_scale;
     logic                  et_en;
@@ -28,6 +31,15 @@ package alf_sched_pkg;
     logic [AXI_ADDR_W-1:0] harq_src_addr;
     logic [AXI_ADDR_W-1:0] harq_dst_addr;
   } alf_sched_desc_t;
+
+  // HARQ and operation fields of a waiting descriptor, seen by dispatch
+  typedef struct packed {
+    logic                                encode;
+    logic                                combine;
+    logic                                store;
+    logic [AXI_ADDR_W-1:HARQ_ADDR_LSB]   src;
+    logic [AXI_ADDR_W-1:HARQ_ADDR_LSB]   dst;
+  } alf_sched_harq_t;
 
   // Fetched descriptor summary for the checker
   typedef struct packed {
@@ -53,6 +65,7 @@ package alf_sched_pkg;
     logic [TAG_W-1:0]      tag;
     logic [DESC_K_W-1:0]   k;
     logic [RING_IDX_W-1:0] desc_index;
+    logic                  encode;
   } alf_sched_entry_t;
 
   // Reorder entry fields from the report
@@ -67,6 +80,7 @@ package alf_sched_pkg;
   typedef struct packed {
     logic [QUEUE_W-1:0]  qid;
     logic [ROB_W-1:0]    rob_idx;
+    logic                encode;
     logic [STATUS_W-1:0] status;
     logic [COUNT_W-1:0]  clip_count;
   } alf_sched_record_t;

@@ -106,7 +106,7 @@ module alf_top
   localparam int NUM_ENGINES = int'(CFG.num_engines);
   localparam int NUM_LANES = int'(CFG.num_lanes);
   localparam int ROW_W = $clog2(CFG.k_max / (2 * CFG.num_lanes));
-  localparam int NUM_REP = NUM_ENGINES + 1;
+  localparam int NUM_REP = NUM_ENGINES + 3;
   localparam int NUM_RD = 2;
   localparam int NUM_WR = NUM_ENGINES + 2;
 
@@ -128,10 +128,6 @@ module alf_top
   logic                           cpl_event_valid;
   alf_cpl_event_t                 cpl_event;
   logic                           drop_event;
-  logic           [         31:0] drop_count;
-  logic                           drop_clear;
-  logic           [NUM_QUEUES-1:0][3:0][31:0] q_counters;
-  logic           [NUM_QUEUES-1:0][3:0] q_counter_clear;
 
   // Memory clients
   logic         [NUM_RD-1:0] rd_req_valid;
@@ -154,6 +150,10 @@ module alf_top
   logic                       job_valid;
   logic                       job_ready;
   alf_job_t                   job;
+  logic                       enc_job_valid;
+  logic                       enc_job_ready;
+  alf_job_t                   enc_job;
+  logic                       enc_drop_event;
   logic         [NUM_REP-1:0] rep_valid;
   logic         [NUM_REP-1:0] rep_ready;
   alf_report_t                rep          [NUM_REP];
@@ -213,24 +213,9 @@ module alf_top
       .epoch          (epoch),
       .cpl_event_valid(cpl_event_valid),
       .cpl_event      (cpl_event),
-      .drop_count     (drop_count),
-      .drop_clear     (drop_clear),
-      .q_counters     (q_counters),
-      .q_counter_clear(q_counter_clear),
+      .llr_drop_event (drop_event),
+      .bit_drop_event (enc_drop_event),
       .irq            (irq)
-  );
-
-  // Statistics
-  alf_stats u_stats (
-      .clk            (clk),
-      .rst_n          (rst_n_sync),
-      .cpl_event_valid(cpl_event_valid),
-      .cpl_event      (cpl_event),
-      .drop_event     (drop_event),
-      .drop_clear     (drop_clear),
-      .q_counter_clear(q_counter_clear),
-      .drop_count     (drop_count),
-      .q_counters     (q_counters)
   );
 
   // Scheduler and checker
@@ -264,6 +249,9 @@ module alf_top
       .job_valid      (job_valid),
       .job_ready      (job_ready),
       .job            (job),
+      .enc_job_valid  (enc_job_valid),
+      .enc_job_ready  (enc_job_ready),
+      .enc_job        (enc_job),
       .rep_valid      (rep_valid),
       .rep_ready      (rep_ready),
       .rep            (rep),
@@ -456,6 +444,17 @@ module alf_top
         .rep         (rep[1+e])
     );
   end
+
+  // HARQ and encoder reporters, idle until those units are connected
+  assign rep_valid[NUM_ENGINES+1] = 1'b0;
+  assign rep[NUM_ENGINES+1] = '0;
+  assign rep_valid[NUM_ENGINES+2] = 1'b0;
+  assign rep[NUM_ENGINES+2] = '0;
+  assign enc_job_ready = 1'b0;
+  assign enc_drop_event = 1'b0;
+
+  logic idle_unused;
+  assign idle_unused = ^{enc_job_valid, enc_job, rep_ready[NUM_ENGINES+2:NUM_ENGINES+1]};
 
   logic bit_sink_ready;
 
