@@ -8,7 +8,11 @@ module tb_sched;
   localparam alf_cfg_t CFG = (CFG_SEL == 0) ? ALF_CFG_SHIP : ALF_CFG_SMALL;
   localparam int NUM_ENGINES = int'(CFG.num_engines);
   localparam int NUM_LANES = int'(CFG.num_lanes);
-  localparam int NUM_REP = NUM_ENGINES + 1;
+  localparam int NUM_REP = NUM_ENGINES + 3;
+  localparam int HARQ_REP = NUM_ENGINES + 1;
+  localparam int ENC_REP = NUM_ENGINES + 2;
+  localparam int HAZARD_ENTRIES = 8;
+  localparam logic [63:0] HARQ_REGION = 64'h0000_0004_0000_0000;
   localparam int READ_LATENCY = 200;
   localparam int DRAIN_LIMIT = 400000;
   localparam logic [511:0] POISON = {8{64'hDEAD_BEEF_0BAD_F00D}};
@@ -39,6 +43,7 @@ module tb_sched;
     alf_pset_t set_copy;
     int check;
     int input_fail;
+    int harq_fail;
     logic collide;
     logic crc_pass;
     int used_iter;
@@ -46,6 +51,10 @@ module tb_sched;
     int nonzero;
     int input_time;
     logic dispatched;
+    longint shown_at;
+    longint reported_at;
+    longint done_at;
+    longint started_at;
     int engine;
     int rob_idx;
     logic write_error;
@@ -75,6 +84,7 @@ module tb_sched;
       j.reserved_bit = -1;
       j.read_error = 1'b0;
       j.input_fail = 0;
+      j.harq_fail = 0;
       j.collide = 1'b0;
       j.crc_pass = 1'($urandom_range(0, 3) != 0);
       j.used_iter = $urandom_range(1, (max_iter >= 1 && max_iter <= 16) ? max_iter : 1);
@@ -82,8 +92,48 @@ module tb_sched;
       j.nonzero = $urandom_range(0, 65535);
       j.input_time = 10 + k / 64 + $urandom_range(0, 40);
       j.dispatched = 1'b0;
+      j.shown_at = -1;
+      j.reported_at = -1;
+      j.done_at = -1;
+      j.started_at = -1;
       j.write_error = 1'b0;
       return j;
+    endfunction
+
+    // A good encode job; the decode-only fields hold values that must be ignored
+    static function Job create_encode(int queue_id, int k, int pset, int rate);
+      Job j;
+      j = create(queue_id, k, 1, pset, rate);
+      j.op = 2;
+      j.max_iter = $urandom_range(0, 31);
+      j.out_addr = {$urandom, $urandom};
+      j.harq_src = {$urandom, $urandom};
+      j.harq_dst = {$urandom, $urandom};
+      j.input_time = 10 + k / 512 + $urandom_range(0, 40);
+      return j;
+    endfunction
+
+    // HARQ buffers come from a small pool so that jobs meet on them
+    static function logic [63:0] harq_buffer(int index);
+      return HARQ_REGION + 64'(index) * 64'h8000;
+    endfunction
+
+    static function void add_harq(Job j, int pool);
+      case ($urandom_range(0, 2))
+        0: j.harq_combine = 1'b1;
+        1: j.harq_store = 1'b1;
+        default: begin
+          j.harq_combine = 1'b1;
+          j.harq_store = 1'b1;
+        end
+      endcase
+      j.harq_src = harq_buffer($urandom_range(0, pool - 1));
+      j.harq_dst = harq_buffer($urandom_range(0, pool - 1));
+      if (j.harq_combine && j.harq_store && j.harq_src == j.harq_dst) j.harq_dst += 64'h40000;
+    endfunction
+
+    function logic is_encode();
+      return op == 2 && !read_error;
     endfunction
 
     // A descriptor of either kind
@@ -108,11 +158,18 @@ module tb_sched;
           ) == 0) ? 2 : $urandom_range(
               0, 1)
       );
+      if ($urandom_range(0, 4) == 0) begin
+        j.op = 2;
+        j.max_iter = $urandom_range(0, 31);
+        j.out_addr = {$urandom, $urandom};
+      end else if ($urandom_range(0, 3) == 0) begin
+        add_harq(j, 6);
+      end
       if ($urandom_range(0, 99) < bad_percent) begin
         case ($urandom_range(
-            0, 9
+            0, 12
         ))
-          0: j.op = $urandom_range(0, 1) ? 2 : 0;
+          0: j.op = $urandom_range(0, 1) ? 3 : 0;
           1: j.reserved_bit = $urandom_range(320, 511);
           2: j.max_iter = $urandom_range(0, 1) ? 0 : $urandom_range(17, 31);
           3: j.k = 16'($urandom_range(1, 70) * 128 + $urandom_range(0, 1) * 64);
@@ -121,11 +178,30 @@ module tb_sched;
           6: j.rate = $urandom_range(3, 6);
           7: j.read_error = 1'b1;
           8: j.out_addr[5:0] = 6'($urandom_range(1, 63));
-          default: j.harq_store = 1'b1;
+          9: begin
+            j.harq_combine = 1'b1;
+            j.harq_src[5:0] = 6'($urandom_range(1, 63));
+          end
+          10: begin
+            j.harq_store = 1'b1;
+            j.harq_dst[5:0] = 6'($urandom_range(1, 63));
+          end
+          11: begin
+            j.harq_combine = 1'b1;
+            j.harq_store = 1'b1;
+            j.harq_dst = j.harq_src;
+          end
+          default: begin
+            j.op = 2;
+            if ($urandom_range(0, 1)) j.harq_combine = 1'b1;
+            else j.harq_store = 1'b1;
+          end
         endcase
       end
       if ($urandom_range(0, 99) < fail_percent) begin
         if ($urandom_range(0, 3) == 0) j.collide = 1'b1;
+        else if (j.op == 1 && (j.harq_combine || j.harq_store) && $urandom_range(0, 1))
+          j.harq_fail = $urandom_range(0, 2) ? 10 : 12;
         else j.input_fail = $urandom_range(6, 9);
       end
       return j;
@@ -152,9 +228,12 @@ module tb_sched;
       int period;
       logic [36:0] entry;
       if (read_error) return 12;
-      if (op != 1 || reserved_bit >= 0 || max_iter < 1 || max_iter > 16 || out_addr[5:0] != 0 ||
-          harq_combine || harq_store)
+      if ((op != 1 && op != 2) || reserved_bit >= 0) return 3;
+      if (op == 1 && (max_iter < 1 || max_iter > 16 || out_addr[5:0] != 0 ||
+                      (harq_combine && harq_src[5:0] != 0) || (harq_store && harq_dst[5:0] != 0) ||
+                      (harq_combine && harq_store && harq_src == harq_dst)))
         return 3;
+      if (op == 2 && (harq_combine || harq_store)) return 3;
       if (k % 128 != 0 || k < 128 || int'(k) > k_max || k % 7 == 0) return 5;
       if (!set_copy.valid) return 4;
       entry = set_copy.rates[rate];
@@ -189,7 +268,9 @@ module tb_sched;
     function void settle(int k_max);
       check = expected_check(k_max);
       if (check != 0) final_status = check;
+      else if (op == 1 && harq_fail != 0) final_status = harq_fail;
       else if (input_fail != 0) final_status = input_fail;
+      else if (op == 2) final_status = collide ? 11 : 0;
       else if (collide) final_status = 11;
       else if (set_copy.crc_len == 0) final_status = 2;
       else if (crc_pass) final_status = 0;
@@ -221,7 +302,7 @@ module tb_sched;
     function logic [511:0] record_beat();
       logic [511:0] beat;
       logic decoded;
-      decoded = is_decoded(final_status);
+      decoded = is_decoded(final_status) && !is_encode();
       beat = '0;
       beat[31:0] = read_error ? 32'd0 : tag;
       beat[39:32] = 8'(final_status);
@@ -265,6 +346,9 @@ module tb_sched;
   logic job_valid;
   logic job_ready;
   alf_job_t job;
+  logic enc_job_valid;
+  logic enc_job_ready;
+  alf_job_t enc_job;
   logic [NUM_REP-1:0] rep_valid;
   logic [NUM_REP-1:0] rep_ready;
   alf_report_t rep[NUM_REP];
@@ -302,6 +386,9 @@ module tb_sched;
       .job_valid      (job_valid),
       .job_ready      (job_ready),
       .job            (job),
+      .enc_job_valid  (enc_job_valid),
+      .enc_job_ready  (enc_job_ready),
+      .enc_job        (enc_job),
       .rep_valid      (rep_valid),
       .rep_ready      (rep_ready),
       .rep            (rep),
@@ -317,6 +404,11 @@ module tb_sched;
   int failed;
   logic [NUM_QUEUES-1:0] hold_consume;
   logic hold_jobs;
+  logic hold_enc;
+  logic hold_packers;
+  int harq_report_delay;
+  int harq_report_min;
+  int enc_buffers;
   int write_delay_max;
   int write_error_rate;
   logic record_order;
@@ -361,7 +453,18 @@ module tb_sched;
   } timed_job_t;
 
   timed_job_t input_list[$];
+  timed_job_t harq_list[$];
+  timed_job_t enc_list[$];
+  timed_job_t enc_out_list[$];
+  Job stores_in_flight[$];
   longint input_free_at;
+  logic job_shown;
+  logic enc_shown;
+  logic enc_ready_d1;
+  logic enc_ready_d2;
+  int enc_free;
+  int enc_order[$];
+  Job shown_order[$];
   alf_report_t report_list[NUM_REP][$];
   Job ready_list[NUM_ENGINES][$];
   Job not_started[NUM_ENGINES][$];
@@ -391,7 +494,8 @@ module tb_sched;
     windows = k / 32;
     if (windows > NUM_LANES) windows = NUM_LANES;
     steps = k / (2 * windows);
-    return 2 * iterations * (steps + 16) + 40;
+    // Half-iteration allowance of the decode bound, as the specification names it in alf_pkg
+    return 2 * iterations * (steps + HALF_LAT) + 40;
   endfunction
 
   // Queue a descriptor for the host to write
@@ -427,13 +531,21 @@ module tb_sched;
     end
   end
 
-  // Deepest reorder occupancy, read from inside the block
+  // Descriptors read and not yet published, seen at the ring indices. A full reorder buffer
+  // and a full prefetch buffer together hold exactly ROB_DEPTH + PREFETCH_DEPTH.
   int most_in_flight[NUM_QUEUES];
   always @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (!rst_n) most_in_flight[q] <= 0;
-      else if (int'(dut.u_cpl.inflight[q]) > most_in_flight[q])
-        most_in_flight[q] <= int'(dut.u_cpl.inflight[q]);
+      if (!rst_n) begin
+        most_in_flight[q] <= 0;
+      end else begin
+        int size;
+        int held;
+        size = ring_size(qcfg[q].dq_log2);
+        held = (int'(qsts[q].dq_cons) - int'(qsts[q].cq_prod) + size) % size;
+        if (qcfg[q].dq_log2 == qcfg[q].cq_log2 && held > most_in_flight[q])
+          most_in_flight[q] <= held;
+      end
     end
   end
 
@@ -447,7 +559,7 @@ module tb_sched;
   always @(posedge clk) begin
     if (!rst_n) begin
       if (rd_req_valid || rd_rsp_ready || wr_req_valid || wr_dat_valid || wr_rsp_ready ||
-          job_valid || (|rep_ready) || cpl_event_valid)
+          job_valid || enc_job_valid || (|rep_ready) || cpl_event_valid)
         fail("a valid or ready output is high in reset");
     end
   end
@@ -622,25 +734,64 @@ module tb_sched;
         int clip;
         j = event_list[q].pop_front();
         status = j.write_error ? ST_BUS_ERROR : j.final_status;
-        clip = (j.write_error || !Job::is_decoded(j.final_status)) ? 0 : j.clip;
-        if (int'(cpl_event.status) != status || int'(cpl_event.clip_count) != clip)
+        clip = (j.write_error || !Job::is_decoded(j.final_status) || j.is_encode()) ? 0 : j.clip;
+        if (int'(cpl_event.status) != status || int'(cpl_event.clip_count) != clip ||
+            cpl_event.encode != (j.op == 2 && !j.read_error))
           fail($sformatf(
-               "queue %0d event status %0d clip %0d, expected %0d and %0d",
+               "queue %0d event status %0d clip %0d encode %0d, expected %0d, %0d and %0d",
                q,
                cpl_event.status,
                cpl_event.clip_count,
+               cpl_event.encode,
                status,
-               clip
+               clip,
+               j.op == 2 && !j.read_error
                ));
       end
     end
   end
 
-  // Rate recovery accepts jobs and fails some inputs
+  // HARQ rule, checked when a decode job first shows on the job port
+  function automatic void check_hazard(Job b);
+    int stores;
+    stores = 0;
+    foreach (stores_in_flight[n]) begin
+      Job a;
+      a = stores_in_flight[n];
+      stores++;
+      if (b.harq_combine && a.harq_dst == b.harq_src)
+        fail($sformatf("tag %h combines from %h while tag %h stores there", b.tag, b.harq_src, a.tag));
+      if (b.harq_store && a.harq_dst == b.harq_dst)
+        fail($sformatf("tag %h stores to %h while tag %h stores there", b.tag, b.harq_dst, a.tag));
+    end
+    if (b.harq_store) begin
+      if (stores >= HAZARD_ENTRIES)
+        fail($sformatf("tag %h stores with %0d stores in flight", b.tag, stores));
+      stores_in_flight.push_back(b);
+    end
+  endfunction
+
+  // A STORE job leaves the in-flight set when its report is taken
+  function automatic void report_taken(alf_report_t r);
+    foreach (stores_in_flight[n]) begin
+      if (stores_in_flight[n].queue == int'(r.qid) &&
+          stores_in_flight[n].rob_idx == int'(r.rob_idx)) begin
+        stores_in_flight[n].reported_at = cycle;
+        stores_in_flight.delete(n);
+        break;
+      end
+    end
+  endfunction
+
+  // Rate recovery accepts jobs and fails some inputs, and the HARQ combiner fails some headers
   always @(posedge clk) begin
     if (!rst_n) begin
       job_ready <= 1'b0;
       input_list.delete();
+      harq_list.delete();
+      stores_in_flight.delete();
+      shown_order.delete();
+      job_shown = 1'b0;
       input_free_at <= 0;
       for (int e = 0; e < NUM_ENGINES; e++) begin
         ready_list[e].delete();
@@ -649,6 +800,18 @@ module tb_sched;
       end
     end else begin
       job_ready <= !hold_jobs && ($urandom_range(0, 4) != 0);
+      if (job_valid && !job_shown) begin
+        job_shown = 1'b1;
+        if (jobs_by_tag.exists(job.tag)) begin
+          Job b;
+          b = jobs_by_tag[job.tag];
+          b.shown_at = cycle;
+          b.rob_idx = int'(job.rob_idx);
+          check_hazard(b);
+          shown_order.push_back(b);
+        end
+      end
+      if (job_valid && job_ready) job_shown = 1'b0;
       if (job_valid && job_ready) begin
         Job j;
         if (!jobs_by_tag.exists(job.tag)) begin
@@ -660,14 +823,15 @@ module tb_sched;
           e = int'(job.engine);
           if (j.check != ST_OK)
             fail($sformatf("descriptor tag %h with status %0d dispatched", j.tag, j.check));
+          if (j.op != 1) fail($sformatf("encode tag %h on the decode job port", j.tag));
           if (j.dispatched) fail($sformatf("tag %h dispatched twice", j.tag));
-          if (record_order) job_order.push_back(int'(job.qid));
           if (int'(job.qid) == disabled_queue && cycle > disabled_since + 4)
             fail($sformatf("queue %0d dispatched while disabled", disabled_queue));
           if (int'(job.qid) != j.queue || int'(job.desc_index) != j.desc_index ||
               job.k != K_W'(j.k) || int'(job.max_iter) != j.max_iter || job.et_en != j.et_en ||
               job.llr_scale != j.llr_scale || job.out_addr != j.out_addr ||
-              job.harq_combine || job.harq_store || job.harq_src_addr != j.harq_src ||
+              int'(job.pset) != j.pset || job.harq_combine != j.harq_combine ||
+              job.harq_store != j.harq_store || job.harq_src_addr != j.harq_src ||
               job.harq_dst_addr != j.harq_dst || job.clip_count != 0 || job.nonzero_count != 0)
             fail($sformatf("job fields of tag %h differ from the descriptor", j.tag));
           if (job.rate != alf_rate_t'(j.set_copy.rates[j.rate]) || job.p != j.set_copy.p ||
@@ -697,15 +861,39 @@ module tb_sched;
                      ));
             end
             assigned[e] = assigned[e] + 1;
-            not_started[e].push_back(j);
+            // A job that fails its HARQ header never starts, so the engine model skips it
+            if (j.harq_fail == 0) not_started[e].push_back(j);
           end
           j.dispatched = 1'b1;
           j.engine = e;
           j.rob_idx = int'(job.rob_idx);
-          if (input_free_at < cycle) input_free_at = cycle;
-          input_free_at = input_free_at + j.input_time;
-          input_list.push_back('{j: j, due: input_free_at});
+          if (record_order) job_order.push_back(int'(job.qid));
+          if (j.harq_fail != 0) begin
+            harq_list.push_back('{j: j, due: cycle + 1 + harq_report_min +
+                                       $urandom_range(0, harq_report_delay)});
+          end else begin
+            if (input_free_at < cycle) input_free_at = cycle;
+            input_free_at = input_free_at + j.input_time;
+            input_list.push_back('{j: j, due: input_free_at});
+          end
         end
+      end
+
+      // Header failures overtake older jobs that still wait for input
+      if (harq_list.size() > 0 && harq_list[0].due <= cycle) begin
+        Job j;
+        alf_report_t r;
+        j = harq_list.pop_front().j;
+        j.reported_at = cycle;
+        r = '0;
+        r.qid = QUEUE_W'(j.queue);
+        r.rob_idx = ROB_W'(j.rob_idx);
+        r.engine = 2'(j.engine);
+        r.engine_valid = 1'b1;
+        r.status = 8'(j.harq_fail);
+        r.iterations = 5'($urandom_range(0, 31));
+        r.clip_count = 16'($urandom);
+        report_list[HARQ_REP].push_back(r);
       end
 
       // Finish inputs in dispatch order
@@ -731,6 +919,83 @@ module tb_sched;
     end
   end
 
+  // Encoder takes a job while it has a free input buffer and reports in order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_job_ready <= 1'b0;
+      enc_list.delete();
+      enc_out_list.delete();
+      enc_free = enc_buffers;
+      enc_shown = 1'b0;
+      enc_ready_d1 <= 1'b0;
+      enc_ready_d2 <= 1'b0;
+    end else begin
+      enc_ready_d1 <= enc_job_ready;
+      enc_ready_d2 <= enc_ready_d1;
+      if (enc_job_valid && !enc_shown) begin
+        enc_shown = 1'b1;
+        if (!enc_ready_d2) fail("encode job dispatched while the encoder had no free buffer");
+        if (jobs_by_tag.exists(enc_job.tag)) begin
+          jobs_by_tag[enc_job.tag].shown_at = cycle;
+          shown_order.push_back(jobs_by_tag[enc_job.tag]);
+        end
+      end
+      if (enc_job_valid && enc_job_ready) begin
+        enc_shown = 1'b0;
+        if (!jobs_by_tag.exists(enc_job.tag)) begin
+          fail($sformatf("encode job with unknown tag %h", enc_job.tag));
+        end else begin
+          Job j;
+          j = jobs_by_tag[enc_job.tag];
+          if (j.check != ST_OK || j.op != 2)
+            fail($sformatf("descriptor tag %h (op %0d, status %0d) on the encode port", j.tag, j.op,
+                           j.check));
+          if (j.dispatched) fail($sformatf("tag %h dispatched twice", j.tag));
+          if (int'(enc_job.qid) != j.queue || int'(enc_job.desc_index) != j.desc_index ||
+              enc_job.engine != 0 || enc_job.k != K_W'(j.k) || int'(enc_job.pset) != j.pset ||
+              int'(enc_job.max_iter) != j.max_iter || enc_job.et_en != j.et_en ||
+              enc_job.llr_scale != j.llr_scale || enc_job.out_addr != j.out_addr ||
+              enc_job.harq_combine || enc_job.harq_store || enc_job.harq_src_addr != j.harq_src ||
+              enc_job.harq_dst_addr != j.harq_dst || enc_job.clip_count != 0 ||
+              enc_job.nonzero_count != 0)
+            fail($sformatf("encode job fields of tag %h differ from the descriptor", j.tag));
+          if (enc_job.rate != alf_rate_t'(j.set_copy.rates[j.rate]) || enc_job.p != j.set_copy.p ||
+              enc_job.s != j.set_copy.s || enc_job.crc_poly != j.set_copy.crc_poly ||
+              enc_job.crc_len != j.set_copy.crc_len || enc_job.ext_scale != j.set_copy.ext_scale)
+            fail($sformatf("encode job set fields of tag %h differ from the set", j.tag));
+          if (enc_free <= 0) fail("encode job taken with no free buffer");
+          enc_free--;
+          j.dispatched = 1'b1;
+          j.rob_idx = int'(enc_job.rob_idx);
+          if (record_order) enc_order.push_back(int'(enc_job.qid));
+          enc_list.push_back('{j: j, due: cycle + j.input_time});
+        end
+      end
+
+      // Free the input buffer when the block is read, report after the coded beats
+      if (enc_list.size() > 0 && enc_list[0].due <= cycle) begin
+        Job j;
+        j = enc_list.pop_front().j;
+        enc_free++;
+        enc_out_list.push_back('{j: j, due: cycle + $urandom_range(5, 80)});
+      end
+      if (enc_out_list.size() > 0 && enc_out_list[0].due <= cycle) begin
+        Job j;
+        alf_report_t r;
+        j = enc_out_list.pop_front().j;
+        r = '0;
+        r.qid = QUEUE_W'(j.queue);
+        r.rob_idx = ROB_W'(j.rob_idx);
+        r.status = 8'(j.final_status);
+        r.iterations = 5'($urandom_range(0, 31));
+        r.clip_count = 16'($urandom);
+        r.nonzero_count = 16'($urandom);
+        report_list[ENC_REP].push_back(r);
+      end
+      enc_job_ready <= !hold_enc && (enc_free > 0);
+    end
+  end
+
   // Engines decode in load order
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     always @(posedge clk) begin
@@ -749,6 +1014,7 @@ module tb_sched;
           if (eng_remaining[e] != 0) eng_remaining[e] <= eng_remaining[e] - 1;
           if (engine_left[e] == 0) begin
             eng_done[e] <= 1'b1;
+            engine_job[e].done_at = cycle;
             eng_remaining[e] <= '0;
             engine_busy[e] = 1'b0;
             assigned[e] = assigned[e] - 1;
@@ -768,6 +1034,7 @@ module tb_sched;
           end
           bound = decode_time(int'(j.k), j.max_iter);
           engine_job[e] = j;
+          j.started_at = cycle;
           engine_busy[e] = 1'b1;
           engine_left[e] = j.collide ? 30 : decode_time(int'(j.k), j.used_iter);
           if (engine_left[e] > bound) engine_left[e] = bound;
@@ -776,7 +1043,7 @@ module tb_sched;
         end
 
         // Packer reports after its writes
-        if (packer_list[e].size() > 0 && packer_list[e][0].due <= cycle) begin
+        if (packer_list[e].size() > 0 && packer_list[e][0].due <= cycle && !hold_packers) begin
           Job j;
           alf_report_t r;
           j = packer_list[e].pop_front().j;
@@ -803,6 +1070,7 @@ module tb_sched;
         rep[r] <= '0;
         report_list[r].delete();
       end else begin
+        if (rep_valid[r] && rep_ready[r]) report_taken(rep[r]);
         if (rep_valid[r] && rep_ready[r] && rep[r].engine_valid) begin
           int e;
           e = int'(rep[r].engine);
@@ -849,6 +1117,12 @@ module tb_sched;
     memory.delete();
     hold_consume = '0;
     hold_jobs = 1'b0;
+    hold_enc = 1'b0;
+    hold_packers = 1'b0;
+    harq_report_delay = 8;
+    harq_report_min = 0;
+    enc_buffers = 2;
+    enc_order.delete();
     write_delay_max = 20;
     write_error_rate = 0;
     record_order = 1'b0;
@@ -1002,8 +1276,75 @@ module tb_sched;
     j = Job::create(1, 1024, 4, 0, 0);
     j.harq_store = 1'b1;
     post(j);
+    // HARQ field checks
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_combine = 1'b1;
+    j.harq_src[5:0] = 6'h01;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_store = 1'b1;
+    j.harq_dst[5:0] = 6'h3F;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_combine = 1'b1;
+    j.harq_store = 1'b1;
+    j.harq_dst = j.harq_src;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_combine = 1'b1;
+    j.harq_store = 1'b1;
+    j.harq_dst = j.harq_src ^ 64'h8000_0000_0000_0000;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_combine = 1'b1;
+    j.harq_dst[5:0] = 6'h21;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_store = 1'b1;
+    j.harq_src[5:0] = 6'h02;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_dst[5:0] = 6'h04;
+    j.harq_src[5:0] = 6'h08;
+    post(j);
+    // Encode field checks
+    j = Job::create_encode(1, 1024, 0, 0);
+    j.harq_combine = 1'b1;
+    post(j);
+    j = Job::create_encode(1, 1024, 0, 0);
+    j.harq_store = 1'b1;
+    post(j);
+    j = Job::create_encode(1, 1024, 0, 0);
+    j.max_iter = 0;
+    j.out_addr[5:0] = 6'h11;
+    j.harq_src[5:0] = 6'h11;
+    j.et_en = 1'b1;
+    post(j);
+    j = Job::create_encode(1, 1024, 0, 0);
+    j.max_iter = 31;
+    post(j);
+    j = Job::create_encode(1, 1024, 0, 0);
+    j.reserved_bit = 60;
+    post(j);
+    j = Job::create_encode(1, 1024, 0, 0);
+    j.reserved_bit = 400;
+    post(j);
+    post(Job::create_encode(1, 896, 0, 0));
+    post(Job::create_encode(1, 8320, 0, 0));
+    post(Job::create_encode(1, 1024, 2, 0));
+    post(Job::create_encode(1, 1024, 0, 3));
+    post(Job::create_encode(1, 1024, 6, 0));
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.op = 3;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.op = 15;
+    post(j);
     // DESC_INVALID ahead of K_INVALID
     j = Job::create(1, 100, 0, 2, 0);
+    post(j);
+    j = Job::create_encode(1, 100, 2, 0);
+    j.harq_store = 1'b1;
     post(j);
     // K checks
     post(Job::create(1, 0, 4, 0, 0));
@@ -1071,9 +1412,12 @@ module tb_sched;
     end
     drain("reorder buffer");
     // A single engine holds the short jobs behind the long one, so only wider builds fill it
-    if (NUM_ENGINES > 1 && most_in_flight[0] != ROB_DEPTH)
+    if (NUM_ENGINES > 1 && most_in_flight[0] != ROB_DEPTH + PREFETCH_DEPTH)
       fail($sformatf(
-           "queue 0 never filled its reorder buffer (%0d entries at most)", most_in_flight[0]));
+           "queue 0 held %0d descriptors at most, expected a full reorder and prefetch buffer",
+           most_in_flight[0]));
+    if (most_in_flight[0] > ROB_DEPTH + PREFETCH_DEPTH)
+      fail($sformatf("queue 0 held %0d descriptors", most_in_flight[0]));
     finish_case("one long job then 40 short and malformed jobs", start_errors);
   endtask
 
@@ -1116,6 +1460,208 @@ module tb_sched;
     if (job_order.size() != 2 * NUM_QUEUES)
       fail($sformatf("%0d jobs dispatched, expected %0d", job_order.size(), 2 * NUM_QUEUES));
     finish_case("priority between queues", start_errors);
+  endtask
+
+  // Encode jobs alone leave in strict priority once the encoder takes them
+  task automatic case_encode_priority();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: encode jobs in priority order", cycle);
+    reset_all();
+    hold_enc = 1'b1;
+    record_order = 1'b1;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      post(Job::create_encode(q, 1024, 0, 0));
+      post(Job::create_encode(q, 2048, 1, 1));
+    end
+    repeat (1500) @(posedge clk);
+    if (enc_order.size() != 0) fail("encode job dispatched while the encoder had no free buffer");
+    hold_enc = 1'b0;
+    drain("encode priority");
+    if (enc_order.size() != 2 * NUM_QUEUES)
+      fail($sformatf("%0d encode jobs dispatched, expected %0d", enc_order.size(), 2 * NUM_QUEUES));
+    for (int n = 1; n < enc_order.size(); n++) begin
+      if (enc_order[n] < enc_order[n-1])
+        fail($sformatf(
+             "encode job %0d came from queue %0d after queue %0d", n, enc_order[n], enc_order[n-1]));
+    end
+    finish_case("encode jobs in priority order", start_errors);
+  endtask
+
+  // Ring order across both job ports, and a waiting encode head holds back its own queue only
+  task automatic case_mixed_order();
+    int start_errors;
+    Job held_decode;
+    Job other_queue;
+    start_errors = errors;
+    $display("[%0d] case: encode and decode jobs in ring order", cycle);
+    reset_all();
+    hold_enc = 1'b1;
+    post(Job::create_encode(0, 512, 0, 1));
+    held_decode = Job::create(0, 512, 2, 0, 0);
+    post(held_decode);
+    other_queue = Job::create(1, 512, 2, 0, 0);
+    post(other_queue);
+    repeat (1500) @(posedge clk);
+    if (held_decode.shown_at >= 0) fail("decode job overtook the encode job ahead of it");
+    if (other_queue.shown_at < 0) fail("a lower queue waited for another queue's encode job");
+    hold_enc = 1'b0;
+    enc_buffers = 1;
+    for (int n = 0; n < 12; n++) begin
+      post(n % 2 == 0 ? Job::create_encode(0, 256, 0, 0) : Job::create(0, 256, 2, 0, 1));
+      post(n % 3 == 0 ? Job::create(1, 128, 1, 1, 0) : Job::create_encode(1, 128, 1, 2));
+      post(n < 6 ? Job::create_encode(2, 1024, 0, 0) : Job::create(2, 1024, 1, 0, 0));
+    end
+    drain("mixed order");
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int last;
+      last = -1;
+      foreach (shown_order[n]) begin
+        if (shown_order[n].queue == q) begin
+          if (shown_order[n].desc_index <= last)
+            fail($sformatf("queue %0d slot %0d shown after slot %0d", q, shown_order[n].desc_index,
+                           last));
+          last = shown_order[n].desc_index;
+        end
+      end
+    end
+    finish_case("encode and decode jobs in ring order", start_errors);
+  endtask
+
+  // A HARQ job waits for the STORE job that owns its buffer
+  task automatic case_hazard();
+    int start_errors;
+    Job store_x;
+    Job combine_x;
+    Job behind;
+    Job free_queue;
+    Job combine_y;
+    Job stores[$];
+    Job ninth_behind;
+    Job other;
+    int shown;
+    start_errors = errors;
+    $display("[%0d] case: HARQ buffers in flight", cycle);
+    reset_all();
+    lead_time <= 16'hFFFF;
+    hold_packers = 1'b1;
+    store_x = Job::create(0, 256, 2, 0, 0);
+    store_x.harq_store = 1'b1;
+    store_x.harq_dst = Job::harq_buffer(1);
+    post(store_x);
+    repeat (600) @(posedge clk);
+    combine_x = Job::create(1, 256, 2, 0, 0);
+    combine_x.harq_combine = 1'b1;
+    combine_x.harq_src = Job::harq_buffer(1);
+    post(combine_x);
+    behind = Job::create(1, 256, 2, 0, 0);
+    post(behind);
+    free_queue = Job::create(2, 256, 2, 0, 0);
+    post(free_queue);
+    combine_y = Job::create(3, 256, 2, 0, 0);
+    combine_y.harq_combine = 1'b1;
+    combine_y.harq_store = 1'b1;
+    combine_y.harq_src = Job::harq_buffer(2);
+    combine_y.harq_dst = Job::harq_buffer(3);
+    post(combine_y);
+    repeat (3000) @(posedge clk);
+    if (store_x.shown_at < 0) fail("the STORE job was not dispatched");
+    if (combine_x.shown_at >= 0) fail("combining job dispatched onto a buffer being stored");
+    if (behind.shown_at >= 0) fail("job behind a waiting HARQ job overtook it");
+    if (free_queue.shown_at < 0 || combine_y.shown_at < 0)
+      fail("jobs of other queues waited for a HARQ job of another queue");
+    hold_packers = 1'b0;
+    drain("hazard wait");
+    if (combine_x.shown_at <= store_x.reported_at)
+      fail("combining job shown before the STORE job reported");
+
+    // Fill the table with stores to different buffers, then one more
+    $display("[%0d] case: HARQ table full", cycle);
+    hold_packers = 1'b1;
+    for (int n = 0; n <= HAZARD_ENTRIES; n++) begin
+      Job j;
+      j = Job::create(2, 128, 1, 0, 0);
+      j.harq_store = 1'b1;
+      j.harq_dst = Job::harq_buffer(10 + n);
+      stores.push_back(j);
+      post(j);
+    end
+    ninth_behind = Job::create(2, 128, 1, 0, 0);
+    post(ninth_behind);
+    other = Job::create(3, 128, 1, 0, 0);
+    post(other);
+    repeat (4000) @(posedge clk);
+    shown = 0;
+    foreach (stores[n]) if (stores[n].shown_at >= 0) shown++;
+    if (shown != HAZARD_ENTRIES)
+      fail($sformatf("%0d STORE jobs in flight, expected %0d", shown, HAZARD_ENTRIES));
+    if (ninth_behind.shown_at >= 0) fail("job behind a waiting STORE job overtook it");
+    if (other.shown_at < 0) fail("another queue waited for a full HARQ table");
+
+    // Two stores to one buffer on one queue
+    hold_packers = 1'b0;
+    repeat (2) begin
+      Job j;
+      j = Job::create(0, 128, 1, 0, 0);
+      j.harq_store = 1'b1;
+      j.harq_combine = 1'b1;
+      j.harq_src = Job::harq_buffer(4);
+      j.harq_dst = Job::harq_buffer(5);
+      post(j);
+    end
+    drain("hazard table");
+    finish_case("HARQ buffers in flight", start_errors);
+  endtask
+
+  // A header failure releases its own engine entry, in either order with the next start
+  task automatic case_engine_release();
+    int start_errors;
+    Job first;
+    Job failing;
+    Job next;
+    Job last;
+    start_errors = errors;
+    $display("[%0d] case: engine release out of dispatch order", cycle);
+    reset_all();
+    lead_time <= 16'hFFFF;
+    first = Job::create(0, 1024, 2, 0, 0);
+    first.input_time = 3000;
+    post(first);
+    failing = Job::create(0, 256, 2, 0, 0);
+    failing.harq_combine = 1'b1;
+    failing.harq_src = Job::harq_buffer(7);
+    failing.harq_fail = 10;
+    post(failing);
+    next = Job::create(0, 256, 2, 0, 0);
+    post(next);
+    repeat (1500) @(posedge clk);
+    if (next.shown_at < 0) fail("a failed header did not release its engine entry");
+    drain("report overtakes");
+
+    // The failure is reported only after the engine started the next job
+    $display("[%0d] case: failure reported after the next start", cycle);
+    lead_time <= 16'd20000;
+    harq_report_min = 2500;
+    harq_report_delay = 0;
+    first = Job::create(0, 1024, 2, 0, 0);
+    first.used_iter = 2;
+    post(first);
+    failing = Job::create(0, 128, 1, 0, 0);
+    failing.harq_combine = 1'b1;
+    failing.harq_src = Job::harq_buffer(7);
+    failing.harq_fail = 10;
+    post(failing);
+    next = Job::create(0, 8192, 16, 0, 0);
+    next.used_iter = 16;
+    post(next);
+    last = Job::create(0, 128, 1, 0, 0);
+    post(last);
+    while (next.done_at < 0 && last.shown_at < 0) @(posedge clk);
+    if (last.shown_at < 0) fail("the running job was still counted as waiting after the failure");
+    if (NUM_ENGINES == 1 && !(next.started_at >= 0 && next.started_at < failing.reported_at))
+      fail("the failure report did not come after the next start");
+    drain("report after start");
+    finish_case("engine release out of dispatch order", start_errors);
   endtask
 
   task automatic case_snapshot();
@@ -1280,6 +1826,11 @@ module tb_sched;
     rst_n  = 1'b1;
     #1 rst_n = 1'b0;
     hold_jobs = 1'b0;
+    hold_enc = 1'b0;
+    hold_packers = 1'b0;
+    harq_report_delay = 8;
+    harq_report_min = 0;
+    enc_buffers = 2;
     hold_consume = '0;
     lead_time = LEAD_TIME_RESET;
     for (int q = 0; q < NUM_QUEUES; q++) qcfg[q] = '0;
@@ -1292,6 +1843,10 @@ module tb_sched;
     case_reorder_full();
     case_slow_writes();
     case_priority();
+    case_encode_priority();
+    case_mixed_order();
+    case_hazard();
+    case_engine_release();
     case_snapshot();
     case_ring_full();
     case_failures();
