@@ -36,11 +36,8 @@ module tb_host;
   logic           [            7:0]            epoch;
   logic                                        cpl_event_valid;
   alf_cpl_event_t                              cpl_event;
-  logic                                        drop_event;
-  logic           [           31:0]            drop_count;
-  logic                                        drop_clear;
-  logic           [ NUM_QUEUES-1:0][3:0][31:0] q_counters;
-  logic           [ NUM_QUEUES-1:0][3:0]       q_counter_clear;
+  logic                                        llr_drop;
+  logic                                        bit_drop;
   logic                                        irq;
 
   alf_host_regs #(
@@ -75,23 +72,9 @@ module tb_host;
       .epoch          (epoch),
       .cpl_event_valid(cpl_event_valid),
       .cpl_event      (cpl_event),
-      .drop_count     (drop_count),
-      .drop_clear     (drop_clear),
-      .q_counters     (q_counters),
-      .q_counter_clear(q_counter_clear),
+      .llr_drop_event (llr_drop),
+      .bit_drop_event (bit_drop),
       .irq            (irq)
-  );
-
-  alf_stats u_stats (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cpl_event_valid(cpl_event_valid),
-      .cpl_event      (cpl_event),
-      .drop_event     (drop_event),
-      .drop_clear     (drop_clear),
-      .q_counter_clear(q_counter_clear),
-      .drop_count     (drop_count),
-      .q_counters     (q_counters)
   );
 
   initial clk = 1'b0;
@@ -131,12 +114,25 @@ module tb_host;
     K_SIZE,
     K_STATUS,
     K_COUNTER,
-    K_DROP
+    K_DROP,
+    K_LAST_ERROR,
+    K_RSVD
   } kind_e;
 
+  localparam int NUM_COUNTERS = 6;
+  localparam int C_BLOCKS = 0;
+  localparam int C_CRC_FAIL = 1;
+  localparam int C_CLIPPED = 2;
+  localparam int C_ENC_BLOCKS = 3;
+  localparam int C_DEC_ERRORS = 4;
+  localparam int C_ENC_ERRORS = 5;
+
   logic [31:0] model   [int];
-  logic [31:0] counters[NUM_QUEUES] [4];
-  logic [31:0] drops;
+  longint unsigned counters[NUM_QUEUES][NUM_COUNTERS];
+  logic [31:0] shadows[NUM_QUEUES][NUM_COUNTERS];
+  logic [7:0] last_error[NUM_QUEUES][2];
+  longint unsigned drops;
+  logic [31:0] drop_shadow;
   logic [15:0] dq_cons [NUM_QUEUES];
   logic [15:0] cq_prod [NUM_QUEUES];
   logic        busy    [NUM_QUEUES];
@@ -165,9 +161,14 @@ module tb_host;
         'h0C, 'h24: mask = 32'hFFFF;
         'h10, 'h20, 'h2C: return K_STATUS;
         'h28: mask = 32'h1;
-        default: return K_COUNTER;
+        default: return K_RSVD;
       endcase
       return K_RW;
+    end
+    if (addr >= 'h200 && addr < 'h300) begin
+      if ((addr & 'h3F) < 'h30) return K_COUNTER;
+      if ((addr & 'h3F) == 'h30) return K_LAST_ERROR;
+      return K_RSVD;
     end
     case (addr)
       'h000, 'h004: return K_RO_CONST;
@@ -182,7 +183,7 @@ module tb_host;
         return K_TIMEOUT;
       end
       'h020: mask = 32'hFF;
-      'h024: return K_DROP;
+      'h024, 'h028: return K_DROP;
       default: return K_NONE;
     endcase
     return K_RW;
@@ -192,14 +193,24 @@ module tb_host;
     model.delete();
     w1c_armed = 1'b0;
     irq_set_last = 0;
-    model['h018] = 1536;
+    model['h018] = 1632;
     model['h01C] = 2048;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       model['h108+'h40*q] = 2;
       model['h11C+'h40*q] = 2;
-      for (int i = 0; i < 4; i++) counters[q][i] = 0;
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        counters[q][i] = 0;
+        shadows[q][i] = 0;
+      end
+      last_error[q][0] = 0;
+      last_error[q][1] = 0;
     end
     drops = 0;
+    drop_shadow = 0;
+    read_open = 1'b0;
+    write_addr_open = 1'b0;
+    write_data_open = 1'b0;
+    clear_due = 1'b0;
   endfunction
 
   function automatic logic [31:0] stored(int addr);
@@ -223,8 +234,17 @@ module tb_host;
           default: value = 32'(busy[q]);
         endcase
       end
-      K_COUNTER: value = counters[q][((addr&'h3F)-'h30)/4];
-      K_DROP: value = drops;
+      K_COUNTER: begin
+        automatic int sq = (addr - 'h200) / 'h40;
+        automatic int i = (addr & 'h3F) / 8;
+        value = addr[2] ? shadows[sq][i] : counters[sq][i][31:0];
+      end
+      K_LAST_ERROR: begin
+        automatic int sq = (addr - 'h200) / 'h40;
+        value = {16'd0, last_error[sq][1], last_error[sq][0]};
+      end
+      K_DROP: value = addr[2] ? drops[31:0] : drop_shadow;
+      K_RSVD: value = 0;
       default: value = stored(addr) & mask;
     endcase
     return OKAY;
@@ -261,29 +281,104 @@ module tb_host;
   logic        w1c_armed;
   logic [31:0] irq_set_last;
 
-  // Completion events and clears, as the statistics see them each cycle. A write takes effect
-  // at the edge before its response is first seen, where a hardware set in that edge wins.
+  // Port-level timing of the statistics, from the register port rules: a write takes effect at
+  // the edge after both of its halves were accepted (the edge at which the response appears),
+  // and a read returns the state between the edge that accepted its address and the next one.
+  logic        read_open;
+  int          read_addr;
+  logic [31:0] read_expect;
+  logic [ 1:0] read_expect_resp;
+  logic        write_addr_open;
+  logic        write_data_open;
+  int          write_addr;
+  logic        clear_due;
+  int          clear_addr;
+
+  // Apply one completion event to the counter model
+  function automatic void count_event(int q, logic encode, int status, int clip);
+    if (!encode && status <= 2) counters[q][C_BLOCKS]++;
+    if (!encode && status == 1) counters[q][C_CRC_FAIL]++;
+    counters[q][C_CLIPPED] += longint'(clip);
+    if (encode && status == 0) counters[q][C_ENC_BLOCKS]++;
+    if (!encode && status >= 3) begin
+      counters[q][C_DEC_ERRORS]++;
+      last_error[q][0] = 8'(status);
+    end
+    if (encode && status >= 3) begin
+      counters[q][C_ENC_ERRORS]++;
+      last_error[q][1] = 8'(status);
+    end
+  endfunction
+
+  // Clear the counter behind a written address
+  function automatic void clear_at(int addr);
+    logic [31:0] mask;
+    case (kind_of(addr, mask))
+      K_COUNTER: counters[(addr-'h200)/'h40][(addr&'h3F)/8] = 0;
+      K_LAST_ERROR: begin
+        last_error[(addr-'h200)/'h40][0] = 0;
+        last_error[(addr-'h200)/'h40][1] = 0;
+      end
+      K_DROP: drops = 0;
+      default: ;
+    endcase
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      read_open = 1'b0;
+      write_addr_open = 1'b0;
+      write_data_open = 1'b0;
+      clear_due = 1'b0;
+    end else begin
+      // Read value of the cycle that just ended, and the shadow it loads
+      if (read_open) begin
+        logic [31:0] mask;
+        automatic kind_e kind = kind_of(read_addr, mask);
+        read_expect_resp = model_read(read_addr, read_expect);
+        if (kind == K_COUNTER && !read_addr[2]) begin
+          shadows[(read_addr-'h200)/'h40][(read_addr&'h3F)/8] =
+              counters[(read_addr-'h200)/'h40][(read_addr&'h3F)/8][63:32];
+        end
+        if (kind == K_DROP && read_addr[2]) drop_shadow = drops[63:32];
+        read_open = 1'b0;
+      end
+      if (arvalid && arready) begin
+        read_open = 1'b1;
+        read_addr = int'(araddr);
+      end
+
+      // Clears, then the updates of the same edge
+      if (clear_due) begin
+        clear_at(clear_addr);
+        clear_due = 1'b0;
+      end
       if (w1c_armed && bvalid) begin
         model['h010] = (stored('h010) & ~w1c_bits) | irq_set_last;
         w1c_armed = 1'b0;
       end
       irq_set_last = 0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        for (int i = 0; i < 4; i++) if (q_counter_clear[q][i]) counters[q][i] = 0;
-      end
-      if (drop_clear) drops = 0;
-      if (drop_event) drops++;
+      if (llr_drop) drops++;
+      if (bit_drop) drops++;
       if (cpl_event_valid) begin
         automatic int q = int'(cpl_event.qid);
         automatic logic [7:0] status = cpl_event.status;
         irq_set_last = (32'h1 << q) | ((status >= 3) ? (32'h100 << q) : 0);
         model['h010] = stored('h010) | irq_set_last;
-        if (status <= 2) counters[q][0]++;
-        if (status == 1) counters[q][1]++;
-        counters[q][2] += 32'(cpl_event.clip_count);
-        if (status >= 3) counters[q][3] = {counters[q][3][31:8] + 24'd1, status};
+        count_event(q, cpl_event.encode, int'(status), int'(cpl_event.clip_count));
+      end
+
+      // A write takes effect one edge after both halves are in
+      if (awvalid && awready) begin
+        write_addr_open = 1'b1;
+        write_addr = int'(awaddr);
+      end
+      if (wvalid && wready) write_data_open = 1'b1;
+      if (write_addr_open && write_data_open) begin
+        clear_due = 1'b1;
+        clear_addr = write_addr;
+        write_addr_open = 1'b0;
+        write_data_open = 1'b0;
       end
     end
   end
@@ -358,7 +453,8 @@ module tb_host;
     logic [ 1:0] resp;
     logic [ 1:0] want_resp;
     bus_read(addr, data, resp);
-    want_resp = model_read(addr, want);
+    want = read_expect;
+    want_resp = read_expect_resp;
     check(resp === want_resp && data === want, $sformatf(
           "read %h: %h/%0d, expected %h/%0d", addr, data, resp, want, want_resp));
   endtask
@@ -374,7 +470,7 @@ module tb_host;
     logic [31:0] mask;
     all_addrs.delete();
     rw_addrs.delete();
-    for (int a = 0; a < 'h200; a += 4) all_addrs.push_back(a);
+    for (int a = 0; a < 'h300; a += 4) all_addrs.push_back(a);
     for (int a = 'h1000; a < 'h1800; a += 4) all_addrs.push_back(a);
     all_addrs.push_back('h0FFC);
     all_addrs.push_back('h1800);
@@ -383,7 +479,7 @@ module tb_host;
     foreach (all_addrs[i]) begin
       kind_e kind = kind_of(all_addrs[i], mask);
       if (kind != K_NONE && kind != K_RO_CONST && kind != K_STATUS && kind != K_COUNTER &&
-          kind != K_DROP)
+          kind != K_DROP && kind != K_LAST_ERROR && kind != K_RSVD)
         rw_addrs.push_back(all_addrs[i]);
     end
   endfunction
@@ -425,11 +521,88 @@ module tb_host;
     check(irq === ((stored('h010) & stored('h014)) != 0), "interrupt output");
   endtask
 
-  task automatic pulse_event(int q, int status, int clip);
+  // An encode completion never carries a clip count
+  function automatic alf_cpl_event_t make_event(int q, logic encode, int status, int clip);
+    return '{qid: QUEUE_W'(q), encode: encode, status: 8'(status),
+             clip_count: encode ? 16'd0 : 16'(clip)};
+  endfunction
+
+  task automatic pulse_event(int q, logic encode, int status, int clip);
     cpl_event_valid <= 1'b1;
-    cpl_event <= '{qid: QUEUE_W'(q), status: 8'(status), clip_count: 16'(clip)};
+    cpl_event <= make_event(q, encode, status, clip);
     @(posedge clk);
     cpl_event_valid <= 1'b0;
+  endtask
+
+  // Events on back-to-back cycles; lowering valid between calls of pulse_event would lose them
+  task automatic pulse_events(int q, logic encode, int status, int clip, int count);
+    cpl_event_valid <= 1'b1;
+    cpl_event <= make_event(q, encode, status, clip);
+    repeat (count) @(posedge clk);
+    cpl_event_valid <= 1'b0;
+  endtask
+
+  function automatic int stat_addr(int q, int counter, logic high);
+    return 'h200 + 'h40 * q + 8 * counter + (high ? 4 : 0);
+  endfunction
+
+  // Read a counter low word first, and check both words against the monitor
+  task automatic counter_check(int q, int counter);
+    reg_check(stat_addr(q, counter, 1'b0));
+    reg_check(stat_addr(q, counter, 1'b1));
+  endtask
+
+  // Read a 64-bit value as software does
+  task automatic read_pair(int addr_lo, int addr_hi, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [ 1:0] resp;
+    bus_read(addr_lo, low, resp);
+    bus_read(addr_hi, high, resp);
+    value = {high, low};
+  endtask
+
+  // A write whose clear meets a completion event and drop events in the same cycle
+  task automatic write_with_event(int addr, int q, logic encode, int status, int clip, logic llr,
+                                  logic bits);
+    @(posedge clk);
+    awaddr  <= AXIL_ADDR_W'(addr);
+    awvalid <= 1'b1;
+    wdata   <= $urandom;
+    wstrb   <= 4'($urandom);
+    wvalid  <= 1'b1;
+    do @(posedge clk); while (!(awready && wready));
+    awvalid <= 1'b0;
+    wvalid <= 1'b0;
+    cpl_event_valid <= 1'b1;
+    cpl_event <= make_event(q, encode, status, clip);
+    llr_drop <= llr;
+    bit_drop <= bits;
+    @(posedge clk);
+    cpl_event_valid <= 1'b0;
+    llr_drop <= 1'b0;
+    bit_drop <= 1'b0;
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    bready <= 1'b0;
+    #1;
+  endtask
+
+  // A low-word read whose address is taken in the cycle of a completion event
+  task automatic read_with_event(int addr, int q, int clip, output logic [31:0] data);
+    @(posedge clk);
+    araddr <= AXIL_ADDR_W'(addr);
+    arvalid <= 1'b1;
+    cpl_event_valid <= 1'b1;
+    cpl_event <= make_event(q, 1'b0, 0, clip);
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    cpl_event_valid <= 1'b0;
+    rready <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    rready <= 1'b0;
+    #1;
   endtask
 
   // Nothing is offered or taken during reset
@@ -467,7 +640,8 @@ module tb_host;
     rready = 1'b0;
     cpl_event_valid = 1'b0;
     cpl_event = '0;
-    drop_event = 1'b0;
+    llr_drop = 1'b0;
+    bit_drop = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       dq_cons[q] = 16'($urandom);
       cq_prod[q] = 16'($urandom);
@@ -504,7 +678,7 @@ module tb_host;
     foreach (all_addrs[i]) begin
       logic [31:0] mask;
       automatic kind_e kind = kind_of(all_addrs[i], mask);
-      if (kind == K_NONE || kind == K_RO_CONST || kind == K_STATUS) begin
+      if (kind == K_NONE || kind == K_RO_CONST || kind == K_STATUS || kind == K_RSVD) begin
         reg_write(all_addrs[i], $urandom, 4'hF);
       end
     end
@@ -514,23 +688,30 @@ module tb_host;
     // Completion events, interrupts and counters
     $display("[%0t] completion events", $time);
     reg_write('h014, 32'hF0F, 4'hF);
-    for (int n = 0; n < 400; n++) begin
-      pulse_event($urandom % 4, $urandom % 13, $urandom);
-      if (chance(30)) drop_event <= 1'b1;
+    for (int n = 0; n < 600; n++) begin
+      pulse_event($urandom % 4, chance(30), $urandom % 13, $urandom);
+      llr_drop <= chance(30);
+      bit_drop <= chance(30);
       @(posedge clk);
-      drop_event <= 1'b0;
+      llr_drop <= 1'b0;
+      bit_drop <= 1'b0;
       if (chance(10)) begin
         automatic int q = $urandom % 4;
-        reg_write('h130 + 'h40 * q + 4 * ($urandom % 4), $urandom, 4'($urandom));
+        reg_write('h200 + 'h40 * q + 4 * ($urandom % 13), $urandom, 4'($urandom));
       end
       if (chance(10)) reg_write('h010, $urandom, 4'hF);
       if (chance(5)) reg_write('h014, $urandom, 4'hF);
-      if (chance(5)) reg_write('h024, 0, 4'hF);
+      if (chance(5)) reg_write(chance(50) ? 'h024 : 'h028, 0, 4'($urandom));
       if (chance(10)) reg_check('h010);
+      if (chance(10)) reg_check('h200 + 'h40 * ($urandom % 4) + 4 * ($urandom % 16));
       if (chance(10)) check_outputs();
     end
-    for (int a = 'h130; a < 'h200; a += 'h40) for (int i = 0; i < 4; i++) reg_check(a + 4 * i);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) counter_check(q, i);
+      for (int a = 'h30; a < 'h40; a += 4) reg_check('h200 + 'h40 * q + a);
+    end
     reg_check('h024);
+    reg_check('h028);
     reg_check('h010);
     check_outputs();
 
@@ -538,33 +719,147 @@ module tb_host;
     $display("[%0t] clears that meet updates", $time);
     for (int n = 0; n < 40; n++) begin
       automatic int q = $urandom % 4;
-      automatic int status = (n % 2 == 1) ? 1 : 5;
+      automatic int status = (n % 2 == 1) ? 1 : 5 + n % 8;
+      automatic logic encode = (n % 4 >= 2);
       automatic int stream = 3 + $urandom % 6;
       fork
         begin
           for (int c = 0; c < stream; c++) begin
             cpl_event_valid <= 1'b1;
-            cpl_event <= '{qid: QUEUE_W'(q), status: 8'(status), clip_count: 16'(c + 1)};
-            drop_event <= 1'b1;
+            cpl_event <= make_event(q, encode, status, c + 1);
+            llr_drop <= 1'b1;
+            bit_drop <= chance(50);
             @(posedge clk);
           end
           cpl_event_valid <= 1'b0;
-          drop_event <= 1'b0;
+          llr_drop <= 1'b0;
+          bit_drop <= 1'b0;
         end
         begin
           repeat ($urandom % 4) @(posedge clk);
           case (n % 3)
-            0: reg_write('h130 + 'h40 * q + 4 * ($urandom % 4), 0, 4'hF);
-            1: reg_write('h024, 0, 4'hF);
+            0: reg_write('h200 + 'h40 * q + 4 * ($urandom % 13), 0, 4'hF);
+            1: reg_write(chance(50) ? 'h024 : 'h028, 0, 4'hF);
             default: reg_write('h010, 32'hF0F, 4'hF);
           endcase
         end
       join
       repeat (2) @(posedge clk);
-      for (int i = 0; i < 4; i++) reg_check('h130 + 'h40 * q + 4 * i);
+      for (int i = 0; i < NUM_COUNTERS; i++) counter_check(q, i);
+      reg_check('h230 + 'h40 * q);
       reg_check('h024);
+      reg_check('h028);
       reg_check('h010);
       check_outputs();
+    end
+
+    // Clip counter past 2^32 twice, with pair reads while it moves
+    $display("[%0t] clip counter across the 32-bit boundary", $time);
+    begin
+      localparam int CROSS_EVENTS = 140_000;
+      longint unsigned value;
+      longint unsigned last_value;
+      logic stream_done;
+      reg_write(stat_addr(1, C_CLIPPED, 1'b0), 0, 4'hF);
+      stream_done = 1'b0;
+      last_value = 0;
+      fork
+        begin
+          for (int n = 0; n < CROSS_EVENTS; n++) begin
+            cpl_event_valid <= 1'b1;
+            cpl_event <= make_event(1, 1'b0, 0, 65535);
+            @(posedge clk);
+          end
+          cpl_event_valid <= 1'b0;
+          stream_done = 1'b1;
+        end
+        begin
+          while (!stream_done) begin
+            counter_check(1, C_CLIPPED);
+            read_pair(stat_addr(1, C_CLIPPED, 1'b0), stat_addr(1, C_CLIPPED, 1'b1), value);
+            check(value >= last_value && value <= 64'(CROSS_EVENTS) * 65535, $sformatf(
+                  "clip counter read %h after %h", value, last_value));
+            last_value = value;
+            repeat ($urandom % 50) @(posedge clk);
+          end
+        end
+      join
+      @(posedge clk);
+      read_pair(stat_addr(1, C_CLIPPED, 1'b0), stat_addr(1, C_CLIPPED, 1'b1), value);
+      check(value == 64'(CROSS_EVENTS) * 65535, $sformatf(
+            "clip counter %h after %0d full counts, expected %h", value, CROSS_EVENTS,
+            64'(CROSS_EVENTS) * 65535));
+      counter_check(1, C_CLIPPED);
+    end
+
+    // The shadow holds the high word of the low-word read, with the carry still in flight
+    $display("[%0t] low and high word latching", $time);
+    begin
+      logic [31:0] data;
+      logic [ 1:0] resp;
+      reg_write(stat_addr(3, C_CLIPPED, 1'b1), 0, 4'h0);
+      pulse_events(3, 1'b0, 2, 65535, 65537);
+      bus_read(stat_addr(3, C_CLIPPED, 1'b0), data, resp);
+      check(data == 32'hFFFF_FFFF, $sformatf("clip low word %h before the carry", data));
+      pulse_event(3, 1'b0, 1, 1);
+      bus_read(stat_addr(3, C_CLIPPED, 1'b1), data, resp);
+      check(data == 0, $sformatf("high word %h read after the carry, expected the shadow 0", data));
+      bus_read(stat_addr(3, C_CLIPPED, 1'b1), data, resp);
+      check(data == 0, "second high-word read changed the shadow");
+      bus_read(stat_addr(3, C_CLIPPED, 1'b0), data, resp);
+      bus_read(stat_addr(3, C_CLIPPED, 1'b1), data, resp);
+      check(data == 1, $sformatf("high word %h after the carry, expected 1", data));
+
+      // Take the low-word read in the cycle that carries into the high word
+      reg_write(stat_addr(3, C_CLIPPED, 1'b0), 0, 4'hF);
+      pulse_events(3, 1'b0, 0, 65535, 65537);
+      read_with_event(stat_addr(3, C_CLIPPED, 1'b0), 3, 1, data);
+      check(data == 0, $sformatf("low word %h read with the carry in flight, expected 0", data));
+      bus_read(stat_addr(3, C_CLIPPED, 1'b1), data, resp);
+      check(data == 1, $sformatf("high word %h read with the carry in flight, expected 1", data));
+
+      // A clear leaves the shadow alone
+      reg_write(stat_addr(3, C_CLIPPED, 1'b0), 0, 4'hF);
+      bus_read(stat_addr(3, C_CLIPPED, 1'b1), data, resp);
+      check(data == 1, $sformatf("clear changed the shadow to %h", data));
+      counter_check(3, C_CLIPPED);
+      check(read_expect == 0, "cleared counter reads non-zero");
+    end
+
+    // A clear and an update in the same cycle leave the update
+    $display("[%0t] clear and update in one cycle", $time);
+    begin
+      longint unsigned value;
+      pulse_events(2, 1'b0, 1, 100, 5);
+      write_with_event(stat_addr(2, C_BLOCKS, 1'b0), 2, 1'b0, 1, 77, 1'b1, 1'b1);
+      read_pair(stat_addr(2, C_BLOCKS, 1'b0), stat_addr(2, C_BLOCKS, 1'b1), value);
+      check(value == 1, $sformatf("blocks %0d after a clear with an update, expected 1", value));
+      pulse_events(2, 1'b0, 1, 100, 3);
+      write_with_event(stat_addr(2, C_CLIPPED, 1'b1), 2, 1'b0, 1, 77, 1'b0, 1'b0);
+      read_pair(stat_addr(2, C_CLIPPED, 1'b0), stat_addr(2, C_CLIPPED, 1'b1), value);
+      check(value == 77, $sformatf("clipped %0d after a clear with an update, expected 77", value));
+      pulse_event(2, 1'b1, 9, 0);
+      write_with_event('h230 + 'h40 * 2, 2, 1'b0, 6, 0, 1'b0, 1'b0);
+      reg_check('h230 + 'h40 * 2);
+      check(read_expect == 32'h0000_0006, $sformatf(
+            "last error %h after a clear with a new decode error, expected 0006", read_expect));
+      for (int i = 0; i < NUM_COUNTERS; i++) counter_check(2, i);
+
+      // Two drain events in one cycle count two, also with a clear in that cycle
+      reg_write('h028, 0, 4'hF);
+      for (int n = 0; n < 13; n++) begin
+        llr_drop <= 1'b1;
+        bit_drop <= (n < 10);
+        @(posedge clk);
+      end
+      llr_drop <= 1'b0;
+      bit_drop <= 1'b0;
+      @(posedge clk);
+      read_pair('h024, 'h028, value);
+      check(value == 23, $sformatf("drop count %0d after 10 double and 3 single drains", value));
+      write_with_event('h024, 0, 1'b0, 0, 0, 1'b1, 1'b1);
+      read_pair('h024, 'h028, value);
+      check(value == 2, $sformatf("drop count %0d after a clear with two drains", value));
     end
 
     // A read and a write of one register accepted in the same cycle
