@@ -66,5 +66,3 @@ Weaknesses found
      - One lane is 37,614 cells after synthesis, about 4.8 million cells for 128 lanes. The path-metric arrays of the LLR units are the first place to cut.
    * - Decode bound under output backpressure
      - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. This has not been tested with heavy backpressure.
-   * - Lane-level testbench dependence
-     - The host-register test takes the timing of counter clears from internal signals, and the scheduler test reads one internal count. Their expected values are computed independently.
