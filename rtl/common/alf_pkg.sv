@@ -204,6 +204,7 @@ package alf_pkg;
   // Published completion, seen by statistics and interrupt logic
   typedef struct packed {
     logic [QUEUE_W-1:0] qid;
+    logic               encode;
     logic [7:0]         status;
     logic [COUNT_W-1:0] clip_count;
   } alf_cpl_event_t;
