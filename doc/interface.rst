@@ -170,12 +170,12 @@ The block checks every descriptor before dispatch. The first check that fails, i
 Status             Condition
 =================  =========================================================================================
 BUS_ERROR          the descriptor read returned an error response (TAG is reported as 0)
-DESC_INVALID       OP not 1, a reserved bit set, MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE or HARQ_STORE set, or OP = 2
+DESC_INVALID       OP not 1, a reserved bit set, MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_SRC not 64-byte aligned with HARQ_COMBINE set, HARQ_DST not 64-byte aligned with HARQ_STORE set, both flags set with HARQ_SRC = HARQ_DST, an encode descriptor with either flag set, or OP = 2
 K_INVALID          K not a multiple of 128, below 128, above the largest K, or a multiple of 7
 PSET_INVALID       set not VALID, rate period outside 1..16, phase 0 of the rate keeping no value, more than one phase keeping no value, one phase keeping no value while the period keeps fewer than period + 1 values, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K, or P not coprime with K
 =================  =========================================================================================
 
-HARQ combining and the encoder are not yet built, so their descriptors are rejected as DESC_INVALID (see the known issues).
+The encoder is not yet built, so its descriptors are rejected as DESC_INVALID (see the known issues).
 
 Completion ring
 ---------------
@@ -195,7 +195,7 @@ Offset  Bits    Field
 0x0C    15:0    K
 ======  ======  ==============================================================
 
-Bytes 0x10 to 0x3F are 0. TAG and K are the descriptor's, or 0 after a descriptor read error. ITERATIONS, CLIP_COUNT and NONZERO_COUNT are reported only with status OK, CRC_FAIL and NO_CRC, and are 0 with every other status. If the write of a record returns an error, CQ_PROD still advances and the error is counted in Q_ERRORS with status BUS_ERROR.
+Bytes 0x10 to 0x3F are 0. CLIP_COUNT of a job with HARQ_COMBINE set includes the combined values that were clipped (see HARQ buffers). TAG and K are the descriptor's, or 0 after a descriptor read error. ITERATIONS, CLIP_COUNT and NONZERO_COUNT are reported only with status OK, CRC_FAIL and NO_CRC, and are 0 with every other status. If the write of a record returns an error, CQ_PROD still advances and the error is counted in Q_ERRORS with status BUS_ERROR.
 
 Status codes
 ~~~~~~~~~~~~
@@ -222,6 +222,54 @@ Output buffer
 -------------
 
 A job that decodes (status OK, CRC_FAIL or NO_CRC) writes a 64-byte header at OUT_ADDR and its K hard decisions from OUT_ADDR + 64 on, bit i of the block in bit i mod 8 of byte i/8. The header has the layout of the first 16 bytes of the completion record, and bytes 0x10 to 0x3F are 0. The block writes exactly 64 + K/8 bytes and nothing else. A job with any other status writes nothing to its output buffer. The completion is written only after every write response of the output has returned. A write error on the output gives the job status BUS_ERROR.
+
+HARQ buffers
+------------
+
+A HARQ buffer holds the soft values of one code block, summed over its transmissions. It starts at a 64-byte aligned address with one 64-byte header beat, and the sums follow from base + 64 on as 3K signed bytes in natural order: byte 3i is s(i), byte 3i+1 is p1(i) and byte 3i+2 is p2(i). One 64-byte beat therefore holds 64 values, and 64 positions fill exactly three beats.
+
+======  ======  =====================================================================
+Offset  Bits    Field
+======  ======  =====================================================================
+0x00    0       VALID, the sums belong to a decoded transmission
+0x04    15:0    K of the stored block
+0x06    3:0     PSET of the stored block
+0x08    7:0     COUNT, transmissions combined (1 to 255)
+======  ======  =====================================================================
+
+The block writes every other header bit as 0 and ignores it on read.
+
+A descriptor with HARQ_COMBINE set reads the buffer at HARQ_SRC, and one with HARQ_STORE set writes the buffer at HARQ_DST. Either flag may be set alone. The source buffer is only read and never written.
+
+Header check
+~~~~~~~~~~~~
+
+A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, or K or PSET differ from the descriptor's, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR. In both cases the job issues no input request and writes nothing.
+
+Combining
+~~~~~~~~~
+
+For every position i and each of its three values (s, p1 and p2) the block forms
+
+  sum = sat8(stored + new)
+
+where new is the 6-bit channel value after scale, clip and de-puncturing (0 for a punctured value), stored is the source byte when HARQ_COMBINE is set and 0 otherwise, and sat8 limits to -127..127. The decoder uses clip6(sum), which limits to -31..31, and a storing job writes sum to the destination. A job without HARQ_COMBINE therefore decodes and stores its own channel values unchanged.
+
+CLIP_COUNT of a combining job is the number of input LLRs that were clipped plus the number of its 3K sums that lie outside -31..31 (s, p1 and p2 of every position counted separately), saturating at 65,535. NONZERO_COUNT counts input LLRs in every case. A job without HARQ_COMBINE reports both counts as it would without HARQ.
+
+The destination COUNT is the source COUNT + 1, saturating at 255, for a combining job, and 1 for a job that only stores.
+
+Writing and commit
+~~~~~~~~~~~~~~~~~~
+
+A storing job first writes the destination header as one all-zero beat (VALID = 0), and the response to that write has returned before its input request is issued. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it.
+
+A job that fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or a reset, leaves the destination header invalid, and its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input stops writing its sums. A read error on the source data or a write error on the destination data completes the job with BUS_ERROR, unless its input has failed first, in which case the input status is reported. A write error on the committing header write gives BUS_ERROR.
+
+Buffer hazards
+~~~~~~~~~~~~~~
+
+A job whose HARQ_SRC (with HARQ_COMBINE) or HARQ_DST (with HARQ_STORE) equals the HARQ_DST of a storing job still in flight (dispatched and not yet completed) is not dispatched until that job has completed. It waits in ring order, so the queue behind it waits too. A storing job also waits while the block's table of in-flight destinations is full. Firmware normally alternates two buffers per HARQ process, and with this rule a retransmission always combines with a committed or an invalid header, never with one that is being written.
 
 Input requests and the LLR stream
 ---------------------------------
@@ -258,7 +306,7 @@ Every descriptor completes within 4,000 cycles plus T_I after the last beat of i
 AXI4 master
 -----------
 
-The master issues bursts of at most 16 beats, never across a 4 KB boundary. It keeps up to 16 reads and 16 writes outstanding. Each requester has its own ID, so read data of one requester returns in order.
+The master issues bursts of at most 16 beats, never across a 4 KB boundary. It keeps up to 16 read bursts outstanding for each read requester (descriptor reads and HARQ reads each have their own 16) and 16 write bursts in all. Each requester has its own ID, so read data of one requester returns in order.
 
 =====  ==============================
 ID     Requester
@@ -266,8 +314,8 @@ ID     Requester
 0      descriptor reads
 1      completion record writes
 2+e    output writes of engine e
-8      HARQ reads (reserved)
-9      HARQ writes (reserved)
+8      HARQ header and source reads
+9      HARQ destination writes
 =====  ==============================
 
 Where requests meet
@@ -277,6 +325,7 @@ Where requests meet
 - A descriptor slot rewritten by software after DQ_CONS passed it: the block uses the contents it read.
 - A parameter set written while a descriptor that names it is checked: the job uses the snapshot taken when its check started.
 - Completions of different queues: their order relative to each other is free, their order within a queue is ring order.
-- Reads and writes of the block to different buffers: the order is free. The block never reads or writes a job's buffers after that job's completion.
+- A job that combines from or stores to the HARQ destination of a storing job in flight: it is dispatched after that job completes (see Buffer hazards).
+- Reads and writes of the block to different buffers: the order is free. The block never reads or writes a job's buffers after that job's completion, with one exception. When a job fails in its input, HARQ source reads and destination writes of that job that were already under way may continue after its completion. The source data read then is discarded, and those destination writes are issued on ID 9 ahead of any write of a later job.
 - A register read and write in the same cycle: the read returns the old value.
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.

@@ -11,11 +11,12 @@ Block diagram
     AXI4-Lite --> alf_host_regs <--> alf_stats
                       |  ring, set and timing registers
                       v
-    memory <--> alf_axi_master <--> alf_sched --job--> alf_rate_rec <-- LLR stream
-                      ^                 ^   ^              |  requests --> LLR request port
-                      |                 |   +--reports-----+
-                      |                 |                  v  position groups
-                      |                 |            alf_chan_loader
+    memory <--> alf_axi_master <--> alf_sched --job--> alf_harq --job--> alf_rate_rec <-- LLR stream
+                   ^      ^             ^   ^              ^  ^               |  requests --> LLR request port
+                   |      +-------------|---|--------------+  +---groups------+
+                   |                    |   +--reports (rate recovery, alf_harq)
+                   |                    |                  v  position groups
+                   |                    |            alf_chan_loader
                       |                 |                  |  rows
                       |                 |                  v
                       +--- alf_out_packer x E <---- alf_engine x E
@@ -30,26 +31,29 @@ Job flow
 --------
 
 1. ``alf_sched`` fetches descriptors, checks them against a one-cycle snapshot of the named parameter set, and builds an ``alf_job_t`` for each good decode descriptor. It fills every field except the clip and non-zero counts, including the target engine.
-2. ``alf_rate_rec`` takes the job, issues the LLR request, matches packets, and sends position groups to the loader. On an input failure it sends a report to the scheduler.
-3. ``alf_chan_loader`` builds the block in a staging buffer and copies it row by row into the target engine.
-4. ``alf_engine`` decodes and hands the result and hard decisions to its ``alf_out_packer``.
-5. The packer writes the output buffer and sends the final report to the scheduler.
-6. The scheduler writes completion records in ring order per queue.
+2. ``alf_harq`` checks the source header of a combining job and writes the invalid destination header of a storing job, and passes the job on in dispatch order.
+3. ``alf_rate_rec`` takes the job, issues the LLR request, matches packets, and sends position groups back through ``alf_harq``, which combines them with the source data and writes the sums, to the loader. On an input failure rate recovery sends a report to the scheduler.
+4. ``alf_chan_loader`` builds the block in a staging buffer and copies it row by row into the target engine.
+5. ``alf_engine`` decodes and hands the result and hard decisions to its ``alf_out_packer``.
+6. The packer writes the output buffer, commits the HARQ destination header of a storing job, and sends the final report to the scheduler.
+7. The scheduler writes completion records in ring order per queue.
 
 Scheduler to rate recovery
 --------------------------
 
-``job`` carries one decode job per transfer, in dispatch order. The rate recovery may hold ``job_ready`` low while its request table is full.
+``job`` carries one decode job per transfer, in dispatch order, to ``alf_harq``, which hands it on to rate recovery in the same order. A job without HARQ flags passes through one register stage. The rate recovery may hold ``job_ready`` low while its request table is full. The job that reaches rate recovery carries the destination COUNT in ``harq_count``.
 
 Reports
 -------
 
-A report (``alf_report_t``) names the job by queue and reorder index and gives its final status. Reporter 0 is rate recovery, reporter 1+e is the packer of engine e. Rate recovery reports only input failures (INPUT_LABEL, INPUT_SHORT, INPUT_LONG, INPUT_TIMEOUT), with ``engine_valid`` set so that the scheduler releases the job's engine assignment. Packers report every job that reached an engine, with ``engine_valid`` clear. Iterations and counts are meaningful only with status OK, CRC_FAIL or NO_CRC. Every dispatched decode job gets exactly one report.
+A report (``alf_report_t``) names the job by queue and reorder index and gives its final status. Reporter 0 is rate recovery, reporter 1+e is the packer of engine e, and reporter E+1 is ``alf_harq``, which reports only HARQ_MISMATCH and BUS_ERROR, with ``engine_valid`` set. Rate recovery reports only input failures (INPUT_LABEL, INPUT_SHORT, INPUT_LONG, INPUT_TIMEOUT), with ``engine_valid`` set so that the scheduler releases the job's engine assignment. Packers report every job that reached an engine, with ``engine_valid`` clear. Iterations and counts are meaningful only with status OK, CRC_FAIL or NO_CRC. Every dispatched decode job gets exactly one report.
 
 Rate recovery to the loader
 ---------------------------
 
-An ``alf_grp_t`` item is either a data group or an end mark, and ``job`` is valid on both. Data group g of a job holds positions 64g to 64g+63 in natural order. Position i is in ``pos[i mod 64]`` as {p2, p1, s}, with s in bits 5:0, p1 in bits 11:6 and p2 in bits 17:12. Every job that owns a packet sends 0 to K/64 data groups and then exactly one end mark. A good job sends exactly K/64 groups and an end mark with ``fail`` clear, whose ``job`` carries the clip and non-zero counts. A job that fails after its packet started sends an end mark with ``fail`` set, and the loader discards what it has. A job that fails before its packet starts sends nothing to the loader.
+An ``alf_grp_t`` item is either a data group or an end mark, and ``job`` is valid on both. Data group g of a job holds positions 64g to 64g+63 in natural order. Position i is in ``pos[i mod 64]`` as {p2, p1, s}, with s in bits 5:0, p1 in bits 11:6 and p2 in bits 17:12. Rate recovery sends, for every job it takes, 0 to K/64 data groups and then exactly one end mark, in the order it took the jobs. A good job sends exactly K/64 groups and an end mark with ``fail`` clear, whose ``job`` carries the clip and non-zero counts. A job that fails sends an end mark with ``fail`` set. When the job fails before its packet starts (INPUT_LABEL, or INPUT_TIMEOUT before any beat), that end mark follows no data group. Rate recovery still reports every input failure itself, once per job.
+
+The groups pass through ``alf_harq`` on their way to the loader, with the same format. ``alf_harq`` replaces the values of a combining job by clip6 of the sums, adds its clipped sums to CLIP_COUNT on the good end mark, and may turn a good end mark into a failed one (a bus error). The loader discards what it holds of a failed job. It accepts an end mark with ``fail`` set at any time, also while both staging buffers hold finished blocks, and needs no buffer for it.
 
 Loader to engine
 ----------------
@@ -73,16 +77,16 @@ The scheduler keeps, per engine, the count of assigned jobs (dispatched and not 
 Memory clients
 --------------
 
-A client request (``alf_mem_req_t``) gives a 64-byte aligned address and 1 to 256 beats. For a read, the master returns the beats in order, with ``last`` on the final beat of the request and ``err`` on every beat whose AXI response was an error. For a write, the client presents the data beats of its requests in request order, with ``last`` on the final beat of each request, and receives one response per request, in order, with ``err`` set if any burst of it returned an error. The master splits requests into bursts of at most 16 beats that never cross a 4 KB boundary. Read and write data are not accepted ahead of their request.
+A client request (``alf_mem_req_t``) gives a 64-byte aligned address and 1 to 256 beats. For a read, the master returns the beats in order, with ``last`` on the final beat of the request and ``err`` on every beat whose AXI response was an error. For a write, the client presents the data beats of its requests in request order, with ``last`` on the final beat of each request, and receives one response per request, in order, with ``err`` set if any burst of it returned an error. The master splits requests into bursts of at most 16 beats that never cross a 4 KB boundary. Read and write data are not accepted ahead of their request. Each read client has its own 16 bursts in flight, so descriptor prefetch never holds back HARQ reads. Writes share 16 bursts.
 
 ======  =========  ====================================
 Client  AXI ID     Use
 ======  =========  ====================================
 rd 0    0          descriptor reads
-rd 1    8          HARQ reads (idle)
+rd 1    8          HARQ header and source reads
 wr 0    1          completion records
 wr 1+e  2+e        output of engine e
-wr E+1  9          HARQ writes (idle)
+wr E+1  9          HARQ header and sum writes
 ======  =========  ====================================
 
 Decoder engine
@@ -146,7 +150,67 @@ Rate recovery and loader
 
 ``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
 
+HARQ combiner
+-------------
+
+``alf_harq`` sits between the scheduler and rate recovery for jobs, and between rate recovery and the loader for position groups. It owns read client 1 (AXI ID 8), write client E+1 (AXI ID 9) and reporter E+1. It is split into four parts, which keep jobs in dispatch order.
+
+=================  ====================================================================================
+Part               Work
+=================  ====================================================================================
+``alf_harq_hdr``   job queue, header read and check, invalid header write, hand-over to rate recovery
+``alf_harq_rd``    header and source read requests, read order queue, source buffer
+``alf_harq_comb``  combine, position groups to the loader, end marks and reports
+``alf_harq_wr``    write buffer, header and sum write requests, write response routing
+=================  ====================================================================================
+
+==============================  =========  =============================================
+Resource                        Size       Note
+==============================  =========  =============================================
+Job queue of the header stage   4 jobs     header reads and writes of all four in flight
+Prefetch job queue              4 jobs     combining jobs handed to rate recovery
+Source buffer                   256 beats  behind ``alf_ram_1r1w``
+Write buffer                    32 beats   behind ``alf_ram_1r1w``
+Read order queue                32         one entry per read request
+Write order queues              16         one entry per write request
+==============================  =========  =============================================
+
+Header stage
+~~~~~~~~~~~~
+
+A job is taken from the scheduler into the job queue when the queue has room. In the same cycle a combining job queues a one-beat read of its source header and a storing job a one-beat all-zero write of its destination header, so the header traffic of up to four jobs is in flight together. The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0 or another K or PSET gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set. A combining job is also queued for the source reads when it leaves. A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
+
+Source reads
+~~~~~~~~~~~~
+
+Header reads go first. Source data is read from HARQ_SRC + 64 in requests of 16 beats (the last one shorter), job after job, for all 3K/64 beats of the job. A request is issued only when the source buffer has room for it, counting the beats that are requested and not yet consumed, so the read data is always accepted. With 256 beats, 16 requests are in flight, enough for one beat per cycle against a 200-cycle read latency. The source reads of the next job start as soon as it has left the header stage, while the current job is still combining.
+
+Combine
+~~~~~~~
+
+A data group of a combining or storing job takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Clipped sums are counted one cycle later and added on the end mark. Groups and end marks of a job without HARQ flags pass through one register stage at one per cycle.
+
+Write-back
+~~~~~~~~~~
+
+Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, and the rest of the job on its good end mark, so data is never presented before its request and nothing is requested that might not be written. Header writes take priority over sum requests. The write order queues send each response to the header stage or to the count of the job's sum requests in flight.
+
+End marks and reports
+~~~~~~~~~~~~~~~~~~~~~
+
+When the end mark of a combining or storing job arrives from rate recovery, ``alf_harq`` first reads and drops the source beats that the job has not consumed, flushes the write buffer (good end mark) or drops its beats not yet requested (failed end mark or error), and waits until every sum request of the job has its response. Only then does the end mark leave, so the packer can commit the destination header.
+
+============================  ================================  ==============================================  =========
+End mark from rate recovery   Job in ``alf_harq``               End mark to the loader                          Report
+============================  ================================  ==============================================  =========
+good                          no error                          good, CLIP_COUNT increased by the clipped sums  none
+good                          a source read or sum write error  ``fail`` set                                    BUS_ERROR
+failed                        any                               ``fail`` set                                    none
+============================  ================================  ==============================================  =========
+
+After a source read error or a sum write error, the job's remaining groups are dropped, and no further sums are written. The end mark then decides the report as in the table, because rate recovery reports the job itself when its input fails.
+
 Output packer
 -------------
 
-Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned.
+Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned. For a decoded job with HARQ_STORE set it waits for both responses and, if neither returned an error, writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``) and reports after that response. The packer takes no new result while it waits, because the commit write must follow the output in request order.

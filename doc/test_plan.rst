@@ -191,7 +191,7 @@ The tests are built so that each of these is reached at least once. The scoreboa
    * - Clip and non-zero counts at saturation
      - dr3_crc_poly (saturated modes)
 
-HARQ combining and the encoder are not built, so their descriptors are only checked for DESC_INVALID, and the bit stream is only checked to accept and drop beats.
+The encoder is not built, so its descriptors are only checked for DESC_INVALID, and the bit stream is only checked to accept and drop beats.
 
 Planned tests
 -------------
