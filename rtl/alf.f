@@ -6,5 +6,6 @@
 -f rtl/axi/axi.f
 -f rtl/sched/sched.f
 -f rtl/front/front.f
+-f rtl/harq/harq.f
 -f rtl/out/out.f
 -f rtl/top/top.f

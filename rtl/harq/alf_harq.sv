@@ -1,0 +1,248 @@
+// HARQ combiner
+
+module alf_harq
+  import alf_pkg::*;
+#(
+    parameter alf_cfg_t CFG = ALF_CFG_SHIP,
+    parameter type job_t = alf_job_t,
+    parameter type grp_t = alf_grp_t,
+    parameter type rep_t = alf_report_t,
+    parameter type mem_req_t = alf_mem_req_t,
+    parameter type mem_rd_rsp_t = alf_mem_rd_rsp_t,
+    parameter type mem_wr_dat_t = alf_mem_wr_dat_t,
+    parameter type mem_wr_rsp_t = alf_mem_wr_rsp_t
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        in_job_valid,
+    output logic        in_job_ready,
+    input  job_t        in_job,
+    output logic        out_job_valid,
+    input  logic        out_job_ready,
+    output job_t        out_job,
+    input  logic        in_grp_valid,
+    output logic        in_grp_ready,
+    input  grp_t        in_grp,
+    output logic        out_grp_valid,
+    input  logic        out_grp_ready,
+    output grp_t        out_grp,
+    output logic        rd_req_valid,
+    input  logic        rd_req_ready,
+    output mem_req_t    rd_req,
+    input  logic        rd_rsp_valid,
+    output logic        rd_rsp_ready,
+    input  mem_rd_rsp_t rd_rsp,
+    output logic        wr_req_valid,
+    input  logic        wr_req_ready,
+    output mem_req_t    wr_req,
+    output logic        wr_dat_valid,
+    input  logic        wr_dat_ready,
+    output mem_wr_dat_t wr_dat,
+    input  logic        wr_rsp_valid,
+    output logic        wr_rsp_ready,
+    input  mem_wr_rsp_t wr_rsp,
+    output logic        rep_valid,
+    input  logic        rep_ready,
+    output rep_t        rep
+);
+
+  localparam int SRC_BEATS_W = $clog2(3 * int'(CFG.k_max) / 64 + 1);
+  localparam int WBUF_CNT_W = $clog2(32 + 1);
+
+  logic                   hdr_rd_valid;
+  logic                   hdr_rd_ready;
+  logic [ AXI_ADDR_W-1:0] hdr_rd_addr;
+  logic                   hdr_beat_valid;
+  logic [ AXI_DATA_W-1:0] hdr_beat_data;
+  logic                   hdr_beat_err;
+  logic                   hdr_wr_valid;
+  logic                   hdr_wr_ready;
+  logic [ AXI_ADDR_W-1:0] hdr_wr_addr;
+  logic                   hdr_rsp_valid;
+  logic                   hdr_rsp_err;
+  logic                   fetch_valid;
+  logic                   fetch_ready;
+  logic [ AXI_ADDR_W-1:0] fetch_addr;
+  logic [SRC_BEATS_W-1:0] fetch_beats;
+  logic                   src_valid;
+  logic                   src_ready;
+  logic [ AXI_DATA_W-1:0] src_data;
+  logic                   src_err;
+  logic                   sum_push;
+  logic [ AXI_DATA_W-1:0] sum_data;
+  logic                   sum_room;
+  logic [ AXI_ADDR_W-1:0] sum_addr;
+  logic                   sum_clear;
+  logic                   sum_flush;
+  logic                   sum_drop;
+  logic [ WBUF_CNT_W-1:0] sum_uncommitted;
+  logic                   sum_pending;
+  logic                   sum_err;
+  logic                   hdr_rep_valid;
+  logic                   hdr_rep_ready;
+  rep_t                   hdr_rep;
+  logic                   comb_rep_valid;
+  logic                   comb_rep_ready;
+  rep_t                   comb_rep;
+  logic                   rep_load;
+
+  // Header stage
+  alf_harq_hdr #(
+      .SRC_BEATS_W(SRC_BEATS_W),
+      .job_t      (job_t),
+      .rep_t      (rep_t)
+  ) u_hdr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_job_valid (in_job_valid),
+      .in_job_ready (in_job_ready),
+      .in_job       (in_job),
+      .out_job_valid(out_job_valid),
+      .out_job_ready(out_job_ready),
+      .out_job      (out_job),
+      .rd_req_valid (hdr_rd_valid),
+      .rd_req_ready (hdr_rd_ready),
+      .rd_req_addr  (hdr_rd_addr),
+      .rd_beat_valid(hdr_beat_valid),
+      .rd_beat_data (hdr_beat_data),
+      .rd_beat_err  (hdr_beat_err),
+      .wr_req_valid (hdr_wr_valid),
+      .wr_req_ready (hdr_wr_ready),
+      .wr_req_addr  (hdr_wr_addr),
+      .wr_rsp_valid (hdr_rsp_valid),
+      .wr_rsp_err   (hdr_rsp_err),
+      .fetch_valid  (fetch_valid),
+      .fetch_ready  (fetch_ready),
+      .fetch_addr   (fetch_addr),
+      .fetch_beats  (fetch_beats),
+      .rep_valid    (hdr_rep_valid),
+      .rep_ready    (hdr_rep_ready),
+      .rep          (hdr_rep)
+  );
+
+  // Header and source reads
+  alf_harq_rd #(
+      .SRC_BEATS_W (SRC_BEATS_W),
+      .mem_req_t   (mem_req_t),
+      .mem_rd_rsp_t(mem_rd_rsp_t)
+  ) u_rd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hdr_req_valid (hdr_rd_valid),
+      .hdr_req_ready (hdr_rd_ready),
+      .hdr_req_addr  (hdr_rd_addr),
+      .hdr_beat_valid(hdr_beat_valid),
+      .hdr_beat_data (hdr_beat_data),
+      .hdr_beat_err  (hdr_beat_err),
+      .fetch_valid   (fetch_valid),
+      .fetch_ready   (fetch_ready),
+      .fetch_addr    (fetch_addr),
+      .fetch_beats   (fetch_beats),
+      .src_valid     (src_valid),
+      .src_ready     (src_ready),
+      .src_data      (src_data),
+      .src_err       (src_err),
+      .rd_req_valid  (rd_req_valid),
+      .rd_req_ready  (rd_req_ready),
+      .rd_req        (rd_req),
+      .rd_rsp_valid  (rd_rsp_valid),
+      .rd_rsp_ready  (rd_rsp_ready),
+      .rd_rsp        (rd_rsp)
+  );
+
+  // Combine
+  alf_harq_comb #(
+      .grp_t      (grp_t),
+      .rep_t      (rep_t),
+      .SRC_BEATS_W(SRC_BEATS_W),
+      .WBUF_CNT_W (WBUF_CNT_W)
+  ) u_comb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (in_grp_valid),
+      .in_ready       (in_grp_ready),
+      .in_grp         (in_grp),
+      .out_valid      (out_grp_valid),
+      .out_ready      (out_grp_ready),
+      .out_grp        (out_grp),
+      .src_valid      (src_valid),
+      .src_ready      (src_ready),
+      .src_data       (src_data),
+      .src_err        (src_err),
+      .sum_push       (sum_push),
+      .sum_data       (sum_data),
+      .sum_room       (sum_room),
+      .sum_addr       (sum_addr),
+      .sum_clear      (sum_clear),
+      .sum_flush      (sum_flush),
+      .sum_drop       (sum_drop),
+      .sum_uncommitted(sum_uncommitted),
+      .sum_pending    (sum_pending),
+      .sum_err        (sum_err),
+      .rep_valid      (comb_rep_valid),
+      .rep_ready      (comb_rep_ready),
+      .rep            (comb_rep)
+  );
+
+  // Header and sum writes
+  alf_harq_wr #(
+      .mem_req_t   (mem_req_t),
+      .mem_wr_dat_t(mem_wr_dat_t),
+      .mem_wr_rsp_t(mem_wr_rsp_t)
+  ) u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hdr_req_valid(hdr_wr_valid),
+      .hdr_req_ready(hdr_wr_ready),
+      .hdr_req_addr (hdr_wr_addr),
+      .hdr_rsp_valid(hdr_rsp_valid),
+      .hdr_rsp_err  (hdr_rsp_err),
+      .push         (sum_push),
+      .push_data    (sum_data),
+      .room         (sum_room),
+      .job_addr     (sum_addr),
+      .job_clear    (sum_clear),
+      .flush        (sum_flush),
+      .drop         (sum_drop),
+      .uncommitted  (sum_uncommitted),
+      .pending      (sum_pending),
+      .data_err     (sum_err),
+      .wr_req_valid (wr_req_valid),
+      .wr_req_ready (wr_req_ready),
+      .wr_req       (wr_req),
+      .wr_dat_valid (wr_dat_valid),
+      .wr_dat_ready (wr_dat_ready),
+      .wr_dat       (wr_dat),
+      .wr_rsp_valid (wr_rsp_valid),
+      .wr_rsp_ready (wr_rsp_ready),
+      .wr_rsp       (wr_rsp)
+  );
+
+  // Merge the two report sources into one register, combine side first
+  assign rep_load = !rep_valid || rep_ready;
+  assign comb_rep_ready = rep_load && comb_rep_valid;
+  assign hdr_rep_ready = rep_load && !comb_rep_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rep_valid <= 1'b0;
+    else if (rep_load) rep_valid <= comb_rep_valid || hdr_rep_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rep_load) rep <= comb_rep_valid ? comb_rep : hdr_rep;
+  end
+
+`ifndef SYNTHESIS
+  a_rep_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rep_valid && !rep_ready |=> rep_valid && $stable(rep));
+  a_rep_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> rep.engine_valid);
+  a_rep_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rep_valid |-> rep.status == ST_HARQ_MISMATCH || rep.status == ST_BUS_ERROR);
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !rep_valid);
+`endif
+
+endmodule

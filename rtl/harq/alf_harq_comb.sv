@@ -1,0 +1,253 @@
+// HARQ combine and end marks
+
+module alf_harq_comb
+  import alf_pkg::*;
+#(
+    parameter type grp_t = alf_grp_t,
+    parameter type rep_t = alf_report_t,
+    parameter int SRC_BEATS_W = 10,
+    parameter int WBUF_CNT_W = 6
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         in_valid,
+    output logic                         in_ready,
+    input  grp_t                         in_grp,
+    output logic                         out_valid,
+    input  logic                         out_ready,
+    output grp_t                         out_grp,
+    input  logic                         src_valid,
+    output logic                         src_ready,
+    input  logic        [AXI_DATA_W-1:0] src_data,
+    input  logic                         src_err,
+    output logic                         sum_push,
+    output logic        [AXI_DATA_W-1:0] sum_data,
+    input  logic                         sum_room,
+    output logic        [AXI_ADDR_W-1:0] sum_addr,
+    output logic                         sum_clear,
+    output logic                         sum_flush,
+    output logic                         sum_drop,
+    input  logic        [WBUF_CNT_W-1:0] sum_uncommitted,
+    input  logic                         sum_pending,
+    input  logic                         sum_err,
+    output logic                         rep_valid,
+    input  logic                         rep_ready,
+    output rep_t                         rep
+);
+
+  localparam int VALUES = AXI_DATA_W / 8;
+  localparam int BEATS = 3;
+  localparam int FLAG_CNT_W = $clog2(VALUES + 1);
+  localparam int SUM_MAX = HARQ_MAX;
+  localparam int CLIP_MAX = (1 << (CH_W - 1)) - 1;
+
+  typedef enum logic {
+    S_RUN,
+    S_END
+  } state_e;
+
+  typedef logic [VALUES-1:0][CH_W-1:0] part_t;
+
+  state_e                           state;
+  logic   [                    1:0] beat;
+  logic   [        SRC_BEATS_W-1:0] src_used;
+  logic   [        SRC_BEATS_W-1:0] src_total;
+  logic                             bad;
+  logic                             bad_now;
+  logic   [             VALUES-1:0] flags;
+  logic                             flags_valid;
+  logic   [            COUNT_W-1:0] clip_acc;
+  part_t                            part0;
+  part_t                            part1;
+  part_t                            part_now;
+  logic   [             VALUES-1:0] flags_now;
+  logic   [VALUES-1:0][HARQ_W-1:0] sums_now;
+  logic   [VALUES-1:0][  CH_W-1:0] new_values;
+  logic                             active;
+  logic                             combine;
+  logic                             store;
+  logic                             out_free;
+  logic                             step;
+  logic                             step_ok;
+  logic                             pass;
+  logic                             drop_group;
+  logic                             to_end;
+  logic                             drain;
+  logic                             end_fail;
+  logic                             end_report;
+  logic                             end_done;
+  logic                             src_take;
+  grp_t                             group_out;
+  logic   [            COUNT_W-1:0] clip_total;
+
+  assign combine = in_grp.job.harq_combine;
+  assign store = in_grp.job.harq_store;
+  assign active = combine || store;
+  assign out_free = !out_valid || out_ready;
+  assign bad_now = bad || sum_err;
+  assign src_total = SRC_BEATS_W'(3 * (32'(in_grp.job.k) >> 6));
+
+  // Pick the channel values of this beat: byte 3i+c of a group is value c of position i
+  always_comb begin
+    for (int j = 0; j < VALUES; j++) begin
+      int v;
+      v = 32'(beat) * VALUES + j;
+      new_values[j] = in_grp.pos[v/3][CH_W*(v%3)+:CH_W];
+    end
+  end
+
+  // Add, saturate and clip
+  always_comb begin
+    for (int j = 0; j < VALUES; j++) begin
+      logic signed [HARQ_W:0] stored;
+      logic signed [HARQ_W:0] total;
+      stored = combine ? (HARQ_W + 1)'($signed(src_data[HARQ_W*j+:HARQ_W])) : '0;
+      total = stored + (HARQ_W + 1)'($signed(new_values[j]));
+      if (total > (HARQ_W + 1)'(SUM_MAX)) total = (HARQ_W + 1)'(SUM_MAX);
+      if (total < -(HARQ_W + 1)'(SUM_MAX)) total = -(HARQ_W + 1)'(SUM_MAX);
+      sums_now[j] = HARQ_W'(total);
+      flags_now[j] = (total > (HARQ_W + 1)'(CLIP_MAX)) || (total < -(HARQ_W + 1)'(CLIP_MAX));
+      if (total > (HARQ_W + 1)'(CLIP_MAX)) part_now[j] = CH_W'(CLIP_MAX);
+      else if (total < -(HARQ_W + 1)'(CLIP_MAX)) part_now[j] = CH_W'(-CLIP_MAX);
+      else part_now[j] = CH_W'(total);
+    end
+  end
+
+  // Assemble the clipped group from the three beats
+  always_comb begin
+    group_out = in_grp;
+    for (int p = 0; p < POS_PER_GROUP; p++) begin
+      for (int c = 0; c < BEATS; c++) begin
+        int v;
+        v = 3 * p + c;
+        if (v < VALUES) group_out.pos[p][CH_W*c+:CH_W] = part0[v];
+        else if (v < 2 * VALUES) group_out.pos[p][CH_W*c+:CH_W] = part1[v-VALUES];
+        else group_out.pos[p][CH_W*c+:CH_W] = part_now[v-2*VALUES];
+      end
+    end
+  end
+
+  // Step one beat of a combining or storing group
+  assign step = (state == S_RUN) && in_valid && active && !in_grp.end_mark && !bad_now &&
+      (!combine || src_valid) && (!store || sum_room) && (beat != 2'd2 || out_free);
+  assign step_ok = step && !(combine && src_err);
+  assign pass = (state == S_RUN) && in_valid && !active && out_free;
+  assign drop_group = (state == S_RUN) && in_valid && active && !in_grp.end_mark && bad_now;
+  assign to_end = (state == S_RUN) && in_valid && active && in_grp.end_mark;
+
+  // Finish the job: drain its source, settle its writes, then send the end mark
+  assign drain = (state == S_END) && combine && (src_used != src_total);
+  assign end_fail = in_grp.fail || bad_now;
+  assign end_report = !in_grp.fail && bad_now;
+  assign end_done = (state == S_END) && (!combine || src_used == src_total) &&
+      (!store || (sum_uncommitted == '0 && !sum_pending)) && !flags_valid && out_free &&
+      (!end_report || !rep_valid);
+
+  assign src_take = (step && combine) || (drain && src_valid);
+  assign src_ready = src_take;
+  assign in_ready = pass || drop_group || (step_ok && beat == 2'd2) || end_done;
+
+  assign sum_push = step_ok && store;
+  assign sum_data = sums_now;
+  assign sum_flush = (state == S_END) && store && !end_fail;
+  assign sum_drop = (state == S_END) && store && end_fail && (sum_uncommitted != '0);
+  assign sum_clear = end_done;
+
+  // Add the clipped sums of the last beat
+  always_comb begin
+    logic [FLAG_CNT_W-1:0] ones;
+    logic [COUNT_W:0] wide;
+    ones = '0;
+    for (int j = 0; j < VALUES; j++) ones = ones + FLAG_CNT_W'(flags[j] && flags_valid);
+    wide = (COUNT_W + 1)'(clip_acc) + (COUNT_W + 1)'(ones);
+    clip_total = wide[COUNT_W] ? '1 : wide[COUNT_W-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= S_RUN;
+      beat <= '0;
+      src_used <= '0;
+      bad <= 1'b0;
+      flags_valid <= 1'b0;
+      clip_acc <= '0;
+      out_valid <= 1'b0;
+      rep_valid <= 1'b0;
+      sum_addr <= '0;
+    end else begin
+      flags_valid <= step_ok && combine;
+      if (flags_valid) clip_acc <= clip_total;
+
+      if (src_take) src_used <= src_used + SRC_BEATS_W'(1);
+      if (step && combine && src_err) bad <= 1'b1;
+
+      if (step_ok) beat <= (beat == 2'd2) ? '0 : beat + 2'd1;
+      else if (drop_group || (step && !step_ok)) beat <= '0;
+
+      if (step) sum_addr <= in_grp.job.harq_dst_addr + AXI_ADDR_W'(HDR_BYTES);
+
+      if (to_end) state <= S_END;
+      if (end_done) begin
+        state <= S_RUN;
+        src_used <= '0;
+        bad <= 1'b0;
+        clip_acc <= '0;
+      end
+
+      if (pass || (step_ok && beat == 2'd2) || end_done) out_valid <= 1'b1;
+      else if (out_ready) out_valid <= 1'b0;
+
+      if (end_done && end_report) rep_valid <= 1'b1;
+      else if (rep_ready) rep_valid <= 1'b0;
+    end
+  end
+
+  // Output group, the clipped flags and the first two beats
+  always_ff @(posedge clk) begin
+    if (step_ok) begin
+      flags <= flags_now;
+      if (beat == 2'd0) part0 <= part_now;
+      if (beat == 2'd1) part1 <= part_now;
+    end
+    if (pass) out_grp <= in_grp;
+    else if (step_ok && beat == 2'd2) out_grp <= group_out;
+    else if (end_done) begin
+      out_grp <= in_grp;
+      out_grp.fail <= end_fail;
+      if (!end_fail && combine) out_grp.job.clip_count <= clip_total;
+    end
+    if (end_done && end_report) begin
+      rep <= '0;
+      rep.qid <= in_grp.job.qid;
+      rep.rob_idx <= in_grp.job.rob_idx;
+      rep.engine <= in_grp.job.engine;
+      rep.engine_valid <= 1'b1;
+      rep.status <= ST_BUS_ERROR;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && !in_ready |=> in_valid && $stable(in_grp));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && !out_ready |=> out_valid && $stable(out_grp));
+  a_rep_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rep_valid && !rep_ready |=> rep_valid && $stable(rep));
+  a_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == S_END |-> in_valid && in_grp.end_mark && active);
+  a_src_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) src_take |-> src_used < src_total);
+  a_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n) beat <= 2'd2);
+  a_good_end_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   to_end && !in_grp.fail && !bad_now |-> beat == '0);
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !out_valid && !in_ready && !rep_valid && !src_ready);
+`endif
+
+endmodule

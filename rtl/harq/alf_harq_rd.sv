@@ -1,0 +1,206 @@
+// HARQ header and source reads
+
+module alf_harq_rd
+  import alf_pkg::*;
+#(
+    parameter int SRC_BEATS_W = 10,
+    parameter type mem_req_t = alf_mem_req_t,
+    parameter type mem_rd_rsp_t = alf_mem_rd_rsp_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         hdr_req_valid,
+    output logic                         hdr_req_ready,
+    input  logic        [AXI_ADDR_W-1:0] hdr_req_addr,
+    output logic                         hdr_beat_valid,
+    output logic        [AXI_DATA_W-1:0] hdr_beat_data,
+    output logic                         hdr_beat_err,
+    input  logic                         fetch_valid,
+    output logic                         fetch_ready,
+    input  logic        [AXI_ADDR_W-1:0] fetch_addr,
+    input  logic        [SRC_BEATS_W-1:0] fetch_beats,
+    output logic                         src_valid,
+    input  logic                         src_ready,
+    output logic        [AXI_DATA_W-1:0] src_data,
+    output logic                         src_err,
+    output logic                         rd_req_valid,
+    input  logic                         rd_req_ready,
+    output mem_req_t                     rd_req,
+    input  logic                         rd_rsp_valid,
+    output logic                         rd_rsp_ready,
+    input  mem_rd_rsp_t                  rd_rsp
+);
+
+  localparam int BUF_DEPTH = 256;
+  localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1);
+  localparam int BURST = 16;
+  localparam int FETCH_DEPTH = 4;
+  localparam int ORDER_DEPTH = 32;
+  localparam int ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]  addr;
+    logic [SRC_BEATS_W-1:0] beats;
+  } fetch_t;
+
+  logic                   ports_on;
+  logic                   fetch_head_valid;
+  logic                   fetch_pop;
+  fetch_t                 fetch_in;
+  fetch_t                 fetch_head;
+  logic [SRC_BEATS_W-1:0] left;
+  logic [ AXI_ADDR_W-1:0] next_addr;
+  logic [  BUF_CNT_W-1:0] reserved;
+  logic [SRC_BEATS_W-1:0] chunk;
+  logic                   data_want;
+  logic                   slot_free;
+  logic                   load_hdr;
+  logic                   load_data;
+  logic [            2:0] fetch_count;
+  logic                   order_in_ready;
+  logic                   order_valid;
+  logic                   order_hdr;
+  logic [ORDER_CNT_W-1:0] order_count;
+  logic                   rsp_take;
+  logic                   data_push;
+  logic                   src_pop;
+  logic [AXI_DATA_W:0]    src_word;
+  logic [  BUF_CNT_W-1:0] buf_used;
+  logic [  BUF_CNT_W-1:0] buf_uncommitted;
+
+  // Hold every ready and valid low until reset has been released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ports_on <= 1'b0;
+    else ports_on <= 1'b1;
+  end
+
+  // Combining jobs waiting for their source reads
+  assign fetch_in = '{addr: fetch_addr, beats: fetch_beats};
+
+  alf_fifo #(
+      .T    (fetch_t),
+      .DEPTH(FETCH_DEPTH)
+  ) u_fetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fetch_valid),
+      .in_ready (fetch_ready),
+      .in_data  (fetch_in),
+      .out_valid(fetch_head_valid),
+      .out_ready(fetch_pop),
+      .out_data (fetch_head),
+      .count    (fetch_count)
+  );
+
+  assign fetch_pop = fetch_head_valid && (left == '0);
+
+  // Next source request, credited against free buffer space
+  assign chunk = (left > SRC_BEATS_W'(BURST)) ? SRC_BEATS_W'(BURST) : left;
+  assign data_want = (left != '0) &&
+      (32'(reserved) + 32'(chunk) <= BUF_DEPTH);
+
+  // One request register, header reads first
+  assign slot_free = !rd_req_valid || rd_req_ready;
+  assign load_hdr = slot_free && hdr_req_valid && order_in_ready;
+  assign load_data = slot_free && !hdr_req_valid && data_want && order_in_ready;
+  assign hdr_req_ready = load_hdr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_valid <= 1'b0;
+      rd_req <= '0;
+      left <= '0;
+      next_addr <= '0;
+      reserved <= '0;
+    end else begin
+      if (load_hdr) begin
+        rd_req_valid <= 1'b1;
+        rd_req.addr <= hdr_req_addr;
+        rd_req.beats <= MAX_BEATS_W'(1);
+      end else if (load_data) begin
+        rd_req_valid <= 1'b1;
+        rd_req.addr <= next_addr;
+        rd_req.beats <= MAX_BEATS_W'(chunk);
+        end else if (rd_req_ready) begin
+        rd_req_valid <= 1'b0;
+      end
+
+      if (fetch_pop) begin
+        left <= fetch_head.beats;
+        next_addr <= fetch_head.addr + AXI_ADDR_W'(BEAT_BYTES);
+      end else if (load_data) begin
+        left <= left - chunk;
+        next_addr <= next_addr + AXI_ADDR_W'(32'(chunk) * BEAT_BYTES);
+      end
+
+      reserved <= reserved + (load_data ? BUF_CNT_W'(chunk) : '0) - BUF_CNT_W'(src_pop);
+    end
+  end
+
+  // Kind of each request, in request order
+  alf_fifo #(
+      .T    (logic),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_hdr || load_data),
+      .in_ready (order_in_ready),
+      .in_data  (load_hdr),
+      .out_valid(order_valid),
+      .out_ready(rsp_take && rd_rsp.last),
+      .out_data (order_hdr),
+      .count    (order_count)
+  );
+
+  // Route read data; the buffer space was reserved, so it is never held back
+  assign rd_rsp_ready = ports_on;
+  assign rsp_take = rd_rsp_valid && rd_rsp_ready;
+  assign hdr_beat_valid = rsp_take && order_hdr;
+  assign hdr_beat_data = rd_rsp.data;
+  assign hdr_beat_err = rd_rsp.err;
+  assign data_push = rsp_take && !order_hdr;
+
+  alf_harq_buf #(
+      .WIDTH(AXI_DATA_W + 1),
+      .DEPTH(BUF_DEPTH)
+  ) u_source (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (data_push),
+      .push_data   ({rd_rsp.err, rd_rsp.data}),
+      .commit      (data_push),
+      .commit_beats(BUF_CNT_W'(1)),
+      .rewind      (1'b0),
+      .out_valid   (src_valid),
+      .out_ready   (src_ready),
+      .out_data    (src_word),
+      .used        (buf_used),
+      .uncommitted (buf_uncommitted)
+  );
+
+  assign src_pop  = src_valid && src_ready;
+  assign src_data = src_word[AXI_DATA_W-1:0];
+  assign src_err  = src_word[AXI_DATA_W];
+
+`ifndef SYNTHESIS
+  a_fetch_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(fetch_count) <= FETCH_DEPTH);
+  a_rsp_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> order_valid);
+  a_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(reserved) <= BUF_DEPTH && buf_used <= reserved);
+  a_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_uncommitted == '0);
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req));
+  a_order_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= ORDER_DEPTH);
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !rd_req_valid && !rd_rsp_ready && !src_valid);
+`endif
+
+endmodule

@@ -1,0 +1,240 @@
+// HARQ header and sum writes
+
+module alf_harq_wr
+  import alf_pkg::*;
+#(
+    parameter type mem_req_t = alf_mem_req_t,
+    parameter type mem_wr_dat_t = alf_mem_wr_dat_t,
+    parameter type mem_wr_rsp_t = alf_mem_wr_rsp_t,
+    localparam int BUF_DEPTH = 32,
+    localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        hdr_req_valid,
+    output logic                        hdr_req_ready,
+    input  logic       [AXI_ADDR_W-1:0] hdr_req_addr,
+    output logic                        hdr_rsp_valid,
+    output logic                        hdr_rsp_err,
+    input  logic                        push,
+    input  logic       [AXI_DATA_W-1:0] push_data,
+    output logic                        room,
+    input  logic       [AXI_ADDR_W-1:0] job_addr,
+    input  logic                        job_clear,
+    input  logic                        flush,
+    input  logic                        drop,
+    output logic       [ BUF_CNT_W-1:0] uncommitted,
+    output logic                        pending,
+    output logic                        data_err,
+    output logic                        wr_req_valid,
+    input  logic                        wr_req_ready,
+    output mem_req_t                    wr_req,
+    output logic                        wr_dat_valid,
+    input  logic                        wr_dat_ready,
+    output mem_wr_dat_t                 wr_dat,
+    input  logic                        wr_rsp_valid,
+    output logic                        wr_rsp_ready,
+    input  mem_wr_rsp_t                 wr_rsp
+);
+
+  localparam int BURST = 16;
+  localparam int ORDER_DEPTH = 16;
+  localparam int ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int LEN_W = $clog2(BURST + 1);
+  localparam int OFFSET_W = 16;
+
+  typedef struct packed {
+    logic             hdr;
+    logic [LEN_W-1:0] beats;
+  } order_t;
+
+  logic                   ports_on;
+  logic [  BUF_CNT_W-1:0] used;
+  logic [      LEN_W-1:0] chunk;
+  logic                   chunk_ready;
+  logic                   slot_free;
+  logic                   order_room;
+  logic                   load_hdr;
+  logic                   load_data;
+  logic [   OFFSET_W-1:0] offset;
+  logic [      LEN_W-1:0] pending_count;
+  order_t                 order_in;
+  logic                   dat_order_in_ready;
+  logic                   rsp_order_in_ready;
+  logic                   dat_order_valid;
+  order_t                 dat_order;
+  logic                   dat_order_ready;
+  logic [ORDER_CNT_W-1:0] dat_order_count;
+  logic                   rsp_order_valid;
+  logic                   rsp_order_hdr;
+  logic                   rsp_order_ready;
+  logic [ORDER_CNT_W-1:0] rsp_order_count;
+  logic                   buf_valid;
+  logic                   buf_ready;
+  logic [ AXI_DATA_W-1:0] buf_data;
+  logic [      LEN_W-1:0] dat_beat;
+  logic                   dat_last;
+  logic                   dat_take;
+  logic                   rsp_take;
+  logic                   data_rsp;
+
+  // Hold every ready and valid low until reset has been released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ports_on <= 1'b0;
+    else ports_on <= 1'b1;
+  end
+
+  // Sum beats, made visible to the data channel once their request is issued
+  alf_harq_buf #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_sums (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (push),
+      .push_data   (push_data),
+      .commit      (load_data),
+      .commit_beats(BUF_CNT_W'(chunk)),
+      .rewind      (drop),
+      .out_valid   (buf_valid),
+      .out_ready   (buf_ready),
+      .out_data    (buf_data),
+      .used        (used),
+      .uncommitted (uncommitted)
+  );
+
+  assign room = ports_on && (32'(used) < BUF_DEPTH);
+
+  // Issue a full burst, or the rest of the job on its flush
+  assign chunk = (32'(uncommitted) > BURST) ? LEN_W'(BURST) : LEN_W'(uncommitted);
+  assign chunk_ready = !drop && ((32'(uncommitted) >= BURST) || (flush && uncommitted != '0));
+
+  // One request register, header writes first
+  assign slot_free = !wr_req_valid || wr_req_ready;
+  assign order_room = (32'(dat_order_count) < ORDER_DEPTH) && (32'(rsp_order_count) < ORDER_DEPTH);
+  assign load_hdr = ports_on && slot_free && order_room && hdr_req_valid;
+  assign load_data = ports_on && slot_free && order_room && !hdr_req_valid && chunk_ready;
+  assign hdr_req_ready = load_hdr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req_valid <= 1'b0;
+      wr_req <= '0;
+      offset <= '0;
+    end else begin
+      if (load_hdr) begin
+        wr_req_valid <= 1'b1;
+        wr_req.addr <= hdr_req_addr;
+        wr_req.beats <= MAX_BEATS_W'(1);
+      end else if (load_data) begin
+        wr_req_valid <= 1'b1;
+        wr_req.addr <= job_addr + AXI_ADDR_W'(32'(offset) * BEAT_BYTES);
+        wr_req.beats <= MAX_BEATS_W'(chunk);
+      end else if (wr_req_ready) begin
+        wr_req_valid <= 1'b0;
+      end
+
+      if (job_clear) offset <= '0;
+      else if (load_data) offset <= offset + OFFSET_W'(chunk);
+    end
+  end
+
+  // Request order for the data channel and for the responses
+  assign order_in = '{hdr: load_hdr, beats: load_hdr ? LEN_W'(1) : chunk};
+
+  alf_fifo #(
+      .T    (order_t),
+      .DEPTH(ORDER_DEPTH)
+  ) u_dat_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_hdr || load_data),
+      .in_ready (dat_order_in_ready),
+      .in_data  (order_in),
+      .out_valid(dat_order_valid),
+      .out_ready(dat_order_ready),
+      .out_data (dat_order),
+      .count    (dat_order_count)
+  );
+
+  alf_fifo #(
+      .T    (logic),
+      .DEPTH(ORDER_DEPTH)
+  ) u_rsp_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_hdr || load_data),
+      .in_ready (rsp_order_in_ready),
+      .in_data  (load_hdr),
+      .out_valid(rsp_order_valid),
+      .out_ready(rsp_order_ready),
+      .out_data (rsp_order_hdr),
+      .count    (rsp_order_count)
+  );
+
+  // Data beats: an all-zero header beat, or the committed sums
+  assign dat_last = (dat_beat == dat_order.beats - LEN_W'(1));
+  assign wr_dat_valid = ports_on && dat_order_valid && (dat_order.hdr || buf_valid);
+  assign dat_take = wr_dat_valid && wr_dat_ready;
+  assign buf_ready = dat_take && !dat_order.hdr;
+  assign dat_order_ready = dat_take && dat_last;
+
+  always_comb begin
+    wr_dat = '0;
+    wr_dat.data = dat_order.hdr ? '0 : buf_data;
+    wr_dat.strb = '1;
+    wr_dat.last = dat_last;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dat_beat <= '0;
+    else if (dat_take) dat_beat <= dat_last ? '0 : dat_beat + LEN_W'(1);
+  end
+
+  // Responses go to the header stage or to the sum requests in flight
+  assign wr_rsp_ready = ports_on;
+  assign rsp_take = wr_rsp_valid && wr_rsp_ready;
+  assign rsp_order_ready = rsp_take;
+  assign hdr_rsp_valid = rsp_take && rsp_order_hdr;
+  assign hdr_rsp_err = wr_rsp.err;
+  assign data_rsp = rsp_take && !rsp_order_hdr;
+  assign pending = (pending_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_count <= '0;
+      data_err <= 1'b0;
+    end else begin
+      pending_count <= pending_count + LEN_W'(load_data) - LEN_W'(data_rsp);
+      if (job_clear) data_err <= 1'b0;
+      else if (data_rsp && wr_rsp.err) data_err <= 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_hdr || load_data |-> dat_order_in_ready && rsp_order_in_ready);
+  a_rsp_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> rsp_order_valid);
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> room && !drop);
+  a_data_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dat_order_valid && !dat_order.hdr && !buf_valid |-> !dat_take);
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_clear |-> pending_count == '0 && uncommitted == '0 && !load_data);
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req));
+  a_dat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_dat_valid && !wr_dat_ready |=> wr_dat_valid && $stable(wr_dat));
+  a_reset_quiet :
+  assert property (@(posedge clk)
+                   !rst_n |-> !wr_req_valid && !wr_dat_valid && !wr_rsp_ready && !room);
+`endif
+
+endmodule
