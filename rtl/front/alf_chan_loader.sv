@@ -150,8 +150,9 @@ module alf_chan_loader
     write_row = rotate_down(picked, LANE_W'(NUM_LANES - 32'(chunk_base)));
   end
 
+  // A failed end mark is taken at once, so it never waits for a staging buffer
   assign write_fire = grp_valid && fill_open && !grp.end_mark;
-  assign grp_ready  = fill_open && (grp.end_mark || group_done);
+  assign grp_ready  = (grp.end_mark && grp.fail) || (fill_open && (grp.end_mark || group_done));
 
   // Bank ports of both buffers
   always_comb begin
@@ -189,7 +190,7 @@ module alf_chan_loader
       );
     end
 
-    assign map_start[b] = grp_valid && fill_open && first_item && fill_sel == 1'(b);
+    assign map_start[b] = write_fire && first_item && fill_sel == 1'(b);
 
     alf_loader_map #(
         .NUM_LANES(NUM_LANES),
@@ -216,7 +217,7 @@ module alf_chan_loader
       fill_step <= '0;
       group_step <= '0;
     end else begin
-      if (grp_valid && fill_open) fill_started <= 1'b1;
+      if (write_fire) fill_started <= 1'b1;
       if (write_fire) begin
         group_step <= group_done ? '0 : group_step + chunk;
         if (window_done) begin

@@ -113,7 +113,6 @@ module alf_rr_match
   logic                                       held_load;
   logic                                       retire_one;
   alf_rr_retire_e                             retire_code;
-  logic                                       label_skip;
   logic                                       head_beat;
   logic                                       item_first;
   logic                                       item_data;
@@ -231,7 +230,6 @@ module alf_rr_match
     held_load = 1'b0;
     retire_one = 1'b0;
     retire_code = RET_GOOD;
-    label_skip = 1'b0;
     head_beat = 1'b0;
     item_valid = 1'b0;
     item_first = 1'b0;
@@ -279,8 +277,13 @@ module alf_rr_match
       end else if (pkt_state == PKT_DRAIN && beat_user == pkt_user) begin
         if (beat_last) state_next = PKT_IDLE;
       end else if (match_later) begin
-        label_skip = 1'b1;
-        held_load  = 1'b1;
+        // Fail the oldest request alone and keep the beat, which is matched again next cycle
+        item_valid = 1'b1;
+        item_first = 1'b1;
+        item_end_fail = 1'b1;
+        retire_one = 1'b1;
+        retire_code = RET_LABEL;
+        held_load = 1'b1;
         state_next = PKT_IDLE;
       end else begin
         drop_c = 1'b1;
@@ -290,11 +293,10 @@ module alf_rr_match
     end else if (fire) begin
       retire_one  = 1'b1;
       retire_code = RET_TIMEOUT;
-      if (pkt_state == PKT_OWN) begin
-        item_valid = 1'b1;
-        item_end_fail = 1'b1;
-        state_next = PKT_IDLE;
-      end
+      item_valid = 1'b1;
+      item_end_fail = 1'b1;
+      if (pkt_state == PKT_OWN) state_next = PKT_IDLE;
+      else item_first = 1'b1;
     end
   end
 
@@ -313,10 +315,8 @@ module alf_rr_match
 
   // Next head and timeout
   always_comb begin
-    head_step = '0;
-    if (retire_one) head_step = RR_PTR_W'(1);
-    else if (label_skip) head_step = RR_PTR_W'(later_offset[RR_SLOT_W-1:0]);
-    head_moves = retire_one || label_skip;
+    head_step  = RR_PTR_W'(retire_one);
+    head_moves = retire_one;
     head_ptr_next = head_ptr + head_step;
     issue_ptr_next = issue_ptr + RR_PTR_W'(req_fire);
 
@@ -373,13 +373,6 @@ module alf_rr_match
 
       // Record the outcome of retired requests
       if (retire_one) entry_status[head_slot] <= retire_code;
-      if (label_skip) begin
-        for (int s = 0; s < RR_ENTRIES; s++) begin
-          if (RR_SLOT_W'(RR_SLOT_W'(s) - head_slot) < later_offset[RR_SLOT_W-1:0]) begin
-            entry_status[s] <= RET_LABEL;
-          end
-        end
-      end
     end
   end
 

@@ -52,6 +52,8 @@ module tb_loader;
   int failed;
   int row_seen;
   int ready_percent;
+  bit hold_engines;
+  longint cycle_count;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -166,7 +168,9 @@ module tb_loader;
         end
       end
     end
-    ld_ready <= NUM_ENGINES'($urandom) | ((($urandom_range(0, 99) < ready_percent)) ? '1 : '0);
+    ld_ready <= hold_engines ? '0 :
+        (NUM_ENGINES'($urandom) | ((($urandom_range(0, 99) < ready_percent)) ? '1 : '0));
+    cycle_count <= cycle_count + 1;
   end
 
   initial begin
@@ -178,6 +182,8 @@ module tb_loader;
     failed = 0;
     row_seen = 0;
     ready_percent = 70;
+    hold_engines = 1'b0;
+    cycle_count = 0;
     grp_valid = 1'b0;
     grp = '0;
     $display("channel loader test, seed %0d", seed);
@@ -195,6 +201,32 @@ module tb_loader;
       send_block(blk, fail ? $urandom_range(0, int'(blk.job.k) / 64) : int'(blk.job.k) / 64);
     end
     grp_valid <= 1'b0;
+    cycles = 0;
+    while (expected.size() != 0 && cycles < WATCHDOG) begin
+      @(posedge clk);
+      cycles++;
+    end
+
+    // Fill both staging buffers with the engines stalled, then send failed end marks without data
+    $display("failed end marks with both staging buffers full");
+    hold_engines = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      tb_block blk;
+      blk = make_block(1'b0);
+      expected.push_back(blk);
+      send_block(blk, int'(blk.job.k) / 64);
+    end
+    for (int b = 0; b < 3; b++) begin
+      tb_block blk;
+      longint start;
+      blk = make_block(1'b1);
+      start = cycle_count;
+      send_block(blk, 0);
+      check(cycle_count - start <= 12, $sformatf(
+            "failed end mark waited %0d cycles for a staging buffer", cycle_count - start));
+    end
+    grp_valid <= 1'b0;
+    hold_engines = 1'b0;
     cycles = 0;
     while (expected.size() != 0 && cycles < WATCHDOG) begin
       @(posedge clk);

@@ -9,7 +9,7 @@ RATE_REC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_ram_
 RATE_REC_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/rate_rec/tb_rate_rec.sv
 RATE_REC_C := $(shell grep -L "^int main" dv/model/*.c)
 RATE_REC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-                   -O2 -j 4 -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) dv/unit/rate_rec/lint.vlt
+                   -O2 -j 2 -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) dv/unit/rate_rec/lint.vlt
 
 .PHONY: rate-rec-test rate-rec-lint
 

@@ -226,7 +226,7 @@ module tb_rate_rec;
   // Queue a job with its expected outcome
   function automatic void add_job(tb_job t);
     jobs.push_back(t);
-    if (t.kind != KIND_SKIP && t.kind != KIND_SILENT) owners.push_back(t);
+    owners.push_back(t);
     if (t.kind != KIND_GOOD) failures.push_back(t);
     if (t.junk != JUNK_NONE) drops_expected++;
     if (t.kind == KIND_STALL && t.send_rest) drops_expected++;
@@ -345,6 +345,10 @@ module tb_rate_rec;
                      t.job.k, t.job.rate.period, t.job.llr_scale, t.groups_seen);
           end else begin
             check(grp.fail, $sformatf("job %0d end mark without fail", t.index));
+            if (t.kind == KIND_SKIP || t.kind == KIND_SILENT) begin
+              check(t.groups_seen == 0, $sformatf(
+                    "job %0d failed before its packet but sent %0d groups", t.index, t.groups_seen));
+            end
           end
         end
       end
