@@ -72,6 +72,8 @@ module alf_axi_master
 
   localparam int OUTSTANDING = 16;
   localparam int OUT_W = $clog2(OUTSTANDING + 1);
+  localparam int RD_TOTAL = NUM_RD * OUTSTANDING;
+  localparam int RD_OUT_W = $clog2(RD_TOTAL + 1);
   localparam int RD_IDX_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1;
   localparam int WR_IDX_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1;
   localparam logic [2:0] BEAT_SIZE = 3'd6;
@@ -117,7 +119,9 @@ module alf_axi_master
   logic [RD_IDX_W-1:0]                 rd_grant_index;
   logic                                rd_grant_valid;
   logic                                ar_load;
-  logic [   OUT_W-1:0]                 rd_outstanding;
+  logic [RD_OUT_W-1:0]                 rd_outstanding;
+  logic [  NUM_RD-1:0]                 rd_credit;
+  logic [  NUM_RD-1:0]                 rd_request;
   logic                                rd_retire;
   logic [  NUM_RD-1:0]                 rd_track_valid;
   logic [  NUM_RD-1:0]                 rd_track_final;
@@ -143,20 +147,27 @@ module alf_axi_master
     );
   end
 
+  // Each read client has its own bursts in flight, so one client never starves the other
+  always_comb begin
+    for (int c = 0; c < NUM_RD; c++) begin
+      rd_credit[c]  = (rd_track_count[c] < OUT_W'(OUTSTANDING));
+      rd_request[c] = rd_burst_valid[c] && rd_credit[c];
+    end
+  end
+
   alf_axi_rr_arb #(
       .N(NUM_RD)
   ) u_ar_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (rd_burst_valid),
+      .request    (rd_request),
       .take       (ar_load),
       .grant_valid(rd_grant_valid),
       .grant      (rd_grant),
       .grant_index(rd_grant_index)
   );
 
-  assign ar_load = rd_grant_valid && (!m_axi_arvalid || m_axi_arready) &&
-      (rd_outstanding < OUT_W'(OUTSTANDING));
+  assign ar_load = rd_grant_valid && (!m_axi_arvalid || m_axi_arready);
 
   logic [  AXI_ID_W-1:0] ar_pick_id;
   logic [AXI_ADDR_W-1:0] ar_pick_addr;
@@ -203,7 +214,7 @@ module alf_axi_master
   // Count bursts in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_outstanding <= '0;
-    else rd_outstanding <= rd_outstanding + OUT_W'(ar_load) - OUT_W'(rd_retire);
+    else rd_outstanding <= rd_outstanding + RD_OUT_W'(ar_load) - RD_OUT_W'(rd_retire);
   end
 
   // Track which burst ends each client request
@@ -638,7 +649,7 @@ module alf_axi_master
   a_wr_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) wr_retire |-> wr_outstanding != '0);
   a_rd_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_outstanding <= OUT_W'(OUTSTANDING));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_outstanding <= RD_OUT_W'(RD_TOTAL));
   a_wr_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wr_outstanding <= OUT_W'(OUTSTANDING));
   a_w_order_room :
@@ -666,7 +677,9 @@ module alf_axi_master
 
   for (genvar c = 0; c < NUM_RD; c++) begin : g_rd_count
     a_rd_track_count :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_track_count[c] <= rd_outstanding);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     RD_OUT_W'(rd_track_count[c]) <= rd_outstanding &&
+                     rd_track_count[c] <= OUT_W'(OUTSTANDING));
   end
 
   // Client data ends with the final beat of its request

@@ -65,6 +65,8 @@ module axi_mem_model
   int wr_open;
   int protocol_errors;
   int max_rd_open;
+  int rd_open_id[16];
+  int max_rd_open_id[16];
   int max_wr_open;
   int w_ahead_beats;
   longint b_beats[16];
@@ -81,6 +83,7 @@ module axi_mem_model
     now = 0;
     protocol_errors = 0;
     max_rd_open = 0;
+    for (int i = 0; i < 16; i++) max_rd_open_id[i] = 0;
     max_wr_open = 0;
     w_ahead_beats = 0;
     r_pick = -1;
@@ -199,6 +202,7 @@ module axi_mem_model
       rresp <= '0;
       rlast <= 1'b0;
       for (int i = 0; i < 16; i++) b_beats[i] = 0;
+      for (int i = 0; i < 16; i++) rd_open_id[i] = 0;
     end else begin
       int rd_delta;
       int wr_delta;
@@ -218,6 +222,11 @@ module axi_mem_model
         rb.err  = 1'b0;
         rd_list.push_back(rb);
         rd_delta++;
+        rd_open_id[arid]++;
+        if (rd_open_id[arid] > max_rd_open_id[arid]) max_rd_open_id[arid] = rd_open_id[arid];
+        if (rd_open_id[arid] > 16) begin
+          protocol_error($sformatf("%0d reads open on ID %0d", rd_open_id[arid], arid));
+        end
       end
       arready <= chance(ready_pct);
 
@@ -251,6 +260,7 @@ module axi_mem_model
       // Read data, interleaved between IDs beat by beat
       if (rvalid && rready) begin
         if (rd_list[r_pick].beat == rd_list[r_pick].len) begin
+          rd_open_id[rd_list[r_pick].id]--;
           rd_list.delete(r_pick);
           rd_delta--;
         end else begin
@@ -293,7 +303,6 @@ module axi_mem_model
       wr_open <= wr_open + wr_delta;
       if (rd_open + rd_delta > max_rd_open) max_rd_open = rd_open + rd_delta;
       if (wr_open + wr_delta > max_wr_open) max_wr_open = wr_open + wr_delta;
-      if (rd_open + rd_delta > 16) protocol_error($sformatf("%0d reads open", rd_open + rd_delta));
       if (wr_open + wr_delta > 16) protocol_error($sformatf("%0d writes open", wr_open + wr_delta));
     end
   end

@@ -715,7 +715,12 @@ module tb_axi;
       run_phase($sformatf("after reset %0d", n));
     end
 
-    check(u_mem.max_rd_open == 16, $sformatf("reads open peaked at %0d", u_mem.max_rd_open));
+    for (int c = 0; c < NUM_RD; c++) begin
+      check(u_mem.max_rd_open_id[RD_IDS[c]] == 16, $sformatf(
+            "reads open on ID %0d peaked at %0d", RD_IDS[c], u_mem.max_rd_open_id[RD_IDS[c]]));
+    end
+    check(u_mem.max_rd_open > 16 && u_mem.max_rd_open <= 16 * NUM_RD, $sformatf(
+          "reads open on all IDs peaked at %0d", u_mem.max_rd_open));
     check(u_mem.max_wr_open == 16, $sformatf("writes open peaked at %0d", u_mem.max_wr_open));
     check(u_mem.w_ahead_beats > 0, "no W beat arrived ahead of its AW");
     check(crossing_requests > 50, $sformatf("only %0d requests crossed 4 KB", crossing_requests));
