@@ -39,15 +39,18 @@ module alf_out_packer
   localparam int PEND_DEPTH = 2;
   localparam int MAX_K = int'(CFG.k_max);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     F_IDLE,
     F_DATA,
-    F_HEADER
+    F_HEADER,
+    F_COMMIT_WAIT,
+    F_COMMIT
   } front_state_e;
 
   typedef struct packed {
     alf_report_t report;
     logic        wrote;
+    logic        commit;
   } pend_t;
 
   typedef struct packed {
@@ -60,6 +63,10 @@ module alf_out_packer
     logic [COUNT_W-1:0]           clip_count;
     logic [COUNT_W-1:0]           nonzero_count;
     logic [AXI_ADDR_W-1:LINE_LSB] line;
+    logic                         harq_store;
+    logic [AXI_ADDR_W-1:LINE_LSB] harq_line;
+    logic [PSET_W-1:0]            pset;
+    logic [HARQ_CNT_W-1:0]        harq_count;
   } job_info_t;
 
   logic ports_on;
@@ -98,19 +105,27 @@ module alf_out_packer
   logic                                     pend_in_ready;
   pend_t                                    pend_in;
   alf_cpl_t                                 header;
+  alf_harq_hdr_t                            harq_header;
+  logic                                     commit_go;
+  logic                                     commit_skip;
 
   assign res_ready = ports_on && (state == F_IDLE) && pend_in_ready;
   assign res_take = res_valid && res_ready;
 
   // Requests, data first and then the header
-  assign wr_req_valid = ports_on && (state != F_IDLE) && (req_step != 2'd2);
+  assign wr_req_valid = ports_on &&
+      (((state == F_DATA || state == F_HEADER) && req_step != 2'd2) ||
+       (state == F_COMMIT && req_step == 2'd2));
   always_comb begin
     wr_req = '0;
     if (req_step == 2'd0) begin
       wr_req.addr  = data_addr;
       wr_req.beats = data_beats;
-    end else begin
+    end else if (req_step == 2'd1) begin
       wr_req.addr  = {job.line, LINE_LSB'(0)};
+      wr_req.beats = MAX_BEATS_W'(1);
+    end else begin
+      wr_req.addr  = {job.harq_line, LINE_LSB'(0)};
       wr_req.beats = MAX_BEATS_W'(1);
     end
   end
@@ -137,6 +152,15 @@ module alf_out_packer
     header.clip_count = job.clip_count;
     header.nonzero_count = job.nonzero_count;
     header.k = 16'(job.k);
+  end
+
+  // Committed HARQ header
+  always_comb begin
+    harq_header = '0;
+    harq_header.valid = 1'b1;
+    harq_header.k = 16'(job.k);
+    harq_header.pset = job.pset;
+    harq_header.count = job.harq_count;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,6 +193,16 @@ module alf_out_packer
         end
 
         F_HEADER: begin
+          if (out_take) state <= job.harq_store ? F_COMMIT_WAIT : F_IDLE;
+        end
+
+        // The commit follows the output in request order, so no new result is taken meanwhile
+        F_COMMIT_WAIT: begin
+          if (commit_go) state <= F_COMMIT;
+          else if (commit_skip) state <= F_IDLE;
+        end
+
+        F_COMMIT: begin
           if (out_take) state <= F_IDLE;
         end
 
@@ -180,6 +214,9 @@ module alf_out_packer
       // Output beat register, data beats then the header
       if (hd_take && beat_full) begin
         out_valid <= 1'b1;
+      end else if (commit_go) begin
+        out_valid  <= 1'b1;
+        out_header <= 1'b1;
       end else if (out_take && !out_header && out_beat.last) begin
         out_valid  <= 1'b1;
         out_header <= 1'b1;
@@ -202,6 +239,10 @@ module alf_out_packer
       job.clip_count <= res.job.clip_count;
       job.nonzero_count <= res.job.nonzero_count;
       job.line <= res.job.out_addr[AXI_ADDR_W-1:LINE_LSB];
+      job.harq_store <= res.job.harq_store;
+      job.harq_line <= res.job.harq_dst_addr[AXI_ADDR_W-1:LINE_LSB];
+      job.pset <= res.job.pset;
+      job.harq_count <= res.job.harq_count;
       iterations <= res.iterations;
       data_addr <= {res.job.out_addr[AXI_ADDR_W-1:LINE_LSB] + 1'b1, LINE_LSB'(0)};
       data_beats <= MAX_BEATS_W'((32'(res.job.k) + AXI_DATA_W - 1) >> BEAT_SHIFT);
@@ -222,6 +263,10 @@ module alf_out_packer
       out_beat.data <= AXI_DATA_W'(header);
       out_beat.strb <= '1;
       out_beat.last <= 1'b1;
+    end else if (commit_go) begin
+      out_beat.data <= AXI_DATA_W'(harq_header);
+      out_beat.strb <= '1;
+      out_beat.last <= 1'b1;
     end
   end
 
@@ -235,12 +280,14 @@ module alf_out_packer
     if (res_take) begin
       pend_in.report.status = res.status;
       pend_in.wrote = 1'b0;
+      pend_in.commit = 1'b0;
     end else begin
       pend_in.report.status = final_status;
       pend_in.report.iterations = iterations;
       pend_in.report.clip_count = job.clip_count;
       pend_in.report.nonzero_count = job.nonzero_count;
       pend_in.wrote = 1'b1;
+      pend_in.commit = job.harq_store;
     end
   end
 
@@ -253,9 +300,11 @@ module alf_out_packer
   logic pend_valid;
   logic pend_pop;
   pend_t pend_head;
-  logic rsp_seen;
+  logic [1:0] rsp_index;
   logic rsp_err;
   logic rsp_take;
+  logic err_so_far;
+  logic rsp_final;
   logic [$clog2(PEND_DEPTH+1)-1:0] pend_count;
 
   alf_fifo #(
@@ -275,18 +324,24 @@ module alf_out_packer
 
   assign wr_rsp_ready = ports_on && pend_valid && pend_head.wrote && !rep_valid;
   assign rsp_take = wr_rsp_valid && wr_rsp_ready;
-  assign pend_pop = pend_valid && !rep_valid && (!pend_head.wrote || (rsp_take && rsp_seen));
+  assign err_so_far = rsp_err || wr_rsp.err;
 
-  // Data response first, then the header response
+  // Data response, header response, then the HARQ commit response if the output was written cleanly
+  assign rsp_final = (rsp_index == 2'd2) ||
+      (rsp_index == 2'd1 && (!pend_head.commit || err_so_far));
+  assign commit_go = rsp_take && rsp_index == 2'd1 && pend_head.commit && !err_so_far;
+  assign commit_skip = rsp_take && rsp_index == 2'd1 && pend_head.commit && err_so_far;
+  assign pend_pop = pend_valid && !rep_valid && (!pend_head.wrote || (rsp_take && rsp_final));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_seen  <= 1'b0;
+      rsp_index <= '0;
       rsp_err   <= 1'b0;
       rep_valid <= 1'b0;
     end else begin
       if (rsp_take) begin
-        rsp_seen <= !rsp_seen;
-        rsp_err  <= rsp_seen ? 1'b0 : wr_rsp.err;
+        rsp_index <= rsp_final ? 2'd0 : rsp_index + 2'd1;
+        rsp_err   <= rsp_final ? 1'b0 : err_so_far;
       end
       if (pend_pop) rep_valid <= 1'b1;
       else if (rep_ready) rep_valid <= 1'b0;
@@ -354,6 +409,12 @@ module alf_out_packer
   a_header_after_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state == F_HEADER && out_take |-> req_step == 2'd2);
+  a_commit_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_go || commit_skip |-> state == F_COMMIT_WAIT);
+  a_commit_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pend_valid && pend_head.commit |-> pend_head.wrote);
   a_reset_quiet :
   assert property (@(posedge clk)
                    !rst_n |-> !res_ready && !hd_ready && !wr_req_valid && !wr_dat_valid &&

@@ -265,6 +265,10 @@ module tb_packer;
     j.res.job.max_iter = 5'($urandom);
     j.res.job.crc_poly = 24'($urandom);
     j.res.job.harq_src_addr = {$urandom, $urandom};
+    j.res.job.harq_store = chance(40);
+    j.res.job.harq_dst_addr = next_region + 64'h8000 + AXI_ADDR_W'(64 * ($urandom % 64));
+    j.res.job.pset = PSET_W'($urandom);
+    j.res.job.harq_count = HARQ_CNT_W'(1 + $urandom % 255);
     j.res.iterations = 5'(1 + $urandom % 16);
     j.res.decoded = chance(80);
     j.res.status = j.res.decoded ? 8'($urandom % 3) : 8'(3 + $urandom % 10);
@@ -276,6 +280,7 @@ module tb_packer;
     if (j.res.decoded) begin
       for (int l = 0; l <= (k / 8 + 63) / 64; l++)
       owned_lines.push_back(j.res.job.out_addr[63:6] + 58'(l));
+      if (j.res.job.harq_store) owned_lines.push_back(j.res.job.harq_dst_addr[63:6]);
     end
     todo.push_back(j);
   endfunction
@@ -286,6 +291,38 @@ module tb_packer;
     for (int l = 0; l < lines; l++) err |= u_mem.poisoned(j.res.job.out_addr + AXI_ADDR_W'(64 * l));
     return err;
   endfunction
+
+  function automatic logic commit_err(job_t j);
+    return j.res.job.harq_store && u_mem.poisoned(j.res.job.harq_dst_addr);
+  endfunction
+
+  // Check the destination HARQ header: committed after a clean output, untouched otherwise
+  function automatic logic harq_ok(job_t j, logic committed);
+    logic [AXI_DATA_W-1:0] line;
+    alf_harq_hdr_t want;
+    if (!j.res.job.harq_store) return 1'b1;
+    line = u_mem.peek(j.res.job.harq_dst_addr);
+    if (!committed) return line === u_mem.pattern(j.res.job.harq_dst_addr);
+    want = '0;
+    want.valid = 1'b1;
+    want.k = 16'(j.res.job.k);
+    want.pset = j.res.job.pset;
+    want.count = j.res.job.harq_count;
+    if (line !== AXI_DATA_W'(want)) begin
+      $display("HARQ header %h expected %h", line[127:0], AXI_DATA_W'(want));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every output write has its response before the commit write is issued
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && sent.size() > 0 && sent[0].res.job.harq_store &&
+        awaddr == sent[0].res.job.harq_dst_addr) begin
+      if (u_mem.wr_open == 0) passed++;
+      else fail($sformatf("HARQ commit issued with %0d output writes open", u_mem.wr_open));
+    end
+  end
 
   // Compare the output buffer of a finished job with the expected bytes
   function automatic logic output_ok(job_t j);
@@ -372,7 +409,8 @@ module tb_packer;
           fail("report with no job");
         end else begin
           automatic job_t j = sent[0];
-          automatic logic err = j.res.decoded && job_err(j);
+          automatic logic out_err = j.res.decoded && job_err(j);
+          automatic logic err = out_err || (j.res.decoded && commit_err(j));
           automatic
           logic [7:0]
           want_status = !j.res.decoded ? j.res.status : err ? 8'(ST_BUS_ERROR) : j.final_status;
@@ -397,6 +435,9 @@ module tb_packer;
                    rep.clip_count !== (counts ? j.res.job.clip_count : 16'd0) ||
                    rep.nonzero_count !== (counts ? j.res.job.nonzero_count : 16'd0))
             fail($sformatf("report %0d iterations or counts wrong", reports));
+          else if (!err && !harq_ok(j, j.res.decoded))
+            fail($sformatf("report %0d: destination HARQ header at %h wrong", reports,
+                           j.res.job.harq_dst_addr));
           else if (counts && !output_ok(j))
             fail($sformatf(
                  "report %0d: output buffer at %h for K %0d differs",
