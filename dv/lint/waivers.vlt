@@ -5,14 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/alf_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*bit_req_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*s_bit_t*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*m_cod_tready*"
-// The HARQ client slots of the memory port are idle until the combiner is built
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*rd_req_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*rd_rsp_valid*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*rd_rsp'*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*wr_req_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*wr_dat_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*wr_rsp_valid*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*wr_rsp'*"
 // Assertions use the asynchronous reset in their disable condition
 lint_off -rule SYNCASYNCNET
 // Helper functions of the package take whole structs and read only some fields

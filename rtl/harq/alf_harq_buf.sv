@@ -94,7 +94,7 @@ module alf_harq_buf #(
   assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(used) < DEPTH);
   a_commit_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   commit |-> commit_beats <= uncommitted && !rewind);
+                   commit |-> 32'(commit_beats) <= 32'(uncommitted) + 32'(push) && !rewind);
   a_rewind_alone :
   assert property (@(posedge clk) disable iff (!rst_n) rewind |-> !push);
   a_stage_room :

@@ -79,6 +79,7 @@ module alf_harq_comb
   logic                             src_take;
   grp_t                             group_out;
   logic   [            COUNT_W-1:0] clip_total;
+  logic   [            COUNT_W-1:0] clip_sum;
 
   assign combine = in_grp.job.harq_combine;
   assign store = in_grp.job.harq_store;
@@ -161,6 +162,8 @@ module alf_harq_comb
     for (int j = 0; j < VALUES; j++) ones = ones + FLAG_CNT_W'(flags[j] && flags_valid);
     wide = (COUNT_W + 1)'(clip_acc) + (COUNT_W + 1)'(ones);
     clip_total = wide[COUNT_W] ? '1 : wide[COUNT_W-1:0];
+    wide = (COUNT_W + 1)'(in_grp.job.clip_count) + (COUNT_W + 1)'(clip_total);
+    clip_sum = wide[COUNT_W] ? '1 : wide[COUNT_W-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,7 +217,7 @@ module alf_harq_comb
     else if (end_done) begin
       out_grp <= in_grp;
       out_grp.fail <= end_fail;
-      if (!end_fail && combine) out_grp.job.clip_count <= clip_total;
+      if (!end_fail && combine) out_grp.job.clip_count <= clip_sum;
     end
     if (end_done && end_report) begin
       rep <= '0;

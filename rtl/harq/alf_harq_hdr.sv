@@ -185,7 +185,7 @@ module alf_harq_hdr
 
   // Hand the job on, and queue a combining job for its source reads
   assign out_job_valid = decided && !fail && (!head.harq_combine || fetch_ready);
-  assign fetch_valid = decided && !fail && head.harq_combine && out_job_ready;
+  assign fetch_valid = pass && head.harq_combine;
   assign fetch_addr = head.harq_src_addr;
   assign fetch_beats = SRC_BEATS_W'(3 * (32'(head.k) >> 6));
   assign pass = out_job_valid && out_job_ready;

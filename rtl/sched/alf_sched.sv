@@ -311,7 +311,7 @@ module alf_sched
   a_engines_supported :
   assert property (@(posedge clk) NUM_ENGINES >= 1 && NUM_ENGINES <= 4);
   a_reporters :
-  assert property (@(posedge clk) NUM_REP == NUM_ENGINES + 1);
+  assert property (@(posedge clk) NUM_REP >= NUM_ENGINES + 1);
 `endif
 
 endmodule

@@ -160,6 +160,8 @@ module alf_sched_dispatch
         job.harq_store <= pop_desc.harq_store;
         job.harq_src_addr <= pop_desc.harq_src_addr;
         job.harq_dst_addr <= pop_desc.harq_dst_addr;
+        job.pset <= pop_desc.pset;
+        job.harq_count <= '0;
         job.clip_count <= '0;
         job.nonzero_count <= '0;
       end else if (job_ready) begin

@@ -214,6 +214,7 @@ module alf_sched_fetch
           stage_desc <= '0;
         end else begin
           stage_desc.tag <= rsp_desc.tag;
+          stage_desc.pset <= rsp_desc.pset;
           stage_desc.k <= rsp_desc.k;
           stage_desc.llr_scale <= rsp_desc.llr_scale;
           stage_desc.et_en <= rsp_desc.et_en;

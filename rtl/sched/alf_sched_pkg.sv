@@ -18,6 +18,7 @@ package alf_sched_pkg;
   // Descriptor fields carried to dispatch
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
+    logic [PSET_W-1:0]     pset;
     logic [DESC_K_W-1:0]   k;
     logic [7:0]            llr_scale;
     logic                  et_en;

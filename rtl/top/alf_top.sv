@@ -106,7 +106,7 @@ module alf_top
   localparam int NUM_ENGINES = int'(CFG.num_engines);
   localparam int NUM_LANES = int'(CFG.num_lanes);
   localparam int ROW_W = $clog2(CFG.k_max / (2 * CFG.num_lanes));
-  localparam int NUM_REP = NUM_ENGINES + 1;
+  localparam int NUM_REP = NUM_ENGINES + 2;
   localparam int NUM_RD = 2;
   localparam int NUM_WR = NUM_ENGINES + 2;
 
@@ -160,6 +160,12 @@ module alf_top
   logic                       grp_valid;
   logic                       grp_ready;
   alf_grp_t                   grp;
+  logic                       rr_job_valid;
+  logic                       rr_job_ready;
+  alf_job_t                   rr_job;
+  logic                       rr_grp_valid;
+  logic                       rr_grp_ready;
+  alf_grp_t                   rr_grp;
   alf_in_req_t                llr_req;
 
   // Engine side
@@ -272,15 +278,43 @@ module alf_top
       .eng_remaining  (eng_remaining)
   );
 
-  // HARQ client slots, idle until the combiner is built
-  assign rd_req_valid[1] = 1'b0;
-  assign rd_req[1] = '0;
-  assign rd_rsp_ready[1] = 1'b1;
-  assign wr_req_valid[NUM_WR-1] = 1'b0;
-  assign wr_req[NUM_WR-1] = '0;
-  assign wr_dat_valid[NUM_WR-1] = 1'b0;
-  assign wr_dat[NUM_WR-1] = '0;
-  assign wr_rsp_ready[NUM_WR-1] = 1'b1;
+  // HARQ combiner on the job and group paths
+  alf_harq #(
+      .CFG(CFG)
+  ) u_harq (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .in_job_valid (job_valid),
+      .in_job_ready (job_ready),
+      .in_job       (job),
+      .out_job_valid(rr_job_valid),
+      .out_job_ready(rr_job_ready),
+      .out_job      (rr_job),
+      .in_grp_valid (rr_grp_valid),
+      .in_grp_ready (rr_grp_ready),
+      .in_grp       (rr_grp),
+      .out_grp_valid(grp_valid),
+      .out_grp_ready(grp_ready),
+      .out_grp      (grp),
+      .rd_req_valid (rd_req_valid[1]),
+      .rd_req_ready (rd_req_ready[1]),
+      .rd_req       (rd_req[1]),
+      .rd_rsp_valid (rd_rsp_valid[1]),
+      .rd_rsp_ready (rd_rsp_ready[1]),
+      .rd_rsp       (rd_rsp[1]),
+      .wr_req_valid (wr_req_valid[NUM_WR-1]),
+      .wr_req_ready (wr_req_ready[NUM_WR-1]),
+      .wr_req       (wr_req[NUM_WR-1]),
+      .wr_dat_valid (wr_dat_valid[NUM_WR-1]),
+      .wr_dat_ready (wr_dat_ready[NUM_WR-1]),
+      .wr_dat       (wr_dat[NUM_WR-1]),
+      .wr_rsp_valid (wr_rsp_valid[NUM_WR-1]),
+      .wr_rsp_ready (wr_rsp_ready[NUM_WR-1]),
+      .wr_rsp       (wr_rsp[NUM_WR-1]),
+      .rep_valid    (rep_valid[NUM_ENGINES+1]),
+      .rep_ready    (rep_ready[NUM_ENGINES+1]),
+      .rep          (rep[NUM_ENGINES+1])
+  );
 
   // Memory port
   alf_axi_master #(
@@ -359,9 +393,9 @@ module alf_top
   ) u_rate_rec (
       .clk          (clk),
       .rst_n        (rst_n_sync),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job          (job),
+      .job_valid    (rr_job_valid),
+      .job_ready    (rr_job_ready),
+      .job          (rr_job),
       .epoch        (epoch),
       .input_timeout(input_timeout),
       .req_valid    (llr_req_valid),
@@ -373,9 +407,9 @@ module alf_top
       .s_tuser      (s_llr_tuser),
       .s_tvalid     (s_llr_tvalid),
       .s_tready     (s_llr_tready),
-      .grp_valid    (grp_valid),
-      .grp_ready    (grp_ready),
-      .grp          (grp),
+      .grp_valid    (rr_grp_valid),
+      .grp_ready    (rr_grp_ready),
+      .grp          (rr_grp),
       .rep_valid    (rep_valid[0]),
       .rep_ready    (rep_ready[0]),
       .rep          (rep[0]),

@@ -106,8 +106,15 @@ module axi_mem_model
     return d;
   endfunction
 
+  // Error map: every line whose hash hits poison_rate, and the lines a test names
+  int unsigned poison_rate = 71;
+  int unsigned latency_min = 0;
+  bit poison_lines[longint unsigned];
+
   function automatic logic poisoned(logic [AXI_ADDR_W-1:0] addr);
-    return (mix({addr[63:6], 6'h3F} ^ 64'h5555) % 71) == 0;
+    if (poison_lines.exists(longint'(addr >> 6))) return 1'b1;
+    if (poison_rate == 0) return 1'b0;
+    return (mix({addr[63:6], 6'h3F} ^ 64'h5555) % poison_rate) == 0;
   endfunction
 
   function automatic logic [AXI_DATA_W-1:0] peek(logic [AXI_ADDR_W-1:0] addr);
@@ -218,7 +225,7 @@ module axi_mem_model
         rb.addr = araddr;
         rb.len  = int'(arlen);
         rb.beat = 0;
-        rb.due  = now + 1 + longint'($urandom % (latency_max + 1));
+        rb.due  = now + 1 + longint'(latency_min) + longint'($urandom % (latency_max + 1));
         rb.err  = 1'b0;
         rd_list.push_back(rb);
         rd_delta++;

@@ -1,0 +1,823 @@
+// HARQ combiner unit testbench
+
+module tb_harq;
+  import alf_pkg::*;
+
+  localparam alf_cfg_t CFG = ALF_CFG_SHIP;
+  localparam int RD_LATENCY = 200;
+  localparam int BIG_K = 8192;
+  localparam int RATE_JOBS = 8;
+  localparam logic [AXI_ID_W-1:0] RD_ID = 4'd8;
+  localparam logic [AXI_ID_W-1:0] WR_ID = 4'd9;
+  localparam int PHASE_TIMEOUT = 400000;
+
+  typedef enum int {
+    HDR_GOOD,
+    HDR_INVALID,
+    HDR_BAD_K,
+    HDR_BAD_PSET,
+    HDR_RD_ERR,
+    HDR_WR_ERR
+  } hdr_e;
+
+  typedef enum int {
+    RR_GOOD,
+    RR_FAIL_MID,
+    RR_FAIL_BEFORE
+  } rr_e;
+
+  class tb_job;
+    int       index;
+    alf_job_t job;
+    alf_job_t passed_job;
+    hdr_e     hdr;
+    rr_e      rr;
+    int       fail_after;
+    int       src_count;
+    logic [AXI_DATA_W-1:0] src_hdr;
+    bit       rd_err;
+    bit       wr_err;
+    byte      stored[];
+    byte      fresh[];
+    int       groups_out;
+    bit       hdr_fail;
+    logic [7:0] hdr_status;
+    bit       good_end;
+    bit       report_bus;
+  endclass
+
+  logic clk;
+  logic rst_n;
+
+  // Ports of the combiner
+  logic in_job_valid;
+  logic in_job_ready;
+  alf_job_t in_job;
+  logic out_job_valid;
+  logic out_job_ready;
+  alf_job_t out_job;
+  logic in_grp_valid;
+  logic in_grp_ready;
+  alf_grp_t in_grp;
+  logic out_grp_valid;
+  logic out_grp_ready;
+  alf_grp_t out_grp;
+  logic rep_valid;
+  logic rep_ready;
+  alf_report_t rep;
+
+  // Memory clients
+  logic [0:0] rd_req_valid;
+  logic [0:0] rd_req_ready;
+  alf_mem_req_t rd_req[1];
+  logic [0:0] rd_rsp_valid;
+  logic [0:0] rd_rsp_ready;
+  alf_mem_rd_rsp_t rd_rsp[1];
+  logic [0:0] wr_req_valid;
+  logic [0:0] wr_req_ready;
+  alf_mem_req_t wr_req[1];
+  logic [0:0] wr_dat_valid;
+  logic [0:0] wr_dat_ready;
+  alf_mem_wr_dat_t wr_dat[1];
+  logic [0:0] wr_rsp_valid;
+  logic [0:0] wr_rsp_ready;
+  alf_mem_wr_rsp_t wr_rsp[1];
+
+  // AXI port
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  int unsigned ready_pct;
+  int unsigned latency_max;
+
+  alf_harq #(
+      .CFG(CFG)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_job_valid (in_job_valid),
+      .in_job_ready (in_job_ready),
+      .in_job       (in_job),
+      .out_job_valid(out_job_valid),
+      .out_job_ready(out_job_ready),
+      .out_job      (out_job),
+      .in_grp_valid (in_grp_valid),
+      .in_grp_ready (in_grp_ready),
+      .in_grp       (in_grp),
+      .out_grp_valid(out_grp_valid),
+      .out_grp_ready(out_grp_ready),
+      .out_grp      (out_grp),
+      .rd_req_valid (rd_req_valid[0]),
+      .rd_req_ready (rd_req_ready[0]),
+      .rd_req       (rd_req[0]),
+      .rd_rsp_valid (rd_rsp_valid[0]),
+      .rd_rsp_ready (rd_rsp_ready[0]),
+      .rd_rsp       (rd_rsp[0]),
+      .wr_req_valid (wr_req_valid[0]),
+      .wr_req_ready (wr_req_ready[0]),
+      .wr_req       (wr_req[0]),
+      .wr_dat_valid (wr_dat_valid[0]),
+      .wr_dat_ready (wr_dat_ready[0]),
+      .wr_dat       (wr_dat[0]),
+      .wr_rsp_valid (wr_rsp_valid[0]),
+      .wr_rsp_ready (wr_rsp_ready[0]),
+      .wr_rsp       (wr_rsp[0]),
+      .rep_valid    (rep_valid),
+      .rep_ready    (rep_ready),
+      .rep          (rep)
+  );
+
+  alf_axi_master #(
+      .NUM_RD(1),
+      .NUM_WR(1),
+      .RD_IDS(RD_ID),
+      .WR_IDS(WR_ID)
+  ) u_master (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req       (rd_req),
+      .rd_rsp_valid (rd_rsp_valid),
+      .rd_rsp_ready (rd_rsp_ready),
+      .rd_rsp       (rd_rsp),
+      .wr_req_valid (wr_req_valid),
+      .wr_req_ready (wr_req_ready),
+      .wr_req       (wr_req),
+      .wr_dat_valid (wr_dat_valid),
+      .wr_dat_ready (wr_dat_ready),
+      .wr_dat       (wr_dat),
+      .wr_rsp_valid (wr_rsp_valid),
+      .wr_rsp_ready (wr_rsp_ready),
+      .wr_rsp       (wr_rsp),
+      .m_axi_awid   (awid),
+      .m_axi_awaddr (awaddr),
+      .m_axi_awlen  (awlen),
+      .m_axi_awsize (awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awlock (awlock),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot (awprot),
+      .m_axi_awqos  (awqos),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata  (wdata),
+      .m_axi_wstrb  (wstrb),
+      .m_axi_wlast  (wlast),
+      .m_axi_wvalid (wvalid),
+      .m_axi_wready (wready),
+      .m_axi_bid    (bid),
+      .m_axi_bresp  (bresp),
+      .m_axi_bvalid (bvalid),
+      .m_axi_bready (bready),
+      .m_axi_arid   (arid),
+      .m_axi_araddr (araddr),
+      .m_axi_arlen  (arlen),
+      .m_axi_arsize (arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arlock (arlock),
+      .m_axi_arcache(arcache),
+      .m_axi_arprot (arprot),
+      .m_axi_arqos  (arqos),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_rid    (rid),
+      .m_axi_rdata  (rdata),
+      .m_axi_rresp  (rresp),
+      .m_axi_rlast  (rlast),
+      .m_axi_rvalid (rvalid),
+      .m_axi_rready (rready)
+  );
+
+  axi_mem_model u_mem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ready_pct  (ready_pct),
+      .latency_max(latency_max),
+      .w_after_aw (1'b0),
+      .awid       (awid),
+      .awaddr     (awaddr),
+      .awlen      (awlen),
+      .awsize     (awsize),
+      .awburst    (awburst),
+      .awlock     (awlock),
+      .awcache    (awcache),
+      .awprot     (awprot),
+      .awqos      (awqos),
+      .awvalid    (awvalid),
+      .awready    (awready),
+      .wdata      (wdata),
+      .wstrb      (wstrb),
+      .wlast      (wlast),
+      .wvalid     (wvalid),
+      .wready     (wready),
+      .bid        (bid),
+      .bresp      (bresp),
+      .bvalid     (bvalid),
+      .bready     (bready),
+      .arid       (arid),
+      .araddr     (araddr),
+      .arlen      (arlen),
+      .arsize     (arsize),
+      .arburst    (arburst),
+      .arlock     (arlock),
+      .arcache    (arcache),
+      .arprot     (arprot),
+      .arqos      (arqos),
+      .arvalid    (arvalid),
+      .arready    (arready),
+      .rid        (rid),
+      .rdata      (rdata),
+      .rresp      (rresp),
+      .rlast      (rlast),
+      .rvalid     (rvalid),
+      .rready     (rready)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Start with a reset edge, so the design leaves its random initial state
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  // Test state
+  int passed;
+  int failed;
+  int serial;
+  longint cycles;
+  logic [AXI_ADDR_W-1:0] next_region;
+  tb_job all_jobs[$];
+  tb_job to_send[$];
+  tb_job expect_pass[$];
+  tb_job rr_queue[$];
+  tb_job loader_expect[$];
+  tb_job reports_due[int];
+  tb_job rr_cur;
+  int rr_group;
+  int rr_groups;
+  int job_pct;
+  int grp_pct;
+  int load_pct;
+  int rep_pct;
+  int out_pct;
+  int end_marks;
+  longint good_end_cycles[$];
+  longint src_beats_used;
+  bit owned[longint unsigned];
+
+  function automatic logic chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic void fail(string msg);
+    failed++;
+    if (failed <= 30) $display("[%0t] FAIL: %s", $time, msg);
+  endfunction
+
+  function automatic void check(logic ok, string msg);
+    if (ok) passed++;
+    else fail(msg);
+  endfunction
+
+  // Arithmetic of the combiner, from the specification
+  function automatic int sat(int value, int limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic int sum_of(tb_job t, int v);
+    int stored;
+    stored = t.job.harq_combine ? int'(t.stored[v]) : 0;
+    return sat(stored + int'(t.fresh[v]), 127);
+  endfunction
+
+  function automatic int outside_count(tb_job t);
+    int n;
+    n = 0;
+    for (int v = 0; v < 3 * int'(t.job.k); v++) begin
+      int s;
+      s = sum_of(t, v);
+      if (s > 31 || s < -31) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int report_key(alf_job_t j);
+    return {j.qid, j.rob_idx, j.engine};
+  endfunction
+
+  function automatic longint unsigned line_of(logic [AXI_ADDR_W-1:0] addr);
+    return longint'(addr >> 6);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] src_line(tb_job t, int line);
+    logic [AXI_DATA_W-1:0] data;
+    alf_harq_hdr_t hdr;
+    if (line == 0) begin
+      hdr = '0;
+      hdr.valid = (t.hdr != HDR_INVALID);
+      hdr.k = 16'(t.job.k) ^ ((t.hdr == HDR_BAD_K) ? 16'h0080 : 16'h0);
+      hdr.pset = t.job.pset ^ ((t.hdr == HDR_BAD_PSET) ? 4'h1 : 4'h0);
+      hdr.count = 8'(t.src_count);
+      // Reserved bits are ignored on read, so fill some of them
+      hdr.reserved_hi = {$urandom, $urandom, $urandom};
+      hdr.reserved_00 = 31'($urandom);
+      return AXI_DATA_W'(hdr);
+    end
+    for (int b = 0; b < 64; b++) data[8*b+:8] = t.stored[64*(line-1)+b];
+    return data;
+  endfunction
+
+  // Build a job, its source buffer in memory and its expected outcome
+  function automatic tb_job make_job(int k, bit combine, bit store, hdr_e hdr, rr_e rr,
+                                     bit rd_err, bit wr_err);
+    tb_job t;
+    int lines;
+    t = new();
+    t.index = serial++;
+    t.job = '0;
+    t.job.k = K_W'(k);
+    t.job.qid = QUEUE_W'(t.index >> 6);
+    t.job.rob_idx = ROB_W'(t.index >> 2);
+    t.job.engine = 2'(t.index);
+    t.job.tag = $urandom;
+    t.job.pset = PSET_W'($urandom);
+    t.job.desc_index = 16'(t.index);
+    t.job.llr_scale = 8'($urandom);
+    t.job.out_addr = {$urandom, $urandom};
+    t.job.harq_combine = combine;
+    t.job.harq_store = store;
+    t.job.harq_count = 8'($urandom);
+    t.job.clip_count = chance(10) ? 16'(65535 - $urandom_range(0, 40)) : 16'($urandom_range(0, 3000));
+    t.job.nonzero_count = 16'($urandom);
+    t.job.harq_src_addr = next_region + AXI_ADDR_W'(64 * ($urandom % 64));
+    t.job.harq_dst_addr = next_region + 64'h8000 + AXI_ADDR_W'(64 * ($urandom % 64));
+    next_region += 64'h10000;
+    t.hdr = hdr;
+    t.rr = rr;
+    t.fail_after = $urandom_range(0, k / 64 - 1);
+    t.src_count = chance(10) ? 255 : $urandom_range(1, 254);
+    t.rd_err = rd_err && combine;
+    t.wr_err = wr_err && store;
+    t.stored = new[3 * k];
+    t.fresh = new[3 * k];
+    foreach (t.stored[v]) begin
+      case ($urandom % 4)
+        0: t.stored[v] = byte'($urandom_range(96, 127));
+        1: t.stored[v] = byte'(-$urandom_range(96, 127));
+        default: t.stored[v] = byte'($urandom_range(0, 254) - 127);
+      endcase
+      t.fresh[v] = chance(15) ? 8'sd0 : byte'($urandom_range(0, 62) - 31);
+    end
+
+    // Source buffer and its poisoned lines
+    lines = 1 + 3 * k / 64;
+    t.src_hdr = src_line(t, 0);
+    if (combine) begin
+      for (int l = 0; l < lines; l++) begin
+        u_mem.mem[line_of(t.job.harq_src_addr)+longint'(l)] = (l == 0) ? t.src_hdr : src_line(t, l);
+        owned[line_of(t.job.harq_src_addr)+longint'(l)] = 1'b1;
+      end
+      if (hdr == HDR_RD_ERR) u_mem.poison_lines[line_of(t.job.harq_src_addr)] = 1'b1;
+      if (t.rd_err) begin
+        u_mem.poison_lines[line_of(t.job.harq_src_addr)+longint'($urandom_range(1, lines - 1))] = 1'b1;
+      end
+    end
+    if (store) begin
+      for (int l = 0; l < lines; l++) owned[line_of(t.job.harq_dst_addr)+longint'(l)] = 1'b1;
+      if (hdr == HDR_WR_ERR) u_mem.poison_lines[line_of(t.job.harq_dst_addr)] = 1'b1;
+      if (t.wr_err) begin
+        u_mem.poison_lines[line_of(t.job.harq_dst_addr)+longint'($urandom_range(1, lines - 1))] = 1'b1;
+      end
+    end
+
+    // Expected outcome
+    t.hdr_fail = (combine && (hdr == HDR_INVALID || hdr == HDR_BAD_K || hdr == HDR_BAD_PSET ||
+                              hdr == HDR_RD_ERR)) || (store && hdr == HDR_WR_ERR);
+    t.hdr_status = ((combine && hdr == HDR_RD_ERR) || (store && hdr == HDR_WR_ERR)) ?
+        8'(ST_BUS_ERROR) : 8'(ST_HARQ_MISMATCH);
+    t.good_end = (rr == RR_GOOD) && !t.rd_err && !t.wr_err;
+    t.report_bus = (rr == RR_GOOD) && (t.rd_err || t.wr_err);
+    t.passed_job = t.job;
+    if (combine) t.passed_job.harq_count = 8'((t.src_count == 255) ? 255 : t.src_count + 1);
+    else if (store) t.passed_job.harq_count = 8'd1;
+    return t;
+  endfunction
+
+  function automatic void queue_job(tb_job t);
+    all_jobs.push_back(t);
+    to_send.push_back(t);
+    if (t.hdr_fail) reports_due[report_key(t.job)] = t;
+    else expect_pass.push_back(t);
+    if (!t.hdr_fail && t.report_bus) reports_due[report_key(t.job)] = t;
+  endfunction
+
+  function automatic void add_random_job();
+    int k;
+    int flags;
+    hdr_e hdr;
+    rr_e rr;
+    k = 128 * $urandom_range(1, 64);
+    if (chance(15)) k = BIG_K;
+    flags = $urandom % 4;
+    hdr = HDR_GOOD;
+    if (chance(30)) hdr = hdr_e'($urandom_range(1, 5));
+    rr = RR_GOOD;
+    if (chance(25)) rr = rr_e'($urandom_range(1, 2));
+    queue_job(make_job(k, flags[0], flags[1], hdr, rr, chance(12), chance(12)));
+  endfunction
+
+  // Scheduler side
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_job_valid <= 1'b0;
+    end else begin
+      if (in_job_valid && in_job_ready) void'(to_send.pop_front());
+      if (in_job_valid && !in_job_ready) begin
+        in_job_valid <= 1'b1;
+      end else if (to_send.size() > 0 && chance(job_pct)) begin
+        in_job_valid <= 1'b1;
+        in_job <= to_send[0].job;
+      end else begin
+        in_job_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Rate recovery side: jobs in
+  always @(posedge clk) begin
+    if (rst_n && out_job_valid && out_job_ready) begin
+      if (expect_pass.size() == 0) fail($sformatf("job tag %08x passed unexpectedly", out_job.tag));
+      else begin
+        tb_job t;
+        t = expect_pass.pop_front();
+        check(out_job === t.passed_job, $sformatf(
+              "job %0d handed on as tag %08x count %0d, expected tag %08x count %0d", t.index,
+              out_job.tag, out_job.harq_count, t.passed_job.tag, t.passed_job.harq_count));
+        rr_queue.push_back(t);
+      end
+    end
+    out_job_ready <= rst_n && chance(out_pct);
+  end
+
+  // Rate recovery side: groups and end marks out
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_grp_valid <= 1'b0;
+      rr_cur = null;
+    end else begin
+      if (in_grp_valid && in_grp_ready) begin
+        if (rr_group == rr_groups) rr_cur = null;
+        else rr_group++;
+      end
+      if (!in_grp_valid || in_grp_ready) begin
+        if (rr_cur == null && rr_queue.size() > 0) begin
+          rr_cur = rr_queue.pop_front();
+          rr_group = 0;
+          case (rr_cur.rr)
+            RR_GOOD: rr_groups = int'(rr_cur.job.k) / 64;
+            RR_FAIL_MID: rr_groups = rr_cur.fail_after;
+            default: rr_groups = 0;
+          endcase
+          loader_expect.push_back(rr_cur);
+        end
+        if (rr_cur != null && chance(grp_pct)) begin
+          alf_grp_t g;
+          g = '0;
+          g.job = rr_cur.passed_job;
+          if (rr_group < rr_groups) begin
+            for (int p = 0; p < POS_PER_GROUP; p++) begin
+              for (int c = 0; c < 3; c++) begin
+                g.pos[p][CH_W*c+:CH_W] = CH_W'(rr_cur.fresh[3*(64*rr_group+p)+c]);
+              end
+            end
+          end else begin
+            g.end_mark = 1'b1;
+            g.fail = (rr_cur.rr != RR_GOOD);
+            if (!g.fail) begin
+              g.job.clip_count = rr_cur.job.clip_count;
+              g.job.nonzero_count = rr_cur.job.nonzero_count;
+            end
+          end
+          in_grp <= g;
+          in_grp_valid <= 1'b1;
+        end else begin
+          in_grp_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check the destination buffer once the job's end mark has left
+  function automatic void check_destination(tb_job t);
+    int errors;
+    logic [AXI_DATA_W-1:0] header_line;
+    if (!t.job.harq_store) return;
+    header_line = u_mem.peek(t.job.harq_dst_addr);
+    if (t.hdr != HDR_WR_ERR) check(header_line === '0, $sformatf(
+        "job %0d destination header not written invalid: %h", t.index, header_line[127:0]));
+    if (t.hdr_fail || !t.good_end) return;
+    errors = 0;
+    for (int v = 0; v < 3 * int'(t.job.k); v++) begin
+      logic [AXI_DATA_W-1:0] line;
+      line = u_mem.peek(t.job.harq_dst_addr + AXI_ADDR_W'(64 + 64 * (v / 64)));
+      if (line[8*(v%64)+:8] !== 8'(sum_of(t, v))) begin
+        if (errors < 4) begin
+          $display("  job %0d sum %0d: %0d expected %0d", t.index, v,
+                   int'($signed(line[8*(v%64)+:8])), sum_of(t, v));
+        end
+        errors++;
+      end
+    end
+    check(errors == 0, $sformatf("job %0d: %0d stored sums differ", t.index, errors));
+  endfunction
+
+  // Loader side
+  always @(posedge clk) begin
+    if (rst_n && out_grp_valid && out_grp_ready) begin
+      if (loader_expect.size() == 0) fail("group with no job");
+      else begin
+        tb_job t;
+        t = loader_expect[0];
+        if (out_grp.job.tag !== t.job.tag) begin
+          fail($sformatf("group of job %0d carries tag %08x", t.index, out_grp.job.tag));
+        end
+        if (!out_grp.end_mark) begin
+          int errors;
+          errors = 0;
+          for (int p = 0; p < POS_PER_GROUP; p++) begin
+            for (int c = 0; c < 3; c++) begin
+              int v;
+              v = 3 * (64 * t.groups_out + p) + c;
+              if (out_grp.pos[p][CH_W*c+:CH_W] !== CH_W'(sat(sum_of(t, v), 31))) errors++;
+            end
+          end
+          check(errors == 0, $sformatf("job %0d group %0d: %0d values differ", t.index,
+                                       t.groups_out, errors));
+          t.groups_out++;
+          if (t.job.harq_combine) src_beats_used += 3;
+        end else begin
+          int clip_want;
+          clip_want = int'(t.job.clip_count);
+          if (t.job.harq_combine) clip_want = sat(clip_want + outside_count(t), 65535);
+          if (t.good_end) begin
+            check(!out_grp.fail && t.groups_out == int'(t.job.k) / 64 &&
+                  int'(out_grp.job.clip_count) == clip_want &&
+                  out_grp.job.nonzero_count == t.job.nonzero_count &&
+                  out_grp.job.harq_count == t.passed_job.harq_count,
+                  $sformatf("job %0d good end: fail %0d groups %0d clip %0d expected %0d",
+                            t.index, out_grp.fail, t.groups_out, out_grp.job.clip_count,
+                            clip_want));
+            good_end_cycles.push_back(cycles);
+          end else begin
+            check(out_grp.fail, $sformatf("job %0d end mark without fail", t.index));
+          end
+          check_destination(t);
+          end_marks++;
+          void'(loader_expect.pop_front());
+        end
+      end
+    end
+    out_grp_ready <= rst_n && chance(load_pct);
+  end
+
+  // Reports
+  always @(posedge clk) begin
+    if (rst_n && rep_valid && rep_ready) begin
+      int key;
+      key = {rep.qid, rep.rob_idx, rep.engine};
+      if (!reports_due.exists(key)) begin
+        fail($sformatf("report status %0d for a job that expects none", rep.status));
+      end else begin
+        tb_job t;
+        logic [7:0] want;
+        t = reports_due[key];
+        want = t.hdr_fail ? t.hdr_status : 8'(ST_BUS_ERROR);
+        check(rep.status == want && rep.engine_valid && rep.iterations == '0 &&
+              rep.clip_count == '0 && rep.nonzero_count == '0,
+              $sformatf("job %0d report status %0d, expected %0d", t.index, rep.status, want));
+        if (t.hdr_fail) check_destination(t);
+        reports_due.delete(key);
+      end
+    end
+    rep_ready <= rst_n && chance(rep_pct);
+  end
+
+  // Nothing is offered or taken during reset
+  always @(negedge clk) begin
+    if (!rst_n && (in_job_ready || out_job_valid || in_grp_ready || out_grp_valid || rep_valid ||
+                   rd_req_valid[0] || rd_rsp_ready[0] || wr_req_valid[0] || wr_dat_valid[0] ||
+                   wr_rsp_ready[0]))
+      fail("a valid or ready output of the combiner is high during reset");
+  end
+
+  always @(posedge clk) cycles++;
+
+  // Source buffers are never written, and nothing is written outside the buffers
+  function automatic void check_memory();
+    int changed;
+    int stray;
+    changed = 0;
+    foreach (all_jobs[i]) begin
+      tb_job t;
+      t = all_jobs[i];
+      if (t.job.harq_combine) begin
+        for (int l = 1; l <= 3 * int'(t.job.k) / 64; l++) begin
+          if (u_mem.peek(t.job.harq_src_addr + AXI_ADDR_W'(64 * l)) !== src_line(t, l)) changed++;
+        end
+        if (u_mem.peek(t.job.harq_src_addr) !== t.src_hdr) changed++;
+      end
+    end
+    check(changed == 0, $sformatf("%0d source lines changed", changed));
+    stray = 0;
+    foreach (u_mem.mem[key]) if (!owned.exists(key)) stray++;
+    check(stray == 0, $sformatf("%0d lines written outside the HARQ buffers", stray));
+  endfunction
+
+  function automatic int open_items();
+    return to_send.size() + expect_pass.size() + rr_queue.size() + loader_expect.size() +
+        reports_due.num() + ((rr_cur != null) ? 1 : 0);
+  endfunction
+
+  task automatic run_phase(string name);
+    int waited;
+    waited = 0;
+    $display("[%0t] phase %s: %0d jobs", $time, name, to_send.size());
+    while (open_items() > 0 && waited < PHASE_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(open_items() == 0, $sformatf(
+          "phase %s: %0d jobs to send, %0d to pass, %0d in rate recovery, %0d at the loader, %0d reports",
+          name, to_send.size(), expect_pass.size(), rr_queue.size(), loader_expect.size(),
+          reports_due.num()));
+    repeat (50) @(posedge clk);
+    check(u_mem.protocol_errors == 0, $sformatf("%0d AXI protocol errors", u_mem.protocol_errors));
+    $display("[%0t] phase %s done in %0d cycles, %0d end marks, %0d passed, %0d failed", $time,
+             name, waited, end_marks, passed, failed);
+  endtask
+
+  function automatic void forget_all();
+    to_send.delete();
+    expect_pass.delete();
+    rr_queue.delete();
+    loader_expect.delete();
+    reports_due.delete();
+  endfunction
+
+  task automatic reset_for(int n);
+    rst_n <= 1'b0;
+    repeat (n) @(posedge clk);
+    forget_all();
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("HARQ combiner test, seed %0d", seed);
+    passed = 0;
+    failed = 0;
+    serial = 0;
+    cycles = 0;
+    end_marks = 0;
+    src_beats_used = 0;
+    next_region = 64'h0000_0020_0000_0000;
+    u_mem.poison_rate = 0;
+    u_mem.latency_min = RD_LATENCY;
+    rr_cur = null;
+
+    // Directed: every header case, then every end-mark case, one at a time
+    ready_pct = 100;
+    latency_max = 0;
+    job_pct = 100;
+    grp_pct = 100;
+    load_pct = 100;
+    rep_pct = 100;
+    out_pct = 100;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int h = 0; h < 6; h++) begin
+      for (int flags = 1; flags < 4; flags++) begin
+        queue_job(make_job(256, flags[0], flags[1], hdr_e'(h), RR_GOOD, 1'b0, 1'b0));
+      end
+    end
+    queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0));
+    queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b0));
+    queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b1, 1'b0));
+    queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b1));
+    queue_job(make_job(1024, 1'b1, 1'b0, HDR_GOOD, RR_FAIL_MID, 1'b1, 1'b0));
+    queue_job(make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b1));
+    queue_job(make_job(128, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    queue_job(make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    run_phase("directed");
+
+    // Random jobs with backpressure everywhere
+    ready_pct = 70;
+    latency_max = 30;
+    job_pct = 60;
+    grp_pct = 70;
+    load_pct = 60;
+    rep_pct = 50;
+    out_pct = 60;
+    for (int n = 0; n < 40; n++) add_random_job();
+    run_phase("random");
+
+    // Back-to-back combining jobs at full rate against the 200-cycle read latency
+    ready_pct = 100;
+    latency_max = 0;
+    job_pct = 100;
+    grp_pct = 100;
+    load_pct = 100;
+    rep_pct = 100;
+    out_pct = 100;
+    good_end_cycles.delete();
+    src_beats_used = 0;
+    for (int n = 0; n < RATE_JOBS; n++) begin
+      queue_job(make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    end
+    run_phase("full rate");
+    if (good_end_cycles.size() == RATE_JOBS) begin
+      longint span;
+      real per_job;
+      span = good_end_cycles[RATE_JOBS-1] - good_end_cycles[0];
+      per_job = real'(span) / real'(RATE_JOBS - 1);
+      $display("throughput: %0d combining and storing jobs of K %0d, %.1f cycles per job, %.3f source beats per cycle",
+               RATE_JOBS, BIG_K, per_job, 3.0 * BIG_K / 64.0 / per_job);
+      check(per_job < 2.0 * 3.0 * BIG_K / 64.0, $sformatf("%.1f cycles per job", per_job));
+    end else begin
+      fail($sformatf("full rate: %0d good end marks of %0d", good_end_cycles.size(), RATE_JOBS));
+    end
+
+    // Reset in mid-job, then jobs offered from the first cycle after reset
+    for (int n = 0; n < 3; n++) begin
+      ready_pct = 80;
+      latency_max = 20;
+      job_pct = 80;
+      grp_pct = 80;
+      load_pct = 80;
+      rep_pct = 80;
+      out_pct = 80;
+      for (int j = 0; j < 6; j++) add_random_job();
+      repeat (300 + $urandom % 3000) @(posedge clk);
+      $display("[%0t] reset with %0d jobs open", $time, open_items());
+      reset_for(3 + $urandom % 4);
+      for (int j = 0; j < 6; j++) add_random_job();
+      run_phase($sformatf("after reset %0d", n));
+    end
+
+    check_memory();
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
+  localparam int WATCHDOG_CYCLES = 600_000;
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule
