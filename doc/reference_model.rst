@@ -11,10 +11,13 @@ File                         Contents
 ``alf_model.h``              the C interface
 ``alf_model.c``              interleaver, encoder, puncturing, CRC, rate recovery, decoder
 ``alf_float.c``              random numbers, AWGN channel, stimulus, floating-point decoder
+``alf_model_enc.c``          de-interleaver, two-pass encoder, coded stream and its beats
+``alf_model_harq.c``         HARQ buffer header, header check and combining
 ``alf_dpi.c``                job handles for SystemVerilog testbenches
 ``alf_model_dpi_pkg.sv``     the DPI imports, package ``alf_model_dpi_pkg``
 ``alf_model_dpi_test.sv``    a smoke test that calls every import once
 ``test_model.c``             the model self test
+``test_model_enc.c``         the self test of the encoder and HARQ parts
 ``alf_fer.c``                the fixed-point loss measurement
 ``model.mk``                 make targets
 ===========================  ===============================================================
@@ -41,18 +44,29 @@ The decoder works one radix-2 trellis step at a time, because two radix-2 steps 
 
 D1 writes sat(e + ys) and D2 writes sat(e) into the one extrinsic array, and the value e is not saturated before ys is added. The stopping rule, the CRC and the status follow the algorithm specification. In addition to the statuses OK, CRC_FAIL and NO_CRC, ``alf_decode`` returns ILV_COLLISION, with no iterations and all-zero hard decisions, when (P*l + S(l)) mod 4 is not one to one. It also returns PSET_INVALID when P is not coprime with K and K_INVALID for a K that is a multiple of 7 or that M does not split into windows of an even length. Those two cases never reach a hardware engine, and the model only refuses them.
 
+Encoder model
+-------------
+
+``alf_enc_block`` returns the coded bits of a block in transmission order. Each constituent runs twice: once from state 0 to find its end state Z, which gives the circulation state C as the one state with C = A^(K mod 7) C xor Z, and again from C. A K that is a multiple of 7 returns K_INVALID, and a permutation that is not contention-free returns ILV_COLLISION with no bits. ``alf_enc_beat`` packs coded bit 128n + b into bit b of beat n and returns the number of valid bits of the beat, and ``alf_enc_tuser_count`` turns that number into the TUSER field (0 for a full beat). ``alf_enc_in_word`` gives bit-stream beat n, with u(64n) in bit 0. ``alf_pi_inv`` is the de-interleaver, computed from the class of j mod 4 and the inverse of P modulo K, not by searching. ``alf_enc_channel`` sends the coded bits through the QPSK AWGN channel and the 8-bit quantization of the stimulus, so that a decode job can take an encoder's output as its packet.
+
+HARQ model
+----------
+
+``alf_harq_job`` takes the source buffer image (the 64-byte header, then byte 3i + r holding the sum of value r of position i) and the rate-recovered 6-bit values of a job. A combining job first checks the source header, and a header with VALID clear or a different K or PSET returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), with stored 0 for a store-only job, the engine value becomes clip6(sum) and, for a store job, the destination image gets the sums and the header that the output packer commits (VALID 1, K, PSET and COUNT). A combining job adds to its clip count the number of the 3K values whose sum lies outside -31..31, saturating at 65,535. A store-only job keeps the counts of rate recovery. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination header all zero, which the testbench checks without the model.
+
 The radix-4 functions ``alf_r4_fwd``, ``alf_r4_bwd`` and ``alf_r4_llr`` take two trellis steps at once (index 0 is the even step). The lane testbench uses them. ``alf_r4_llr`` takes alpha at step 2c and beta at step 2c+2, subtracts the state-0 metric of each vector as the LLR units do, and maximizes over the 32 paths of the two steps.
 
 Using the model over DPI
 ------------------------
 
-Import ``alf_model_dpi_pkg`` and add the three C files and the package to the Verilator command line. Verilator compiles the C files as C++, so the sources stay in the common subset of C11 and C++17, and it needs the header directory as an absolute path:
+Import ``alf_model_dpi_pkg`` and add the five C files and the package to the Verilator command line. Verilator compiles the C files as C++, so the sources stay in the common subset of C11 and C++17, and it needs the header directory as an absolute path:
 
 ::
 
     verilator --binary --timing ... -CFLAGS "-I$(CURDIR)/dv/model" \
       dv/model/alf_model_dpi_pkg.sv <testbench> \
-      dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c
+      dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c \
+      dv/model/alf_model_enc.c dv/model/alf_model_harq.c
 
 A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
 
@@ -81,6 +95,20 @@ Function                         Use
 ``alf_dpi_r4_fwd``               two forward trellis steps, also ``_r4_bwd`` and ``_r4_llr``
 ``alf_dpi_ext_value``            sat(floor(((L - Lu) * f + 4) / 8) + ls)
 ``alf_dpi_crc_pass``             CRC check of the current hard decisions
+``alf_dpi_enc_new``              encoder handle from K, P, S, masks, period and CRC, freed by ``alf_dpi_enc_free``
+``alf_dpi_enc_random``           random info bits with the CRC attached, ``_copy_info`` takes a decode job's bits
+``alf_dpi_enc_bit``              info bit i, ``alf_dpi_enc_set_bit`` overwrites it
+``alf_dpi_enc_in_word``          bit-stream beat n as a 64-bit word
+``alf_dpi_enc_run``              encodes, returns OK, ILV_COLLISION or K_INVALID
+``alf_dpi_enc_nbits``            coded bits of the block, ``_beats`` the coded beats
+``alf_dpi_enc_beat_word``        32-bit word w (0 to 3) of coded beat n, ``_beat_count`` its TUSER bit count
+``alf_dpi_enc_coded_bit``        coded bit j in transmission order
+``alf_dpi_enc_circulation``      circulation state of constituent 0 or 1
+``alf_dpi_enc_to_job``           coded bits through the channel into a decode job's packet and info bits
+``alf_dpi_harq_buf_new``         HARQ buffer image, ``_fill`` writes a header and one value for every sum
+``alf_dpi_harq_buf_byte``        signed byte at an offset of the image, ``_set_byte`` writes it
+``alf_dpi_harq_check``           OK or HARQ_MISMATCH for a job's K and PSET
+``alf_dpi_harq_run``             combines after ``alf_dpi_run``, before ``alf_dpi_decode_chan``
 ===============================  ==============================================================================
 
 Stimulus
@@ -121,6 +149,15 @@ The self test takes its expected values from outside the model or from a second 
 - the largest state-metric spread (at most 945) and the largest LLR-unit candidate relative to state 0 (at most 2,268) over random, AWGN and all-saturated inputs.
 
 The largest values seen are a spread of 313 and a candidate of 942.
+
+``make -f dv/model/model.mk model-test`` also runs ``test_model_enc``, which checks:
+
+- the de-interleaver against the permutation P = 9, S = [3, 13, 27, 5] at K = 128, both ways, and at every allowed K up to 8,192 that is coprime with 9,
+- the circulation property (the second run ends in its start state) at K = 128 to 768, which covers every residue of K mod 7 from 1 to 6, at K = 8,192, and no circulation state at K = 896,
+- the coded stream of the R = 1/3, 2/3 and 8/9 masks, and of a period-4 mask with an empty phase, bit by bit against the decoder model's encoder and the mask strings, with their lengths and beat packing,
+- ILV_COLLISION with no coded bits,
+- a closed loop at five sizes and rates: encode, channel at high Es/N0, rate recovery and the model decoder give the same bits,
+- the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third.
 
 Fixed-point loss
 ----------------

@@ -267,6 +267,183 @@ int alf_dpi_crc_pass(void *handle) {
   return alf_crc_pass(job->hd, job->code.k, job->code.crc_poly, job->code.crc_len);
 }
 
+/* Encoder jobs */
+typedef struct {
+  alf_code_t code;
+  uint8_t info[ALF_K_MAX];
+  uint8_t coded[3 * ALF_K_MAX];
+  int nbits;
+  int status;
+} alf_dpi_enc_t;
+
+static alf_dpi_enc_t *enc_of(void *handle) {
+  if (handle == NULL) {
+    fprintf(stderr, "alf_dpi: null encoder handle\n");
+    abort();
+  }
+  return (alf_dpi_enc_t *)handle;
+}
+
+void *alf_dpi_enc_new(int k, int p, int s0, int s1, int s2, int s3, int data_mask,
+                      int parity_mask, int period, int crc_poly, int crc_len) {
+  alf_dpi_enc_t *enc;
+
+  if (k <= 0 || k > ALF_K_MAX || period < 1 || period > 16) return NULL;
+  enc = (alf_dpi_enc_t *)calloc(1, sizeof(*enc));
+  if (enc == NULL) return NULL;
+  enc->code.k = k;
+  enc->code.lanes = 32;
+  enc->code.p = p;
+  enc->code.s[0] = s0;
+  enc->code.s[1] = s1;
+  enc->code.s[2] = s2;
+  enc->code.s[3] = s3;
+  enc->code.data_mask = (uint16_t)data_mask;
+  enc->code.parity_mask = (uint16_t)parity_mask;
+  enc->code.period = period;
+  enc->code.crc_poly = (uint32_t)crc_poly;
+  enc->code.crc_len = crc_len;
+  enc->status = -1;
+  return enc;
+}
+
+void alf_dpi_enc_free(void *handle) { free(handle); }
+
+void alf_dpi_enc_random(void *handle, int seed) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  uint64_t state = (uint64_t)(uint32_t)seed;
+
+  for (int i = 0; i < enc->code.k; i++) enc->info[i] = (uint8_t)(alf_rand64(&state) >> 63);
+  if (enc->code.crc_len > 0)
+    alf_crc_attach(enc->info, enc->code.k, enc->code.crc_poly, enc->code.crc_len);
+}
+
+void alf_dpi_enc_copy_info(void *handle, void *job_handle) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  alf_dpi_job_t *job = job_of(job_handle);
+
+  for (int i = 0; i < enc->code.k; i++) enc->info[i] = i < job->code.k ? job->info[i] : 0;
+}
+
+int alf_dpi_enc_bit(void *handle, int i) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  return in_range(i, enc->code.k) ? enc->info[i] : 0;
+}
+
+void alf_dpi_enc_set_bit(void *handle, int i, int bit) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  if (in_range(i, enc->code.k)) enc->info[i] = (uint8_t)(bit & 1);
+}
+
+long long alf_dpi_enc_in_word(void *handle, int beat) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  return (long long)alf_enc_in_word(enc->info, enc->code.k, beat);
+}
+
+int alf_dpi_enc_run(void *handle) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+
+  enc->status = alf_enc_block(&enc->code, enc->info, enc->coded, &enc->nbits);
+  return enc->status;
+}
+
+int alf_dpi_enc_nbits(void *handle) { return enc_of(handle)->nbits; }
+
+int alf_dpi_enc_beats(void *handle) { return alf_enc_beats(enc_of(handle)->nbits); }
+
+int alf_dpi_enc_beat_word(void *handle, int beat, int word) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  uint32_t data[4];
+
+  alf_enc_beat(enc->coded, enc->nbits, beat, data);
+  return in_range(word, 4) ? (int)data[word] : 0;
+}
+
+int alf_dpi_enc_beat_count(void *handle, int beat) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  uint32_t data[4];
+
+  return alf_enc_tuser_count(alf_enc_beat(enc->coded, enc->nbits, beat, data));
+}
+
+int alf_dpi_enc_coded_bit(void *handle, int j) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  return in_range(j, enc->nbits) ? enc->coded[j] : 0;
+}
+
+int alf_dpi_enc_circulation(void *handle, int which) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  static uint8_t p1[ALF_K_MAX], p2[ALF_K_MAX];
+  int circ[2] = {-1, -1};
+
+  if (alf_enc_parity(&enc->code, enc->info, p1, p2, circ) != ALF_ST_OK) return -1;
+  return circ[which & 1];
+}
+
+/* Map the coded bits to the decode job's packet, returns 0 when the lengths differ */
+int alf_dpi_enc_to_job(void *handle, void *job_handle, int es_n0_centi_db, int seed) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+  alf_dpi_job_t *job = job_of(job_handle);
+
+  if (enc->nbits != job->tx_len || job->code.k != enc->code.k) return 0;
+  alf_enc_channel(enc->coded, enc->nbits, es_n0_centi_db / 100.0, (uint64_t)(uint32_t)seed,
+                  job->tx);
+  memcpy(job->info, enc->info, (size_t)enc->code.k);
+  return 1;
+}
+
+/* HARQ buffer images, header then 3K sums */
+typedef struct {
+  uint8_t image[ALF_HARQ_HDR_BYTES + 3 * ALF_K_MAX];
+} alf_dpi_harq_buf_t;
+
+static alf_dpi_harq_buf_t *buf_of(void *handle) {
+  if (handle == NULL) {
+    fprintf(stderr, "alf_dpi: null HARQ buffer handle\n");
+    abort();
+  }
+  return (alf_dpi_harq_buf_t *)handle;
+}
+
+void *alf_dpi_harq_buf_new(void) { return calloc(1, sizeof(alf_dpi_harq_buf_t)); }
+
+void alf_dpi_harq_buf_free(void *handle) { free(handle); }
+
+void alf_dpi_harq_buf_fill(void *handle, int valid, int k, int pset, int count, int value) {
+  alf_dpi_harq_buf_t *buf = buf_of(handle);
+  alf_harq_hdr_t h = {valid, k, pset, count};
+
+  memset(buf->image, 0, sizeof(buf->image));
+  alf_harq_hdr_pack(&h, buf->image);
+  if (in_range(k, ALF_K_MAX + 1))
+    memset(buf->image + ALF_HARQ_HDR_BYTES, (uint8_t)value, (size_t)(3 * k));
+}
+
+int alf_dpi_harq_buf_byte(void *handle, int offset) {
+  alf_dpi_harq_buf_t *buf = buf_of(handle);
+  return in_range(offset, (int)sizeof(buf->image)) ? (int8_t)buf->image[offset] : 0;
+}
+
+void alf_dpi_harq_buf_set_byte(void *handle, int offset, int value) {
+  alf_dpi_harq_buf_t *buf = buf_of(handle);
+  if (in_range(offset, (int)sizeof(buf->image))) buf->image[offset] = (uint8_t)value;
+}
+
+int alf_dpi_harq_check(void *handle, int k, int pset) {
+  return alf_harq_check(buf_of(handle)->image, k, pset);
+}
+
+/* Combine the job's rate-recovered values, then alf_dpi_decode_chan decodes the result */
+int alf_dpi_harq_run(void *job_handle, void *src_handle, void *dst_handle, int pset, int combine,
+                     int store) {
+  alf_dpi_job_t *job = job_of(job_handle);
+  const uint8_t *src = combine ? buf_of(src_handle)->image : NULL;
+  uint8_t *dst = store ? buf_of(dst_handle)->image : NULL;
+
+  return alf_harq_job(job->code.k, pset, combine, store, src, job->ys, job->yp1, job->yp2,
+                      &job->clip_count, dst);
+}
+
 #ifdef __cplusplus
 }
 #endif

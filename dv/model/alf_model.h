@@ -135,6 +135,42 @@ typedef struct {
 void alf_metric_stats_enable(int enable);
 void alf_metric_stats_get(alf_metric_stats_t *stats);
 
+/* Encoder */
+#define ALF_COD_BEAT_BITS 128
+
+int alf_pi_inv(const alf_code_t *c, int j);
+int alf_enc_run(int k, const uint8_t *u, int start, uint8_t *parity);
+int alf_enc_circulation(int k, const uint8_t *u);
+int alf_enc_parity(const alf_code_t *c, const uint8_t *u, uint8_t *p1, uint8_t *p2,
+                   int circ[2]);
+int alf_enc_block(const alf_code_t *c, const uint8_t *u, uint8_t *coded, int *nbits);
+int alf_enc_beats(int nbits);
+int alf_enc_beat(const uint8_t *coded, int nbits, int beat, uint32_t data[4]);
+int alf_enc_tuser_count(int valid);
+uint64_t alf_enc_in_word(const uint8_t *u, int k, int beat);
+void alf_enc_channel(const uint8_t *coded, int nbits, double es_n0_db, uint64_t seed,
+                     int8_t *llr8);
+
+/* HARQ buffers and combining */
+#define ALF_HARQ_HDR_BYTES 64
+
+typedef struct {
+  int valid;
+  int k;
+  int pset;
+  int count;
+} alf_harq_hdr_t;
+
+void alf_harq_hdr_pack(const alf_harq_hdr_t *h, uint8_t *image);
+void alf_harq_hdr_unpack(const uint8_t *image, alf_harq_hdr_t *h);
+int alf_harq_check(const uint8_t *src_image, int k, int pset);
+int alf_harq_combine(int k, int combine, const int8_t *src_sums, const int8_t *ys,
+                     const int8_t *yp1, const int8_t *yp2, int8_t *dst_sums, int8_t *eys,
+                     int8_t *eyp1, int8_t *eyp2);
+int alf_harq_count(int combine, int src_count);
+int alf_harq_job(int k, int pset, int combine, int store, const uint8_t *src_image, int8_t *ys,
+                 int8_t *yp1, int8_t *yp2, int *clip_count, uint8_t *dst_image);
+
 #ifdef __cplusplus
 }
 #endif

@@ -134,4 +134,101 @@ package alf_model_dpi_pkg;
   );
   import "DPI-C" function int alf_dpi_crc_pass(chandle job);
 
+  // Encoder jobs
+  import "DPI-C" function chandle alf_dpi_enc_new(
+    int k,
+    int p,
+    int s0,
+    int s1,
+    int s2,
+    int s3,
+    int data_mask,
+    int parity_mask,
+    int period,
+    int crc_poly,
+    int crc_len
+  );
+  import "DPI-C" function void alf_dpi_enc_free(chandle enc);
+  import "DPI-C" function void alf_dpi_enc_random(
+    chandle enc,
+    int seed
+  );
+  import "DPI-C" function void alf_dpi_enc_copy_info(
+    chandle enc,
+    chandle job
+  );
+  import "DPI-C" function int alf_dpi_enc_bit(
+    chandle enc,
+    int i
+  );
+  import "DPI-C" function void alf_dpi_enc_set_bit(
+    chandle enc,
+    int i,
+    int bit_value
+  );
+  import "DPI-C" function longint alf_dpi_enc_in_word(
+    chandle enc,
+    int beat
+  );
+  import "DPI-C" function int alf_dpi_enc_run(chandle enc);
+  import "DPI-C" function int alf_dpi_enc_nbits(chandle enc);
+  import "DPI-C" function int alf_dpi_enc_beats(chandle enc);
+  import "DPI-C" function int alf_dpi_enc_beat_word(
+    chandle enc,
+    int beat,
+    int word
+  );
+  import "DPI-C" function int alf_dpi_enc_beat_count(
+    chandle enc,
+    int beat
+  );
+  import "DPI-C" function int alf_dpi_enc_coded_bit(
+    chandle enc,
+    int j
+  );
+  import "DPI-C" function int alf_dpi_enc_circulation(
+    chandle enc,
+    int which
+  );
+  import "DPI-C" function int alf_dpi_enc_to_job(
+    chandle enc,
+    chandle job,
+    int es_n0_centi_db,
+    int seed
+  );
+
+  // HARQ buffer images and combining
+  import "DPI-C" function chandle alf_dpi_harq_buf_new();
+  import "DPI-C" function void alf_dpi_harq_buf_free(chandle buffer);
+  import "DPI-C" function void alf_dpi_harq_buf_fill(
+    chandle buffer,
+    int valid,
+    int k,
+    int pset,
+    int count,
+    int value
+  );
+  import "DPI-C" function int alf_dpi_harq_buf_byte(
+    chandle buffer,
+    int offset
+  );
+  import "DPI-C" function void alf_dpi_harq_buf_set_byte(
+    chandle buffer,
+    int offset,
+    int value
+  );
+  import "DPI-C" function int alf_dpi_harq_check(
+    chandle buffer,
+    int k,
+    int pset
+  );
+  import "DPI-C" function int alf_dpi_harq_run(
+    chandle job,
+    chandle src,
+    chandle dst,
+    int pset,
+    int combine,
+    int store
+  );
+
 endpackage

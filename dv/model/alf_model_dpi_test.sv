@@ -85,6 +85,47 @@ module alf_model_dpi_test;
     check("r4_llr", llr[0] == 10 && llr[1] == -5);
     check("ext_value", alf_dpi_ext_value(100, 20, 0, 6) == 60);
 
+    // Encoder closed loop
+    $display("encoder and HARQ");
+    begin
+      chandle enc;
+      chandle src;
+      chandle dst;
+      enc = alf_dpi_enc_new(K, 9, 3, 13, 27, 5, DATA_MASK_2_3, PARITY_MASK_2_3, 8, CRC16_POLY, 16);
+      alf_dpi_enc_random(enc, 5);
+      alf_dpi_enc_copy_info(enc, job);
+      alf_dpi_enc_set_bit(enc, 0, alf_dpi_enc_bit(enc, 0));
+      check("enc_in_word", alf_dpi_enc_in_word(enc, 1)[0] == 1'(alf_dpi_info_bit(job, 64)));
+      check("enc_run", alf_dpi_enc_run(enc) == 0);
+      check("enc_nbits", alf_dpi_enc_nbits(enc) == 192 && alf_dpi_enc_beats(enc) == 2);
+      check("enc_beat_count", alf_dpi_enc_beat_count(enc, 1) == 64);
+      check("enc_beat_word", alf_dpi_enc_beat_word(enc, 0, 0)[0] == 1'(alf_dpi_enc_coded_bit(enc, 0)));
+      value = alf_dpi_enc_circulation(enc, 1);
+      check("enc_circulation", value >= 0 && value < 8);
+      check("enc_to_job", alf_dpi_enc_to_job(enc, job, 2000, 3) == 1);
+      status = alf_dpi_run(job);
+      errors = 0;
+      for (int i = 0; i < K; i++) if (alf_dpi_hd(job, i) != alf_dpi_enc_bit(enc, i)) errors++;
+      check("closed loop", status == 0 && errors == 0);
+
+      // Store, then combine into a second buffer
+      src = alf_dpi_harq_buf_new();
+      dst = alf_dpi_harq_buf_new();
+      check("harq store", alf_dpi_harq_run(job, null, src, 3, 0, 1) == 0);
+      check("harq header", alf_dpi_harq_buf_byte(src, 0) == 1 && alf_dpi_harq_buf_byte(src, 8) == 1);
+      check("harq check", alf_dpi_harq_check(src, K, 3) == 0 && alf_dpi_harq_check(src, K, 4) == 10);
+      status = alf_dpi_run(job);
+      check("harq combine", alf_dpi_harq_run(job, src, dst, 3, 1, 1) == 0);
+      check("harq count", alf_dpi_harq_buf_byte(dst, 8) == 2);
+      alf_dpi_harq_buf_set_byte(src, 64, 100);
+      alf_dpi_harq_buf_fill(dst, 1, K, 3, 1, -5);
+      check("harq buf", alf_dpi_harq_buf_byte(src, 64) == 100 && alf_dpi_harq_buf_byte(dst, 70) == -5);
+      check("decode after combining", alf_dpi_decode_chan(job) == 0);
+      alf_dpi_harq_buf_free(src);
+      alf_dpi_harq_buf_free(dst);
+      alf_dpi_enc_free(enc);
+    end
+
     alf_dpi_job_free(job);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -3,15 +3,22 @@
 MODEL_DIR := dv/model
 MODEL_BUILD := build/model
 MODEL_SRC := $(MODEL_DIR)/alf_model.c $(MODEL_DIR)/alf_float.c
+MODEL_SRC += $(MODEL_DIR)/alf_model_enc.c $(MODEL_DIR)/alf_model_harq.c
 MODEL_HDR := $(MODEL_DIR)/alf_model.h
 MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra -pedantic -Werror -I$(MODEL_DIR)
 MODEL_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique
 
 .PHONY: model-test model-dpi-test fer
+.PHONY: model-test-enc
 
 model-test: $(MODEL_BUILD)/test_model
 	$(MODEL_BUILD)/test_model
+
+model-test: model-test-enc
+
+model-test-enc: $(MODEL_BUILD)/test_model_enc
+	$(MODEL_BUILD)/test_model_enc
 
 model-dpi-test: $(MODEL_BUILD)/dpi/Valf_model_dpi_test
 	$(MODEL_BUILD)/dpi/Valf_model_dpi_test
@@ -24,6 +31,9 @@ $(MODEL_BUILD):
 
 $(MODEL_BUILD)/test_model: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/test_model.c | $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRC) $(MODEL_DIR)/test_model.c -lm
+
+$(MODEL_BUILD)/test_model_enc: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/test_model_enc.c | $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRC) $(MODEL_DIR)/test_model_enc.c -lm
 
 $(MODEL_BUILD)/alf_fer: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/alf_fer.c | $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRC) $(MODEL_DIR)/alf_fer.c -lm

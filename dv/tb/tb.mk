@@ -11,6 +11,7 @@ TB_SOURCES := dv/model/alf_model_dpi_pkg.sv dv/tb/alf_regs_pkg.sv \
 	dv/tb/alf_ctl_if.sv dv/tb/alf_axil_if.sv dv/tb/alf_axi_if.sv dv/tb/alf_stream_if.sv \
 	dv/tb/alf_tb_pkg.sv dv/tb/alf_tb_top.sv
 TB_MODEL_MAINS := dv/model/test_model.c dv/model/alf_fer.c
+TB_MODEL_MAINS += dv/model/test_model_enc.c
 TB_C_SOURCES := $(filter-out $(TB_MODEL_MAINS),$(wildcard dv/model/*.c)) dv/tb/alf_regs_dpi.c
 
 TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \

@@ -1,0 +1,493 @@
+/* Encoder and HARQ model self test */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "alf_model.h"
+
+static int passed;
+static int failed;
+
+static void check(const char *name, int ok) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    printf("  FAIL %s\n", name);
+  }
+}
+
+/* Register value of a mask string, leftmost character in bit 0 */
+static uint16_t mask_of(const char *text) {
+  uint16_t m = 0;
+
+  for (int j = 0; text[j] != '\0'; j++)
+    if (text[j] == '1') m |= (uint16_t)(1u << j);
+  return m;
+}
+
+static alf_code_t make_code(int k, uint16_t data_mask, uint16_t parity_mask, int period) {
+  alf_code_t c;
+
+  memset(&c, 0, sizeof(c));
+  c.k = k;
+  c.lanes = 32;
+  c.p = 9;
+  c.s[0] = 3;
+  c.s[1] = 13;
+  c.s[2] = 27;
+  c.s[3] = 5;
+  c.data_mask = data_mask;
+  c.parity_mask = parity_mask;
+  c.period = period;
+  c.ext_scale = 6;
+  c.crc_poly = 0x1021;
+  c.crc_len = 16;
+  c.max_iter = 8;
+  c.et_en = 1;
+  c.llr_scale = ALF_LLR_SCALE_AWGN;
+  return c;
+}
+
+static void random_bits(uint64_t *rng, uint8_t *u, int k) {
+  for (int i = 0; i < k; i++) u[i] = (uint8_t)(alf_rand64(rng) >> 63);
+}
+
+/* Expected stream from the existing encoder and the masks, bit by bit */
+static int expect_stream(const alf_code_t *c, const uint8_t *u, uint8_t *out) {
+  static uint8_t s[ALF_K_MAX], p1[ALF_K_MAX], p2[ALF_K_MAX];
+  int n = 0;
+
+  alf_encode(c, u, s, p1, p2);
+  for (int i = 0; i < c->k; i++) {
+    int j = i % c->period;
+    if (c->data_mask & (1u << j)) out[n++] = s[i];
+    if (c->parity_mask & (1u << j)) {
+      out[n++] = p1[i];
+      out[n++] = p2[i];
+    }
+  }
+  return n;
+}
+
+static void test_interleaver(void) {
+  alf_code_t c = make_code(128, 1, 1, 1);
+  uint8_t seen[ALF_K_MAX];
+  int ok_bij = 1, ok_inv = 1;
+
+  printf("interleaver and its inverse, P = 9, S = [3, 13, 27, 5], K = 128\n");
+  memset(seen, 0, sizeof(seen));
+  for (int i = 0; i < c.k; i++) {
+    int v = alf_pi(&c, i);
+    if (v < 0 || v >= c.k || seen[v]) ok_bij = 0;
+    else seen[v] = 1;
+    ok_inv &= alf_pi_inv(&c, v) == i;
+  }
+  for (int j = 0; j < c.k; j++) ok_inv &= alf_pi(&c, alf_pi_inv(&c, j)) == j;
+  check("pi is a bijection", ok_bij);
+  check("pi_inv inverts pi both ways", ok_inv);
+  check("pi_inv(3) = 0 and pi_inv(124) = 127",
+        alf_pi_inv(&c, 3) == 0 && alf_pi_inv(&c, 124) == 127);
+
+  /* Every allowed length up to the largest, P = 9 being coprime with each */
+  ok_inv = 1;
+  for (int k = 128; k <= ALF_K_MAX; k += 128) {
+    if (k % 7 == 0 || k % 3 == 0) continue;
+    c.k = k;
+    for (int i = 0; i < k; i++) ok_inv &= alf_pi_inv(&c, alf_pi(&c, i)) == i;
+  }
+  check("pi_inv inverts pi for every K coprime with 9 up to 8192", ok_inv);
+  c.k = 128;
+  c.s[1] = 3;
+  check("colliding classes have no inverse", alf_pi_inv(&c, 0) < 0);
+}
+
+static void test_circulation(void) {
+  static uint8_t u[ALF_K_MAX];
+  uint64_t rng = 21;
+  int residues = 0;
+  char name[96];
+
+  printf("circulation state\n");
+  for (int k = 128; k <= 7 * 128; k += 128) {
+    int ok = 1;
+    if (k % 7 == 0) {
+      random_bits(&rng, u, k);
+      check("K = 896 has no circulation state", alf_enc_circulation(k, u) < 0);
+      continue;
+    }
+    residues |= 1 << (k % 7);
+    for (int trial = 0; trial < 20; trial++) {
+      int start;
+      random_bits(&rng, u, k);
+      if (trial == 0) memset(u, 0, (size_t)k);
+      start = alf_enc_circulation(k, u);
+      ok &= start >= 0 && alf_enc_run(k, u, start, NULL) == start;
+      ok &= trial != 0 || start == 0;
+      ok &= start == alf_circulation_state(k, alf_enc_run(k, u, 0, NULL));
+    }
+    snprintf(name, sizeof(name), "K = %d (K mod 7 = %d) ends where it started", k, k % 7);
+    check(name, ok);
+  }
+  check("every residue 1 to 6 covered", residues == 0x7E);
+
+  random_bits(&rng, u, ALF_K_MAX);
+  check("K = 8192 ends where it started",
+        alf_enc_run(8192, u, alf_enc_circulation(8192, u), NULL) == alf_enc_circulation(8192, u));
+}
+
+static void test_masks(void) {
+  static const struct {
+    const char *data;
+    const char *parity;
+    uint16_t data_reg;
+    uint16_t parity_reg;
+    int period;
+    int k;
+    int nbits;
+  } rates[] = {{"1", "1", 0x0001, 0x0001, 1, 128, 384},
+               {"01111110", "11000001", 0x007E, 0x0083, 8, 256, 384},
+               {"0111111101111111", "1010000000000000", 0xFEFE, 0x0005, 16, 1280, 1440},
+               {"1101", "1001", 0x000B, 0x0009, 4, 512, 896}};
+  static uint8_t u[ALF_K_MAX], coded[3 * ALF_K_MAX], expect[3 * ALF_K_MAX];
+  uint64_t rng = 33;
+  char name[96];
+
+  printf("puncturing and beat packing\n");
+  for (unsigned r = 0; r < sizeof(rates) / sizeof(rates[0]); r++) {
+    alf_code_t c = make_code(rates[r].k, mask_of(rates[r].data), mask_of(rates[r].parity),
+                             rates[r].period);
+    int nbits, n, status, beats, ok = 1;
+    uint32_t data[4];
+
+    snprintf(name, sizeof(name), "masks %s / %s are 0x%04X / 0x%04X", rates[r].data,
+             rates[r].parity, rates[r].data_reg, rates[r].parity_reg);
+    check(name, c.data_mask == rates[r].data_reg && c.parity_mask == rates[r].parity_reg);
+
+    random_bits(&rng, u, c.k);
+    status = alf_enc_block(&c, u, coded, &nbits);
+    n = expect_stream(&c, u, expect);
+    snprintf(name, sizeof(name), "K = %d period %d carries %d bits", c.k, c.period,
+             rates[r].nbits);
+    check(name, status == ALF_ST_OK && nbits == rates[r].nbits && n == nbits &&
+                    nbits == alf_tx_len(&c));
+    snprintf(name, sizeof(name), "K = %d period %d stream matches", c.k, c.period);
+    check(name, memcmp(coded, expect, (size_t)n) == 0);
+
+    /* Beats: 128 bits each, the last one partial */
+    beats = alf_enc_beats(nbits);
+    for (int b = 0; b < beats; b++) {
+      int valid = alf_enc_beat(coded, nbits, b, data);
+      int want = b < beats - 1 ? 128 : nbits - 128 * (beats - 1);
+      ok &= valid == want;
+      ok &= alf_enc_tuser_count(valid) == (want == 128 ? 0 : want);
+      for (int j = 0; j < 128; j++) {
+        int bit = (data[j / 32] >> (j % 32)) & 1;
+        ok &= bit == (j < valid ? coded[128 * b + j] : 0);
+      }
+    }
+    snprintf(name, sizeof(name), "K = %d period %d packs into %d beats", c.k, c.period, beats);
+    check(name, ok && beats == (nbits + 127) / 128);
+
+    /* The empty phase carries nothing: phase 2 of 1101 and phase 8 of the R = 8/9 masks */
+    if (r >= 2) {
+      int empty = r == 2 ? 8 : 2;
+      int pos = 0, found = 1;
+      for (int i = 0; i < c.k; i++) {
+        int j = i % c.period;
+        int here = ((c.data_mask >> j) & 1) + 2 * ((c.parity_mask >> j) & 1);
+        if (j == empty) found &= here == 0;
+        if ((c.data_mask >> j) & 1) found &= coded[pos] == u[i];
+        pos += here;
+      }
+      snprintf(name, sizeof(name), "phase %d of period %d is empty", empty, c.period);
+      check(name, found && pos == nbits);
+    }
+  }
+
+  /* R = 2/3 and 8/9 at K = 8192 fill whole beats exactly */
+  {
+    alf_code_t c = make_code(8192, 0xFEFE, 0x0005, 16);
+    int nbits;
+    random_bits(&rng, u, c.k);
+    alf_enc_block(&c, u, coded, &nbits);
+    check("K = 8192, R = 8/9 gives 72 full beats", nbits == 9216 && alf_enc_beats(nbits) == 72);
+  }
+
+  /* Input beats */
+  {
+    uint64_t w;
+    random_bits(&rng, u, 256);
+    w = alf_enc_in_word(u, 256, 3);
+    int ok = 1;
+    for (int b = 0; b < 64; b++) ok &= (int)((w >> b) & 1) == u[192 + b];
+    check("bit-stream beat 3 carries u(192) in bit 0", ok);
+  }
+}
+
+static void test_collision(void) {
+  alf_code_t c = make_code(256, 1, 1, 1);
+  static uint8_t u[ALF_K_MAX], coded[3 * ALF_K_MAX];
+  int nbits = -1;
+
+  printf("encoder status\n");
+  c.s[1] = 0;
+  c.s[0] = 0;
+  c.s[2] = 0;
+  c.s[3] = 3;
+  check("S = [0, 0, 0, 3] gives ILV_COLLISION and no bits",
+        alf_enc_block(&c, u, coded, &nbits) == ALF_ST_ILV_COLLISION && nbits == 0);
+  c = make_code(896, 1, 1, 1);
+  check("K = 896 is refused", alf_enc_block(&c, u, coded, &nbits) == ALF_ST_K_INVALID);
+}
+
+/* Encode, channel, rate recovery and the model decoder */
+static int closed_loop(alf_code_t *c, double es_n0_db, uint64_t seed, int *iterations) {
+  static uint8_t u[ALF_K_MAX], coded[3 * ALF_K_MAX], hd[ALF_K_MAX];
+  static int8_t llr[3 * ALF_K_MAX], chan[3 * ALF_K_MAX];
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  uint64_t rng = seed;
+  alf_dec_result_t res;
+  int nbits, errors = 0;
+
+  random_bits(&rng, u, c->k);
+  alf_crc_attach(u, c->k, c->crc_poly, c->crc_len);
+  if (alf_enc_block(c, u, coded, &nbits) != ALF_ST_OK) return -1;
+  alf_enc_channel(coded, nbits, es_n0_db, seed + 1, llr);
+  alf_rate_recover(c, llr, chan, NULL, NULL);
+  alf_depuncture(c, chan, ys, yp1, yp2);
+  alf_decode(c, ys, yp1, yp2, hd, &res);
+  for (int i = 0; i < c->k; i++) errors += hd[i] != u[i];
+  *iterations = res.iterations;
+  return res.status == ALF_ST_OK ? errors : -1;
+}
+
+static void test_closed_loop(void) {
+  static const struct {
+    int k;
+    int lanes;
+    uint16_t data_mask;
+    uint16_t parity_mask;
+    int period;
+    int llr_scale;
+    double es_n0_db;
+  } cases[] = {{128, 4, 1, 1, 1, 4, 4.0},          {1024, 32, 0x7E, 0x83, 8, 4, 6.0},
+               {1280, 4, 0xFEFE, 5, 16, 8, 10.0},   {8192, 32, 0xFEFE, 5, 16, 8, 10.0},
+               {512, 4, 0x000B, 0x0009, 4, 4, 8.0}};
+  char name[96];
+
+  printf("closed loop through the model channel and decoder\n");
+  for (unsigned n = 0; n < sizeof(cases) / sizeof(cases[0]); n++) {
+    alf_code_t c = make_code(cases[n].k, cases[n].data_mask, cases[n].parity_mask,
+                             cases[n].period);
+    int iterations = 0, errors;
+
+    c.lanes = cases[n].lanes;
+    c.llr_scale = cases[n].llr_scale;
+    errors = closed_loop(&c, cases[n].es_n0_db, 500 + n, &iterations);
+    snprintf(name, sizeof(name), "K = %d period %d at %.0f dB decodes to the same bits", c.k,
+             c.period, cases[n].es_n0_db);
+    check(name, errors == 0 && iterations > 0);
+  }
+}
+
+/* HARQ helpers */
+static void make_src(uint8_t *image, int valid, int k, int pset, int count, int value) {
+  alf_harq_hdr_t h = {valid, k, pset, count};
+
+  alf_harq_hdr_pack(&h, image);
+  memset(image + ALF_HARQ_HDR_BYTES, (uint8_t)(int8_t)value, (size_t)(3 * k));
+}
+
+static void test_harq_header(void) {
+  static uint8_t image[ALF_HARQ_HDR_BYTES + 3 * ALF_K_MAX];
+  alf_harq_hdr_t h;
+
+  printf("HARQ header\n");
+  make_src(image, 1, 0x1480, 0xB, 200, 0);
+  check("header bytes", image[0] == 1 && image[4] == 0x80 && image[5] == 0x14 &&
+                            image[6] == 0x0B && image[8] == 200 && image[1] == 0 &&
+                            image[63] == 0);
+  check("good header passes", alf_harq_check(image, 0x1480, 11) == ALF_ST_OK);
+  check("K mismatch", alf_harq_check(image, 0x1400, 11) == ALF_ST_HARQ_MISMATCH);
+  check("PSET mismatch", alf_harq_check(image, 0x1480, 10) == ALF_ST_HARQ_MISMATCH);
+  image[0] = 0xFE;
+  check("VALID clear", alf_harq_check(image, 0x1480, 11) == ALF_ST_HARQ_MISMATCH);
+
+  /* Other header bits are ignored on read */
+  memset(image, 0xFF, ALF_HARQ_HDR_BYTES);
+  image[4] = 0x80;
+  image[5] = 0x14;
+  image[6] = 0xFB;
+  alf_harq_hdr_unpack(image, &h);
+  check("reserved bits ignored", alf_harq_check(image, 0x1480, 11) == ALF_ST_OK &&
+                                     h.count == 255);
+  check("count saturates at 255", alf_harq_count(1, 255) == 255 && alf_harq_count(1, 7) == 8 &&
+                                      alf_harq_count(0, 9) == 1);
+}
+
+static void test_harq_saturation(void) {
+  static uint8_t src[ALF_HARQ_HDR_BYTES + 3 * ALF_K_MAX], dst[ALF_HARQ_HDR_BYTES + 3 * ALF_K_MAX];
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  const int k = 256;
+  char name[96];
+
+  printf("HARQ saturation over same-sign transmissions\n");
+  for (int sign = -1; sign <= 1; sign += 2) {
+    make_src(src, 0, 0, 0, 0, 0);
+    for (int t = 1; t <= 5; t++) {
+      int clips = 3, status, ok = 1;
+      int expect = t * 31 > 127 ? 127 : t * 31;
+      for (int i = 0; i < k; i++) {
+        ys[i] = (int8_t)(31 * sign);
+        yp1[i] = (int8_t)(31 * sign);
+        yp2[i] = (int8_t)(31 * sign);
+      }
+      status = alf_harq_job(k, 2, t > 1, 1, src, ys, yp1, yp2, &clips, dst);
+      for (int j = 0; j < 3 * k; j++) ok &= (int8_t)dst[ALF_HARQ_HDR_BYTES + j] == sign * expect;
+      for (int i = 0; i < k; i++) ok &= ys[i] == 31 * sign && yp2[i] == 31 * sign;
+      ok &= dst[0] == 1 && dst[8] == t;
+      snprintf(name, sizeof(name), "sign %+d transmission %d: sums %d, count %d, clips %d", sign,
+               t, sign * expect, t, t > 1 ? 3 + 3 * k : 3);
+      check(name, status == ALF_ST_OK && ok && clips == (t > 1 ? 3 + 3 * k : 3));
+      memcpy(src, dst, sizeof(src));
+    }
+  }
+
+  /* Stored -128 is limited like any other sum, and the clip count saturates */
+  {
+    int clips = 65000, ok = 1;
+    make_src(src, 1, k, 2, 1, -128);
+    memset(ys, 0, sizeof(ys));
+    memset(yp1, 0, sizeof(yp1));
+    memset(yp2, 0, sizeof(yp2));
+    alf_harq_job(k, 2, 1, 1, src, ys, yp1, yp2, &clips, dst);
+    for (int j = 0; j < 3 * k; j++) ok &= (int8_t)dst[ALF_HARQ_HDR_BYTES + j] == -127;
+    check("stored -128 plus 0 gives -127, clip count saturates", ok && clips == 65535 &&
+                                                                      ys[5] == -31);
+  }
+}
+
+/* Info bits with CRC and the rate-recovered values of one transmission */
+static void transmission(const alf_code_t *c, const uint8_t *u, double es_n0_db, uint64_t seed,
+                         int8_t *ys, int8_t *yp1, int8_t *yp2, int *clips) {
+  static uint8_t coded[3 * ALF_K_MAX];
+  static int8_t llr[3 * ALF_K_MAX], chan[3 * ALF_K_MAX];
+  int nbits;
+
+  alf_enc_block(c, u, coded, &nbits);
+  alf_enc_channel(coded, nbits, es_n0_db, seed, llr);
+  alf_rate_recover(c, llr, chan, clips, NULL);
+  alf_depuncture(c, chan, ys, yp1, yp2);
+}
+
+static void test_harq_combining(void) {
+  static uint8_t src[ALF_HARQ_HDR_BYTES + 3 * ALF_K_MAX], dst[ALF_HARQ_HDR_BYTES + 3 * ALF_K_MAX];
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  static int8_t rs[ALF_K_MAX], rp1[ALF_K_MAX], rp2[ALF_K_MAX];
+  static int8_t acc[3 * ALF_K_MAX];
+  static uint8_t u[ALF_K_MAX], hd[ALF_K_MAX];
+  static const struct {
+    uint16_t data_mask;
+    uint16_t parity_mask;
+    int period;
+    int llr_scale;
+  } ir[] = {{0xFEFE, 5, 16, 4}, {0x7E, 0x83, 8, 4}, {1, 1, 1, 4}};
+  const int k = 1024;
+  uint64_t rng = 77;
+  alf_dec_result_t res;
+  char name[120];
+
+  printf("HARQ chase combining and incremental redundancy\n");
+  random_bits(&rng, u, k);
+
+  /* Chase: the same R = 8/9 block three times at an Es/N0 where one copy is not enough */
+  for (int mode = 0; mode < 2; mode++) {
+    int decoded_at = 0;
+    memset(acc, 0, sizeof(acc));
+    for (int t = 0; t < 3; t++) {
+      int m = mode == 0 ? 0 : t;
+      alf_code_t c = make_code(k, ir[m].data_mask, ir[m].parity_mask, ir[m].period);
+      int rr_clips = 0, clips, status, ok = 1, errors = 0, outside = 0;
+
+      c.llr_scale = ir[m].llr_scale;
+      alf_crc_attach(u, k, c.crc_poly, c.crc_len);
+      transmission(&c, u, mode == 0 ? 3.0 : 0.0, 900 + 10 * mode + t, rs, rp1, rp2, &rr_clips);
+      memcpy(ys, rs, (size_t)k);
+      memcpy(yp1, rp1, (size_t)k);
+      memcpy(yp2, rp2, (size_t)k);
+      clips = rr_clips;
+      status = alf_harq_job(k, 5, t > 0, 1, src, ys, yp1, yp2, &clips, dst);
+
+      /* Expected sums and engine values, worked position by position */
+      for (int i = 0; i < k; i++) {
+        const int8_t fresh[3] = {rs[i], rp1[i], rp2[i]};
+        const int8_t engine[3] = {ys[i], yp1[i], yp2[i]};
+        for (int r = 0; r < 3; r++) {
+          int sum = acc[3 * i + r] + fresh[r];
+          sum = sum > 127 ? 127 : (sum < -127 ? -127 : sum);
+          acc[3 * i + r] = (int8_t)sum;
+          ok &= (int8_t)dst[ALF_HARQ_HDR_BYTES + 3 * i + r] == sum;
+          ok &= engine[r] == (sum > 31 ? 31 : (sum < -31 ? -31 : sum));
+          outside += sum > 31 || sum < -31;
+        }
+      }
+      ok &= dst[0] == 1 && dst[4] == (k & 0xFF) && dst[5] == (k >> 8) && dst[6] == 5 &&
+            dst[8] == t + 1;
+      ok &= clips == (t > 0 ? rr_clips + outside : rr_clips);
+      snprintf(name, sizeof(name), "%s transmission %d: sums, engine values, clips, header",
+               mode == 0 ? "chase" : "IR", t + 1);
+      check(name, status == ALF_ST_OK && ok);
+
+      alf_decode(&c, ys, yp1, yp2, hd, &res);
+      for (int i = 0; i < k; i++) errors += hd[i] != u[i];
+      printf("  %s transmission %d: %d bit errors, status %d\n", mode == 0 ? "chase" : "IR",
+             t + 1, errors, res.status);
+      if (errors == 0 && res.status == ALF_ST_OK && decoded_at == 0) decoded_at = t + 1;
+      memcpy(src, dst, sizeof(src));
+    }
+    snprintf(name, sizeof(name), "%s decodes after combining, not from the first copy",
+             mode == 0 ? "chase" : "IR");
+    check(name, decoded_at > 1);
+  }
+
+  /* IR keeps positions that no transmission carried at zero */
+  {
+    int ok = 1;
+    alf_code_t c = make_code(k, 0xFEFE, 5, 16);
+    int clips = 0;
+    transmission(&c, u, 20.0, 1, ys, yp1, yp2, &clips);
+    alf_harq_job(k, 5, 0, 1, NULL, ys, yp1, yp2, &clips, dst);
+    for (int i = 0; i < k; i++) {
+      int j = i % 16;
+      ok &= (dst[ALF_HARQ_HDR_BYTES + 3 * i] != 0) == ((0xFEFE >> j) & 1);
+      ok &= (dst[ALF_HARQ_HDR_BYTES + 3 * i + 1] != 0) == ((5 >> j) & 1);
+      ok &= dst[8] == 1;
+    }
+    check("store-only R = 8/9 leaves punctured sums at 0", ok);
+  }
+
+  /* A mismatch changes nothing */
+  {
+    int clips = 17;
+    make_src(src, 1, k, 5, 3, 9);
+    memset(dst, 0x55, sizeof(dst));
+    memset(ys, 1, sizeof(ys));
+    check("mismatch leaves values, clips and destination alone",
+          alf_harq_job(k, 6, 1, 1, src, ys, yp1, yp2, &clips, dst) == ALF_ST_HARQ_MISMATCH &&
+              clips == 17 && ys[0] == 1 && dst[0] == 0x55);
+  }
+}
+
+int main(void) {
+  test_interleaver();
+  test_circulation();
+  test_masks();
+  test_collision();
+  test_closed_loop();
+  test_harq_header();
+  test_harq_saturation();
+  test_harq_combining();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
