@@ -42,6 +42,8 @@ Checks that fail or have not run
      - Status
    * - State-metric spread proof (``make lane-formal``)
      - Undecided, so failed. The bounded proof of depth 4 on the add-compare-select unit did not finish in 20 minutes with any solver. The same properties hold as concurrent assertions in every lane test, which is simulation, not proof.
+   * - Encoder and HARQ top-level tests (``enc_*`` and ``harq_*`` in ``make tb-test``)
+     - Fail until the encoder, the HARQ combiner and their dispatch are built, because the block still rejects their descriptors with DESC_INVALID. ``desc_checks`` fails for the same reason, since its encode and HARQ descriptors are now valid.
    * - Top-level tests in the shipped configuration (``make tb-ship``)
      - Not run, for the build time given above.
    * - Seeded campaign of 2,000 jobs (``make tb-campaign``)

@@ -20,15 +20,23 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
      - AXI4 slave with sparse 64-byte lines, a configurable read latency (200 cycles for the targets), random backpressure on every channel, reordering of read data across IDs, delayed write responses and error responses by address range. It has no limit on outstanding reads and records every write beat for the scoreboard.
    * - LLR source
      - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also send packets with unknown IDs and, after a reset, packets of the old epoch.
+   * - Bit-stream source
+     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST or not answer, and it can send packets with unknown IDs.
+   * - Coded-stream sink
+     - Holds TREADY low at random (or for a set time) and checks every coded beat against the model: data, the bit count in TUSER bits 39:32, TLAST, and that the beats of one block are not interleaved with another.
    * - Host model
      - Programs parameter sets and rings with the constants of the register header, writes descriptors, rings doorbells, and reads each completion record as soon as CQ_PROD moves, then advances CQ_CONS. Consumed slots are refilled with a poison pattern.
    * - Scoreboard
      - Holds the expected jobs per queue in ring order and checks each completion, the output buffer and the latency bound. It also checks every write and read of the block against the buffers the block may touch.
+   * - HARQ buffer checks
+     - Keep the expected image of every HARQ buffer (header and sums) from the model, in submission order, and compare memory with it after each job. They also check that HARQ buffers are read with ID 8 and written with ID 9 (the committing header also with an output ID), and that the first write to a destination is an all-zero header.
 
 The register header is mirrored in an SV package. At the start of every test a small C function compiled with the header returns each constant, and the test fails if one differs from the mirror.
 
 Expected values
 ---------------
+
+Encode jobs take their expected coded stream from the model encoder, and combining jobs take the source image and the rate-recovered values of their packet through the model combiner before the model decode. Transmissions of one block share its information bits and draw their own channel noise.
 
 The descriptor checks of the interface specification are computed in the testbench, in their stated order, from the descriptor and the host's copy of the parameter set at the time of submission. A job that passes them is run through the reference model (rate recovery and decode) with ``lanes`` set to the build's lane count. The model gives the status, hard decisions, iterations and the clip and non-zero counts. An input fault replaces the model status with the input status it must produce.
 
@@ -56,6 +64,10 @@ The descriptor checks of the interface specification are computed in the testben
      - Bursts are INCR of 64-byte beats, at most 16 beats, never across a 4 KB boundary (DR-9), with the fixed AW attributes. WLAST marks the last beat. Handshake signals of the block hold until accepted.
    * - Reset
      - Every valid and ready output of the block is low while ``rst_n`` is low and for two clock edges after it rises.
+   * - Coded stream
+     - An encode job that completes OK has sent exactly the model's coded beats, bit for bit, before its completion. An encode job with any other status sends none. A job whose permutation collides issues no bit request.
+   * - HARQ buffers
+     - After a decoded store job, the destination holds the model's sums and the header VALID, K, PSET and COUNT. After any failure of a store job (input error, HARQ_MISMATCH, collision, bus error, reset), its destination header is all zero. A source buffer is never written. A job that fails with HARQ_MISMATCH, or with BUS_ERROR on its header read, issues no input request.
 
 Tests
 -----
@@ -152,6 +164,72 @@ The quick tests run at the small build (one engine of four lanes) on seed 1. ``m
    * - random
      - 150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere
      - Campaign
+   * - enc_mixed
+     - 16 encode jobs interleaved with 8 decode jobs on all four queues, K from 128 to 2,048, all four rate entries, including P = 9, S = [3, 13, 27, 5] at K = 128
+     - Encoder, C5
+   * - enc_closed_loop
+     - At R = 1/3, 2/3 and 8/9, an encode job, then a decode job whose packet is the same coded bits through the model channel at high Es/N0. The decoded bits must equal the encoder's input
+     - Encoder
+   * - enc_stall
+     - A stall of 500 cycles inside a bit-stream packet, a late start, a packet that stops without TLAST, a request never answered, each followed by good jobs on the queue
+     - SR-1, SR-4
+   * - enc_tuser_change
+     - A bit-stream packet ended by a beat of another ID (INPUT_SHORT, one packet drained)
+     - SR-1
+   * - enc_mislabel
+     - A packet with an ID that is not outstanding, one with a wrong check word, and one request skipped
+     - SR-2, DR-2
+   * - enc_unknown
+     - Packets with unknown IDs before and between encode jobs, counted in DROP_COUNT
+     - DR-2
+   * - enc_short
+     - Bit-stream packets 1, 7 and 100 beats short
+     - Stream length
+   * - enc_long
+     - Bit-stream packets 1 and 20 beats long
+     - Stream length
+   * - enc_backpressure
+     - TREADY of the coded stream at 25%, then held low for 3,000 cycles, with slow bit requests and beats
+     - C5
+   * - enc_reset
+     - Reset in mid-encode, then a register write and read and a bit-stream beat from the first cycle after reset, then encode jobs again
+     - Reset
+   * - enc_collision
+     - Encode jobs with P = 9, S = [3, 13, 27, 6] (ILV_COLLISION, no bit request, no coded beat) between good ones
+     - DR-5
+   * - harq_chase
+     - Four R = 8/9 transmissions of one block at K = 1,024 and two R = 2/3 ones at K = 512, on alternating buffers, with the decoded bits and the stored sums checked after each
+     - HARQ, C2
+   * - harq_ir
+     - Incremental redundancy at R = 8/9, then 2/3, then 1/3, on alternating buffers, at K = 1,024 and 2,048, checked after each transmission
+     - HARQ, C2
+   * - harq_saturation
+     - Four saturated transmissions of the same signs: every sum is 31, 62, 93 and 124 in turn, with the clip counts of the model
+     - HARQ, C2
+   * - harq_mismatch
+     - Source headers with another K, another parameter set and VALID clear, each failing alone with no input request and an invalid destination, between good jobs
+     - HARQ_MISMATCH
+   * - harq_dr4
+     - A stored transmission, a truncated and a mislabeled retransmission, then a good one that combines with the intact source
+     - DR-4
+   * - harq_dr5
+     - A colliding permutation, a source read error and a destination write error after the combine has started, each leaving the destination invalid, then a good job
+     - DR-5
+   * - harq_back_to_back
+     - Eight combining jobs, two on each queue, submitted together
+     - DR-10
+   * - harq_order
+     - Two jobs that name each other's destination, on one queue and on two queues with the later job on the higher-priority queue, which must run in order
+     - C2 hazard
+   * - harq_bus_error
+     - Errors on a source header read (no input request), a source data read, a destination data write and a destination header write
+     - BUS_ERROR
+   * - harq_backpressure
+     - Incremental redundancy and four combining jobs with 30% readiness on every AXI channel, 120-cycle read latency and slow write responses
+     - HARQ, C2
+   * - harq_reset
+     - Reset in mid-combine, a register access and a bit-stream beat from the first cycle after reset, an invalid destination and an intact source, then the same combine again
+     - Reset, DR-4
    * - ship_smoke
      - The smoke test and K = 8,192 blocks at the ship build
      - Ship build
@@ -170,8 +248,8 @@ The tests are built so that each of these is reached at least once. The scoreboa
 
    * - Cover point
      - Reached by
-   * - Every status code except HARQ_MISMATCH
-     - desc_checks, k_invalid, input tests, ilv_collision, bus_error, masks
+   * - Every status code
+     - desc_checks, k_invalid, input tests, ilv_collision, bus_error, masks, harq_mismatch
    * - All 16 read bursts outstanding
      - throughput (200-cycle latency)
    * - Read data of two IDs interleaved
@@ -191,7 +269,6 @@ The tests are built so that each of these is reached at least once. The scoreboa
    * - Clip and non-zero counts at saturation
      - dr3_crc_poly (saturated modes)
 
-HARQ combining and the encoder are not built, so their descriptors are only checked for DESC_INVALID, and the bit stream is only checked to accept and drop beats.
 
 Planned tests
 -------------
@@ -205,18 +282,6 @@ These tests are written once the parts they need are built.
    * - Test
      - What it does
      - Covers
-   * - harq_truncated
-     - A retransmission cut off, mislabeled or bus-errored, then a good one that must combine with the untouched source buffer, and a reset during write-back
-     - DR-4
-   * - harq_mismatch
-     - A source header with another K, parameter set or a clear valid flag
-     - HARQ_MISMATCH
    * - encoder_throughput
      - K = 8,192 encode jobs back to back, at least 22.5 information bits per cycle
      - DR-7, target
-   * - encoder_reference
-     - The K = 128 interleaver P = 9, S = [3, 13, 27, 5] against the model encoder
-     - DR-7
-   * - encoder_lost_packet
-     - An encode job whose bit-stream packet never arrives, followed by decode jobs on the same queue: the encode job completes with INPUT_TIMEOUT and the queue keeps running
-     - SR-4

@@ -143,9 +143,10 @@ class alf_axi_mem;
       alf_log::fail($sformatf(
                     "%s burst at 0x%0h of %0d beats crosses a 4 KB boundary", channel, addr, len + 1
                     ));
-    if (channel == "AR" && id != ALF_AXI_ID_DESC)
-      alf_log::fail($sformatf("AR with ID %0d, only descriptor reads are expected", id));
-    if (channel == "AW" && !(id == ALF_AXI_ID_CPL || (id >= 2 && id < 2 + num_engines)))
+    if (channel == "AR" && id != ALF_AXI_ID_DESC && id != ALF_AXI_ID_HARQ_RD)
+      alf_log::fail($sformatf("AR with ID %0d, only descriptor and HARQ reads are expected", id));
+    if (channel == "AW" && !(id == ALF_AXI_ID_CPL || id == ALF_AXI_ID_HARQ_WR ||
+                             (id >= 2 && id < 2 + num_engines)))
       alf_log::fail($sformatf("AW with unexpected ID %0d", id));
   endfunction
 

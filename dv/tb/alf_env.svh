@@ -22,8 +22,12 @@ class alf_env;
     axil = new(axil_vif);
     mem = new(axi_vif, int'(cfg.num_engines));
     src = new(stream_vif);
-    sb = new(mem, int'(cfg.num_lanes), int'(cfg.num_engines));
-    host = new(axil, mem, src, sb, cfg);
+    bits = new(stream_vif);
+    cod = new(stream_vif);
+    sbx = new(mem, int'(cfg.num_lanes), int'(cfg.num_engines));
+    sb = sbx;
+    hx = new(axil, mem, src, sbx, cfg, bits, cod);
+    host = hx;
   endfunction
 
   task wait_cycles(int n);
@@ -898,6 +902,9 @@ class alf_env;
     alf_log::check(gbps >= 9.0, $sformatf("decode throughput %.2f Gb/s against 9 Gb/s", gbps));
   endtask
 
+`include "alf_tests_enc.svh"
+`include "alf_tests_harq.svh"
+
   // Test selection
   task run();
     ctl.rst_n <= 1'b0;
@@ -917,6 +924,8 @@ class alf_env;
     fork
       mem.run();
       src.run();
+      bits.run();
+      cod.run();
       host.poll_loop();
     join_none
     wait_cycles(3);
@@ -951,7 +960,11 @@ class alf_env;
       "bus_error": test_bus_error();
       "random": test_random();
       "throughput": test_throughput();
-      default: alf_log::fail({"unknown test ", test_name});
+      default: begin
+        bit found;
+        run_codec_test(found);
+        if (!found) alf_log::fail({"unknown test ", test_name});
+      end
     endcase
 
     // Counters of every queue once traffic has stopped

@@ -155,7 +155,7 @@ class alf_host;
   endfunction
 
   // First failing check of the interface specification, or -1
-  function int descriptor_status(alf_job job);
+  virtual function int descriptor_status(alf_job job);
     int k;
     pset_t ps;
     int period;
@@ -191,7 +191,7 @@ class alf_host;
   endfunction
 
   // Expected outcome from the checks, the model and the injected faults
-  function void prepare(alf_job job);
+  virtual function void prepare(alf_job job);
     chandle model;
     pset_t  ps;
     job.ps = psets[job.pset&'hF];

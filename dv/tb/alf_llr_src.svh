@@ -97,16 +97,12 @@ class alf_llr_src;
         end
         was_reset = 1'b1;
         vif.llr_req_ready <= 1'b0;
-        vif.bit_req_ready <= 1'b0;
-        vif.cod_tready <= 1'b0;
         continue;
       end
       was_reset = 1'b0;
       if (vif.llr_req_valid && vif.llr_req_ready)
         accept(vif.llr_req_id, vif.llr_req_check, vif.llr_req_queue, vif.llr_req_tag);
       vif.llr_req_ready <= coin(req_ready_pct);
-      vif.bit_req_ready <= 1'b1;
-      vif.cod_tready <= 1'b1;
     end
   endtask
 
@@ -139,6 +135,8 @@ class alf_llr_src;
         alf_log::fail($sformatf(
                       "request for tag 0x%08h names queue %0d, job is on queue %0d", tag, q, job.q
                       ));
+      if (job.op != ALF_OP_DECODE)
+        alf_log::fail($sformatf("LLR request for encode job tag 0x%08h", tag));
       if (job.req_cycle >= 0) alf_log::fail($sformatf("second request for tag 0x%08h", tag));
       if (job.check_status >= 0)
         alf_log::fail($sformatf("request for a job that should fail its checks: %s", job.describe()

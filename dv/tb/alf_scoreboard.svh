@@ -243,7 +243,7 @@ class alf_scoreboard extends alf_mem_monitor;
         problems = {
           problems, $sformatf(" NONZERO_COUNT %0d, model %0d;", nonzero, job.nonzero_count)
         };
-      problems = {problems, check_output(job, record)};
+      if (job.op == ALF_OP_DECODE) problems = {problems, check_output(job, record)};
     end else begin
       if (iterations != 0 || clip != 0 || nonzero != 0)
         problems = {problems, " ITERATIONS or counts nonzero on a failed job;"};

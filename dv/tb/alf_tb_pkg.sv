@@ -17,8 +17,12 @@ package alf_tb_pkg;
   `include "alf_axil_drv.svh"
   `include "alf_axi_mem.svh"
   `include "alf_llr_src.svh"
+  `include "alf_bit_src.svh"
+  `include "alf_cod_sink.svh"
   `include "alf_scoreboard.svh"
+  `include "alf_sb_harq.svh"
   `include "alf_host.svh"
+  `include "alf_host_ext.svh"
   `include "alf_env.svh"
 
 endpackage

@@ -243,14 +243,28 @@ module alf_tb_top;
                    (axi.awvalid |-> axi.awlen < 8'd16) and (axi.arvalid |-> axi.arlen < 8'd16))
   else alf_tb_pkg::alf_log::fail_now("burst longer than 16 beats");
 
-  a_bit_ready :
+  a_bit_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   edges_since_reset == 2'd3 |-> stream.bit_tready)
-  else alf_tb_pkg::alf_log::fail_now("s_bit_tready low although the encoder is not built");
+                   stream.bit_req_valid && !stream.bit_req_ready |=> stream.bit_req_valid &&
+                   $stable(
+      stream.bit_req_id
+  ) && $stable(
+      stream.bit_req_check
+  ) && $stable(
+      stream.bit_req_tag
+  ))
+  else alf_tb_pkg::alf_log::fail_now("bit request changed before it was accepted");
 
-  a_encoder_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !stream.bit_req_valid && !stream.cod_tvalid)
-  else alf_tb_pkg::alf_log::fail_now("encoder port active although the encoder is not built");
+  a_cod_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stream.cod_tvalid && !stream.cod_tready |=> stream.cod_tvalid && $stable(
+      stream.cod_tdata
+  ) && $stable(
+      stream.cod_tuser
+  ) && $stable(
+      stream.cod_tlast
+  ))
+  else alf_tb_pkg::alf_log::fail_now("coded beat changed before it was accepted");
 `endif
 
 endmodule

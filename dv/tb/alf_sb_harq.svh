@@ -1,0 +1,83 @@
+// HARQ buffer access checks
+
+class alf_sb_harq extends alf_scoreboard;
+  typedef struct {
+    longint unsigned base;
+    longint unsigned bytes;
+    bit armed;
+  } region_t;
+
+  region_t dst_regions[$];
+  region_t src_regions[$];
+  int harq_reads;
+  int harq_writes;
+  longint first_harq_write = -1;
+
+  function new(alf_axi_mem mem, int lanes, int engines);
+    super.new(mem, lanes, engines);
+  endfunction
+
+  // A destination is armed until its first write, which must be the header with VALID clear
+  function void add_dst(longint unsigned base, int k);
+    region_t r;
+    r.base  = base;
+    r.bytes = 64 + longint'(3 * k + 63) / 64 * 64;
+    r.armed = 1'b1;
+    foreach (dst_regions[i]) begin
+      if (dst_regions[i].base == base) begin
+        dst_regions[i] = r;
+        return;
+      end
+    end
+    dst_regions.push_back(r);
+  endfunction
+
+  function void add_src(longint unsigned base, int k);
+    region_t r;
+    r.base  = base;
+    r.bytes = 64 + longint'(3 * k + 63) / 64 * 64;
+    r.armed = 1'b0;
+    src_regions.push_back(r);
+  endfunction
+
+  function void forget_regions();
+    dst_regions.delete();
+    src_regions.delete();
+  endfunction
+
+  virtual function void on_write(longint unsigned addr, bit [511:0] data, bit [63:0] strb, int id);
+    foreach (dst_regions[i]) begin
+      if (addr >= dst_regions[i].base && addr < dst_regions[i].base + dst_regions[i].bytes) begin
+        bit packer = id >= 2 && id < 2 + engines;
+        harq_writes++;
+        if (first_harq_write < 0) first_harq_write = longint'(now_cycle);
+        if (id != ALF_AXI_ID_HARQ_WR && !(packer && addr == dst_regions[i].base))
+          alf_log::fail($sformatf("HARQ buffer 0x%0h written at 0x%0h with ID %0d",
+                                  dst_regions[i].base, addr, id));
+        if (dst_regions[i].armed && strb != '0) begin
+          if (addr != dst_regions[i].base || data != '0 || strb != '1)
+            alf_log::fail($sformatf(
+                          "first write to HARQ buffer 0x%0h is at 0x%0h, not an all-zero header",
+                          dst_regions[i].base,
+                          addr
+                          ));
+          dst_regions[i].armed = 1'b0;
+        end
+        return;
+      end
+    end
+    super.on_write(addr, data, strb, id);
+  endfunction
+
+  virtual function void on_read(longint unsigned addr, int id);
+    foreach (src_regions[i]) begin
+      if (addr >= src_regions[i].base && addr < src_regions[i].base + src_regions[i].bytes) begin
+        harq_reads++;
+        if (id != ALF_AXI_ID_HARQ_RD)
+          alf_log::fail($sformatf("HARQ buffer 0x%0h read with ID %0d", src_regions[i].base, id));
+        return;
+      end
+    end
+    super.on_read(addr, id);
+  endfunction
+endclass
