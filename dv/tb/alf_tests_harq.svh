@@ -254,6 +254,7 @@
   task test_harq_bus_error();
     longint unsigned sources[4];
     longint unsigned dests[4];
+    longint unsigned store_only;
     alf_job j;
     bring_up();
     foreach (sources[i]) begin
@@ -282,8 +283,10 @@
     hx.harq_bus_error[j.tag] = 1'b1;
     host.submit(j);
     host.submit(job(0, 512, 0, 0, 3, 0, 400));
-    host.submit(harq_tx(1, 512, 0, 0, hx.alloc_harq(), -1, 400));
+    store_only = hx.alloc_harq();
+    host.submit(harq_tx(1, 512, 0, 0, store_only, -1, 400));
     wait_done();
+    hx.check_harq(store_only, "store-only destination after the bus errors");
     foreach (dests[i]) hx.check_harq(dests[i], $sformatf("destination after bus error %0d", i));
     foreach (sources[i]) hx.check_harq(sources[i], $sformatf("source after bus error %0d", i));
   endtask
