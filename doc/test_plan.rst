@@ -65,9 +65,9 @@ The descriptor checks of the interface specification are computed in the testben
    * - Reset
      - Every valid and ready output of the block is low while ``rst_n`` is low and for two clock edges after it rises.
    * - Coded stream
-     - An encode job that completes OK has sent exactly the model's coded beats, bit for bit, before its completion. An encode job with any other status sends none. A job whose permutation collides issues no bit request.
+     - An encode job that completes OK has sent exactly the model's coded beats, bit for bit, before its completion, and blocks follow the order of their bit requests. An encode job with any other status sends none. A job whose permutation collides issues no bit request.
    * - HARQ buffers
-     - After a decoded store job, the destination holds the model's sums and the header VALID, K, PSET and COUNT. After any failure of a store job (input error, HARQ_MISMATCH, collision, bus error, reset), its destination header is all zero. A source buffer is never written. A job that fails with HARQ_MISMATCH, or with BUS_ERROR on its header read, issues no input request.
+     - After a decoded store job, the destination holds the model's sums and the header VALID, K, PSET and COUNT. After a store job fails past its header check (input error, collision, bus error, reset), its destination header is all zero, and the all-zero header is the first write to the destination and lands before the input request. A source buffer is never written. A job that fails with HARQ_MISMATCH, or with BUS_ERROR on its header read, issues no input request and writes nothing.
 
 Tests
 -----
@@ -207,7 +207,7 @@ The quick tests run at the small build (one engine of four lanes) on seed 1. ``m
      - Four saturated transmissions of the same signs: every sum is 31, 62, 93 and 124 in turn, with the clip counts of the model
      - HARQ, C2
    * - harq_mismatch
-     - Source headers with another K, another parameter set and VALID clear, each failing alone with no input request and an invalid destination, between good jobs
+     - Source headers with another K, another parameter set and VALID clear, each failing alone with no input request and no write, between good jobs
      - HARQ_MISMATCH
    * - harq_dr4
      - A stored transmission, a truncated and a mislabeled retransmission, then a good one that combines with the intact source

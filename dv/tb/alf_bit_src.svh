@@ -29,6 +29,7 @@ class alf_bit_src;
   int packets_drained;
   int requests_total;
   int beats_sent;
+  int unsigned req_order[$];
 
   function new(stream_vif_t vif);
     this.vif = vif;
@@ -55,6 +56,7 @@ class alf_bit_src;
   function void abandon();
     reqs.delete();
     inject_q.delete();
+    req_order.delete();
   endfunction
 
   // Request channel
@@ -79,6 +81,7 @@ class alf_bit_src;
     req.q = q;
     req.tag = tag;
     requests_total++;
+    req_order.push_back(tag);
     if (check != check_word_of(epoch, id))
       alf_log::fail($sformatf(
                     "bit request ID %0d carries check word 0x%02h, expected 0x%02h",

@@ -9,12 +9,29 @@ class alf_cod_sink;
   bit open_block;
   int unsigned open_tag;
 
+  alf_bit_src bits;
+  int last_block = -1;
   int ready_pct = 100;
   int beats_total;
   int beats_bad;
 
-  function new(stream_vif_t vif);
-    this.vif = vif;
+  function new(stream_vif_t vif, alf_bit_src bits);
+    this.vif  = vif;
+    this.bits = bits;
+  endfunction
+
+  // Blocks follow the order of their bit requests
+  function void check_block_order(int unsigned tag);
+    int position = -1;
+    foreach (bits.req_order[i]) if (bits.req_order[i] == tag) position = i;
+    if (position <= last_block)
+      alf_log::fail($sformatf(
+                    "coded block of tag 0x%08h out of request order (request %0d after %0d)",
+                    tag,
+                    position,
+                    last_block
+                    ));
+    last_block = position;
   endfunction
 
   function bit coin(int pct);
@@ -33,6 +50,7 @@ class alf_cod_sink;
     models.delete();
     received.delete();
     open_block = 1'b0;
+    last_block = -1;
   endfunction
 
   // Compare one beat with the model
@@ -59,6 +77,7 @@ class alf_cod_sink;
     model = models[tag];
     index = received[tag];
     beats = alf_dpi_enc_beats(model);
+    if (!open_block) check_block_order(tag);
     problems = "";
     if (!job.allowed[ALF_ST_OK])
       problems = {problems, " coded beat of a job that must fail;"};

@@ -23,7 +23,7 @@ class alf_env;
     mem = new(axi_vif, int'(cfg.num_engines));
     src = new(stream_vif);
     bits = new(stream_vif);
-    cod = new(stream_vif);
+    cod = new(stream_vif, bits);
     sbx = new(mem, int'(cfg.num_lanes), int'(cfg.num_engines));
     sb = sbx;
     hx = new(axil, mem, src, sbx, cfg, bits, cod);

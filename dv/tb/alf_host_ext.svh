@@ -206,20 +206,21 @@ class alf_host_ext extends alf_host;
       sbx.add_src(job.harq_src, job.k);
     end
     dst_img = alf_dpi_harq_buf_new();
-    if (job.harq_store) sbx.add_dst(job.harq_dst, job.k);
     status = alf_dpi_harq_run(model, src_img, dst_img, job.pset & 'hF, int'(job.harq_combine),
                               int'(job.harq_store));
     if (job.harq_combine && hdr_read_error.exists(job.tag)) status = ALF_ST_BUS_ERROR;
+
+    // A failed header check requests no input and writes nothing
     if (status != ALF_ST_OK) begin
       job.model_status = status;
       job.check_status = status;
       job.allowed[status] = 1'b1;
       job.buf_bytes = 0;
-      if (job.harq_store) expect_invalid(job.harq_dst, job.k);
       alf_dpi_harq_buf_free(dst_img);
       alf_dpi_job_free(model);
       return;
     end
+    if (job.harq_store) sbx.add_dst(job.harq_dst, job.k, job.tag);
     job.model_status = alf_dpi_decode_chan(model);
     job.iterations = alf_dpi_iterations(model);
     job.clip_count = alf_dpi_clip_count(model);

@@ -8,6 +8,8 @@ class alf_sb_harq extends alf_scoreboard;
   } region_t;
 
   region_t dst_regions[$];
+  longint header_cycle[int unsigned];
+  int unsigned armed_tag[longint unsigned];
   region_t src_regions[$];
   int harq_reads;
   int harq_writes;
@@ -17,9 +19,11 @@ class alf_sb_harq extends alf_scoreboard;
     super.new(mem, lanes, engines);
   endfunction
 
-  // A destination is armed until its first write, which must be the header with VALID clear
-  function void add_dst(longint unsigned base, int k);
+  // A destination is armed until its first write, which must be the header with VALID clear,
+  // and the cycle of that write is kept for the job
+  function void add_dst(longint unsigned base, int k, int unsigned tag);
     region_t r;
+    armed_tag[base] = tag;
     r.base  = base;
     r.bytes = 64 + longint'(3 * k + 63) / 64 * 64;
     r.armed = 1'b1;
@@ -62,6 +66,7 @@ class alf_sb_harq extends alf_scoreboard;
                           addr
                           ));
           dst_regions[i].armed = 1'b0;
+          header_cycle[armed_tag[dst_regions[i].base]] = longint'(now_cycle);
         end
         return;
       end

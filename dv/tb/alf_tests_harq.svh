@@ -34,6 +34,12 @@
                     j.model_status
                     ));
       hx.check_harq(dst_addr, $sformatf("%s transmission %0d destination", name, t + 1));
+      alf_log::check(sbx.header_cycle.exists(j.tag) && j.req_cycle >= 0 &&
+                     sbx.header_cycle[j.tag] < j.req_cycle, $sformatf(
+                     "%s transmission %0d wrote its invalid header before its input request",
+                     name,
+                     t + 1
+                     ));
       if (src_addr != 0)
         hx.check_harq(src_addr, $sformatf("%s transmission %0d source", name, t + 1));
       alf_log::check(alf_dpi_harq_buf_byte(hx.images[dst_addr], 8) == t + 1 || t + 1 > 255,
@@ -83,7 +89,7 @@
     end
   endtask
 
-  // Each mismatch fails alone, before any input request
+  // Each mismatch fails alone, with no input request and no write
   task test_harq_mismatch();
     longint unsigned sources[4];
     longint unsigned dests[4];
