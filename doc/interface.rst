@@ -244,7 +244,7 @@ A descriptor with HARQ_COMBINE set reads the buffer at HARQ_SRC, and one with HA
 Header check
 ~~~~~~~~~~~~
 
-A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, or K or PSET differ from the descriptor's, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR. In both cases the job issues no input request and writes nothing.
+A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, or K or PSET differ from the descriptor's, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR. In both cases the job issues no input request and writes no sums. A job that also has HARQ_STORE set has written its destination header invalid (see Writing and commit), because that write is issued together with the header read.
 
 Combining
 ~~~~~~~~~
@@ -262,7 +262,7 @@ The destination COUNT is the source COUNT + 1, saturating at 255, for a combinin
 Writing and commit
 ~~~~~~~~~~~~~~~~~~
 
-A storing job first writes the destination header as one all-zero beat (VALID = 0), and the response to that write has returned before its input request is issued. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it.
+A storing job first writes the destination header as one all-zero beat (VALID = 0), right after dispatch and also when its header check fails, and the response to that write has returned before its input request is issued. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it.
 
 A job that fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or a reset, leaves the destination header invalid, and its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input stops writing its sums. A read error on the source data or a write error on the destination data completes the job with BUS_ERROR, unless its input has failed first, in which case the input status is reported. A write error on the committing header write gives BUS_ERROR.
 

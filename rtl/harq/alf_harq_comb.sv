@@ -63,6 +63,7 @@ module alf_harq_comb
   logic   [             VALUES-1:0] flags_now;
   logic   [VALUES-1:0][HARQ_W-1:0] sums_now;
   logic   [VALUES-1:0][  CH_W-1:0] new_values;
+  part_t  [     BEATS-1:0]           beat_values;
   logic                             active;
   logic                             combine;
   logic                             store;
@@ -90,11 +91,16 @@ module alf_harq_comb
 
   // Pick the channel values of this beat: byte 3i+c of a group is value c of position i
   always_comb begin
-    for (int j = 0; j < VALUES; j++) begin
-      int v;
-      v = 32'(beat) * VALUES + j;
-      new_values[j] = in_grp.pos[v/3][CH_W*(v%3)+:CH_W];
+    for (int b = 0; b < BEATS; b++) begin
+      for (int j = 0; j < VALUES; j++) begin
+        beat_values[b][j] = in_grp.pos[(b*VALUES+j)/3][CH_W*((b*VALUES+j)%3)+:CH_W];
+      end
     end
+    case (beat)
+      2'd0: new_values = beat_values[0];
+      2'd1: new_values = beat_values[1];
+      default: new_values = beat_values[2];
+    endcase
   end
 
   // Add, saturate and clip

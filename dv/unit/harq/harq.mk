@@ -4,16 +4,18 @@ HARQ_BUILD ?= build/harq/harq
 HARQ_SEEDS ?= 1 2
 HARQ_SRCS = dv/unit/axi/waivers.vlt $(shell sed 's/^-f //' rtl/common/common.f) \
   $(shell cat rtl/axi/axi.f rtl/harq/harq.f) dv/unit/axi/axi_mem_model.sv dv/unit/harq/tb_harq.sv
+HARQ_C = $(abspath dv/model/alf_model_harq.c dv/unit/harq/tb_harq_dpi.c)
 
 .PHONY: harq-test harq-build
 
 harq-build: $(HARQ_BUILD)/Vtb_harq
 
-$(HARQ_BUILD)/Vtb_harq: $(HARQ_SRCS) dv/unit/harq/harq.mk
+$(HARQ_BUILD)/Vtb_harq: $(HARQ_SRCS) $(HARQ_C) dv/model/alf_model.h dv/unit/harq/harq.mk
 	@echo "Building HARQ combiner testbench"
 	@mkdir -p $(HARQ_BUILD)
 	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-	  --build-jobs 2 -CFLAGS -O1 --top-module tb_harq -Mdir $(HARQ_BUILD) -o Vtb_harq $(HARQ_SRCS) \
+	  --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) --top-module tb_harq -Mdir $(HARQ_BUILD) \
+	  -o Vtb_harq $(HARQ_SRCS) $(HARQ_C) \
 	  > $(HARQ_BUILD).build.log 2>&1 || (cat $(HARQ_BUILD).build.log; exit 1)
 
 harq-test: $(HARQ_BUILD)/Vtb_harq

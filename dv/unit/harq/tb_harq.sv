@@ -3,9 +3,29 @@
 module tb_harq;
   import alf_pkg::*;
 
+  // Reference model of the combiner
+  import "DPI-C" function int tb_harq_model_combine(
+    int k,
+    int combine,
+    input byte stored[],
+    input byte fresh[],
+    output byte sums[],
+    output byte engine[]
+  );
+  import "DPI-C" function int tb_harq_model_check(
+    input byte header[],
+    int k,
+    int pset
+  );
+  import "DPI-C" function int tb_harq_model_count(
+    int combine,
+    int src_count
+  );
+
   localparam alf_cfg_t CFG = ALF_CFG_SHIP;
   localparam int RD_LATENCY = 200;
   localparam int BIG_K = 8192;
+  localparam int MAX_VALUES = 3 * BIG_K;
   localparam int RATE_JOBS = 8;
   localparam logic [AXI_ID_W-1:0] RD_ID = 4'd8;
   localparam logic [AXI_ID_W-1:0] WR_ID = 4'd9;
@@ -37,8 +57,11 @@ module tb_harq;
     logic [AXI_DATA_W-1:0] src_hdr;
     bit       rd_err;
     bit       wr_err;
-    byte      stored[];
-    byte      fresh[];
+    byte      stored[MAX_VALUES];
+    byte      fresh[MAX_VALUES];
+    byte      model_sums[MAX_VALUES];
+    byte      model_engine[MAX_VALUES];
+    int       model_outside;
     int       groups_out;
     bit       hdr_fail;
     logic [7:0] hdr_status;
@@ -398,9 +421,7 @@ module tb_harq;
     t.src_count = chance(10) ? 255 : $urandom_range(1, 254);
     t.rd_err = rd_err && combine;
     t.wr_err = wr_err && store;
-    t.stored = new[3 * k];
-    t.fresh = new[3 * k];
-    foreach (t.stored[v]) begin
+    for (int v = 0; v < 3 * k; v++) begin
       case ($urandom % 4)
         0: t.stored[v] = byte'($urandom_range(96, 127));
         1: t.stored[v] = byte'(-$urandom_range(96, 127));
@@ -430,6 +451,27 @@ module tb_harq;
       end
     end
 
+    // Expected values from the model, cross-checked against the arithmetic of the specification
+    t.model_outside = tb_harq_model_combine(k, combine, t.stored, t.fresh, t.model_sums,
+                                            t.model_engine);
+    begin
+      int differ;
+      byte header[64];
+      bit model_mismatch;
+      differ = (t.model_outside != outside_count(t) && combine) ? 1 : 0;
+      for (int v = 0; v < 3 * k; v++) begin
+        if (int'(t.model_sums[v]) != sum_of(t, v) ||
+            int'(t.model_engine[v]) != sat(sum_of(t, v), 31))
+          differ++;
+      end
+      for (int b = 0; b < 64; b++) header[b] = byte'(t.src_hdr[8*b+:8]);
+      model_mismatch = (tb_harq_model_check(header, k, int'(t.job.pset)) != ST_OK);
+      if (model_mismatch != (hdr == HDR_INVALID || hdr == HDR_BAD_K || hdr == HDR_BAD_PSET))
+        differ++;
+      check(differ == 0, $sformatf("job %0d: model and specification differ in %0d values",
+                                   t.index, differ));
+    end
+
     // Expected outcome
     t.hdr_fail = (combine && (hdr == HDR_INVALID || hdr == HDR_BAD_K || hdr == HDR_BAD_PSET ||
                               hdr == HDR_RD_ERR)) || (store && hdr == HDR_WR_ERR);
@@ -438,8 +480,7 @@ module tb_harq;
     t.good_end = (rr == RR_GOOD) && !t.rd_err && !t.wr_err;
     t.report_bus = (rr == RR_GOOD) && (t.rd_err || t.wr_err);
     t.passed_job = t.job;
-    if (combine) t.passed_job.harq_count = 8'((t.src_count == 255) ? 255 : t.src_count + 1);
-    else if (store) t.passed_job.harq_count = 8'd1;
+    if (combine || store) t.passed_job.harq_count = 8'(tb_harq_model_count(combine, t.src_count));
     return t;
   endfunction
 
@@ -560,10 +601,10 @@ module tb_harq;
     for (int v = 0; v < 3 * int'(t.job.k); v++) begin
       logic [AXI_DATA_W-1:0] line;
       line = u_mem.peek(t.job.harq_dst_addr + AXI_ADDR_W'(64 + 64 * (v / 64)));
-      if (line[8*(v%64)+:8] !== 8'(sum_of(t, v))) begin
+      if (line[8*(v%64)+:8] !== 8'(t.model_sums[v])) begin
         if (errors < 4) begin
           $display("  job %0d sum %0d: %0d expected %0d", t.index, v,
-                   int'($signed(line[8*(v%64)+:8])), sum_of(t, v));
+                   int'($signed(line[8*(v%64)+:8])), int'(t.model_sums[v]));
         end
         errors++;
       end
@@ -588,7 +629,7 @@ module tb_harq;
             for (int c = 0; c < 3; c++) begin
               int v;
               v = 3 * (64 * t.groups_out + p) + c;
-              if (out_grp.pos[p][CH_W*c+:CH_W] !== CH_W'(sat(sum_of(t, v), 31))) errors++;
+              if (out_grp.pos[p][CH_W*c+:CH_W] !== CH_W'(t.model_engine[v])) errors++;
             end
           end
           check(errors == 0, $sformatf("job %0d group %0d: %0d values differ", t.index,
@@ -598,7 +639,7 @@ module tb_harq;
         end else begin
           int clip_want;
           clip_want = int'(t.job.clip_count);
-          if (t.job.harq_combine) clip_want = sat(clip_want + outside_count(t), 65535);
+          if (t.job.harq_combine) clip_want = sat(clip_want + t.model_outside, 65535);
           if (t.good_end) begin
             check(!out_grp.fail && t.groups_out == int'(t.job.k) / 64 &&
                   int'(out_grp.job.clip_count) == clip_want &&
