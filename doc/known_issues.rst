@@ -12,8 +12,8 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - HARQ combiner
-     - Not built. A descriptor with HARQ_COMBINE or HARQ_STORE set completes with DESC_INVALID, and the HARQ client slots of the AXI master stay idle. Design-review finding DR-4 is therefore not covered.
+   * - HARQ descriptors at the top level
+     - ``alf_harq`` is on the decode path and passes its unit test, but the descriptor checker of this build still rejects HARQ_COMBINE and HARQ_STORE with DESC_INVALID, so no HARQ job reaches it at the top level yet, and design-review finding DR-4 is covered by the unit test only.
    * - Encoder
      - Not built. An encode descriptor completes with DESC_INVALID, ``bit_req_valid`` and ``m_cod_tvalid`` stay low, and the bit stream is accepted and dropped. Findings DR-7 and SR-4 are not covered, and the 12 Gb/s encoder target is not measured.
 
@@ -70,3 +70,9 @@ Weaknesses found
      - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. This has not been tested with heavy backpressure.
    * - Lane-level testbench dependence
      - The host-register test takes the timing of counter clears from internal signals, and the scheduler test reads one internal count. Their expected values are computed independently.
+   * - HARQ combining rate
+     - A combining and storing job at K = 8,192 takes 414 cycles against the 384 of its source beats (0.93 beats per cycle, ``make -f dv/unit/harq/harq.mk harq-test``). The end mark of each job waits for the write responses of its sums, and the next job's groups wait behind it.
+   * - HARQ source of a failed job
+     - The source of a combining job is read in full even when the job fails in its input or on a bus error, and the beats it did not use are discarded. This costs read bandwidth, and these reads can continue after the job has completed.
+   * - Packer during a HARQ commit
+     - The output packer takes no new result from its engine between the output of a storing job and the hand-over of its committing header write, which is one write round trip per storing job.

@@ -5,11 +5,12 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo decoder subsystem in Syste
 ```
  AXI4-Lite --> alf_host_regs <--> alf_stats                 irq <--
                    |
- memory <--> alf_axi_master <--> alf_sched --job--> alf_rate_rec <-- LLR stream (512 bit)
-                   ^                 ^   ^              |  --> LLR requests
-                   |                 |   +---reports----+
-                   |                 |                  v
-                   |                 |           alf_chan_loader (two staging buffers)
+ memory <--> alf_axi_master <--> alf_sched --job--> alf_harq --job--> alf_rate_rec <-- LLR stream (512 bit)
+                ^     ^              ^   ^              ^  ^                |  --> LLR requests
+                |     +--------------|---|--------------+  +----groups------+
+                |                    |   +---reports (rate recovery, alf_harq)
+                |                    |                  v
+                |                    |           alf_chan_loader (two staging buffers)
                    |                 |                  |  rows
                    |                 |                  v
                    +--- alf_out_packer x4 <------ alf_engine x4 (32 lanes, interleaver, CRC)
@@ -22,8 +23,9 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo decoder subsystem in Syste
 - Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule and next-iteration initialization of window boundaries.
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
 - Input requests with block-assigned IDs and check words, input timeout, short and long stream detection, error containment per job.
+- HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums, write-back with an invalid header first and a commit after the decoded output.
 
-The HARQ combiner and the encoder are not built yet; see the known issues.
+The encoder is not built yet; see the known issues.
 
 ## Layout
 
@@ -63,6 +65,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
+| HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 414 cycles per job, 0.93 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
 | Encoder throughput | at least 12 Gb/s | not built | |
 
 The Known issues document in `doc/` lists every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes). The engine and lane testbenches also cover 32 lanes.
