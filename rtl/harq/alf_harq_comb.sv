@@ -49,6 +49,8 @@ module alf_harq_comb
   typedef logic [VALUES-1:0][CH_W-1:0] part_t;
 
   state_e                           state;
+  logic                             ports_on;
+  logic                             item_valid;
   logic   [                    1:0] beat;
   logic   [        SRC_BEATS_W-1:0] src_used;
   logic   [        SRC_BEATS_W-1:0] src_total;
@@ -82,6 +84,13 @@ module alf_harq_comb
   logic   [            COUNT_W-1:0] clip_total;
   logic   [            COUNT_W-1:0] clip_sum;
 
+  // Hold every ready low until reset has been released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ports_on <= 1'b0;
+    else ports_on <= 1'b1;
+  end
+
+  assign item_valid = in_valid && ports_on;
   assign combine = in_grp.job.harq_combine;
   assign store = in_grp.job.harq_store;
   assign active = combine || store;
@@ -135,12 +144,12 @@ module alf_harq_comb
   end
 
   // Step one beat of a combining or storing group
-  assign step = (state == S_RUN) && in_valid && active && !in_grp.end_mark && !bad_now &&
+  assign step = (state == S_RUN) && item_valid && active && !in_grp.end_mark && !bad_now &&
       (!combine || src_valid) && (!store || sum_room) && (beat != 2'd2 || out_free);
   assign step_ok = step && !(combine && src_err);
-  assign pass = (state == S_RUN) && in_valid && !active && out_free;
-  assign drop_group = (state == S_RUN) && in_valid && active && !in_grp.end_mark && bad_now;
-  assign to_end = (state == S_RUN) && in_valid && active && in_grp.end_mark;
+  assign pass = (state == S_RUN) && item_valid && !active && out_free;
+  assign drop_group = (state == S_RUN) && item_valid && active && !in_grp.end_mark && bad_now;
+  assign to_end = (state == S_RUN) && item_valid && active && in_grp.end_mark;
 
   // Finish the job: drain its source, settle its writes, then send the end mark
   assign drain = (state == S_END) && combine && (src_used != src_total);
@@ -157,7 +166,9 @@ module alf_harq_comb
   assign sum_push = step_ok && store;
   assign sum_data = sums_now;
   assign sum_flush = (state == S_END) && store && !end_fail;
-  assign sum_drop = (state == S_END) && store && end_fail && (sum_uncommitted != '0);
+  // Drop unrequested sums as soon as the job is known to fail, so no more of it is written
+  assign sum_drop = item_valid && active && store && (bad_now || (state == S_END && in_grp.fail)) &&
+      (sum_uncommitted != '0);
   assign sum_clear = end_done;
 
   // Add the clipped sums of the last beat
