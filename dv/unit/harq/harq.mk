@@ -24,7 +24,7 @@ harq-test: $(HARQ_BUILD)/Vtb_harq
 	  echo "Running HARQ combiner test, seed $$seed"; \
 	  $(HARQ_BUILD)/Vtb_harq +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    > $(HARQ_BUILD).seed$$seed.log 2>&1; \
-	  grep -E 'FAIL|Error|phase|throughput' $(HARQ_BUILD).seed$$seed.log | head -40; \
+	  grep -E 'FAIL|Error|phase|throughput|in flight' $(HARQ_BUILD).seed$$seed.log | head -40; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(HARQ_BUILD).seed$$seed.log | tail -1); \
 	  if [ -z "$$line" ]; then echo "seed $$seed did not finish"; total_fail=$$((total_fail + 1)); continue; fi; \
 	  echo "seed $$seed: $$line"; \

@@ -826,6 +826,10 @@ module tb_harq;
       $display("throughput: %0d combining and storing jobs of K %0d, %.1f cycles per job, %.3f source beats per cycle",
                RATE_JOBS, BIG_K, per_job, 3.0 * BIG_K / 64.0 / per_job);
       check(per_job < 2.0 * 3.0 * BIG_K / 64.0, $sformatf("%.1f cycles per job", per_job));
+      $display("read bursts in flight on ID %0d peaked at %0d", RD_ID, u_mem.max_rd_open_id[RD_ID]);
+      check(u_mem.max_rd_open_id[RD_ID] * 16 >= RD_LATENCY, $sformatf(
+            "only %0d read bursts in flight against a %0d-cycle latency",
+            u_mem.max_rd_open_id[RD_ID], RD_LATENCY));
     end else begin
       fail($sformatf("full rate: %0d good end marks of %0d", good_end_cycles.size(), RATE_JOBS));
     end
