@@ -326,6 +326,6 @@ Where requests meet
 - A parameter set written while a descriptor that names it is checked: the job uses the snapshot taken when its check started.
 - Completions of different queues: their order relative to each other is free, their order within a queue is ring order.
 - A job that combines from or stores to the HARQ destination of a storing job in flight: it is dispatched after that job completes (see Buffer hazards).
-- Reads and writes of the block to different buffers: the order is free. The block never reads or writes a job's buffers after that job's completion, with one exception. When a job fails in its input, HARQ source reads and destination writes of that job that were already under way may continue after its completion. The source data read then is discarded, and those destination writes are issued on ID 9 ahead of any write of a later job.
+- Reads and writes of the block to different buffers: the order is free. The block never reads or writes a job's buffers after that job's completion, with one exception. When a job fails in its input, the block may still read the rest of that job's HARQ source buffer, and finish the destination writes it had already requested, after the job's completion. The source data read then is discarded, and those destination writes are issued on ID 9 ahead of any write of a later job.
 - A register read and write in the same cycle: the read returns the old value.
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.
