@@ -71,7 +71,7 @@ Weaknesses found
    * - Lane-level testbench dependence
      - The host-register test takes the timing of counter clears from internal signals, and the scheduler test reads one internal count. Their expected values are computed independently.
    * - HARQ combining rate
-     - A combining and storing job at K = 8,192 takes 414 cycles against the 384 of its source beats (0.93 beats per cycle, ``make -f dv/unit/harq/harq.mk harq-test``). The end mark of each job waits for the write responses of its sums, and the next job's groups wait behind it.
+     - A combining and storing job at K = 8,192 takes 414 cycles against the 384 of its source beats (0.93 beats per cycle, ``make -f dv/unit/harq/harq.mk harq-test``). The end mark of each job waits until its last 16 sums are written and their response has returned, and the next job's groups wait behind it. Requesting the last burst ahead of its data would shorten this, but would let a stalled input hold the shared write data channel.
    * - HARQ source of a failed job
      - The source of a combining job is read in full even when the job fails in its input or on a bus error, and the beats it did not use are discarded. This costs read bandwidth, and these reads can continue after the job has completed.
    * - Packer during a HARQ commit

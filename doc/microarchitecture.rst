@@ -193,7 +193,7 @@ A data group of a combining or storing job takes three cycles. In cycle b (0 to 
 Write-back
 ~~~~~~~~~~
 
-Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, and the rest of the job on its good end mark, so data is never presented before its request and nothing is requested that might not be written. Header writes take priority over sum requests. The write order queues send each response to the header stage or to the count of the job's sum requests in flight.
+Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, and the rest of the job on its good end mark, so nothing is requested that might not be written. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests. The write order queues send each response to the header stage or to the count of the job's sum requests in flight.
 
 End marks and reports
 ~~~~~~~~~~~~~~~~~~~~~
