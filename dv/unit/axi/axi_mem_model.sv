@@ -65,6 +65,8 @@ module axi_mem_model
   int wr_open;
   int protocol_errors;
   int max_rd_open;
+  int rd_open_id[16];
+  int max_rd_open_id[16];
   int max_wr_open;
   int w_ahead_beats;
   longint b_beats[16];
@@ -81,6 +83,7 @@ module axi_mem_model
     now = 0;
     protocol_errors = 0;
     max_rd_open = 0;
+    for (int i = 0; i < 16; i++) max_rd_open_id[i] = 0;
     max_wr_open = 0;
     w_ahead_beats = 0;
     r_pick = -1;
@@ -103,8 +106,15 @@ module axi_mem_model
     return d;
   endfunction
 
+  // Error map: every line whose hash hits poison_rate, and the lines a test names
+  int unsigned poison_rate = 71;
+  int unsigned latency_min = 0;
+  bit poison_lines[longint unsigned];
+
   function automatic logic poisoned(logic [AXI_ADDR_W-1:0] addr);
-    return (mix({addr[63:6], 6'h3F} ^ 64'h5555) % 71) == 0;
+    if (poison_lines.exists(longint'(addr >> 6))) return 1'b1;
+    if (poison_rate == 0) return 1'b0;
+    return (mix({addr[63:6], 6'h3F} ^ 64'h5555) % poison_rate) == 0;
   endfunction
 
   function automatic logic [AXI_DATA_W-1:0] peek(logic [AXI_ADDR_W-1:0] addr);
@@ -199,6 +209,7 @@ module axi_mem_model
       rresp <= '0;
       rlast <= 1'b0;
       for (int i = 0; i < 16; i++) b_beats[i] = 0;
+      for (int i = 0; i < 16; i++) rd_open_id[i] = 0;
     end else begin
       int rd_delta;
       int wr_delta;
@@ -214,10 +225,15 @@ module axi_mem_model
         rb.addr = araddr;
         rb.len  = int'(arlen);
         rb.beat = 0;
-        rb.due  = now + 1 + longint'($urandom % (latency_max + 1));
+        rb.due  = now + 1 + longint'(latency_min) + longint'($urandom % (latency_max + 1));
         rb.err  = 1'b0;
         rd_list.push_back(rb);
         rd_delta++;
+        rd_open_id[arid]++;
+        if (rd_open_id[arid] > max_rd_open_id[arid]) max_rd_open_id[arid] = rd_open_id[arid];
+        if (rd_open_id[arid] > 16) begin
+          protocol_error($sformatf("%0d reads open on ID %0d", rd_open_id[arid], arid));
+        end
       end
       arready <= chance(ready_pct);
 
@@ -251,6 +267,7 @@ module axi_mem_model
       // Read data, interleaved between IDs beat by beat
       if (rvalid && rready) begin
         if (rd_list[r_pick].beat == rd_list[r_pick].len) begin
+          rd_open_id[rd_list[r_pick].id]--;
           rd_list.delete(r_pick);
           rd_delta--;
         end else begin
@@ -293,7 +310,6 @@ module axi_mem_model
       wr_open <= wr_open + wr_delta;
       if (rd_open + rd_delta > max_rd_open) max_rd_open = rd_open + rd_delta;
       if (wr_open + wr_delta > max_wr_open) max_wr_open = wr_open + wr_delta;
-      if (rd_open + rd_delta > 16) protocol_error($sformatf("%0d reads open", rd_open + rd_delta));
       if (wr_open + wr_delta > 16) protocol_error($sformatf("%0d writes open", wr_open + wr_delta));
     end
   end
