@@ -54,7 +54,7 @@ m_cod_tready           1      in
 irq                    1      out        level interrupt
 =====================  =====  =========  =====================================================
 
-The AXI4 master always uses INCR bursts of 64-byte beats (awsize and arsize 6), awlock 0, awcache 0011, awprot 000 and awqos 0. The bit stream, its request channel and the coded stream belong to the encoder, which is listed as not yet built in the known issues. Until it is built, ``bit_req_valid`` and ``m_cod_tvalid`` stay low and ``s_bit_tready`` stays high, so beats on the bit stream are accepted and dropped.
+The AXI4 master always uses INCR bursts of 64-byte beats (awsize and arsize 6), awlock 0, awcache 0011, awprot 000 and awqos 0. The bit stream, its request channel and the coded stream belong to the encoder (see Encode jobs).
 
 Reset
 -----
@@ -170,12 +170,12 @@ The block checks every descriptor before dispatch. The first check that fails, i
 Status             Condition
 =================  =========================================================================================
 BUS_ERROR          the descriptor read returned an error response (TAG is reported as 0)
-DESC_INVALID       OP not 1, a reserved bit set, MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE or HARQ_STORE set, or OP = 2
+DESC_INVALID       OP neither 1 nor 2, a reserved bit set, HARQ_COMBINE or HARQ_STORE set, or for a decode descriptor MAX_ITER outside 1..16 or OUT_ADDR not 64-byte aligned
 K_INVALID          K not a multiple of 128, below 128, above the largest K, or a multiple of 7
 PSET_INVALID       set not VALID, rate period outside 1..16, phase 0 of the rate keeping no value, more than one phase keeping no value, one phase keeping no value while the period keeps fewer than period + 1 values, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K, or P not coprime with K
 =================  =========================================================================================
 
-HARQ combining and the encoder are not yet built, so their descriptors are rejected as DESC_INVALID (see the known issues).
+HARQ combining is not yet built, so its descriptors are rejected as DESC_INVALID (see the known issues). An encode descriptor is checked like a decode descriptor, except that MAX_ITER, ET, LLR_SCALE and OUT_ADDR are ignored.
 
 Completion ring
 ---------------
@@ -203,7 +203,7 @@ Status codes
 =====  ===============  ===================================================================
 Code   Name             Meaning
 =====  ===============  ===================================================================
-0      OK               decoded, the CRC passed
+0      OK               decoded and the CRC passed, or encoded
 1      CRC_FAIL         decoded, the CRC failed
 2      NO_CRC           decoded, the parameter set has no CRC
 3      DESC_INVALID     descriptor field check failed
@@ -243,7 +243,31 @@ The job that owns a packet completes its input as follows:
 
 The timeout also runs for the oldest outstanding request before its packet starts. It counts only cycles in which the stream is ready, and any other traffic on the stream (a drained packet, for example) does not stop it. A beat that carries the ID of a request that has already failed is part of a drained packet. In particular, beats that arrive after a timeout with the same TUSER start a new packet, which is drained and counted in DROP_COUNT. A failed job releases its buffers without decoding.
 
-The bit stream follows the same request, check word, matching, length and timeout rules for encode jobs, with 64 bits per beat and the block length K.
+Encode jobs
+-----------
+
+An encode job (OP = 2) reads K information bits u(0) to u(K-1) from the bit stream and sends the code word of the algorithm specification on the coded stream. Nothing is written to memory except its completion record, which has STATUS OK, ITERATIONS, CLIP_COUNT and NONZERO_COUNT 0, and the TAG and K of the descriptor.
+
+Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder has a free input buffer. Each one issues one request on the bit request channel, in dispatch order, with an ID from the encoder's own 8-bit counter and the check word EPOCH xor bitreverse(ID) xor 0x5A. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT and timeout rules of the LLR stream apply unchanged, counted in beats:
+
+- TLAST or a TUSER change before beat K/64: INPUT_SHORT;
+- a beat after beat K/64 of the packet (beat K/64 without TLAST is not yet an error): INPUT_LONG at once, and the rest of the packet is drained;
+- INPUT_TIMEOUT ready cycles without a beat of the packet: INPUT_TIMEOUT.
+
+A job whose permutation is not contention-free, that is, (P*l + S(l)) mod 4 is not one to one over l = 0..3, completes with ILV_COLLISION and issues no request. A job that fails sends nothing on the coded stream.
+
+A good job sends its coded bits in transmission order: for each position i in turn, s(i) when the data mask keeps phase i mod T, then p1(i) and p2(i) when the parity mask keeps it. The bits are packed 128 per beat, the first bit in bit 0 of the first beat.
+
+================  ==============================================================
+Field             Value
+================  ==============================================================
+m_cod_tdata       coded bits, bits beyond the valid count of a beat are 0
+m_cod_tuser 31:0  TAG of the descriptor
+m_cod_tuser 39:32 valid bits of the beat, 1 to 127, or 0 for 128
+m_cod_tlast       the last beat of the block
+================  ==============================================================
+
+Every beat but the last carries 128 bits. The beats of one block are contiguous, and blocks follow the dispatch order of their jobs. The completion of an encode job is reported only after its last coded beat has been accepted, and encode jobs complete in the order in which they were dispatched. Backpressure on the coded stream stalls the encoder without loss, and, through its full input buffers, the dispatch of further encode jobs.
 
 Decode dispatch
 ---------------

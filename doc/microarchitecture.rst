@@ -150,3 +150,59 @@ Output packer
 -------------
 
 Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned.
+
+Encoder
+-------
+
+``alf_encoder`` takes encode jobs from the scheduler, reads each block from the bit stream into one of three input buffers, and runs two passes over it at 32 trellis steps per cycle per constituent. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
+
+========  =========================================  =========================
+Stage     Work                                       Cycles at K = 8,192
+========  =========================================  =========================
+Load      bit stream into the buffer, pass 1 of      128 (one beat per cycle)
+          the first constituent on the fly
+Pass 1    pass 1 of the second constituent           256 + 6
+Pass 2    both constituents from their circulation   256 + 1 + 6
+          states, puncturing and packing
+========  =========================================  =========================
+
+Pass 1 of one block overlaps pass 2 of the previous one, and the next block loads meanwhile, so in steady state a block leaves every K/32 + 1 cycles plus the hand-over gap between blocks. The budget of 364 cycles per block (12 Gb/s at 533 MHz) leaves about 100 cycles of margin at K = 8,192.
+
+Job intake and ordering
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``job_ready`` is high when one of the three buffers is free and the eight-entry completion table has room. Every job taken gets the next entry of the completion table, which reports strictly in intake order. A job whose permutation is not contention-free is marked ILV_COLLISION in its entry at once and gets no buffer and no request. Every other job takes the lowest free buffer, and its job fields are kept with the buffer. An input failure marks the entry with its status and frees the buffer. A good job's entry is marked OK when its beat with ``m_tlast`` is accepted. The head entry is reported when it is marked. The encoder is reporter E + 2, and its reports have ``engine_valid`` clear.
+
+Bit stream
+~~~~~~~~~~
+
+``alf_enc_match`` is a sibling of the rate-recovery matcher ``alf_rr_match`` with the same rules, table layout and timer, specialized to 64-bit beats without TKEEP and to a length of K/64 beats. Reuse of ``alf_rr_match`` by parameter was not taken because its length plan, TKEEP count and 512-bit holding register are built in. Its table has one entry per buffer and holds the buffer number and completion entry of each request. The request channel issues the entries in intake order. A beat that starts a packet is compared with the oldest outstanding entry and with every later one. A match with a later entry fails every older one with INPUT_LABEL in one cycle, and the beat is held for one cycle and classified again against the new head, as is a beat whose TUSER changes inside a packet. Packets that match nothing are drained and raise ``drop_event`` once. The timer counts the cycles with ``s_tready`` high since the last beat of the oldest request, is cleared when that request retires, and lowers ``s_tready`` one cycle ahead of firing. The stream is never held back by the encoder itself, because a request exists only for a job that already owns a buffer.
+
+Input buffers
+~~~~~~~~~~~~~
+
+Each buffer holds K_MAX bits in two copies, which are written together by every beat (design-review finding DR-7):
+
+- the natural copy, one 64-bit word per beat, read 32 bits at a time by pass 2 for the systematic bits and the first constituent;
+- the interleaved copy, 32 banks of K_MAX/64 words of two bits. Bit i is in bank i mod 32, word i div 64, bit (i div 32) mod 2. One beat writes one word of every bank.
+
+The interleaved addresses of steps 32c to 32c+31 are pi(32c + t) = (pi(t) + 32*B(c)) mod K with B(c) = (c*P) mod (K/32), because 32c + t and t have the same residue mod 4. Their bank is pi(t) mod 32, which differs for every t of a contention-free permutation, so each bank serves exactly one step per cycle. Bank b reads its bit at bank row (h(b) + B(c)) mod (K/32), where h(b) = pi(t) div 32 for the step t that maps to bank b. A setup unit computes pi(t) for t = 0..31 once per job, one t per cycle with the running sum P*t mod K, and fills the per-buffer tables h(b) and bank(t), together with P mod (K/32). Everything after setup uses additions and compares only: B(c) grows by P mod (K/32) per chunk with one conditional subtraction, and every bank adds B(c) to its h(b) with one more. A 32-to-32 crossbar with static selects then puts the bank outputs into step order.
+
+Constituent encoders
+~~~~~~~~~~~~~~~~~~~~
+
+The constituent code is linear, so 32 steps are computed in look-ahead form. With A the zero-input state transition, the state after a chunk is S' = A^32 S xor F u, and the parity of step t is p(t) = H(t) S xor G(t) u, where F, G(t) and H(t) are constant bit matrices built at elaboration from the algorithm specification's trellis. G(t) u is a balanced XOR tree of at most 32 inputs and is registered a cycle before the state recursion, so the loop through the state register is one matrix of three bits plus one XOR. Pass 1 of the first constituent uses the same form with 64 steps per beat while the block loads. Pass 1 of the second constituent reads 32 interleaved bits per cycle. Both start from state 0 and leave the final states Z1 and Z2 with the buffer.
+
+The circulation state C = (I xor A^K)^-1 Z depends only on K mod 7 and Z, because A^7 = I. It comes from a 6-by-8 constant table built at elaboration by searching the eight states for the one that solves the equation. K mod 7 is the sum of the octal digits of K, reduced twice. Pass 2 starts both constituents from their circulation states.
+
+Puncturing and packing
+~~~~~~~~~~~~~~~~~~~~~~
+
+Pass 2 produces 32 positions per cycle, 96 mother bits in transmission order. The keep masks of the chunk come from the job's masks repeated to 48 phases and read from the chunk's phase, which grows by 32 mod T per chunk. A prefix count of the kept bits gives each bit's place, and a compaction network of seven shift stages (1 to 64) packs the kept bits to the bottom. A 256-bit accumulator appends them and emits a 128-bit beat whenever it holds 128 bits. After the last chunk of a block, one flush cycle emits the remaining bits with their count and ``m_tlast``, or marks the last full beat when nothing remains.
+
+The coded stream sits behind a FIFO. Pass 2 issues a chunk only when the FIFO has room for every chunk still in its pipeline, because no chunk emits more than one beat. Backpressure therefore stops pass 2 at its issue stage, and nothing behind the issue stage stalls.
+
+Reset
+~~~~~
+
+The encoder abandons every job on reset. ``job_ready``, ``req_valid``, ``s_tready``, ``m_tvalid`` and ``rep_valid`` are low during reset and in the first cycle after it.
