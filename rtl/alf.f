@@ -7,4 +7,5 @@
 -f rtl/sched/sched.f
 -f rtl/front/front.f
 -f rtl/out/out.f
+-f rtl/enc/enc.f
 -f rtl/top/top.f

@@ -17,3 +17,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*wr_rsp'*"
 lint_off -rule SYNCASYNCNET
 // Helper functions of the package take whole structs and read only some fields
 lint_off -rule UNUSEDSIGNAL -file "*/alf_pkg.sv"
+// An encode job uses only the fields of the code, not those of decoding
+lint_off -rule UNUSEDSIGNAL -file "*/alf_encoder.sv" -match "*'job'*"
+// Pass 2 keeps a whole job context and pipeline item, and the packer reads only some fields
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'item_c2'*"
+// The last compaction stage leaves its keep and shift outputs unread
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'keep'*"
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'shift'*"
+// Trellis helper functions of the encoder package take whole words and read only some bits
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pkg.sv"
