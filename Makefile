@@ -9,7 +9,7 @@ LINT_WAIVERS := dv/lint/waivers.vlt
 
 # Unit tests: target name and the Makefile fragment that holds it
 UNIT_TESTS := model-test crc-test ilv-test lane-test engine-test rate-rec-test loader-test \
-	axi-test sched-test packer-test host-test
+	axi-test sched-test packer-test host-test enc-test
 mk.model-test := dv/model/model.mk
 mk.crc-test := dv/unit/crc/crc.mk
 mk.ilv-test := dv/unit/ilv/ilv.mk
@@ -21,6 +21,7 @@ mk.axi-test := dv/unit/axi/axi.mk
 mk.sched-test := dv/unit/sched/sched.mk
 mk.packer-test := dv/unit/packer/packer.mk
 mk.host-test := dv/unit/host/host.mk
+mk.enc-test := dv/unit/enc/enc.mk
 mk.tb-test := dv/tb/tb.mk
 
 .PHONY: all ci lint elab test unit-test top-test fer synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean

@@ -1,0 +1,629 @@
+// Encoder unit testbench
+
+module tb_enc;
+  import alf_pkg::*;
+  import alf_model_dpi_pkg::*;
+
+  localparam int TIMEOUT_CYCLES = 700;
+  localparam int DRAIN_LIMIT = 200_000;
+  localparam int BLOCK_BUDGET = 364;
+  localparam int THROUGHPUT_JOBS = 8;
+
+  typedef enum int {
+    KIND_GOOD,
+    KIND_SHORT,
+    KIND_LONG,
+    KIND_LONG_LAST,
+    KIND_CHANGE,
+    KIND_BAD_CHECK,
+    KIND_UNKNOWN,
+    KIND_SKIP,
+    KIND_STALL,
+    KIND_TIMEOUT,
+    KIND_COLLIDE
+  } kind_e;
+
+  class tb_job;
+    int       index;
+    alf_job_t job;
+    chandle   model;
+    kind_e    kind;
+    int       beats;
+    int       coded_beats;
+    int       cut;
+    int       seen_beats;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic job_valid;
+  logic job_ready;
+  alf_job_t job;
+  logic [7:0] epoch;
+  logic [23:0] input_timeout;
+  logic req_valid;
+  logic req_ready;
+  alf_in_req_t req;
+  logic [BIT_BEAT_W-1:0] s_tdata;
+  logic s_tlast;
+  logic [2*REQ_ID_W-1:0] s_tuser;
+  logic s_tvalid;
+  logic s_tready;
+  logic [COD_BEAT_W-1:0] m_tdata;
+  logic m_tlast;
+  logic [39:0] m_tuser;
+  logic m_tvalid;
+  logic m_tready;
+  logic rep_valid;
+  logic rep_ready;
+  alf_report_t rep;
+  logic drop_event;
+
+  alf_encoder #(
+      .CFG  (ALF_CFG_SHIP),
+      .JOB_T(alf_job_t),
+      .REQ_T(alf_in_req_t),
+      .REP_T(alf_report_t)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job          (job),
+      .epoch        (epoch),
+      .input_timeout(input_timeout),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req          (req),
+      .s_tdata      (s_tdata),
+      .s_tlast      (s_tlast),
+      .s_tuser      (s_tuser),
+      .s_tvalid     (s_tvalid),
+      .s_tready     (s_tready),
+      .m_tdata      (m_tdata),
+      .m_tlast      (m_tlast),
+      .m_tuser      (m_tuser),
+      .m_tvalid     (m_tvalid),
+      .m_tready     (m_tready),
+      .rep_valid    (rep_valid),
+      .rep_ready    (rep_ready),
+      .rep          (rep),
+      .drop_event   (drop_event)
+  );
+
+  always #1 clk = ~clk;
+
+  // Test state
+  int seed;
+  int passed;
+  int failed;
+  int job_count;
+  int gap_percent;
+  int cod_stall_percent;
+  int rep_stall_percent;
+  int req_stall_percent;
+  int drops_seen;
+  int drops_expected;
+  longint cycle;
+  bit monitors_on;
+  tb_job pending[$];
+  tb_job taken[$];
+  tb_job sources[$];
+  tb_job outputs[$];
+  alf_in_req_t requests[$];
+  longint last_beat_cycles[$];
+
+  // Record one check
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Compute the check word independently of the package helper
+  function automatic logic [7:0] tb_check_word(logic [7:0] ep, logic [7:0] id);
+    logic [7:0] reversed;
+    for (int b = 0; b < 8; b++) reversed[b] = id[7-b];
+    return ep ^ reversed ^ 8'h5A;
+  endfunction
+
+  function automatic logic [7:0] expected_status(tb_job t);
+    case (t.kind)
+      KIND_SHORT, KIND_CHANGE: return ST_INPUT_SHORT;
+      KIND_LONG, KIND_LONG_LAST: return ST_INPUT_LONG;
+      KIND_SKIP: return ST_INPUT_LABEL;
+      KIND_TIMEOUT: return ST_INPUT_TIMEOUT;
+      KIND_COLLIDE: return ST_ILV_COLLISION;
+      default: return ST_OK;
+    endcase
+  endfunction
+
+  function automatic int gcd(int a, int b);
+    while (b != 0) begin
+      int r;
+      r = a % b;
+      a = b;
+      b = r;
+    end
+    return a;
+  endfunction
+
+  // Contention-free shifts for a P, or colliding ones on request
+  function automatic void draw_shifts(int k, int p, bit collide, output int s[4]);
+    int order[4];
+    order = '{0, 1, 2, 3};
+    order.shuffle();
+    for (int l = 0; l < 4; l++) begin
+      int residue;
+      residue = ((order[l] - p * l) % 4 + 4) % 4;
+      s[l] = 4 * $urandom_range(0, k / 4 - 1) + residue;
+    end
+    if (collide) s[1] = ((s[0] % 4 - p) % 4 + 4) % 4 + 4 * $urandom_range(0, k / 4 - 1);
+  endfunction
+
+  // Random masks that keep the spec's rules: phase 0 kept, at most one empty phase
+  function automatic alf_rate_t draw_rate(int choice);
+    alf_rate_t rate;
+    case (choice)
+      0: rate = '{data_mask: 16'h0001, parity_mask: 16'h0001, period: 5'd1};
+      1: rate = '{data_mask: 16'h007E, parity_mask: 16'h0083, period: 5'd8};
+      2: rate = '{data_mask: 16'hFEFE, parity_mask: 16'h0005, period: 5'd16};
+      default: begin
+        bit ok;
+        do begin
+          int period;
+          int kept;
+          int empty;
+          period = $urandom_range(1, 16);
+          rate.period = 5'(period);
+          rate.data_mask = 16'($urandom) & 16'((1 << period) - 1);
+          rate.parity_mask = 16'($urandom) & 16'((1 << period) - 1);
+          if (choice == 4 && period > 2) begin
+            int hole;
+            hole = $urandom_range(1, period - 1);
+            rate.data_mask[hole] = 1'b0;
+            rate.parity_mask[hole] = 1'b0;
+          end
+          kept = 0;
+          empty = 0;
+          for (int j = 0; j < period; j++) begin
+            kept += int'(rate.data_mask[j]) + 2 * int'(rate.parity_mask[j]);
+            if (!rate.data_mask[j] && !rate.parity_mask[j]) empty++;
+          end
+          ok = (rate.data_mask[0] || rate.parity_mask[0]) && empty <= 1 && (empty == 0 || kept >= period + 1);
+          if (choice == 4) ok = ok && empty == 1;
+        end while (!ok);
+      end
+    endcase
+    return rate;
+  endfunction
+
+  // Build a job and its model; K must not be a multiple of 7
+  function automatic tb_job make_job(int k, int rate_choice, kind_e kind, int p = -1,
+                                     int s_fixed[4] = '{-1, -1, -1, -1});
+    tb_job t;
+    int s[4];
+    int status;
+    t = new();
+    t.index = job_count++;
+    t.kind = kind;
+    t.beats = k / 64;
+    if (p < 0) begin
+      do p = $urandom_range(1, k - 1); while (gcd(p, k) != 1);
+    end
+    if (s_fixed[0] >= 0) s = s_fixed;
+    else draw_shifts(k, p, kind == KIND_COLLIDE, s);
+    t.job = '0;
+    t.job.qid = 2'($urandom);
+    t.job.rob_idx = 4'($urandom);
+    t.job.tag = $urandom;
+    t.job.k = K_W'(k);
+    t.job.pset = 4'($urandom);
+    t.job.rate = draw_rate(rate_choice);
+    t.job.p = P_W'(p);
+    for (int l = 0; l < 4; l++) t.job.s[l] = P_W'(s[l]);
+    t.model = alf_dpi_enc_new(k, p, s[0], s[1], s[2], s[3], int'(t.job.rate.data_mask),
+                              int'(t.job.rate.parity_mask), int'(t.job.rate.period), 0, 0);
+    alf_dpi_enc_random(t.model, $urandom);
+    status = alf_dpi_enc_run(t.model);
+    if (kind == KIND_COLLIDE) check(status == ST_ILV_COLLISION, "model sees the collision");
+    else check(status == ST_OK, $sformatf("model encodes job %0d (status %0d)", t.index, status));
+    t.coded_beats = alf_dpi_enc_beats(t.model);
+    t.cut = $urandom_range(1, t.beats - 1);
+    return t;
+  endfunction
+
+  // Job port
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && monitors_on && job_valid && job_ready) begin
+      tb_job t;
+      t = pending.pop_front();
+      taken.push_back(t);
+      if (t.kind != KIND_COLLIDE) sources.push_back(t);
+      if (expected_status(t) == ST_OK) outputs.push_back(t);
+      job_valid <= 1'b0;
+    end
+    if (monitors_on && pending.size() != 0 && !(job_valid && !job_ready) && $urandom_range(0, 3) != 0) begin
+      job <= pending[0].job;
+      job_valid <= 1'b1;
+    end
+  end
+
+  // Request channel
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && req_valid && req_ready) requests.push_back(req);
+    req_ready <= ($urandom_range(0, 99) >= req_stall_percent);
+  end
+
+  // Coded stream against the model
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && m_tvalid && m_tready) begin
+      if (outputs.size() == 0) check(1'b0, "coded beat without a good job");
+      else begin
+        tb_job t;
+        int b;
+        logic [COD_BEAT_W-1:0] expected;
+        t = outputs[0];
+        b = t.seen_beats;
+        for (int w = 0; w < 4; w++) expected[32*w+:32] = alf_dpi_enc_beat_word(t.model, b, w);
+        if (m_tdata != expected || m_tuser[39:32] != 8'(alf_dpi_enc_beat_count(t.model, b)) ||
+            m_tuser[31:0] != t.job.tag || m_tlast != (b == t.coded_beats - 1)) begin
+          check(1'b0, $sformatf(
+                "job %0d beat %0d of %0d: count %0d last %0b tag %08x, expected count %0d tag %08x%s",
+                t.index, b, t.coded_beats, m_tuser[39:32], m_tlast, m_tuser[31:0],
+                alf_dpi_enc_beat_count(t.model, b), t.job.tag,
+                (m_tdata != expected) ? ", data differs" : ""));
+        end
+        t.seen_beats++;
+        if (m_tlast || t.seen_beats == t.coded_beats) begin
+          check(t.seen_beats == t.coded_beats, $sformatf("job %0d coded stream of %0d beats", t.index,
+                                                         t.coded_beats));
+          last_beat_cycles.push_back(cycle);
+          void'(outputs.pop_front());
+        end
+      end
+    end
+    m_tready <= ($urandom_range(0, 99) >= cod_stall_percent);
+  end
+
+  // Reports in intake order
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && rep_valid && rep_ready) begin
+      if (taken.size() == 0) check(1'b0, $sformatf("report without a job, status %0d", rep.status));
+      else begin
+        tb_job t;
+        t = taken.pop_front();
+        check(rep.qid == t.job.qid && rep.rob_idx == t.job.rob_idx && !rep.engine_valid &&
+              rep.status == expected_status(t) && rep.iterations == '0 && rep.clip_count == '0 &&
+              rep.nonzero_count == '0,
+              $sformatf("report of job %0d (K %0d, kind %s): status %0d, expected %0d", t.index,
+                        t.job.k, t.kind.name(), rep.status, expected_status(t)));
+        if (expected_status(t) == ST_OK)
+          check(t.seen_beats == t.coded_beats, $sformatf("job %0d reported before its last beat", t.index));
+      end
+    end
+    rep_ready <= ($urandom_range(0, 99) >= rep_stall_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && drop_event) drops_seen++;
+  end
+
+  // Outputs stay low in reset and in the first cycle after it
+  logic rst_q;
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if ((!rst_n || !rst_q) && cycle > 0) begin
+      if (job_ready || req_valid || s_tready || m_tvalid || rep_valid) begin
+        check(1'b0, "an output is high in reset or in the first cycle after it");
+      end
+    end
+  end
+
+  // Send one beat with random gaps ahead of it
+  task automatic send_beat(logic [BIT_BEAT_W-1:0] data, bit last, logic [15:0] user);
+    while ($urandom_range(0, 99) < gap_percent) begin
+      s_tvalid <= 1'b0;
+      @(posedge clk);
+    end
+    s_tvalid <= 1'b1;
+    s_tdata  <= data;
+    s_tlast  <= last;
+    s_tuser  <= user;
+    @(posedge clk);
+    while (!s_tready) @(posedge clk);
+  endtask
+
+  task automatic stream_idle(int cycles);
+    s_tvalid <= 1'b0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic send_range(tb_job t, int first, int count, bit with_last, logic [15:0] user);
+    for (int n = first; n < first + count; n++) begin
+      send_beat(alf_dpi_enc_in_word(t.model, n % t.beats), with_last && n == first + count - 1, user);
+    end
+  endtask
+
+  // Answer every request with the packet its job's kind calls for
+  task automatic drive_stream();
+    forever begin
+      tb_job t;
+      alf_in_req_t r;
+      logic [15:0] user;
+      // Lower TVALID only when there is nothing to send, because two NBAs to it in one step may be reordered
+      if (sources.size() == 0 || requests.size() == 0) begin
+        s_tvalid <= 1'b0;
+        while (sources.size() == 0 || requests.size() == 0) @(posedge clk);
+      end
+      t = sources.pop_front();
+      r = requests.pop_front();
+      check(r.check == tb_check_word(epoch, r.id) && r.tag == t.job.tag && r.qid == t.job.qid,
+            $sformatf("request of job %0d: id %0d check %02x tag %08x", t.index, r.id, r.check, r.tag));
+      user = {r.check, r.id};
+      case (t.kind)
+        KIND_GOOD: send_range(t, 0, t.beats, 1'b1, user);
+        KIND_SHORT: send_range(t, 0, t.cut, 1'b1, user);
+        KIND_LONG: send_range(t, 0, t.beats + t.cut, 1'b1, user);
+        KIND_LONG_LAST: begin
+          send_range(t, 0, t.beats, 1'b0, user);
+          send_range(t, 0, 1, 1'b1, user);
+        end
+        KIND_CHANGE: begin
+          send_range(t, 0, t.cut, 1'b0, user);
+          send_range(t, t.cut, t.beats - t.cut, 1'b1, {r.check, r.id + 8'd77});
+          drops_expected++;
+        end
+        KIND_BAD_CHECK: begin
+          send_range(t, 0, t.beats, 1'b1, {~r.check, r.id});
+          drops_expected++;
+          send_range(t, 0, t.beats, 1'b1, user);
+        end
+        KIND_UNKNOWN: begin
+          send_range(t, 0, 2, 1'b1, {tb_check_word(epoch, r.id + 8'd100), r.id + 8'd100});
+          drops_expected++;
+          send_range(t, 0, t.beats, 1'b1, user);
+        end
+        KIND_SKIP: ;
+        KIND_STALL: begin
+          send_range(t, 0, t.cut, 1'b0, user);
+          stream_idle(TIMEOUT_CYCLES - 100);
+          send_range(t, t.cut, t.beats - t.cut, 1'b1, user);
+        end
+        KIND_TIMEOUT: begin
+          send_range(t, 0, t.cut, 1'b0, user);
+          stream_idle(TIMEOUT_CYCLES + 20);
+          send_range(t, t.cut, t.beats - t.cut, 1'b1, user);
+          drops_expected++;
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Wait until every job has reported
+  task automatic drain(string phase);
+    int cycles;
+    cycles = 0;
+    while ((pending.size() != 0 || taken.size() != 0 || outputs.size() != 0) && cycles < DRAIN_LIMIT) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(cycles < DRAIN_LIMIT, $sformatf("%s finished (%0d pending, %0d unreported, %0d unsent)",
+                                          phase, pending.size(), taken.size(), outputs.size()));
+    $display("%s: done after %0d cycles", phase, cycles);
+    repeat (10) @(posedge clk);
+  endtask
+
+  // K of up to 128 * blocks, never a multiple of 7
+  function automatic int draw_k(int blocks);
+    int k;
+    do k = 128 * $urandom_range(1, blocks); while (k % 7 == 0);
+    return k;
+  endfunction
+
+  function automatic void add(tb_job t);
+    pending.push_back(t);
+  endfunction
+
+  // Kinds that keep every outcome well defined: a skipped job needs a good packet behind it
+  function automatic kind_e draw_kind(kind_e previous);
+    kind_e kind;
+    int pick;
+    if (previous == KIND_SKIP) return KIND_GOOD;
+    pick = $urandom_range(0, 19);
+    case (pick)
+      0: kind = KIND_SHORT;
+      1: kind = KIND_LONG;
+      2: kind = KIND_LONG_LAST;
+      3: kind = KIND_CHANGE;
+      4: kind = KIND_BAD_CHECK;
+      5: kind = KIND_UNKNOWN;
+      6: kind = KIND_SKIP;
+      7: kind = KIND_COLLIDE;
+      default: kind = KIND_GOOD;
+    endcase
+    return kind;
+  endfunction
+
+  // Directed and random jobs
+  task automatic run_functional();
+    int residues[6] = '{128, 256, 384, 512, 640, 768};
+    int reference_s[4] = '{3, 13, 27, 5};
+    kind_e kind;
+
+    $display("phase: every K residue mod 7, R = 1/3, 2/3, 8/9");
+    foreach (residues[i]) begin
+      for (int r = 0; r < 3; r++) add(make_job(residues[i], r, KIND_GOOD));
+    end
+    add(make_job(8192, 0, KIND_GOOD));
+    add(make_job(8192, 2, KIND_GOOD));
+    drain("residues");
+
+    $display("phase: reference interleaver P = 9, S = [3, 13, 27, 5] at K = 128");
+    for (int r = 0; r < 3; r++) add(make_job(128, r, KIND_GOOD, 9, reference_s));
+    drain("reference interleaver");
+
+    $display("phase: masks with an empty phase and random masks");
+    for (int n = 0; n < 12; n++) add(make_job(draw_k(20), (n < 6) ? 4 : 3, KIND_GOOD));
+    drain("masks");
+
+    $display("phase: permutation that is not contention-free");
+    add(make_job(256, 0, KIND_GOOD));
+    add(make_job(256, 0, KIND_COLLIDE));
+    add(make_job(384, 1, KIND_GOOD));
+    add(make_job(128, 0, KIND_COLLIDE));
+    drain("collision");
+
+    $display("phase: stall mid-packet, timeout, TUSER change");
+    add(make_job(1024, 1, KIND_STALL));
+    add(make_job(512, 0, KIND_GOOD));
+    add(make_job(1024, 2, KIND_TIMEOUT));
+    add(make_job(640, 0, KIND_GOOD));
+    add(make_job(768, 0, KIND_CHANGE));
+    add(make_job(256, 2, KIND_GOOD));
+    drain("stall");
+
+    $display("phase: mislabeled, unknown, short, long and skipped packets");
+    add(make_job(256, 0, KIND_BAD_CHECK));
+    add(make_job(384, 1, KIND_UNKNOWN));
+    add(make_job(512, 2, KIND_SHORT));
+    add(make_job(640, 0, KIND_LONG));
+    add(make_job(256, 0, KIND_LONG_LAST));
+    add(make_job(768, 1, KIND_SKIP));
+    add(make_job(128, 0, KIND_GOOD));
+    add(make_job(128, 2, KIND_GOOD));
+    drain("protocol errors");
+
+    $display("phase: random jobs with gaps and backpressure");
+    gap_percent = 15;
+    cod_stall_percent = 40;
+    rep_stall_percent = 30;
+    req_stall_percent = 20;
+    kind = KIND_GOOD;
+    for (int n = 0; n < 40; n++) begin
+      kind = draw_kind(kind);
+      add(make_job(draw_k(24), $urandom_range(0, 4), kind));
+    end
+    if (kind == KIND_SKIP) add(make_job(128, 0, KIND_GOOD));
+    drain("random");
+    gap_percent = 0;
+    cod_stall_percent = 0;
+    rep_stall_percent = 0;
+    req_stall_percent = 0;
+  endtask
+
+  // Reset while blocks are in every stage, then a job offered in the first cycle after reset
+  task automatic run_reset(process stream);
+    $display("phase: reset in mid-encode");
+    cod_stall_percent = 30;
+    for (int n = 0; n < 4; n++) add(make_job(8192, 0, KIND_GOOD));
+    while (!(m_tvalid && outputs.size() != 0 && outputs[0].seen_beats > 20)) @(posedge clk);
+    stream.kill();
+    rst_n <= 1'b0;
+    monitors_on = 1'b0;
+    @(posedge clk);
+    pending.delete();
+    taken.delete();
+    sources.delete();
+    outputs.delete();
+    requests.delete();
+    s_tvalid <= 1'b0;
+    job_valid <= 1'b0;
+    epoch <= epoch + 8'd1;
+    repeat (4) @(posedge clk);
+    cod_stall_percent = 0;
+    monitors_on = 1'b1;
+    add(make_job(256, 1, KIND_GOOD));
+    add(make_job(8192, 2, KIND_GOOD));
+    job <= pending[0].job;
+    job_valid <= 1'b1;
+    rst_n <= 1'b1;
+    fork
+      drive_stream();
+    join_none
+    drain("after reset");
+  endtask
+
+  // Back-to-back K = 8,192 blocks, cycles between last beats once the pipeline is full
+  task automatic run_throughput(int rate_choice, string name);
+    longint first;
+    longint span;
+    int blocks;
+    $display("phase: throughput at K = 8192, R = %s", name);
+    last_beat_cycles.delete();
+    for (int n = 0; n < THROUGHPUT_JOBS; n++) add(make_job(8192, rate_choice, KIND_GOOD));
+    drain({"throughput ", name});
+    blocks = last_beat_cycles.size() - 3;
+    first = last_beat_cycles[2];
+    span = last_beat_cycles[last_beat_cycles.size()-1] - first;
+    $display("throughput R = %s: %0d cycles per K = 8192 block over %0d blocks, %0.2f Gb/s at 533 MHz",
+             name, span / blocks, blocks, 8192.0 * 0.533 * blocks / real'(span));
+    check(span <= longint'(BLOCK_BUDGET) * blocks, $sformatf("R = %s: %0d cycles per block, budget %0d", name,
+                                                  span / blocks, BLOCK_BUDGET));
+  endtask
+
+  initial begin
+    process stream;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    job_count = 0;
+    drops_seen = 0;
+    drops_expected = 0;
+    cycle = 0;
+    gap_percent = 0;
+    cod_stall_percent = 0;
+    rep_stall_percent = 0;
+    req_stall_percent = 0;
+    monitors_on = 1'b1;
+    epoch = 8'h3C;
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    job_valid = 1'b0;
+    job = '0;
+    s_tvalid = 1'b0;
+    s_tdata = '0;
+    s_tlast = 1'b0;
+    s_tuser = '0;
+    $display("encoder test, seed %0d", seed);
+
+    // Offer a job from reset on, so that it is there in the first cycle after reset
+    add(make_job(128, 0, KIND_GOOD));
+    job <= pending[0].job;
+    job_valid <= 1'b1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    fork
+      begin
+        stream = process::self();
+        drive_stream();
+      end
+    join_none
+    drain("first cycle after reset");
+
+    run_throughput(0, "1/3");
+    run_throughput(2, "8/9");
+    run_functional();
+    run_reset(stream);
+
+    check(drops_seen == drops_expected, $sformatf("drained packets %0d, expected %0d", drops_seen,
+                                                  drops_expected));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Stop a hung run after a fixed number of cycles; this is the test's verdict
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule
