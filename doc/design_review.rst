@@ -49,7 +49,7 @@ First review
      - Encoder pass 2 needs a natural and an interleaved read of one bank in one cycle.
      - major
      - Encoder input banks with two read ports or a second copy.
-     - Not built yet (encoder).
+     - Encoder unit test (``make -f dv/unit/enc/enc.mk enc-test``), its reference interleaver and throughput phases.
    * - DR-8
      - The producer index moves when the completion write is issued, so the host reads a stale record.
      - major
@@ -102,7 +102,7 @@ Second review
      - A lost encoder input packet blocks its queue forever.
      - major
      - The bit stream follows the same ID, check word, length and timeout rules.
-     - Not built yet (encoder). The rule is in the interface specification.
+     - Encoder unit test, its stall, timeout and protocol-error phases. The top-level test ``encoder_lost_packet`` is planned.
    * - SR-5
      - After a reset, packets meant for requests from before it are decoded as new jobs.
      - major

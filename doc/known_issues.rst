@@ -14,8 +14,8 @@ Features not yet built
      - Reason and effect
    * - HARQ combiner
      - Not built. A descriptor with HARQ_COMBINE or HARQ_STORE set completes with DESC_INVALID, and the HARQ client slots of the AXI master stay idle. Design-review finding DR-4 is therefore not covered.
-   * - Encoder
-     - Not built. An encode descriptor completes with DESC_INVALID, ``bit_req_valid`` and ``m_cod_tvalid`` stay low, and the bit stream is accepted and dropped. Findings DR-7 and SR-4 are not covered, and the 12 Gb/s encoder target is not measured.
+   * - Encode dispatch
+     - The encoder is built, tested on its own and placed at the top level on the bit stream and the coded stream, but the scheduler has no encode job port yet. Until it has, the encoder's job input is tied off, an encode descriptor completes with DESC_INVALID, and the 12 Gb/s encoder target is measured only by the encoder unit test.
 
 Missed targets
 --------------
@@ -52,6 +52,8 @@ Checks that fail or have not run
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Synthesis and timing
      - Only one lane and one rotation network were taken through the stock flow, to global placement and global route (``make synth-lane``, ``make synth-bank-net``). The full design has not been synthesized (``make synth``) or laid out (``make pnr``), and the other units are not timed.
+   * - Encoder timing
+     - Not synthesized. The paths most at risk at 533 MHz are the packing stage (a 96-bit shift by up to 127 places into a 256-bit accumulator, in one cycle), the interleaved read (three-way table select, then a 32-to-1 bank select for each step) and the row computation of the 32 banks.
 
 Weaknesses found
 ----------------
@@ -66,5 +68,9 @@ Weaknesses found
      - One lane is 37,614 cells after synthesis, about 4.8 million cells for 128 lanes. The path-metric arrays of the LLR units are the first place to cut.
    * - Decode bound under output backpressure
      - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. This has not been tested with heavy backpressure.
+   * - Encoder statistics at the top level
+     - The drop events of the LLR stream and of the bit stream are merged with an OR into the one drop input of the statistics, so two drained packets in the same cycle count once.
+   * - Encoder intake
+     - ``job_ready`` also needs room in the encoder's eight-entry completion table, so a long run of jobs that fail with ILV_COLLISION behind a block held by coded-stream backpressure can hold intake low while a buffer is free.
    * - Lane-level testbench dependence
      - The host-register test takes the timing of counter clears from internal signals, and the scheduler test reads one internal count. Their expected values are computed independently.

@@ -154,7 +154,7 @@ Each engine has its own packer. It packs eight hard-decision beats into each 512
 Encoder
 -------
 
-``alf_encoder`` takes encode jobs from the scheduler, reads each block from the bit stream into one of three input buffers, and runs two passes over it at 32 trellis steps per cycle per constituent. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
+``alf_encoder`` sits beside the decode path. It takes encode jobs from the scheduler's encode port, reads each block from the bit stream into one of three input buffers, and runs two passes over it at 32 trellis steps per cycle per constituent. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
 
 ========  =========================================  =========================
 Stage     Work                                       Cycles at K = 8,192
@@ -166,7 +166,7 @@ Pass 2    both constituents from their circulation   256 + 1 + 6
           states, puncturing and packing
 ========  =========================================  =========================
 
-Pass 1 of one block overlaps pass 2 of the previous one, and the next block loads meanwhile, so in steady state a block leaves every K/32 + 1 cycles plus the hand-over gap between blocks. The budget of 364 cycles per block (12 Gb/s at 533 MHz) leaves about 100 cycles of margin at K = 8,192.
+Pass 1 of one block overlaps pass 2 of the previous one, and the next block loads meanwhile, so in steady state a block leaves every K/32 + 1 cycles. The encoder unit test measures 257 cycles per K = 8,192 block back to back at R = 1/3 and at R = 8/9, which is 17.0 Gb/s at 533 MHz against the budget of 364 cycles (12 Gb/s), with a full-rate bit source and no coded-stream backpressure (``make -f dv/unit/enc/enc.mk enc-test``).
 
 Job intake and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -191,7 +191,40 @@ The tests are built so that each of these is reached at least once. The scoreboa
    * - Clip and non-zero counts at saturation
      - dr3_crc_poly (saturated modes)
 
-HARQ combining and the encoder are not built, so their descriptors are only checked for DESC_INVALID, and the bit stream is only checked to accept and drop beats.
+HARQ combining is not built, so its descriptors are only checked for DESC_INVALID. Until the scheduler dispatches encode jobs, the encoder is covered by its unit test below.
+
+Encoder unit test
+-----------------
+
+``make -f dv/unit/enc/enc.mk enc-test`` drives ``alf_encoder`` through its ports with seeds 1 and 2. Every coded beat (data, valid-bit count, tag and TLAST) is compared with the reference model's encoder, every report with the expected status and with intake order, and the count of drained packets with the packets the source sent unmatched. The phases run in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Phase
+     - What it does
+   * - First cycle after reset
+     - A K = 128 job is offered from reset on, so that it is present in the first cycle after reset. Every valid and ready output is checked low in reset and in that cycle, here and after the later reset.
+   * - Throughput
+     - Eight K = 8,192 jobs back to back at R = 1/3 and then at R = 8/9, with a full-rate source and no backpressure. The cycles between the last beats of blocks 3 to 8 are averaged, and the test fails above 364 cycles per block.
+   * - Residues
+     - K = 128 to 768 (every K mod 7 from 1 to 6) at R = 1/3, 2/3 and 8/9, and K = 8,192, with random contention-free permutations
+   * - Reference interleaver
+     - P = 9, S = [3, 13, 27, 5] at K = 128, at the three reference rates
+   * - Masks
+     - Random masks with exactly one empty phase, and random masks under the rules of the algorithm specification
+   * - Collision
+     - Jobs whose permutation is not contention-free, between good jobs: ILV_COLLISION in order, no request and no coded beat
+   * - Stall
+     - A stall mid-packet shorter than INPUT_TIMEOUT (good), a longer one (INPUT_TIMEOUT, the rest drained as a new packet) and a TUSER change mid-packet (INPUT_SHORT, the rest drained)
+   * - Protocol errors
+     - A wrong check word and an unknown ID ahead of the right packet, a short packet, a long one, K/64 beats without TLAST followed by one more, and a skipped packet (INPUT_LABEL)
+   * - Random
+     - 40 jobs of random K, rate and kind, with gaps on the bit stream and random backpressure on the request, coded and report channels
+   * - Reset
+     - Reset while K = 8,192 blocks are loading, in pass 1 and in pass 2 with the coded stream held, then a new EPOCH and two jobs offered in the first cycle after reset
+
 
 Planned tests
 -------------

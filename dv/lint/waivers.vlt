@@ -1,10 +1,6 @@
 `verilator_config
 // Shared constants of the package are not all used by every build
 lint_off -rule UNUSEDPARAM -file "*/alf_pkg.sv"
-// The encoder is not built yet, so its inputs at the top level are unused
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*bit_req_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*s_bit_t*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*m_cod_tready*"
 // The HARQ client slots of the memory port are idle until the combiner is built
 lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*rd_req_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*rd_rsp_valid*"
@@ -23,7 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/alf_encoder.sv" -match "*'job'*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'item_c2'*"
 // The last compaction stage leaves its keep and shift outputs unread
-lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'keep'*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'compact_out'*"
 // Trellis helper functions of the encoder package take whole words and read only some bits
 lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pkg.sv"

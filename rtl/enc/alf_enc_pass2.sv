@@ -105,9 +105,6 @@ module alf_enc_pass2
   logic         [ MOTHER_W-1:0]        mother_keep;
   logic         [ MOTHER_W-1:0][KEPT_W-1:0] mother_shift;
   logic         [    KEPT_W-1:0]       kept_e2;
-  logic         [ MOTHER_W-1:0]        c1_bits;
-  logic         [ MOTHER_W-1:0]        c1_keep;
-  logic         [ MOTHER_W-1:0][KEPT_W-1:0] c1_shift;
   logic         [    KEPT_W-1:0]       kept_c1;
   logic         [ MOTHER_W-1:0]        c2_bits;
   logic         [    KEPT_W-1:0]       kept_c2;
@@ -310,56 +307,51 @@ module alf_enc_pass2
   always_ff @(posedge clk) kept_e2 <= kept_e1;
 
   // Pack kept bits to the bottom, lowest shift bit first, so that no two kept bits meet
-  function automatic void compact_stage(input int stage, inout logic [MOTHER_W-1:0] bits,
-                                        inout logic [MOTHER_W-1:0] keep,
-                                        inout logic [MOTHER_W-1:0][KEPT_W-1:0] shift);
-    logic [MOTHER_W-1:0] bits_out;
-    logic [MOTHER_W-1:0] keep_out;
-    logic [MOTHER_W-1:0][KEPT_W-1:0] shift_out;
+  typedef struct packed {
+    logic [MOTHER_W-1:0]             bits;
+    logic [MOTHER_W-1:0]             keep;
+    logic [MOTHER_W-1:0][KEPT_W-1:0] shift;
+  } compact_t;
+
+  function automatic compact_t compact_stage(int stage, compact_t in);
+    compact_t out;
     int distance;
     distance = 1 << stage;
+    out = '0;
     for (int i = 0; i < MOTHER_W; i++) begin
-      bits_out[i] = 1'b0;
-      keep_out[i] = 1'b0;
-      shift_out[i] = '0;
-      if (i + distance < MOTHER_W && keep[i+distance] && shift[i+distance][stage]) begin
-        bits_out[i] = bits[i+distance];
-        keep_out[i] = 1'b1;
-        shift_out[i] = shift[i+distance];
-      end else if (keep[i] && !shift[i][stage]) begin
-        bits_out[i] = bits[i];
-        keep_out[i] = 1'b1;
-        shift_out[i] = shift[i];
+      if (i + distance < MOTHER_W && in.keep[i+distance] && in.shift[i+distance][stage]) begin
+        out.bits[i] = in.bits[i+distance];
+        out.keep[i] = 1'b1;
+        out.shift[i] = in.shift[i+distance];
+      end else if (in.keep[i] && !in.shift[i][stage]) begin
+        out.bits[i] = in.bits[i];
+        out.keep[i] = 1'b1;
+        out.shift[i] = in.shift[i];
       end
     end
-    bits = bits_out;
-    keep = keep_out;
-    shift = shift_out;
+    return out;
   endfunction
 
-  always_ff @(posedge clk) begin
-    logic [MOTHER_W-1:0] bits;
-    logic [MOTHER_W-1:0] keep;
-    logic [MOTHER_W-1:0][KEPT_W-1:0] shift;
-    bits = mother_bits;
-    keep = mother_keep;
-    shift = mother_shift;
-    for (int stage = 0; stage < SPLIT_STAGE; stage++) compact_stage(stage, bits, keep, shift);
-    c1_bits <= bits;
-    c1_keep <= keep;
-    c1_shift <= shift;
-    kept_c1 <= kept_e2;
+  compact_t compact_in;
+  compact_t compact_mid;
+  compact_t compact_mid_q;
+  compact_t compact_out;
+
+  assign compact_in = '{bits: mother_bits, keep: mother_keep, shift: mother_shift};
+
+  always_comb begin
+    compact_mid = compact_in;
+    for (int stage = 0; stage < SPLIT_STAGE; stage++) compact_mid = compact_stage(stage, compact_mid);
+    compact_out = compact_mid_q;
+    for (int stage = SPLIT_STAGE; stage < SHIFT_STAGES; stage++) begin
+      compact_out = compact_stage(stage, compact_out);
+    end
   end
 
   always_ff @(posedge clk) begin
-    logic [MOTHER_W-1:0] bits;
-    logic [MOTHER_W-1:0] keep;
-    logic [MOTHER_W-1:0][KEPT_W-1:0] shift;
-    bits = c1_bits;
-    keep = c1_keep;
-    shift = c1_shift;
-    for (int stage = SPLIT_STAGE; stage < SHIFT_STAGES; stage++) compact_stage(stage, bits, keep, shift);
-    c2_bits <= bits;
+    compact_mid_q <= compact_mid;
+    kept_c1 <= kept_e2;
+    c2_bits <= compact_out.bits;
     kept_c2 <= kept_c1;
   end
 

@@ -128,6 +128,7 @@ module alf_top
   logic                           cpl_event_valid;
   alf_cpl_event_t                 cpl_event;
   logic                           drop_event;
+  logic                           enc_drop_event;
   logic           [         31:0] drop_count;
   logic                           drop_clear;
   logic           [NUM_QUEUES-1:0][3:0][31:0] q_counters;
@@ -226,7 +227,7 @@ module alf_top
       .rst_n          (rst_n_sync),
       .cpl_event_valid(cpl_event_valid),
       .cpl_event      (cpl_event),
-      .drop_event     (drop_event),
+      .drop_event     (drop_event || enc_drop_event),
       .drop_clear     (drop_clear),
       .q_counter_clear(q_counter_clear),
       .drop_count     (drop_count),
@@ -457,25 +458,58 @@ module alf_top
     );
   end
 
-  logic bit_sink_ready;
+  // Encoder job and report ports; the scheduler has no encode port yet, so no job arrives
+  logic        enc_job_valid;
+  logic        enc_job_ready;
+  alf_job_t    enc_job;
+  logic        enc_rep_valid;
+  logic        enc_rep_ready;
+  alf_report_t enc_rep;
+  alf_in_req_t bit_req;
+  logic        enc_idle_unused;
 
-  // Accept and drop the bit stream until the encoder is built
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) bit_sink_ready <= 1'b0;
-    else bit_sink_ready <= 1'b1;
-  end
+  assign enc_job_valid = 1'b0;
+  assign enc_job = '0;
+  assign enc_rep_ready = 1'b1;
+  assign enc_idle_unused = ^{enc_job_ready, enc_rep_valid, enc_rep};
 
-  // Encoder ports, idle until the encoder is built
-  assign bit_req_valid = 1'b0;
-  assign bit_req_id = '0;
-  assign bit_req_check = '0;
-  assign bit_req_queue = '0;
-  assign bit_req_tag = '0;
-  assign s_bit_tready = bit_sink_ready;
-  assign m_cod_tdata = '0;
-  assign m_cod_tlast = 1'b0;
-  assign m_cod_tuser = '0;
-  assign m_cod_tvalid = 1'b0;
+  // Encoder
+  alf_encoder #(
+      .CFG  (CFG),
+      .JOB_T(alf_job_t),
+      .REQ_T(alf_in_req_t),
+      .REP_T(alf_report_t)
+  ) u_encoder (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .job_valid    (enc_job_valid),
+      .job_ready    (enc_job_ready),
+      .job          (enc_job),
+      .epoch        (epoch),
+      .input_timeout(input_timeout),
+      .req_valid    (bit_req_valid),
+      .req_ready    (bit_req_ready),
+      .req          (bit_req),
+      .s_tdata      (s_bit_tdata),
+      .s_tlast      (s_bit_tlast),
+      .s_tuser      (s_bit_tuser),
+      .s_tvalid     (s_bit_tvalid),
+      .s_tready     (s_bit_tready),
+      .m_tdata      (m_cod_tdata),
+      .m_tlast      (m_cod_tlast),
+      .m_tuser      (m_cod_tuser),
+      .m_tvalid     (m_cod_tvalid),
+      .m_tready     (m_cod_tready),
+      .rep_valid    (enc_rep_valid),
+      .rep_ready    (enc_rep_ready),
+      .rep          (enc_rep),
+      .drop_event   (enc_drop_event)
+  );
+
+  assign bit_req_id = bit_req.id;
+  assign bit_req_check = bit_req.check;
+  assign bit_req_queue = bit_req.qid;
+  assign bit_req_tag = bit_req.tag;
 
 `ifndef SYNTHESIS
   a_lanes_pow2 :

@@ -8,7 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_encoder.sv" -match "*'job'*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'item_c2'*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'keep'*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'compact_out'*"
 // Assertions disable on the asynchronous reset, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET
