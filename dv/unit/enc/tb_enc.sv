@@ -543,6 +543,10 @@ module tb_enc;
     job <= pending[0].job;
     job_valid <= 1'b1;
     rst_n <= 1'b1;
+
+    // Offer a beat of the old epoch in the first cycle after reset; it must be drained
+    send_beat(64'h0123_4567_89AB_CDEF, 1'b1, {tb_check_word(epoch - 8'd1, 8'd0), 8'd0});
+    drops_expected++;
     fork
       drive_stream();
     join_none
