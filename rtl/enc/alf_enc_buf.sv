@@ -8,16 +8,17 @@ module alf_enc_buf
     localparam int WORDS = CFG.k_max / BIT_BEAT_W,
     localparam int WORD_W = $clog2(WORDS)
 ) (
-    input  logic                                clk,
-    input  logic                                we,
-    input  logic [    WORD_W-1:0]               waddr,
-    input  logic [BIT_BEAT_W-1:0]               wdata,
-    input  logic                                nat_re,
-    input  logic [    WORD_W-1:0]               nat_raddr,
-    output logic [BIT_BEAT_W-1:0]               nat_rdata,
-    input  logic                                ilv_re,
-    input  logic [ ENC_BANKS-1:0][WORD_W-1:0]   ilv_raddr,
-    output logic [ ENC_BANKS-1:0][       1:0]   ilv_rdata
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              we,
+    input  logic [    WORD_W-1:0]             waddr,
+    input  logic [BIT_BEAT_W-1:0]             wdata,
+    input  logic                              nat_re,
+    input  logic [    WORD_W-1:0]             nat_raddr,
+    output logic [BIT_BEAT_W-1:0]             nat_rdata,
+    input  logic                              ilv_re,
+    input  logic [ ENC_BANKS-1:0][WORD_W-1:0] ilv_raddr,
+    output logic [ ENC_BANKS-1:0][       1:0] ilv_rdata
 );
 
   // Natural copy, one beat per word
@@ -49,5 +50,10 @@ module alf_enc_buf
         .wdata({wdata[ENC_BANKS+b], wdata[b]})
     );
   end
+
+`ifndef SYNTHESIS
+  a_no_read_while_written :
+  assert property (@(posedge clk) disable iff (!rst_n) we |-> !nat_re && !ilv_re);
+`endif
 
 endmodule

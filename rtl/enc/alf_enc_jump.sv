@@ -16,4 +16,11 @@ module alf_enc_jump
     assign next_state[r] = (^(STATE_ROW & state)) ^ (^(INPUT_ROW & u));
   end
 
+  // Check the trellis period that the circulation table relies on: A^7 is the identity
+  for (genvar r = 0; r < TRELLIS_W; r++) begin : g_period
+    if (jump_state_row(7, r) != TRELLIS_W'(1 << r)) begin : g_bad
+      $error("alf_enc_jump: the zero-input transition does not have period 7");
+    end
+  end
+
 endmodule

@@ -6,36 +6,36 @@ module alf_enc_match
 #(
     parameter type REQ_T = alf_in_req_t
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      job_valid,
-    output logic                      job_ready,
-    input  logic [         BUF_W-1:0] job_buf,
-    input  logic [     CPL_IDX_W-1:0] job_cpl,
-    input  logic [       QUEUE_W-1:0] job_qid,
-    input  logic [         TAG_W-1:0] job_tag,
-    input  logic [    BEAT_CNT_W-1:0] job_beats,
-    input  logic [               7:0] epoch,
-    input  logic [              23:0] input_timeout,
-    output logic                      req_valid,
-    input  logic                      req_ready,
-    output REQ_T                      req,
-    input  logic [    BIT_BEAT_W-1:0] s_tdata,
-    input  logic                      s_tlast,
-    input  logic [    2*REQ_ID_W-1:0] s_tuser,
-    input  logic                      s_tvalid,
-    output logic                      s_tready,
-    output logic                      wr_valid,
-    output logic [         BUF_W-1:0] wr_buf,
-    output logic [    BEAT_IDX_W-1:0] wr_row,
-    output logic [    BIT_BEAT_W-1:0] wr_data,
-    output logic                      wr_first,
-    output logic                      wr_last,
-    output logic                      fail_valid,
-    output logic [         BUF_W-1:0] fail_buf,
-    output logic [     CPL_IDX_W-1:0] fail_cpl,
-    output logic [               7:0] fail_status,
-    output logic                      drop_event
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  job_valid,
+    output logic                  job_ready,
+    input  logic [     BUF_W-1:0] job_buf,
+    input  logic [ CPL_IDX_W-1:0] job_cpl,
+    input  logic [   QUEUE_W-1:0] job_qid,
+    input  logic [     TAG_W-1:0] job_tag,
+    input  logic [BEAT_CNT_W-1:0] job_beats,
+    input  logic [           7:0] epoch,
+    input  logic [          23:0] input_timeout,
+    output logic                  req_valid,
+    input  logic                  req_ready,
+    output REQ_T                  req,
+    input  logic [BIT_BEAT_W-1:0] s_tdata,
+    input  logic                  s_tlast,
+    input  logic [2*REQ_ID_W-1:0] s_tuser,
+    input  logic                  s_tvalid,
+    output logic                  s_tready,
+    output logic                  wr_valid,
+    output logic [     BUF_W-1:0] wr_buf,
+    output logic [BEAT_IDX_W-1:0] wr_row,
+    output logic [BIT_BEAT_W-1:0] wr_data,
+    output logic                  wr_first,
+    output logic                  wr_last,
+    output logic                  fail_valid,
+    output logic [     BUF_W-1:0] fail_buf,
+    output logic [ CPL_IDX_W-1:0] fail_cpl,
+    output logic [           7:0] fail_status,
+    output logic                  drop_event
 );
 
   localparam int ENTRIES = 4;
@@ -68,13 +68,13 @@ module alf_enc_match
   logic       [  REQ_ID_W-1:0] head_id;
 
   // Table entries
-  logic       [  REQ_ID_W-1:0] entry_check [ENTRIES];
-  logic       [   QUEUE_W-1:0] entry_qid   [ENTRIES];
-  logic       [     TAG_W-1:0] entry_tag   [ENTRIES];
-  logic       [     BUF_W-1:0] entry_buf   [ENTRIES];
-  logic       [ CPL_IDX_W-1:0] entry_cpl   [ENTRIES];
-  logic       [BEAT_CNT_W-1:0] entry_beats [ENTRIES];
-  retire_e                     entry_status[ENTRIES];
+  logic       [  REQ_ID_W-1:0] entry_check    [ENTRIES];
+  logic       [   QUEUE_W-1:0] entry_qid      [ENTRIES];
+  logic       [     TAG_W-1:0] entry_tag      [ENTRIES];
+  logic       [     BUF_W-1:0] entry_buf      [ENTRIES];
+  logic       [ CPL_IDX_W-1:0] entry_cpl      [ENTRIES];
+  logic       [BEAT_CNT_W-1:0] entry_beats    [ENTRIES];
+  retire_e                     entry_status   [ENTRIES];
 
   // Packet state
   pkt_state_e                  pkt_state;
@@ -200,9 +200,9 @@ module alf_enc_match
         item_first = (pkt_state != PKT_OWN);
         user_next  = beat_user;
         if (beat_total > entry_beats[head_slot]) begin
-          retire_one = 1'b1;
+          retire_one  = 1'b1;
           retire_code = RET_LONG;
-          state_next = beat_last ? PKT_IDLE : PKT_DRAIN;
+          state_next  = beat_last ? PKT_IDLE : PKT_DRAIN;
         end else if (beat_last) begin
           if (beat_total == entry_beats[head_slot]) begin
             item_data = 1'b1;
@@ -220,10 +220,10 @@ module alf_enc_match
         end
       end else if (pkt_state == PKT_OWN) begin
         // Hold the beat one cycle so that it starts the next packet after the head retires
-        retire_one = 1'b1;
+        retire_one  = 1'b1;
         retire_code = RET_SHORT;
-        held_load = 1'b1;
-        state_next = PKT_IDLE;
+        held_load   = 1'b1;
+        state_next  = PKT_IDLE;
       end else if (pkt_state == PKT_DRAIN && beat_user == pkt_user) begin
         if (beat_last) state_next = PKT_IDLE;
       end else if (match_later) begin

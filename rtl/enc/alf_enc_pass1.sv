@@ -8,44 +8,44 @@ module alf_enc_pass1
     localparam int WORDS = CFG.k_max / BIT_BEAT_W,
     localparam int WORD_W = $clog2(WORDS)
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic                                                 start_valid,
-    output logic                                                 start_ready,
-    input  logic         [         BUF_W-1:0]                    start_buf,
-    input  alf_enc_ilv_t [      NUM_BUFS-1:0]                    tables,
-    input  logic         [      NUM_BUFS-1:0][      CHUNK_W-1:0] chunks,
-    output logic                                                 read_valid,
-    output logic         [         BUF_W-1:0]                    read_buf,
-    output logic         [     ENC_BANKS-1:0][       WORD_W-1:0] read_addr,
-    input  logic         [      NUM_BUFS-1:0][ENC_BANKS-1:0][1:0] read_data,
-    output logic                                                 done_valid,
-    output logic         [         BUF_W-1:0]                    done_buf,
-    output logic         [     TRELLIS_W-1:0]                    done_state
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             start_valid,
+    output logic                                             start_ready,
+    input  logic         [    BUF_W-1:0]                     start_buf,
+    input  alf_enc_ilv_t [ NUM_BUFS-1:0]                     tables,
+    input  logic         [ NUM_BUFS-1:0][  CHUNK_W-1:0]      chunks,
+    output logic                                             read_valid,
+    output logic         [    BUF_W-1:0]                     read_buf,
+    output logic         [ENC_BANKS-1:0][   WORD_W-1:0]      read_addr,
+    input  logic         [ NUM_BUFS-1:0][ENC_BANKS-1:0][1:0] read_data,
+    output logic                                             done_valid,
+    output logic         [    BUF_W-1:0]                     done_buf,
+    output logic         [TRELLIS_W-1:0]                     done_state
 );
 
   localparam int READ_LAT = 3;
 
-  logic                              active;
-  logic [         BUF_W-1:0]         buf_id;
-  logic [       CHUNK_W-1:0]         chunk;
-  logic                              issue_valid;
-  logic                              issue_first;
-  logic                              issue_last;
-  logic [      READ_LAT-1:0]         first_pipe;
-  logic [      READ_LAT-1:0]         last_pipe;
-  logic [READ_LAT-1:0][BUF_W-1:0]    buf_pipe;
-  logic                              bits_valid;
-  logic [     ENC_STEPS-1:0]         bits;
-  logic [     TRELLIS_W-1:0]         state;
-  logic [     TRELLIS_W-1:0]         state_in;
-  logic [     TRELLIS_W-1:0]         state_next;
+  logic                            active;
+  logic [    BUF_W-1:0]            buf_id;
+  logic [  CHUNK_W-1:0]            chunk;
+  logic                            issue_valid;
+  logic                            issue_first;
+  logic                            issue_last;
+  logic [ READ_LAT-1:0]            first_pipe;
+  logic [ READ_LAT-1:0]            last_pipe;
+  logic [ READ_LAT-1:0][BUF_W-1:0] buf_pipe;
+  logic                            bits_valid;
+  logic [ENC_STEPS-1:0]            bits;
+  logic [TRELLIS_W-1:0]            state;
+  logic [TRELLIS_W-1:0]            state_in;
+  logic [TRELLIS_W-1:0]            state_next;
 
   // Issue one chunk per cycle
   assign start_ready = !active || issue_last;
   assign issue_valid = active;
   assign issue_first = (chunk == '0);
-  assign issue_last = active && (chunk == chunks[buf_id] - CHUNK_W'(1));
+  assign issue_last  = active && (chunk == chunks[buf_id] - CHUNK_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

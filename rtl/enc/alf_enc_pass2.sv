@@ -8,28 +8,28 @@ module alf_enc_pass2
     localparam int WORDS = CFG.k_max / BIT_BEAT_W,
     localparam int WORD_W = $clog2(WORDS)
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic                                                 start_valid,
-    output logic                                                 start_ready,
-    input  logic         [         BUF_W-1:0]                    start_buf,
-    input  alf_enc_ctx_t                                         start_ctx,
-    input  logic         [     TRELLIS_W-1:0]                    start_z1,
-    input  logic         [     TRELLIS_W-1:0]                    start_z2,
-    input  alf_enc_ilv_t [      NUM_BUFS-1:0]                    tables,
-    input  logic         [      NUM_BUFS-1:0][      CHUNK_W-1:0] chunks,
-    output logic                                                 nat_read_valid,
-    output logic         [        WORD_W-1:0]                    nat_read_addr,
-    input  logic         [      NUM_BUFS-1:0][   BIT_BEAT_W-1:0] nat_read_data,
-    output logic                                                 ilv_read_valid,
-    output logic         [         BUF_W-1:0]                    read_buf,
-    output logic         [     ENC_BANKS-1:0][       WORD_W-1:0] ilv_read_addr,
-    input  logic         [      NUM_BUFS-1:0][ENC_BANKS-1:0][1:0] ilv_read_data,
-    output logic                                                 release_valid,
-    output logic         [         BUF_W-1:0]                    release_buf,
-    output logic                                                 beat_valid,
-    input  logic                                                 beat_ready,
-    output alf_enc_beat_t                                        beat
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               start_valid,
+    output logic                                               start_ready,
+    input  logic          [    BUF_W-1:0]                      start_buf,
+    input  alf_enc_ctx_t                                       start_ctx,
+    input  logic          [TRELLIS_W-1:0]                      start_z1,
+    input  logic          [TRELLIS_W-1:0]                      start_z2,
+    input  alf_enc_ilv_t  [ NUM_BUFS-1:0]                      tables,
+    input  logic          [ NUM_BUFS-1:0][   CHUNK_W-1:0]      chunks,
+    output logic                                               nat_read_valid,
+    output logic          [   WORD_W-1:0]                      nat_read_addr,
+    input  logic          [ NUM_BUFS-1:0][BIT_BEAT_W-1:0]      nat_read_data,
+    output logic                                               ilv_read_valid,
+    output logic          [    BUF_W-1:0]                      read_buf,
+    output logic          [ENC_BANKS-1:0][    WORD_W-1:0]      ilv_read_addr,
+    input  logic          [ NUM_BUFS-1:0][ ENC_BANKS-1:0][1:0] ilv_read_data,
+    output logic                                               release_valid,
+    output logic          [    BUF_W-1:0]                      release_buf,
+    output logic                                               beat_valid,
+    input  logic                                               beat_ready,
+    output alf_enc_beat_t                                      beat
 );
 
   localparam int OUT_DEPTH = 16;
@@ -40,77 +40,77 @@ module alf_enc_pass2
 
   // Item carried along the pipeline
   typedef struct packed {
-    logic                  valid;
-    logic                  flush;
-    logic                  first;
-    logic                  last;
-    logic [ENC_STEPS-1:0]  keep_data;
-    logic [ENC_STEPS-1:0]  keep_parity;
-    logic [TRELLIS_W-1:0]  init1;
-    logic [TRELLIS_W-1:0]  init2;
-    logic [TAG_W-1:0]      tag;
-    logic [CPL_IDX_W-1:0]  cpl_idx;
+    logic                 valid;
+    logic                 flush;
+    logic                 first;
+    logic                 last;
+    logic [ENC_STEPS-1:0] keep_data;
+    logic [ENC_STEPS-1:0] keep_parity;
+    logic [TRELLIS_W-1:0] init1;
+    logic [TRELLIS_W-1:0] init2;
+    logic [TAG_W-1:0]     tag;
+    logic [CPL_IDX_W-1:0] cpl_idx;
   } item_t;
 
   // Issue state
-  logic                                active;
-  logic                                flush_next;
-  logic         [     BUF_W-1:0]       buf_id;
-  alf_enc_ctx_t                        ctx;
-  logic         [   CHUNK_W-1:0]       chunk;
-  logic         [   PHASE_W-1:0]       phase;
-  logic         [     PHASE_W:0]       phase_sum;
-  logic         [ TRELLIS_W-1:0]       init1;
-  logic         [ TRELLIS_W-1:0]       init2;
-  logic                                issue_ok;
-  logic                                issue_chunk;
-  logic                                issue_flush;
-  logic                                issue_last;
-  item_t                               issue_item;
-  logic         [   OUT_CNT_W-1:0]     out_count;
-  logic         [   OUT_CNT_W-1:0]     in_flight;
-  logic                                out_ready;
-  logic         [             1:0]     release_pipe;
-  logic         [     BUF_W-1:0]       release_buf_q;
+  logic                                     active;
+  logic                                     flush_next;
+  logic         [    BUF_W-1:0]             buf_id;
+  alf_enc_ctx_t                             ctx;
+  logic         [  CHUNK_W-1:0]             chunk;
+  logic         [  PHASE_W-1:0]             phase;
+  logic         [    PHASE_W:0]             phase_sum;
+  logic         [TRELLIS_W-1:0]             init1;
+  logic         [TRELLIS_W-1:0]             init2;
+  logic                                     issue_ok;
+  logic                                     issue_chunk;
+  logic                                     issue_flush;
+  logic                                     issue_last;
+  item_t                                    issue_item;
+  logic         [OUT_CNT_W-1:0]             out_count;
+  logic         [OUT_CNT_W-1:0]             in_flight;
+  logic                                     out_ready;
+  logic         [          1:0]             release_pipe;
+  logic         [    BUF_W-1:0]             release_buf_q;
 
   // Pipeline registers
-  item_t                               item_a;
-  item_t                               item_d;
-  item_t                               item_b;
-  item_t                               item_e1;
-  item_t                               item_e2;
-  item_t                               item_c1;
-  item_t                               item_c2;
-  logic                                nat_odd_a;
-  logic                                nat_odd_d;
-  logic         [     BUF_W-1:0]       nat_buf_d;
-  logic                                bits_valid;
-  logic         [ ENC_STEPS-1:0]       bits_ilv;
-  logic         [ ENC_STEPS-1:0]       bits_nat;
+  item_t                                    item_a;
+  item_t                                    item_d;
+  item_t                                    item_b;
+  item_t                                    item_e1;
+  item_t                                    item_e2;
+  item_t                                    item_c1;
+  item_t                                    item_c2;
+  logic                                     nat_odd_a;
+  logic                                     nat_odd_d;
+  logic         [    BUF_W-1:0]             nat_buf_d;
+  logic                                     bits_valid;
+  logic         [ENC_STEPS-1:0]             bits_ilv;
+  logic         [ENC_STEPS-1:0]             bits_nat;
 
-  logic         [ ENC_STEPS-1:0]       zero_parity1;
-  logic         [ ENC_STEPS-1:0]       zero_parity2;
-  logic         [ TRELLIS_W-1:0]       chunk_input1;
-  logic         [ TRELLIS_W-1:0]       chunk_input2;
-  logic         [ ENC_STEPS-1:0]       sys_e1;
-  logic         [ ENC_STEPS-1:0][3:0]  local_prefix;
-  logic         [ ENC_STEPS-1:0][KEPT_W-1:0] kept_before;
-  logic         [    KEPT_W-1:0]       kept_e1;
-  logic         [    GROUPS-1:0][3:0]  group_sum;
-  logic         [ TRELLIS_W-1:0]       state1;
-  logic         [ TRELLIS_W-1:0]       state2;
-  logic         [ TRELLIS_W-1:0]       state1_in;
-  logic         [ TRELLIS_W-1:0]       state2_in;
-  logic         [ MOTHER_W-1:0]        mother_bits;
-  logic         [ MOTHER_W-1:0]        mother_keep;
+  logic         [ENC_STEPS-1:0]             zero_parity1;
+  logic         [ENC_STEPS-1:0]             zero_parity2;
+  logic         [TRELLIS_W-1:0]             chunk_input1;
+  logic         [TRELLIS_W-1:0]             chunk_input2;
+  logic         [ENC_STEPS-1:0]             sys_e1;
+  logic         [ENC_STEPS-1:0][       3:0] local_prefix;
+  logic         [ENC_STEPS-1:0][KEPT_W-1:0] kept_before;
+  logic         [   KEPT_W-1:0]             kept_e1;
+  logic         [   GROUPS-1:0][       3:0] group_sum;
+  logic         [TRELLIS_W-1:0]             state1;
+  logic         [TRELLIS_W-1:0]             state2;
+  logic         [TRELLIS_W-1:0]             state1_in;
+  logic         [TRELLIS_W-1:0]             state2_in;
+  logic         [ MOTHER_W-1:0]             mother_bits;
+  logic         [ MOTHER_W-1:0]             mother_keep;
   logic         [ MOTHER_W-1:0][KEPT_W-1:0] mother_shift;
-  logic         [    KEPT_W-1:0]       kept_e2;
-  logic         [    KEPT_W-1:0]       kept_c1;
-  logic         [ MOTHER_W-1:0]        c2_bits;
-  logic         [    KEPT_W-1:0]       kept_c2;
+  logic         [   KEPT_W-1:0]             kept_e2;
+  logic         [   KEPT_W-1:0]             kept_c1;
+  logic         [ MOTHER_W-1:0]             c2_bits;
+  logic         [   KEPT_W-1:0]             kept_c2;
 
   // Circulation states, indexed by K mod 7 and the final state from zero
-  logic         [ TRELLIS_W-1:0]       circ_table                [7][8];
+  logic         [TRELLIS_W-1:0]             circ_table    [7][8];
   for (genvar r = 0; r < 7; r++) begin : g_circ_mod
     for (genvar z = 0; z < 8; z++) begin : g_circ_state
       localparam logic [TRELLIS_W-1:0] CIRC = circulation(r, TRELLIS_W'(z));
@@ -179,7 +179,7 @@ module alf_enc_pass2
   end
 
   assign release_valid = release_pipe[1];
-  assign release_buf = release_buf_q;
+  assign release_buf   = release_buf_q;
 
   // Interleaved bits for the second constituent
   alf_enc_ilv_read #(
@@ -320,12 +320,12 @@ module alf_enc_pass2
     out = '0;
     for (int i = 0; i < MOTHER_W; i++) begin
       if (i + distance < MOTHER_W && in.keep[i+distance] && in.shift[i+distance][stage]) begin
-        out.bits[i] = in.bits[i+distance];
-        out.keep[i] = 1'b1;
+        out.bits[i]  = in.bits[i+distance];
+        out.keep[i]  = 1'b1;
         out.shift[i] = in.shift[i+distance];
       end else if (in.keep[i] && !in.shift[i][stage]) begin
-        out.bits[i] = in.bits[i];
-        out.keep[i] = 1'b1;
+        out.bits[i]  = in.bits[i];
+        out.keep[i]  = 1'b1;
         out.shift[i] = in.shift[i];
       end
     end
@@ -341,7 +341,8 @@ module alf_enc_pass2
 
   always_comb begin
     compact_mid = compact_in;
-    for (int stage = 0; stage < SPLIT_STAGE; stage++) compact_mid = compact_stage(stage, compact_mid);
+    for (int stage = 0; stage < SPLIT_STAGE; stage++)
+    compact_mid = compact_stage(stage, compact_mid);
     compact_out = compact_mid_q;
     for (int stage = SPLIT_STAGE; stage < SHIFT_STAGES; stage++) begin
       compact_out = compact_stage(stage, compact_out);
@@ -377,12 +378,12 @@ module alf_enc_pass2
   end
 
   // Beat packing
-  logic [  COD_BEAT_W-1:0] acc;
-  logic [      FILL_W-1:0] fill;
-  logic [2*COD_BEAT_W-1:0] joined;
-  logic [      FILL_W+1:0] total_bits;
-  logic                    push;
-  alf_enc_beat_t           push_beat;
+  logic          [  COD_BEAT_W-1:0] acc;
+  logic          [      FILL_W-1:0] fill;
+  logic          [2*COD_BEAT_W-1:0] joined;
+  logic          [      FILL_W+1:0] total_bits;
+  logic                             push;
+  alf_enc_beat_t                    push_beat;
 
   assign joined = {{COD_BEAT_W{1'b0}}, acc} | ((2 * COD_BEAT_W)'(c2_bits) << fill);
   assign total_bits = (FILL_W + 2)'(fill) + (FILL_W + 2)'(kept_c2);

@@ -130,8 +130,8 @@ package alf_enc_pkg;
   // K mod 7 from the octal digits of K, because 8 mod 7 = 1
   function automatic logic [2:0] mod7(logic [K_W-1:0] k);
     logic [14:0] digits;
-    logic [5:0] sum;
-    logic [3:0] fold;
+    logic [ 5:0] sum;
+    logic [ 3:0] fold;
     digits = 15'(k);
     sum = '0;
     for (int d = 0; d < 15; d += 3) sum = sum + 6'(digits[d+:3]);

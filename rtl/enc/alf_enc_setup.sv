@@ -4,39 +4,39 @@ module alf_enc_setup
   import alf_pkg::*;
   import alf_enc_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          start_valid,
-    output logic                          start_ready,
-    input  logic         [     BUF_W-1:0] start_buf,
-    input  logic         [       K_W-1:0] start_k,
-    input  logic         [       P_W-1:0] start_p,
-    input  logic         [3:0][P_W-1:0]   start_s,
-    output logic                          done_valid,
-    output logic         [     BUF_W-1:0] done_buf,
-    output alf_enc_ilv_t                  done_table
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              start_valid,
+    output logic                              start_ready,
+    input  logic         [BUF_W-1:0]          start_buf,
+    input  logic         [  K_W-1:0]          start_k,
+    input  logic         [  P_W-1:0]          start_p,
+    input  logic         [      3:0][P_W-1:0] start_s,
+    output logic                              done_valid,
+    output logic         [BUF_W-1:0]          done_buf,
+    output alf_enc_ilv_t                      done_table
 );
 
   localparam int SUM_W = K_W + 1;
   localparam int STEP_IDX_W = $clog2(ENC_STEPS);
 
-  logic                  busy;
-  logic [     BUF_W-1:0] buf_id;
-  logic [       K_W-1:0] k;
-  logic [       P_W-1:0] p;
-  logic [3:0][P_W-1:0]   s;
-  logic [    STEP_IDX_W-1:0] step;
-  logic                  steps_done;
-  logic [       K_W-1:0] running;
-  logic [     ROW_W:0]   rows;
-  logic [       P_W-1:0] p_rest;
-  logic [ENC_BANKS-1:0][ROW_W-1:0]      row_offset;
-  logic [ENC_STEPS-1:0][BANK_SEL_W-1:0] step_bank;
+  logic                                  busy;
+  logic [     BUF_W-1:0]                 buf_id;
+  logic [       K_W-1:0]                 k;
+  logic [       P_W-1:0]                 p;
+  logic [           3:0][       P_W-1:0] s;
+  logic [STEP_IDX_W-1:0]                 step;
+  logic                                  steps_done;
+  logic [       K_W-1:0]                 running;
+  logic [       ROW_W:0]                 rows;
+  logic [       P_W-1:0]                 p_rest;
+  logic [ ENC_BANKS-1:0][     ROW_W-1:0] row_offset;
+  logic [ ENC_STEPS-1:0][BANK_SEL_W-1:0] step_bank;
 
-  logic [     SUM_W-1:0] position_sum;
-  logic [       P_W-1:0] position;
-  logic [     SUM_W-1:0] running_sum;
-  logic                  rest_done;
+  logic [     SUM_W-1:0]                 position_sum;
+  logic [       P_W-1:0]                 position;
+  logic [     SUM_W-1:0]                 running_sum;
+  logic                                  rest_done;
 
   assign start_ready = !busy;
 
@@ -91,8 +91,8 @@ module alf_enc_setup
   assign done_buf = buf_id;
   always_comb begin
     done_table.row_offset = row_offset;
-    done_table.step_bank = step_bank;
-    done_table.row_step = ROW_W'(p_rest);
+    done_table.step_bank  = step_bank;
+    done_table.row_step   = ROW_W'(p_rest);
   end
 
 `ifndef SYNTHESIS

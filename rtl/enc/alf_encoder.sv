@@ -9,30 +9,30 @@ module alf_encoder
     parameter type REQ_T = alf_in_req_t,
     parameter type REP_T = alf_report_t
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        job_valid,
-    output logic                        job_ready,
-    input  JOB_T                        job,
-    input  logic        [          7:0] epoch,
-    input  logic        [         23:0] input_timeout,
-    output logic                        req_valid,
-    input  logic                        req_ready,
-    output REQ_T                        req,
-    input  logic        [ BIT_BEAT_W-1:0] s_tdata,
-    input  logic                        s_tlast,
-    input  logic        [2*REQ_ID_W-1:0] s_tuser,
-    input  logic                        s_tvalid,
-    output logic                        s_tready,
-    output logic        [ COD_BEAT_W-1:0] m_tdata,
-    output logic                        m_tlast,
-    output logic        [         39:0] m_tuser,
-    output logic                        m_tvalid,
-    input  logic                        m_tready,
-    output logic                        rep_valid,
-    input  logic                        rep_ready,
-    output REP_T                        rep,
-    output logic                        drop_event
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  job_valid,
+    output logic                  job_ready,
+    input  JOB_T                  job,
+    input  logic [           7:0] epoch,
+    input  logic [          23:0] input_timeout,
+    output logic                  req_valid,
+    input  logic                  req_ready,
+    output REQ_T                  req,
+    input  logic [BIT_BEAT_W-1:0] s_tdata,
+    input  logic                  s_tlast,
+    input  logic [2*REQ_ID_W-1:0] s_tuser,
+    input  logic                  s_tvalid,
+    output logic                  s_tready,
+    output logic [COD_BEAT_W-1:0] m_tdata,
+    output logic                  m_tlast,
+    output logic [          39:0] m_tuser,
+    output logic                  m_tvalid,
+    input  logic                  m_tready,
+    output logic                  rep_valid,
+    input  logic                  rep_ready,
+    output REP_T                  rep,
+    output logic                  drop_event
 );
 
   localparam int WORDS = CFG.k_max / BIT_BEAT_W;
@@ -40,38 +40,38 @@ module alf_encoder
   localparam int CPL_PTR_W = CPL_IDX_W + 1;
   localparam int QUEUE_DEPTH = 4;
 
-  logic alive;
+  logic                                        alive;
 
   // Completion table, in intake order
-  logic         [CPL_PTR_W-1:0] cpl_head;
-  logic         [CPL_PTR_W-1:0] cpl_tail;
-  logic         [CPL_DEPTH-1:0] cpl_done;
-  logic         [          7:0] cpl_status [CPL_DEPTH];
-  logic         [  QUEUE_W-1:0] cpl_qid    [CPL_DEPTH];
-  logic         [    ROB_W-1:0] cpl_rob    [CPL_DEPTH];
-  logic                         cpl_room;
-  logic         [CPL_IDX_W-1:0] cpl_new;
+  logic         [CPL_PTR_W-1:0]                cpl_head;
+  logic         [CPL_PTR_W-1:0]                cpl_tail;
+  logic         [CPL_DEPTH-1:0]                cpl_done;
+  logic         [          7:0]                cpl_status    [CPL_DEPTH];
+  logic         [  QUEUE_W-1:0]                cpl_qid       [CPL_DEPTH];
+  logic         [    ROB_W-1:0]                cpl_rob       [CPL_DEPTH];
+  logic                                        cpl_room;
+  logic         [CPL_IDX_W-1:0]                cpl_new;
 
   // Buffers
-  logic         [ NUM_BUFS-1:0] buf_busy;
-  logic         [ NUM_BUFS-1:0] buf_retired;
-  logic         [ NUM_BUFS-1:0] setup_pending;
-  logic         [ NUM_BUFS-1:0] setup_ready;
-  alf_enc_ctx_t [ NUM_BUFS-1:0] ctx;
-  alf_enc_ilv_t [ NUM_BUFS-1:0] tables;
-  logic         [ NUM_BUFS-1:0][CHUNK_W-1:0] chunks;
+  logic         [ NUM_BUFS-1:0]                buf_busy;
+  logic         [ NUM_BUFS-1:0]                buf_retired;
+  logic         [ NUM_BUFS-1:0]                setup_pending;
+  logic         [ NUM_BUFS-1:0]                setup_ready;
+  alf_enc_ctx_t [ NUM_BUFS-1:0]                ctx;
+  alf_enc_ilv_t [ NUM_BUFS-1:0]                tables;
+  logic         [ NUM_BUFS-1:0][  CHUNK_W-1:0] chunks;
   logic         [ NUM_BUFS-1:0][TRELLIS_W-1:0] final1;
   logic         [ NUM_BUFS-1:0][TRELLIS_W-1:0] final2;
-  logic         [ NUM_BUFS-1:0] buf_free;
-  logic                         any_free;
-  logic         [    BUF_W-1:0] free_buf;
+  logic         [ NUM_BUFS-1:0]                buf_free;
+  logic                                        any_free;
+  logic         [    BUF_W-1:0]                free_buf;
 
   // Intake
-  logic                         job_fire;
-  logic                         collision;
-  logic                         match_push;
-  logic                         match_ready;
-  alf_enc_ctx_t                 new_ctx;
+  logic                                        job_fire;
+  logic                                        collision;
+  logic                                        match_push;
+  logic                                        match_ready;
+  alf_enc_ctx_t                                new_ctx;
 
   always_comb begin
     any_free = 1'b0;
@@ -122,14 +122,14 @@ module alf_encoder
   end
 
   // Interleaver setup, in intake order
-  logic [2:0]       setup_q_count;
-  logic             setup_q_valid;
-  logic             setup_q_ready;
-  logic [BUF_W-1:0] setup_q_buf;
-  logic             setup_start_ready;
-  logic             setup_done;
-  logic [BUF_W-1:0] setup_done_buf;
-  alf_enc_ilv_t     setup_table;
+  logic         [      2:0] setup_q_count;
+  logic                     setup_q_valid;
+  logic                     setup_q_ready;
+  logic         [BUF_W-1:0] setup_q_buf;
+  logic                     setup_start_ready;
+  logic                     setup_done;
+  logic         [BUF_W-1:0] setup_done_buf;
+  alf_enc_ilv_t             setup_table;
 
   alf_fifo #(
       .T    (logic [BUF_W-1:0]),
@@ -257,16 +257,16 @@ module alf_encoder
   end
 
   // Buffer memories
-  logic [NUM_BUFS-1:0][BIT_BEAT_W-1:0]             nat_rdata;
-  logic [NUM_BUFS-1:0][ ENC_BANKS-1:0][       1:0] ilv_rdata;
-  logic                                            p1_read_valid;
-  logic [    BUF_W-1:0]                            p1_read_buf;
-  logic [ ENC_BANKS-1:0][WORD_W-1:0]               p1_read_addr;
-  logic                                            p2_nat_valid;
-  logic [   WORD_W-1:0]                            p2_nat_addr;
-  logic                                            p2_ilv_valid;
-  logic [    BUF_W-1:0]                            p2_read_buf;
-  logic [ ENC_BANKS-1:0][WORD_W-1:0]               p2_read_addr;
+  logic [ NUM_BUFS-1:0][BIT_BEAT_W-1:0]      nat_rdata;
+  logic [ NUM_BUFS-1:0][ ENC_BANKS-1:0][1:0] ilv_rdata;
+  logic                                      p1_read_valid;
+  logic [    BUF_W-1:0]                      p1_read_buf;
+  logic [ENC_BANKS-1:0][    WORD_W-1:0]      p1_read_addr;
+  logic                                      p2_nat_valid;
+  logic [   WORD_W-1:0]                      p2_nat_addr;
+  logic                                      p2_ilv_valid;
+  logic [    BUF_W-1:0]                      p2_read_buf;
+  logic [ENC_BANKS-1:0][    WORD_W-1:0]      p2_read_addr;
 
   for (genvar b = 0; b < NUM_BUFS; b++) begin : g_buf
     logic p2_owns;
@@ -276,6 +276,7 @@ module alf_encoder
         .CFG(CFG)
     ) u_buf (
         .clk      (clk),
+        .rst_n    (rst_n),
         .we       (load_valid && (load_buf == BUF_W'(b))),
         .waddr    (WORD_W'(load_row)),
         .wdata    (load_data),
@@ -289,13 +290,13 @@ module alf_encoder
   end
 
   // Pass 1 of the second constituent, in load order
-  logic [2:0]       p1_q_count;
-  logic             p1_q_valid;
-  logic             p1_q_ready;
-  logic [BUF_W-1:0] p1_q_buf;
-  logic             p1_start_ready;
-  logic             p1_done;
-  logic [BUF_W-1:0] p1_done_buf;
+  logic [          2:0] p1_q_count;
+  logic                 p1_q_valid;
+  logic                 p1_q_ready;
+  logic [    BUF_W-1:0] p1_q_buf;
+  logic                 p1_start_ready;
+  logic                 p1_done;
+  logic [    BUF_W-1:0] p1_done_buf;
   logic [TRELLIS_W-1:0] p1_done_state;
 
   alf_fifo #(
@@ -337,15 +338,15 @@ module alf_encoder
   end
 
   // Pass 2, in load order
-  logic [2:0]       p2_q_count;
-  logic             p2_q_valid;
-  logic             p2_q_ready;
-  logic [BUF_W-1:0] p2_q_buf;
-  logic             p2_start_ready;
-  logic             release_valid;
-  logic [BUF_W-1:0] release_buf;
-  logic             beat_valid;
-  alf_enc_beat_t    beat;
+  logic          [      2:0] p2_q_count;
+  logic                      p2_q_valid;
+  logic                      p2_q_ready;
+  logic          [BUF_W-1:0] p2_q_buf;
+  logic                      p2_start_ready;
+  logic                      release_valid;
+  logic          [BUF_W-1:0] release_buf;
+  logic                      beat_valid;
+  alf_enc_beat_t             beat;
 
   alf_fifo #(
       .T    (logic [BUF_W-1:0]),
@@ -391,9 +392,9 @@ module alf_encoder
 
   // Coded stream
   assign m_tvalid = beat_valid;
-  assign m_tdata = beat.data;
-  assign m_tlast = beat.last;
-  assign m_tuser = {beat.count, beat.tag};
+  assign m_tdata  = beat.data;
+  assign m_tlast  = beat.last;
+  assign m_tuser  = {beat.count, beat.tag};
 
   // Buffer ownership: a buffer is free once its job has released it and its setup is over
   always_ff @(posedge clk or negedge rst_n) begin
@@ -411,7 +412,7 @@ module alf_encoder
         end else begin
           if (setup_done && setup_done_buf == BUF_W'(b)) begin
             setup_pending[b] <= 1'b0;
-            setup_ready[b] <= 1'b1;
+            setup_ready[b]   <= 1'b1;
           end
           if ((fail_valid && fail_buf == BUF_W'(b)) || (release_valid && release_buf == BUF_W'(b))) begin
             buf_retired[b] <= 1'b1;
@@ -431,7 +432,7 @@ module alf_encoder
 
   assign last_fire = m_tvalid && m_tready && m_tlast;
   assign rep_valid = alive && (cpl_head != cpl_tail) && cpl_done[cpl_head[CPL_IDX_W-1:0]];
-  assign rep_fire = rep_valid && rep_ready;
+  assign rep_fire  = rep_valid && rep_ready;
 
   always_comb begin
     rep = '0;

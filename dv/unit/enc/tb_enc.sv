@@ -187,7 +187,7 @@ module tb_enc;
             rate.data_mask[hole] = 1'b0;
             rate.parity_mask[hole] = 1'b0;
           end
-          kept = 0;
+          kept  = 0;
           empty = 0;
           for (int j = 0; j < period; j++) begin
             kept += int'(rate.data_mask[j]) + 2 * int'(rate.parity_mask[j]);
@@ -225,8 +225,19 @@ module tb_enc;
     t.job.rate = draw_rate(rate_choice);
     t.job.p = P_W'(p);
     for (int l = 0; l < 4; l++) t.job.s[l] = P_W'(s[l]);
-    t.model = alf_dpi_enc_new(k, p, s[0], s[1], s[2], s[3], int'(t.job.rate.data_mask),
-                              int'(t.job.rate.parity_mask), int'(t.job.rate.period), 0, 0);
+    t.model = alf_dpi_enc_new(
+        k,
+        p,
+        s[0],
+        s[1],
+        s[2],
+        s[3],
+        int'(t.job.rate.data_mask),
+        int'(t.job.rate.parity_mask),
+        int'(t.job.rate.period),
+        0,
+        0
+    );
     alf_dpi_enc_random(t.model, $urandom);
     status = alf_dpi_enc_run(t.model);
     if (kind == KIND_COLLIDE) check(status == ST_ILV_COLLISION, "model sees the collision");
@@ -247,7 +258,9 @@ module tb_enc;
       if (expected_status(t) == ST_OK) outputs.push_back(t);
       job_valid <= 1'b0;
     end
-    if (monitors_on && pending.size() != 0 && !(job_valid && !job_ready) && $urandom_range(0, 3) != 0) begin
+    if (monitors_on && pending.size() != 0 && !(job_valid && !job_ready) && $urandom_range(
+            0, 3
+        ) != 0) begin
       job <= pending[0].job;
       job_valid <= 1'b1;
     end
@@ -270,18 +283,28 @@ module tb_enc;
         t = outputs[0];
         b = t.seen_beats;
         for (int w = 0; w < 4; w++) expected[32*w+:32] = alf_dpi_enc_beat_word(t.model, b, w);
-        if (m_tdata != expected || m_tuser[39:32] != 8'(alf_dpi_enc_beat_count(t.model, b)) ||
-            m_tuser[31:0] != t.job.tag || m_tlast != (b == t.coded_beats - 1)) begin
+        if (m_tdata != expected || m_tuser[39:32] != 8'(alf_dpi_enc_beat_count(
+                t.model, b
+            )) || m_tuser[31:0] != t.job.tag || m_tlast != (b == t.coded_beats - 1)) begin
           check(1'b0, $sformatf(
                 "job %0d beat %0d of %0d: count %0d last %0b tag %08x, expected count %0d tag %08x%s",
-                t.index, b, t.coded_beats, m_tuser[39:32], m_tlast, m_tuser[31:0],
-                alf_dpi_enc_beat_count(t.model, b), t.job.tag,
-                (m_tdata != expected) ? ", data differs" : ""));
+                t.index,
+                b,
+                t.coded_beats,
+                m_tuser[39:32],
+                m_tlast,
+                m_tuser[31:0],
+                alf_dpi_enc_beat_count(
+                    t.model, b
+                ),
+                t.job.tag,
+                (m_tdata != expected) ? ", data differs" : ""
+                ));
         end
         t.seen_beats++;
         if (m_tlast || t.seen_beats == t.coded_beats) begin
-          check(t.seen_beats == t.coded_beats, $sformatf("job %0d coded stream of %0d beats", t.index,
-                                                         t.coded_beats));
+          check(t.seen_beats == t.coded_beats, $sformatf(
+                "job %0d coded stream of %0d beats", t.index, t.coded_beats));
           last_beat_cycles.push_back(cycle);
           void'(outputs.pop_front());
         end
@@ -297,13 +320,23 @@ module tb_enc;
       else begin
         tb_job t;
         t = taken.pop_front();
-        check(rep.qid == t.job.qid && rep.rob_idx == t.job.rob_idx && !rep.engine_valid &&
-              rep.status == expected_status(t) && rep.iterations == '0 && rep.clip_count == '0 &&
-              rep.nonzero_count == '0,
-              $sformatf("report of job %0d (K %0d, kind %s): status %0d, expected %0d", t.index,
-                        t.job.k, t.kind.name(), rep.status, expected_status(t)));
+        check(
+            rep.qid == t.job.qid && rep.rob_idx == t.job.rob_idx && !rep.engine_valid &&
+              rep.status == expected_status(
+            t) && rep.iterations == '0 && rep.clip_count == '0 && rep.nonzero_count == '0,
+            $sformatf(
+            "report of job %0d (K %0d, kind %s): status %0d, expected %0d",
+            t.index,
+            t.job.k,
+            t.kind.name(),
+            rep.status,
+            expected_status(
+                t
+            )
+            ));
         if (expected_status(t) == ST_OK)
-          check(t.seen_beats == t.coded_beats, $sformatf("job %0d reported before its last beat", t.index));
+          check(t.seen_beats == t.coded_beats, $sformatf(
+                "job %0d reported before its last beat", t.index));
       end
     end
     rep_ready <= ($urandom_range(0, 99) >= rep_stall_percent);
@@ -326,7 +359,9 @@ module tb_enc;
 
   // Send one beat with random gaps ahead of it
   task automatic send_beat(logic [BIT_BEAT_W-1:0] data, bit last, logic [15:0] user);
-    while ($urandom_range(0, 99) < gap_percent) begin
+    while ($urandom_range(
+        0, 99
+    ) < gap_percent) begin
       s_tvalid <= 1'b0;
       @(posedge clk);
     end
@@ -345,7 +380,8 @@ module tb_enc;
 
   task automatic send_range(tb_job t, int first, int count, bit with_last, logic [15:0] user);
     for (int n = first; n < first + count; n++) begin
-      send_beat(alf_dpi_enc_in_word(t.model, n % t.beats), with_last && n == first + count - 1, user);
+      send_beat(alf_dpi_enc_in_word(t.model, n % t.beats), with_last && n == first + count - 1,
+                user);
     end
   endtask
 
@@ -363,7 +399,8 @@ module tb_enc;
       t = sources.pop_front();
       r = requests.pop_front();
       check(r.check == tb_check_word(epoch, r.id) && r.tag == t.job.tag && r.qid == t.job.qid,
-            $sformatf("request of job %0d: id %0d check %02x tag %08x", t.index, r.id, r.check, r.tag));
+            $sformatf(
+            "request of job %0d: id %0d check %02x tag %08x", t.index, r.id, r.check, r.tag));
       user = {r.check, r.id};
       case (t.kind)
         KIND_GOOD: send_range(t, 0, t.beats, 1'b1, user);
@@ -413,8 +450,13 @@ module tb_enc;
       @(posedge clk);
       cycles++;
     end
-    check(cycles < DRAIN_LIMIT, $sformatf("%s finished (%0d pending, %0d unreported, %0d unsent)",
-                                          phase, pending.size(), taken.size(), outputs.size()));
+    check(cycles < DRAIN_LIMIT, $sformatf(
+          "%s finished (%0d pending, %0d unreported, %0d unsent)",
+          phase,
+          pending.size(),
+          taken.size(),
+          outputs.size()
+          ));
     $display("%s: done after %0d cycles", phase, cycles);
     repeat (10) @(posedge clk);
   endtask
@@ -563,12 +605,13 @@ module tb_enc;
     for (int n = 0; n < THROUGHPUT_JOBS; n++) add(make_job(8192, rate_choice, KIND_GOOD));
     drain({"throughput ", name});
     blocks = last_beat_cycles.size() - 3;
-    first = last_beat_cycles[2];
-    span = last_beat_cycles[last_beat_cycles.size()-1] - first;
-    $display("throughput R = %s: %0d cycles per K = 8192 block over %0d blocks, %0.2f Gb/s at 533 MHz",
-             name, span / blocks, blocks, 8192.0 * 0.533 * blocks / real'(span));
-    check(span <= longint'(BLOCK_BUDGET) * blocks, $sformatf("R = %s: %0d cycles per block, budget %0d", name,
-                                                  span / blocks, BLOCK_BUDGET));
+    first  = last_beat_cycles[2];
+    span   = last_beat_cycles[last_beat_cycles.size()-1] - first;
+    $display(
+        "throughput R = %s: %0d cycles per K = 8192 block over %0d blocks, %0.2f Gb/s at 533 MHz",
+        name, span / blocks, blocks, 8192.0 * 0.533 * blocks / real'(span));
+    check(span <= longint'(BLOCK_BUDGET) * blocks, $sformatf(
+          "R = %s: %0d cycles per block, budget %0d", name, span / blocks, BLOCK_BUDGET));
   endtask
 
   initial begin
@@ -615,8 +658,8 @@ module tb_enc;
     run_functional();
     run_reset(stream);
 
-    check(drops_seen == drops_expected, $sformatf("drained packets %0d, expected %0d", drops_seen,
-                                                  drops_expected));
+    check(drops_seen == drops_expected, $sformatf(
+          "drained packets %0d, expected %0d", drops_seen, drops_expected));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
