@@ -161,8 +161,8 @@ Stage     Work                                       Cycles at K = 8,192
 ========  =========================================  =========================
 Load      bit stream into the buffer, pass 1 of      128 (one beat per cycle)
           the first constituent on the fly
-Pass 1    pass 1 of the second constituent           256 + 6
-Pass 2    both constituents from their circulation   256 + 1 + 6
+Pass 1    pass 1 of the second constituent           256 + 4
+Pass 2    both constituents from their circulation   256 + 1 + 8
           states, puncturing and packing
 ========  =========================================  =========================
 

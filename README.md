@@ -22,8 +22,9 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo decoder subsystem in Syste
 - Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule and next-iteration initialization of window boundaries.
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
 - Input requests with block-assigned IDs and check words, input timeout, short and long stream detection, error containment per job.
+- Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 
-The HARQ combiner and the encoder are not built yet; see the known issues.
+The HARQ combiner is not built yet, and the encoder is built but not yet fed by the scheduler; see the known issues.
 
 ## Layout
 
@@ -63,7 +64,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
-| Encoder throughput | at least 12 Gb/s | not built | |
+| Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s (at most 364 cycles per block) | 257 cycles per block, 17.0 Gb/s, encoder alone | `make -f dv/unit/enc/enc.mk enc-test` |
 
 The Known issues document in `doc/` lists every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes). The engine and lane testbenches also cover 32 lanes.
 
