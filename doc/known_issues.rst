@@ -12,10 +12,6 @@ Features not yet built
 
    * - Item
      - Reason and effect
-   * - HARQ descriptors at the top level
-     - ``alf_harq`` is on the decode path and passes its unit test, but the descriptor checker of this build still rejects HARQ_COMBINE and HARQ_STORE with DESC_INVALID, so no HARQ job reaches it at the top level yet, and design-review finding DR-4 is covered by the unit test only.
-   * - Encoder
-     - Not built. An encode descriptor completes with DESC_INVALID, ``bit_req_valid`` and ``m_cod_tvalid`` stay low, and the bit stream is accepted and dropped. Findings DR-7 and SR-4 are not covered, and the 12 Gb/s encoder target is not measured.
 
 Missed targets
 --------------
@@ -54,6 +50,8 @@ Checks that fail or have not run
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Synthesis and timing
      - Only one lane and one rotation network were taken through the stock flow, to global placement and global route (``make synth-lane``, ``make synth-bank-net``). The full design has not been synthesized (``make synth``) or laid out (``make pnr``), and the other units are not timed.
+   * - Encoder timing
+     - Not synthesized. The paths most at risk at 533 MHz are the packing stage (a 96-bit shift by up to 127 places into a 256-bit accumulator, in one cycle), the interleaved read (three-way table select, then a 32-to-1 bank select for each step) and the row computation of the 32 banks.
 
 Weaknesses found
 ----------------
@@ -74,3 +72,5 @@ Weaknesses found
      - The source of a combining job is read in full even when the job fails in its input or on a bus error, and the beats it did not use are discarded. This costs read bandwidth, and these reads can continue after the job has completed.
    * - Packer during a HARQ commit
      - The output packer takes no new result from its engine between the output of a storing job and the hand-over of its committing header write, which is one write round trip per storing job.
+   * - Encoder intake
+     - ``job_ready`` also needs room in the encoder's eight-entry completion table, so a long run of jobs that fail with ILV_COLLISION behind a block held by coded-stream backpressure can hold intake low while a buffer is free.

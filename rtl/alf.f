@@ -8,4 +8,5 @@
 -f rtl/front/front.f
 -f rtl/harq/harq.f
 -f rtl/out/out.f
+-f rtl/enc/enc.f
 -f rtl/top/top.f

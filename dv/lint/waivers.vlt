@@ -1,11 +1,16 @@
 `verilator_config
 // Shared constants of the package are not all used by every build
 lint_off -rule UNUSEDPARAM -file "*/alf_pkg.sv"
-// The encoder is not built yet, so its inputs at the top level are unused
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*bit_req_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*s_bit_t*"
-lint_off -rule UNUSEDSIGNAL -file "*/alf_top.sv" -match "*m_cod_tready*"
 // Assertions use the asynchronous reset in their disable condition
 lint_off -rule SYNCASYNCNET
 // Helper functions of the package take whole structs and read only some fields
 lint_off -rule UNUSEDSIGNAL -file "*/alf_pkg.sv"
+// An encode job uses only the fields of the code, not those of decoding
+lint_off -rule UNUSEDSIGNAL -file "*/alf_encoder.sv" -match "*'job'*"
+// Pass 2 keeps a whole job context and pipeline item, and the packer reads only some fields
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'item_c2'*"
+// The last compaction stage leaves its keep and shift outputs unread
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'compact_out'*"
+// Trellis helper functions of the encoder package take whole words and read only some bits
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pkg.sv"

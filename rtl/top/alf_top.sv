@@ -167,6 +167,7 @@ module alf_top
   logic                       rr_grp_ready;
   alf_grp_t                   rr_grp;
   alf_in_req_t                llr_req;
+  alf_in_req_t                bit_req;
 
   // Engine side
   logic [NUM_ENGINES-1:0]                    ld_valid;
@@ -479,36 +480,43 @@ module alf_top
     );
   end
 
-  // HARQ and encoder reporters, idle until those units are connected
-  assign rep_valid[NUM_ENGINES+1] = 1'b0;
-  assign rep[NUM_ENGINES+1] = '0;
-  assign rep_valid[NUM_ENGINES+2] = 1'b0;
-  assign rep[NUM_ENGINES+2] = '0;
-  assign enc_job_ready = 1'b0;
-  assign enc_drop_event = 1'b0;
+  // Encoder
+  alf_encoder #(
+      .CFG  (CFG),
+      .JOB_T(alf_job_t),
+      .REQ_T(alf_in_req_t),
+      .REP_T(alf_report_t)
+  ) u_encoder (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .job_valid    (enc_job_valid),
+      .job_ready    (enc_job_ready),
+      .job          (enc_job),
+      .epoch        (epoch),
+      .input_timeout(input_timeout),
+      .req_valid    (bit_req_valid),
+      .req_ready    (bit_req_ready),
+      .req          (bit_req),
+      .s_tdata      (s_bit_tdata),
+      .s_tlast      (s_bit_tlast),
+      .s_tuser      (s_bit_tuser),
+      .s_tvalid     (s_bit_tvalid),
+      .s_tready     (s_bit_tready),
+      .m_tdata      (m_cod_tdata),
+      .m_tlast      (m_cod_tlast),
+      .m_tuser      (m_cod_tuser),
+      .m_tvalid     (m_cod_tvalid),
+      .m_tready     (m_cod_tready),
+      .rep_valid    (rep_valid[NUM_ENGINES+2]),
+      .rep_ready    (rep_ready[NUM_ENGINES+2]),
+      .rep          (rep[NUM_ENGINES+2]),
+      .drop_event   (enc_drop_event)
+  );
 
-  logic idle_unused;
-  assign idle_unused = ^{enc_job_valid, enc_job, rep_ready[NUM_ENGINES+2:NUM_ENGINES+1]};
-
-  logic bit_sink_ready;
-
-  // Accept and drop the bit stream until the encoder is built
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) bit_sink_ready <= 1'b0;
-    else bit_sink_ready <= 1'b1;
-  end
-
-  // Encoder ports, idle until the encoder is built
-  assign bit_req_valid = 1'b0;
-  assign bit_req_id = '0;
-  assign bit_req_check = '0;
-  assign bit_req_queue = '0;
-  assign bit_req_tag = '0;
-  assign s_bit_tready = bit_sink_ready;
-  assign m_cod_tdata = '0;
-  assign m_cod_tlast = 1'b0;
-  assign m_cod_tuser = '0;
-  assign m_cod_tvalid = 1'b0;
+  assign bit_req_id = bit_req.id;
+  assign bit_req_check = bit_req.check;
+  assign bit_req_queue = bit_req.qid;
+  assign bit_req_tag = bit_req.tag;
 
 `ifndef SYNTHESIS
   a_lanes_pow2 :

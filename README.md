@@ -24,8 +24,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo decoder subsystem in Syste
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
 - Input requests with block-assigned IDs and check words, input timeout, short and long stream detection, error containment per job.
 - HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums, write-back with an invalid header first and a commit after the decoded output.
-
-The encoder is not built yet; see the known issues.
+- Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 
 ## Layout
 
@@ -66,7 +65,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
 | HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 414 cycles per job, 0.93 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
-| Encoder throughput | at least 12 Gb/s | not built | |
+| Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s (at most 364 cycles per block) | 257 cycles per block, 17.0 Gb/s, encoder alone | `make -f dv/unit/enc/enc.mk enc-test` |
 
 The Known issues document in `doc/` lists every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes). The engine and lane testbenches also cover 32 lanes.
 
