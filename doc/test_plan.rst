@@ -284,6 +284,8 @@ Encoder unit test
      - A K = 128 job is offered from reset on, so that it is present in the first cycle after reset. Every valid and ready output is checked low in reset and in that cycle, here and after the later reset.
    * - Throughput
      - Eight K = 8,192 jobs back to back at R = 1/3 and then at R = 8/9, with a full-rate source and no backpressure. The cycles between the last beats of blocks 3 to 8 are averaged, and the test fails above 364 cycles per block.
+   * - Full last beat
+     - K = 8,192 and K = 1,024 at R = 1/3, 2/3 and 8/9, whose coded lengths are whole numbers of beats, first with ``m_tready`` always high and then with it low in 40% of cycles. Each block must end with exactly one TLAST beat that carries 128 bits (count 0).
    * - Residues
      - K = 128 to 768 (every K mod 7 from 1 to 6) at R = 1/3, 2/3 and 8/9, and K = 8,192, with random contention-free permutations
    * - Reference interleaver

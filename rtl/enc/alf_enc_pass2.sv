@@ -449,6 +449,39 @@ module alf_enc_pass2
   );
 
 `ifndef SYNTHESIS
+  // Count the coded bits and TLAST beats of the block at the packer
+  localparam int BLOCK_BITS_W = $clog2(3 * CFG.k_max + 1);
+  logic [BLOCK_BITS_W-1:0] block_bits;
+  logic [BLOCK_BITS_W-1:0] block_bits_next;
+  logic [             1:0] block_lasts;
+  logic                    push_last;
+
+  assign push_last = push && push_beat.last;
+  assign block_bits_next = block_bits + BLOCK_BITS_W'(kept_c2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_bits  <= '0;
+      block_lasts <= '0;
+    end else if (item_c2.valid) begin
+      if (item_c2.flush) begin
+        block_bits  <= '0;
+        block_lasts <= '0;
+      end else begin
+        block_bits  <= block_bits_next;
+        block_lasts <= block_lasts + 2'(push_last);
+      end
+    end
+  end
+
+  a_one_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   item_c2.valid && item_c2.flush |-> (32'(block_lasts) + 32'(push_last)) == 1);
+  a_last_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   push_last |-> push_beat.count == 8'(block_bits_next % BLOCK_BITS_W'(COD_BEAT_W)));
+  a_full_count :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !push_beat.last |-> push_beat.count == '0);
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> out_ready);
   a_beat_stable :

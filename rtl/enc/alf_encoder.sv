@@ -469,6 +469,24 @@ module alf_encoder
   end
 
 `ifndef SYNTHESIS
+  // Track the block open on the coded stream
+  logic                 block_open;
+  logic [CPL_IDX_W-1:0] block_cpl;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_open <= 1'b0;
+      block_cpl  <= '0;
+    end else if (m_tvalid && m_tready) begin
+      block_open <= !m_tlast;
+      block_cpl  <= beat.cpl_idx;
+    end
+  end
+
+  a_block_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && block_open |-> beat.cpl_idx == block_cpl);
+  a_block_starts_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_tvalid && !block_open |-> !cpl_done[beat.cpl_idx] && cpl_head != cpl_tail);
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
   a_k_range :

@@ -614,6 +614,28 @@ module tb_enc;
           "R = %s: %0d cycles per block, budget %0d", name, span / blocks, BLOCK_BUDGET));
   endtask
 
+  // Blocks whose coded length is a whole number of beats, so the last beat is full
+  task automatic run_full_beats();
+    int sizes[2] = '{8192, 1024};
+    int stalls[2] = '{0, 40};
+    string rates[3] = '{"1/3", "2/3", "8/9"};
+    foreach (stalls[b]) begin
+      $display("phase: full last beat, K = 8192 and 1024, coded-stream stall %0d%%", stalls[b]);
+      cod_stall_percent = stalls[b];
+      foreach (sizes[i]) begin
+        for (int r = 0; r < 3; r++) begin
+          tb_job t;
+          t = make_job(sizes[i], r, KIND_GOOD);
+          check(alf_dpi_enc_beat_count(t.model, t.coded_beats - 1) % COD_BEAT_W == 0, $sformatf(
+                "K = %0d, R = %s ends on a full beat", sizes[i], rates[r]));
+          add(t);
+        end
+      end
+      drain($sformatf("full last beat, stall %0d%%", stalls[b]));
+    end
+    cod_stall_percent = 0;
+  endtask
+
   initial begin
     process stream;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -655,6 +677,7 @@ module tb_enc;
 
     run_throughput(0, "1/3");
     run_throughput(2, "8/9");
+    run_full_beats();
     run_functional();
     run_reset(stream);
 
