@@ -273,7 +273,7 @@ Job intake and ordering
 Bit stream
 ~~~~~~~~~~
 
-``alf_enc_match`` is a sibling of the rate-recovery matcher ``alf_rr_match`` with the same rules, table layout and timer, specialized to 64-bit beats without TKEEP and to a length of K/64 beats. Reuse of ``alf_rr_match`` by parameter was not taken because its length plan, TKEEP count and 512-bit holding register are built in. Its table has one entry per buffer and holds the buffer number and completion entry of each request. The request channel issues the entries in intake order. A beat that starts a packet is compared with the oldest outstanding entry and with every later one. A match with a later entry fails every older one with INPUT_LABEL in one cycle, and the beat is held for one cycle and classified again against the new head, as is a beat whose TUSER changes inside a packet. Packets that match nothing are drained and raise ``drop_event`` once. The timer counts the cycles with ``s_tready`` high since the last beat of the oldest request, is cleared when that request retires, and lowers ``s_tready`` one cycle ahead of firing. The stream is never held back by the encoder itself, because a request exists only for a job that already owns a buffer.
+``alf_enc_match`` is a sibling of the rate-recovery matcher ``alf_rr_match`` with the same rules and table layout, specialized to 64-bit beats without TKEEP and to a length of K/64 beats. Reuse of ``alf_rr_match`` by parameter was not taken because its length plan, TKEEP count and 512-bit holding register are built in. Its table has one entry per buffer and holds the buffer number and completion entry of each request. The request channel issues the entries in intake order. A beat that starts a packet is compared with the oldest outstanding entry and with every later one. A match with a later entry fails every older one with INPUT_LABEL in one cycle, and the beat is held for one cycle and classified again against the new head, as is a beat whose TUSER changes inside a packet. Packets that match nothing are drained and raise ``drop_event`` once. The timer counts the cycles with ``s_tready`` high and no beat of the oldest request's packet, and is cleared by each beat of that packet and when the request retires. A registered flag marks that the next such cycle is the INPUT_TIMEOUT-th, and the timeout fires in that cycle unless a beat of the packet is taken in it. The flag is computed from registered values, which keeps the 24-bit compare off the path from ``s_tvalid``, and ``s_tready`` is never lowered for the timer. The stream is never held back by the encoder itself, because a request exists only for a job that already owns a buffer.
 
 Input buffers
 ~~~~~~~~~~~~~

@@ -126,6 +126,9 @@ module alf_enc_match
   logic       [     PTR_W-1:0] issue_ptr_next;
   logic       [ TIMEOUT_W-1:0] timer_next;
   logic                        at_limit_next;
+  logic                        limit_if_clear;
+  logic                        limit_if_count;
+  logic                        limit_if_hold;
   logic       [     PTR_W-1:0] head_step;
 
   // Intake
@@ -176,7 +179,6 @@ module alf_enc_match
                        ({{(REQ_ID_W + 1 - PTR_W){1'b0}}, outstanding} > {1'b0, later_offset}) &&
                        (entry_check[head_slot + later_offset[SLOT_W-1:0]] == beat_user[USER_W-1:REQ_ID_W]);
   assign beat_total = ((pkt_state == PKT_OWN) ? beat_count : '0) + BEAT_CNT_W'(1);
-  assign fire = at_limit && !held_valid;
 
   // Classify the beat or the timeout
   always_comb begin
@@ -192,6 +194,7 @@ module alf_enc_match
     item_data = 1'b0;
     item_last_good = 1'b0;
     drop_c = 1'b0;
+    fire = 1'b0;
 
     if (beat_go) begin
       if ((pkt_state == PKT_OWN && beat_user == pkt_user) || (pkt_state != PKT_OWN &&
@@ -235,8 +238,13 @@ module alf_enc_match
         user_next = beat_user;
         state_next = beat_last ? PKT_IDLE : PKT_DRAIN;
       end
-    end else if (fire) begin
-      retire_one  = 1'b1;
+    end
+
+    // Time out in a ready cycle at the limit that took no beat of the packet
+    // A beat that ends or skips the packet decides instead, while a drained beat does not stop the timer.
+    if (at_limit && s_tready && !head_beat && !retire_one && !label_skip) begin
+      fire = 1'b1;
+      retire_one = 1'b1;
       retire_code = RET_TIMEOUT;
       if (pkt_state == PKT_OWN) state_next = PKT_IDLE;
     end
@@ -260,10 +268,21 @@ module alf_enc_match
     head_ptr_next = head_ptr + head_step;
     issue_ptr_next = issue_ptr + PTR_W'(req_fire);
 
-    if (!has_head || head_moves || (port_accept && head_beat)) timer_next = '0;
-    else if (s_tready) timer_next = timer + TIMEOUT_W'(1);
-    else timer_next = timer;
-    at_limit_next = (issue_ptr_next != head_ptr_next) && (timer_next >= input_timeout);
+    // Flag the limit for the next ready cycle, comparing registered values only
+    limit_if_clear = (input_timeout <= TIMEOUT_W'(1));
+    limit_if_count = ((TIMEOUT_W + 1)'(timer) + (TIMEOUT_W + 1)'(2) >= (TIMEOUT_W + 1)'(input_timeout));
+    limit_if_hold = ((TIMEOUT_W + 1)'(timer) + (TIMEOUT_W + 1)'(1) >= (TIMEOUT_W + 1)'(input_timeout));
+    if (!has_head || head_moves || (port_accept && head_beat)) begin
+      timer_next = '0;
+      at_limit_next = limit_if_clear;
+    end else if (s_tready) begin
+      timer_next = timer + TIMEOUT_W'(1);
+      at_limit_next = limit_if_count;
+    end else begin
+      timer_next = timer;
+      at_limit_next = limit_if_hold;
+    end
+    at_limit_next = at_limit_next && (issue_ptr_next != head_ptr_next);
   end
 
   // Table control
@@ -301,7 +320,7 @@ module alf_enc_match
         beat_count <= count_next;
       end
       if (beat_go) held_valid <= held_load;
-      ready_q  <= !held_load && !at_limit_next;
+      ready_q  <= !held_load;
       timer    <= timer_next;
       at_limit <= at_limit_next;
 
@@ -347,8 +366,15 @@ module alf_enc_match
   ));
   a_held_no_port :
   assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !s_tready);
-  a_limit_no_port :
-  assert property (@(posedge clk) disable iff (!rst_n) at_limit |-> !s_tready);
+  a_fire_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> s_tready && has_head && !head_beat);
+  a_limit_fires :
+  assert property (@(posedge clk) disable iff (!rst_n) at_limit && s_tready && !beat_go |-> fire);
+  a_timer_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   has_head && s_tready && !beat_go && !fire |=> timer == $past(
+      timer
+  ) + TIMEOUT_W'(1));
   a_own_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_state == PKT_OWN |-> has_head);
   a_beats_known :

@@ -112,6 +112,8 @@ module tb_enc;
   tb_job sources[$];
   tb_job outputs[$];
   alf_in_req_t requests[$];
+  longint request_cycles[$];
+  bit sweep_active;
   longint last_beat_cycles[$];
 
   // Record one check
@@ -268,7 +270,10 @@ module tb_enc;
 
   // Request channel
   always @(posedge clk) begin
-    if (rst_n && monitors_on && req_valid && req_ready) requests.push_back(req);
+    if (rst_n && monitors_on && req_valid && req_ready) begin
+      requests.push_back(req);
+      request_cycles.push_back(cycle);
+    end
     req_ready <= ($urandom_range(0, 99) >= req_stall_percent);
   end
 
@@ -392,12 +397,13 @@ module tb_enc;
       alf_in_req_t r;
       logic [15:0] user;
       // Lower TVALID only when there is nothing to send, because two NBAs to it in one step may be reordered
-      if (sources.size() == 0 || requests.size() == 0) begin
+      if (sweep_active || sources.size() == 0 || requests.size() == 0) begin
         s_tvalid <= 1'b0;
-        while (sources.size() == 0 || requests.size() == 0) @(posedge clk);
+        while (sweep_active || sources.size() == 0 || requests.size() == 0) @(posedge clk);
       end
       t = sources.pop_front();
       r = requests.pop_front();
+      void'(request_cycles.pop_front());
       check(r.check == tb_check_word(epoch, r.id) && r.tag == t.job.tag && r.qid == t.job.qid,
             $sformatf(
             "request of job %0d: id %0d check %02x tag %08x", t.index, r.id, r.check, r.tag));
@@ -574,6 +580,7 @@ module tb_enc;
     sources.delete();
     outputs.delete();
     requests.delete();
+    request_cycles.delete();
     s_tvalid <= 1'b0;
     job_valid <= 1'b0;
     epoch <= epoch + 8'd1;
@@ -614,6 +621,69 @@ module tb_enc;
           "R = %s: %0d cycles per block, budget %0d", name, span / blocks, BLOCK_BUDGET));
   endtask
 
+  // Hold TVALID low until cycle target, checking that the stream stays ready meanwhile
+  task automatic idle_until(longint target, string what);
+    bit ready_low;
+    ready_low = 1'b0;
+    if (cycle < target) s_tvalid <= 1'b0;
+    while (cycle < target) begin
+      if (!s_tready) ready_low = 1'b1;
+      @(negedge clk);
+    end
+    check(!ready_low, $sformatf("%s: s_tready stays high while no beat is offered", what));
+  endtask
+
+  // One job whose first beat comes first_delay cycles after its request and whose beat cut
+  // comes stall cycles after the beat before it; a delay above the limit times out
+  task automatic sweep_job(int limit, int first_delay, int stall);
+    tb_job t;
+    alf_in_req_t r;
+    longint handshake;
+    logic [15:0] user;
+    bit late;
+    string what;
+    late = (first_delay > limit) || (stall > limit);
+    what =
+        $sformatf("INPUT_TIMEOUT %0d, first beat after %0d, stall %0d", limit, first_delay, stall);
+    t = make_job(256, 0, late ? KIND_TIMEOUT : KIND_GOOD);
+    t.cut = 2;
+    add(t);
+    while (requests.size() == 0) @(negedge clk);
+    check(sources.size() == 1, {what, ": one job taken"});
+    t = sources.pop_front();
+    r = requests.pop_front();
+    handshake = request_cycles.pop_front();
+    user = {r.check, r.id};
+
+    idle_until(handshake + first_delay, what);
+    if (stall == 0) begin
+      send_range(t, 0, t.beats, 1'b1, user);
+    end else begin
+      send_range(t, 0, t.cut, 1'b0, user);
+      idle_until(cycle + stall, what);
+      send_range(t, t.cut, t.beats - t.cut, 1'b1, user);
+    end
+    s_tvalid <= 1'b0;
+    if (late) drops_expected++;
+    drain(what);
+  endtask
+
+  // First-beat delay and mid-packet stall around the limit
+  task automatic run_timeout_sweep();
+    int limits[4] = '{1, 2, 4, TIMEOUT_CYCLES};
+    $display("phase: timeout sweep around INPUT_TIMEOUT = 1, 2, 4 and %0d", TIMEOUT_CYCLES);
+    sweep_active = 1'b1;
+    foreach (limits[i]) begin
+      input_timeout = 24'(limits[i]);
+      for (int d = (limits[i] > 1) ? limits[i] - 1 : 1; d <= limits[i] + 2; d++) begin
+        sweep_job(limits[i], d, 0);
+        sweep_job(limits[i], 1, d);
+      end
+    end
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    sweep_active  = 1'b0;
+  endtask
+
   // Blocks whose coded length is a whole number of beats, so the last beat is full
   task automatic run_full_beats();
     int sizes[2] = '{8192, 1024};
@@ -651,6 +721,7 @@ module tb_enc;
     rep_stall_percent = 0;
     req_stall_percent = 0;
     monitors_on = 1'b1;
+    sweep_active = 1'b0;
     epoch = 8'h3C;
     input_timeout = 24'(TIMEOUT_CYCLES);
     job_valid = 1'b0;
@@ -678,6 +749,7 @@ module tb_enc;
     run_throughput(0, "1/3");
     run_throughput(2, "8/9");
     run_full_beats();
+    run_timeout_sweep();
     run_functional();
     run_reset(stream);
 
