@@ -333,7 +333,7 @@ Encode jobs
 
 An encode job (OP = 2) reads K information bits u(0) to u(K-1) from the bit stream and sends the code word of the algorithm specification on the coded stream. Nothing is written to memory except its completion record, which has STATUS OK, ITERATIONS, CLIP_COUNT and NONZERO_COUNT 0, and the TAG and K of the descriptor.
 
-Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder has a free input buffer. Each one issues one request on the bit request channel, in dispatch order, with an ID from the encoder's own 8-bit counter and the check word EPOCH xor bitreverse(ID) xor 0x5A. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT and timeout rules of the LLR stream apply unchanged, counted in beats:
+Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder can take one. It can take one whenever it has a free input buffer and fewer than eight encode jobs are dispatched and not yet completed. Each one issues one request on the bit request channel, in dispatch order, with an ID from the encoder's own 8-bit counter and the check word EPOCH xor bitreverse(ID) xor 0x5A. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT and timeout rules of the LLR stream apply unchanged, counted in beats:
 
 - TLAST or a TUSER change before beat K/64: INPUT_SHORT;
 - a beat after beat K/64 of the packet (beat K/64 without TLAST is not yet an error): INPUT_LONG at once, and the rest of the packet is drained;
@@ -354,14 +354,14 @@ m_cod_tuser 39:32 valid bits of the beat, 1 to 127, or 0 for 128
 m_cod_tlast       the last beat of the block
 ================  ==============================================================
 
-Every beat but the last carries 128 bits. The beats of one block are contiguous, and blocks follow the dispatch order of their jobs. The completion of an encode job is reported only after its last coded beat has been accepted, and encode jobs complete in the order in which they were dispatched. Backpressure on the coded stream stalls the encoder without loss, and, through its full input buffers, the dispatch of further encode jobs.
+Every beat but the last carries 128 bits. The beats of one block are contiguous, and blocks follow the dispatch order of their jobs. The completion of an encode job is reported only after its last coded beat has been accepted, and encode jobs complete in the order in which they were dispatched. Backpressure on the coded stream stalls the encoder without loss, and, through its full input buffers or its table of unreported jobs, the dispatch of further encode jobs.
 
 Dispatch
 --------
 
 Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 24) + 40 cycles, with W = K/(2M) and I the iteration bound. At K = 8,192 with 32 lanes and I = 6, T = 1,864 cycles. Which eligible engine takes a job is not visible at the ports.
 
-An encode job (OP = 2) leaves its queue in the same strict priority and ring order. It needs no engine, but it waits until the encoder has a free input buffer. A queue whose head waits for an engine, for the encoder or for a HARQ buffer (below) holds back only its own later descriptors, and a lower-priority queue may dispatch in the meantime.
+An encode job (OP = 2) leaves its queue in the same strict priority and ring order. It needs no engine, but it waits until the encoder can take it (see Encode jobs). A queue whose head waits for an engine, for the encoder or for a HARQ buffer (below) holds back only its own later descriptors, and a lower-priority queue may dispatch in the meantime.
 
 A HARQ job is held back while another job uses its buffer. A STORE job is in flight from its dispatch until its own completion is reported inside the block, which is no later than the publication of its record. A decode job is not dispatched while its HARQ_SRC (with HARQ_COMBINE) or its HARQ_DST (with HARQ_STORE) equals the HARQ_DST of a STORE job in flight. It waits at the head of its queue until that job has completed, so a combining job always reads a buffer whose write-back has finished or failed. The block tracks at most eight STORE jobs in flight, and a further STORE job waits until one of them completes. Two jobs that only read the same source buffer are not held back.
 

@@ -73,4 +73,4 @@ Weaknesses found
    * - Packer during a HARQ commit
      - The output packer takes no new result from its engine between the output of a storing job and the hand-over of its committing header write, which is one write round trip per storing job.
    * - Encoder intake
-     - ``job_ready`` also needs room in the encoder's eight-entry completion table, so a long run of jobs that fail with ILV_COLLISION behind a block held by coded-stream backpressure can hold intake low while a buffer is free.
+     - ``job_ready`` also needs room in the encoder's eight-entry completion table, because jobs report in intake order. Eight jobs that fail (ILV_COLLISION or an input status) behind a block held by coded-stream backpressure therefore hold intake low while a buffer is free, until that block's last beat is accepted.

@@ -169,7 +169,7 @@ Dispatch takes at most one job every two cycles, so every count and flag it chan
 - an encode job needs ``enc_job_ready`` high and a free ``enc_job`` register;
 - a failed descriptor needs only the report path.
 
-The lowest queue number among the heads that may leave is taken. ``enc_job`` carries an ``alf_job_t`` with ``engine`` 0 and the same fields as a decode job. ``enc_job_ready`` means that the encoder has a free input buffer, so an encode job does not wait in the scheduler's register behind a busy encoder.
+The lowest queue number among the heads that may leave is taken. ``enc_job`` carries an ``alf_job_t`` with ``engine`` 0 and the same fields as a decode job. ``enc_job_ready`` means that the encoder can take a job (see Job intake and ordering under Encoder), so an encode job does not wait in the scheduler's register behind a busy encoder.
 
 The HARQ hazard table has eight entries. Each holds the reorder entry and the HARQ_DST of a STORE job, from its dispatch until its report. The hazard flag of each queue head is registered. It is set when the head has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. A flag is one cycle old when it is used, which is safe because an entry is added only in a dispatch cycle, and the cycle after a dispatch never dispatches. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks.
 
@@ -268,7 +268,14 @@ Pass 1 of one block overlaps pass 2 of the previous one, and the next block load
 Job intake and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``job_ready`` is high when one of the three buffers is free and the eight-entry completion table has room. Every job taken gets the next entry of the completion table, which reports strictly in intake order. A job whose permutation is not contention-free is marked ILV_COLLISION in its entry at once and gets no buffer and no request. Every other job takes the lowest free buffer, and its job fields are kept with the buffer. An input failure marks the entry with its status and frees the buffer. A good job's entry is marked OK when its beat with ``m_tlast`` is accepted. The head entry is reported when it is marked. The encoder is reporter E + 2, and its reports have ``engine_valid`` clear.
+``job_ready`` is high when one of the three buffers is free, the eight-entry completion table has room, and the four-entry request table of ``alf_enc_match`` has room. A job holds its buffer from intake until pass 2 has issued its last chunk or, if its input fails, until the failure and the end of its interleaver setup. It holds its request entry only until its input completes or fails, so the request table is never full while a buffer is free, and an assertion checks this. It holds its completion entry until the scheduler accepts its report. Intake therefore stalls in exactly two cases:
+
+- all three buffers are held by blocks that are loading, waiting for or in pass 1, or in pass 2, which waits for room on the coded stream;
+- eight jobs have been taken and not reported. Since at most three of them hold a buffer, the rest are jobs that failed (ILV_COLLISION or an input status) or good jobs whose beats are still in the output queue, all waiting to report behind an older job that has not sent its last beat.
+
+Intake cannot deadlock with the scheduler's dispatch, because no hold above waits for another job to be dispatched. Every input ends by its last beat, a failure or the timeout, pass 2 moves whenever the coded stream takes beats, and the scheduler's report arbiter grants every waiting reporter in turn, into the reorder-buffer entry reserved at dispatch, whatever the state of dispatch. The scheduler raises ``enc_job_valid`` only after it has seen ``job_ready`` high, and only the encoder's own intake lowers ``job_ready``, so an encode job never waits in the scheduler's register. A queue whose head waits for the encoder holds back only its own later descriptors.
+
+Every job taken gets the next entry of the completion table, which reports strictly in intake order. A job whose permutation is not contention-free is marked ILV_COLLISION in its entry at once and gets no buffer and no request. Every other job takes the lowest free buffer, and its job fields are kept with the buffer. An input failure marks the entry with its status and frees the buffer. A good job's entry is marked OK when its beat with ``m_tlast`` is accepted. The head entry is reported when it is marked. The encoder is reporter E + 2, and its reports have ``engine_valid`` clear.
 
 Bit stream
 ~~~~~~~~~~

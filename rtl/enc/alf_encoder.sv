@@ -487,6 +487,8 @@ module alf_encoder
   a_block_starts_free :
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_tvalid && !block_open |-> !cpl_done[beat.cpl_idx] && cpl_head != cpl_tail);
+  a_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alive && any_free |-> match_ready);
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
   a_k_range :
