@@ -102,7 +102,7 @@ Second review
      - A lost encoder input packet blocks its queue forever.
      - major
      - The bit stream follows the same ID, check word, length and timeout rules.
-     - Encoder unit test, its stall, timeout and protocol-error phases. The top-level test ``encoder_lost_packet`` is planned.
+     - Encoder unit test, its stall, timeout sweep and protocol-error phases, and the top-level test ``enc_stall`` (a request never answered).
    * - SR-5
      - After a reset, packets meant for requests from before it are decoded as new jobs.
      - major

@@ -39,7 +39,7 @@ Checks that fail or have not run
    * - State-metric spread proof (``make lane-formal``)
      - Undecided, so failed. The bounded proof of depth 4 on the add-compare-select unit did not finish in 20 minutes with any solver. The same properties hold as concurrent assertions in every lane test, which is simulation, not proof.
    * - Encoder and HARQ top-level tests (``enc_*`` and ``harq_*`` in ``make tb-test``)
-     - Fail until the encoder, the HARQ combiner and their dispatch are built, because the block still rejects their descriptors with DESC_INVALID. ``desc_checks`` fails for the same reason, since its encode and HARQ descriptors are now valid.
+     - Not run since the encoder and the HARQ combiner were connected at the top level, so neither these tests nor ``desc_checks``, whose encode and HARQ descriptors are now valid, have passed on the design.
    * - Top-level tests in the shipped configuration (``make tb-ship``)
      - Not run, for the build time given above.
    * - Seeded campaign of 2,000 jobs (``make tb-campaign``)

@@ -309,7 +309,7 @@ Encoder unit test
 Planned tests
 -------------
 
-These tests are written once the parts they need are built.
+These tests are not written yet.
 
 .. list-table::
    :header-rows: 1
