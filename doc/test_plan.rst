@@ -287,7 +287,7 @@ Encoder unit test
    * - Full last beat
      - K = 8,192 and K = 1,024 at R = 1/3, 2/3 and 8/9, whose coded lengths are whole numbers of beats, first with ``m_tready`` always high and then with it low in 40% of cycles. Each block must end with exactly one TLAST beat that carries 128 bits (count 0).
    * - Timeout sweep
-     - INPUT_TIMEOUT = 1, 2, 4 and 700. For each, K = 256 jobs whose first beat comes d cycles after the request's handshake, and jobs whose third beat comes d cycles after the second, with d from INPUT_TIMEOUT - 1 (at least 1) to INPUT_TIMEOUT + 2. A job is good for d up to INPUT_TIMEOUT and fails with INPUT_TIMEOUT above it, its late packet drained. ``s_tready`` must stay high while no beat is offered.
+     - INPUT_TIMEOUT = 1, 2, 4 and 700. For each, K = 256 jobs whose first beat comes d cycles after the request's handshake, and jobs whose third beat comes d cycles after the second, with d from INPUT_TIMEOUT - 1 (at least 1) to INPUT_TIMEOUT + 2. At INPUT_TIMEOUT = 2 and 4 the first-beat delay is also filled by a packet of an unknown ID, which must not stop the timer. A job is good for d up to INPUT_TIMEOUT and fails with INPUT_TIMEOUT above it, its late packet drained. ``s_tready`` must stay high while no beat is offered.
    * - Residues
      - K = 128 to 768 (every K mod 7 from 1 to 6) at R = 1/3, 2/3 and 8/9, and K = 8,192, with random contention-free permutations
    * - Reference interleaver

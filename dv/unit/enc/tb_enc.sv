@@ -634,8 +634,9 @@ module tb_enc;
   endtask
 
   // One job whose first beat comes first_delay cycles after its request and whose beat cut
-  // comes stall cycles after the beat before it; a delay above the limit times out
-  task automatic sweep_job(int limit, int first_delay, int stall);
+  // comes stall cycles after the beat before it; a delay above the limit times out.
+  // With junk, a packet of an unknown ID fills the cycles ahead of the first beat.
+  task automatic sweep_job(int limit, int first_delay, int stall, bit junk = 1'b0);
     tb_job t;
     alf_in_req_t r;
     longint handshake;
@@ -643,8 +644,13 @@ module tb_enc;
     bit late;
     string what;
     late = (first_delay > limit) || (stall > limit);
-    what =
-        $sformatf("INPUT_TIMEOUT %0d, first beat after %0d, stall %0d", limit, first_delay, stall);
+    what = $sformatf(
+        "INPUT_TIMEOUT %0d, first beat after %0d%s, stall %0d",
+        limit,
+        first_delay,
+        junk ? " behind a drained packet" : "",
+        stall
+    );
     t = make_job(256, 0, late ? KIND_TIMEOUT : KIND_GOOD);
     t.cut = 2;
     add(t);
@@ -655,6 +661,14 @@ module tb_enc;
     handshake = request_cycles.pop_front();
     user = {r.check, r.id};
 
+    if (junk && first_delay > 1) begin
+      logic [7:0] other;
+      other = r.id + 8'd100;
+      for (int n = 0; n < first_delay - 1; n++) begin
+        send_beat(64'(n), n == first_delay - 2, {tb_check_word(epoch, other), other});
+      end
+      drops_expected++;
+    end
     idle_until(handshake + first_delay, what);
     if (stall == 0) begin
       send_range(t, 0, t.beats, 1'b1, user);
@@ -678,6 +692,7 @@ module tb_enc;
       for (int d = (limits[i] > 1) ? limits[i] - 1 : 1; d <= limits[i] + 2; d++) begin
         sweep_job(limits[i], d, 0);
         sweep_job(limits[i], 1, d);
+        if (limits[i] == 2 || limits[i] == 4) sweep_job(limits[i], d, 0, 1'b1);
       end
     end
     input_timeout = 24'(TIMEOUT_CYCLES);
