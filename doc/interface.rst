@@ -345,16 +345,16 @@ A job whose permutation is not contention-free, that is, (P*l + S(l)) mod 4 is n
 
 A good job sends its coded bits in transmission order: for each position i in turn, s(i) when the data mask keeps phase i mod T, then p1(i) and p2(i) when the parity mask keeps it. The bits are packed 128 per beat, the first bit in bit 0 of the first beat.
 
-================  ==============================================================
-Field             Value
-================  ==============================================================
-m_cod_tdata       coded bits, bits beyond the valid count of a beat are 0
-m_cod_tuser 31:0  TAG of the descriptor
-m_cod_tuser 39:32 valid bits of the beat, 1 to 127, or 0 for 128
-m_cod_tlast       the last beat of the block
-================  ==============================================================
+=================  ==============================================================
+Field              Value
+=================  ==============================================================
+m_cod_tdata        coded bits, bits beyond the valid count of a beat are 0
+m_cod_tuser 31:0   TAG of the descriptor
+m_cod_tuser 39:32  valid bits of the beat, 1 to 127, or 0 for 128
+m_cod_tlast        the last beat of the block, exactly one per block
+=================  ==============================================================
 
-Every beat but the last carries 128 bits. The beats of one block are contiguous, and blocks follow the dispatch order of their jobs. The completion of an encode job is reported only after its last coded beat has been accepted, and encode jobs complete in the order in which they were dispatched. Backpressure on the coded stream stalls the encoder without loss, and, through its full input buffers or its table of unreported jobs, the dispatch of further encode jobs.
+Every beat but the last carries 128 bits. When the block's coded length is a multiple of 128 bits, its last beat is full, with count 0 and TLAST. The beats of one block are contiguous, and blocks follow the dispatch order of their jobs. The completion of an encode job is reported only after its last coded beat has been accepted, and encode jobs complete in the order in which they were dispatched. Backpressure on the coded stream stalls the encoder without loss, and, through its full input buffers or its table of unreported jobs, the dispatch of further encode jobs.
 
 Dispatch
 --------
