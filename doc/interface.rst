@@ -339,7 +339,7 @@ Encode jobs are dispatched in the same priority and ring order as decode jobs, w
 - a beat after beat K/64 of the packet (beat K/64 without TLAST is not yet an error): INPUT_LONG at once, and the rest of the packet is drained;
 - INPUT_TIMEOUT cycles in which ``s_bit_tready`` is high and no beat of the packet is taken: INPUT_TIMEOUT.
 
-The bit-stream timeout counts from the cycle after the request's handshake, and again from the cycle after each beat of the packet. The job fails in the last counted cycle. ``s_bit_tready`` stays high in that cycle, so a beat of the packet offered in it is taken and the count starts again. With INPUT_TIMEOUT = 1, for example, the first beat must be offered in the cycle after the request's handshake, and every later beat in the cycle after the beat before it. A beat of a drained packet does not stop the count, but a beat that ends the packet short or carries a later request's ID decides the job's status in that cycle.
+The bit-stream timeout counts from the cycle after the request's handshake, or after the cycle in which the input of the request before it ends if that is later, and again from the cycle after each beat of the packet. The job fails in the last counted cycle. ``s_bit_tready`` stays high in that cycle, so a beat of the packet offered in it is taken and the count starts again. With INPUT_TIMEOUT = 1, for example, the first beat must be offered in the cycle after the request's handshake, and every later beat in the cycle after the beat before it. A beat of a drained packet does not stop the count, but a beat that ends the packet short or carries a later request's ID decides the job's status in that cycle.
 
 A job whose permutation is not contention-free, that is, (P*l + S(l)) mod 4 is not one to one over l = 0..3, completes with ILV_COLLISION and issues no request. A job that fails sends nothing on the coded stream.
 
