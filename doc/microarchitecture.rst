@@ -54,7 +54,7 @@ Rate recovery to the loader
 
 An ``alf_grp_t`` item is either a data group or an end mark, and ``job`` is valid on both. Data group g of a job holds positions 64g to 64g+63 in natural order. Position i is in ``pos[i mod 64]`` as {p2, p1, s}, with s in bits 5:0, p1 in bits 11:6 and p2 in bits 17:12. Rate recovery sends, for every job it takes, 0 to K/64 data groups and then exactly one end mark, in the order it took the jobs. A good job sends exactly K/64 groups and an end mark with ``fail`` clear, whose ``job`` carries the clip and non-zero counts. A job that fails sends an end mark with ``fail`` set. When the job fails before its packet starts (INPUT_LABEL, or INPUT_TIMEOUT before any beat), that end mark follows no data group. Rate recovery still reports every input failure itself, once per job.
 
-The groups pass through ``alf_harq`` on their way to the loader, with the same format. ``alf_harq`` replaces the values of a combining job by clip6 of the sums, adds its clipped sums to CLIP_COUNT on the good end mark, and may turn a good end mark into a failed one (a bus error). The loader discards what it holds of a failed job. It accepts an end mark with ``fail`` set at any time, also while both staging buffers hold finished blocks, and needs no buffer for it.
+The groups pass through ``alf_harq`` on their way to the loader, with the same format. ``alf_harq`` replaces the values of a combining job by clip6 of the sums, leaves the counts alone, and may turn a good end mark into a failed one (a bus error). The loader discards what it holds of a failed job. It accepts an end mark with ``fail`` set at any time, also while both staging buffers hold finished blocks, and needs no buffer for it.
 
 Loader to engine
 ----------------
@@ -221,7 +221,7 @@ Header reads go first. Source data is read from HARQ_SRC + 64 in requests of 16 
 Combine
 ~~~~~~~
 
-A data group of a combining or storing job takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Clipped sums are counted one cycle later and added on the end mark. Groups and end marks of a job without HARQ flags pass through one register stage at one per cycle.
+A data group of a combining or storing job takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Groups and end marks of a job without HARQ flags pass through one register stage at one per cycle.
 
 Write-back
 ~~~~~~~~~~
@@ -236,7 +236,7 @@ When the end mark of a combining or storing job arrives from rate recovery, ``al
 ============================  ================================  ==============================================  =========
 End mark from rate recovery   Job in ``alf_harq``               End mark to the loader                          Report
 ============================  ================================  ==============================================  =========
-good                          no error                          good, CLIP_COUNT increased by the clipped sums  none
+good                          no error                          good, counts unchanged                          none
 good                          a source read or sum write error  ``fail`` set                                    BUS_ERROR
 failed                        any                               ``fail`` set                                    none
 ============================  ================================  ==============================================  =========

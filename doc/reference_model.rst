@@ -52,7 +52,7 @@ Encoder model
 HARQ model
 ----------
 
-``alf_harq_job`` takes the source buffer image (the 64-byte header, then byte 3i + r holding the sum of value r of position i) and the rate-recovered 6-bit values of a job. A combining job first checks the source header, and a header with VALID clear or a different K or PSET returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), with stored 0 for a store-only job, the engine value becomes clip6(sum) and, for a store job, the destination image gets the sums and the header that the output packer commits (VALID 1, K, PSET and COUNT). A combining job adds to its clip count the number of the 3K values whose sum lies outside -31..31, saturating at 65,535. A store-only job keeps the counts of rate recovery. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination header all zero, which the testbench checks without the model.
+``alf_harq_job`` takes the source buffer image (the 64-byte header, then byte 3i + r holding the sum of value r of position i) and the rate-recovered 6-bit values of a job. A combining job first checks the source header, and a header with VALID clear or a different K or PSET returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), with stored 0 for a store-only job, the engine value becomes clip6(sum) and, for a store job, the destination image gets the sums and the header that the output packer commits (VALID 1, K, PSET and COUNT). The clip and non-zero counts stay those of rate recovery, as neither limit on the sums is counted. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination header all zero, which the testbench checks without the model.
 
 The radix-4 functions ``alf_r4_fwd``, ``alf_r4_bwd`` and ``alf_r4_llr`` take two trellis steps at once (index 0 is the even step). The lane testbench uses them. ``alf_r4_llr`` takes alpha at step 2c and beta at step 2c+2, subtracts the state-0 metric of each vector as the LLR units do, and maximizes over the 32 paths of the two steps.
 

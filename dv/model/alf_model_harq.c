@@ -5,7 +5,6 @@
 
 #define SUM_MAX 127
 #define CHAN_MAX 31
-#define COUNT_MAX 65535
 #define HARQ_COUNT_MAX 255
 
 static int sat(int x, int limit) { return x > limit ? limit : (x < -limit ? -limit : x); }
@@ -60,7 +59,7 @@ int alf_harq_count(int combine, int src_count) {
   return src_count >= HARQ_COUNT_MAX ? HARQ_COUNT_MAX : src_count + 1;
 }
 
-/* Whole job on buffer images, channel values and clip count updated in place */
+/* Whole job on buffer images, channel values updated in place */
 int alf_harq_job(int k, int pset, int combine, int store, const uint8_t *src_image, int8_t *ys,
                  int8_t *yp1, int8_t *yp2, int *clip_count, uint8_t *dst_image) {
   static int8_t sums[3 * ALF_K_MAX];
@@ -77,11 +76,9 @@ int alf_harq_job(int k, int pset, int combine, int store, const uint8_t *src_ima
                                                  : NULL,
                              ys, yp1, yp2, sums, ys, yp1, yp2);
 
-  /* Only a combining job adds its own clip count */
-  if (combine && clip_count != NULL) {
-    int total = *clip_count + outside;
-    *clip_count = total > COUNT_MAX ? COUNT_MAX : total;
-  }
+  /* The clip count stays rate recovery's: sums outside the channel range are not counted */
+  (void)clip_count;
+  (void)outside;
 
   if (store && dst_image != NULL) {
     alf_harq_hdr_t d = {1, k, pset, alf_harq_count(combine, h.count)};

@@ -347,14 +347,14 @@ static void test_harq_saturation(void) {
       for (int j = 0; j < 3 * k; j++) ok &= (int8_t)dst[ALF_HARQ_HDR_BYTES + j] == sign * expect;
       for (int i = 0; i < k; i++) ok &= ys[i] == 31 * sign && yp2[i] == 31 * sign;
       ok &= dst[0] == 1 && dst[8] == t;
-      snprintf(name, sizeof(name), "sign %+d transmission %d: sums %d, count %d, clips %d", sign,
-               t, sign * expect, t, t > 1 ? 3 + 3 * k : 3);
-      check(name, status == ALF_ST_OK && ok && clips == (t > 1 ? 3 + 3 * k : 3));
+      snprintf(name, sizeof(name), "sign %+d transmission %d: sums %d, count %d, clips 3", sign,
+               t, sign * expect, t);
+      check(name, status == ALF_ST_OK && ok && clips == 3);
       memcpy(src, dst, sizeof(src));
     }
   }
 
-  /* Stored -128 is limited like any other sum, and the clip count saturates */
+  /* Stored -128 is limited like any other sum, and the clip count is left alone */
   {
     int clips = 65000, ok = 1;
     make_src(src, 1, k, 2, 1, -128);
@@ -363,7 +363,7 @@ static void test_harq_saturation(void) {
     memset(yp2, 0, sizeof(yp2));
     alf_harq_job(k, 2, 1, 1, src, ys, yp1, yp2, &clips, dst);
     for (int j = 0; j < 3 * k; j++) ok &= (int8_t)dst[ALF_HARQ_HDR_BYTES + j] == -127;
-    check("stored -128 plus 0 gives -127, clip count saturates", ok && clips == 65535 &&
+    check("stored -128 plus 0 gives -127, clip count unchanged", ok && clips == 65000 &&
                                                                       ys[5] == -31);
   }
 }
@@ -408,7 +408,7 @@ static void test_harq_combining(void) {
     for (int t = 0; t < 3; t++) {
       int m = mode == 0 ? 0 : t;
       alf_code_t c = make_code(k, ir[m].data_mask, ir[m].parity_mask, ir[m].period);
-      int rr_clips = 0, clips, status, ok = 1, errors = 0, outside = 0;
+      int rr_clips = 0, clips, status, ok = 1, errors = 0;
 
       c.llr_scale = ir[m].llr_scale;
       alf_crc_attach(u, k, c.crc_poly, c.crc_len);
@@ -429,12 +429,11 @@ static void test_harq_combining(void) {
           acc[3 * i + r] = (int8_t)sum;
           ok &= (int8_t)dst[ALF_HARQ_HDR_BYTES + 3 * i + r] == sum;
           ok &= engine[r] == (sum > 31 ? 31 : (sum < -31 ? -31 : sum));
-          outside += sum > 31 || sum < -31;
         }
       }
       ok &= dst[0] == 1 && dst[4] == (k & 0xFF) && dst[5] == (k >> 8) && dst[6] == 5 &&
             dst[8] == t + 1;
-      ok &= clips == (t > 0 ? rr_clips + outside : rr_clips);
+      ok &= clips == rr_clips;
       snprintf(name, sizeof(name), "%s transmission %d: sums, engine values, clips, header",
                mode == 0 ? "chase" : "IR", t + 1);
       check(name, status == ALF_ST_OK && ok);

@@ -37,7 +37,6 @@ module alf_harq_comb
 
   localparam int VALUES = AXI_DATA_W / 8;
   localparam int BEATS = 3;
-  localparam int FLAG_CNT_W = $clog2(VALUES + 1);
   localparam int SUM_MAX = HARQ_MAX;
   localparam int CLIP_MAX = (1 << (CH_W - 1)) - 1;
 
@@ -56,13 +55,9 @@ module alf_harq_comb
   logic   [        SRC_BEATS_W-1:0] src_total;
   logic                             bad;
   logic                             bad_now;
-  logic   [             VALUES-1:0] flags;
-  logic                             flags_valid;
-  logic   [            COUNT_W-1:0] clip_acc;
   part_t                            part0;
   part_t                            part1;
   part_t                            part_now;
-  logic   [             VALUES-1:0] flags_now;
   logic   [VALUES-1:0][HARQ_W-1:0] sums_now;
   logic   [VALUES-1:0][  CH_W-1:0] new_values;
   part_t  [     BEATS-1:0]           beat_values;
@@ -81,8 +76,6 @@ module alf_harq_comb
   logic                             end_done;
   logic                             src_take;
   grp_t                             group_out;
-  logic   [            COUNT_W-1:0] clip_total;
-  logic   [            COUNT_W-1:0] clip_sum;
 
   // Hold every ready low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,7 +105,7 @@ module alf_harq_comb
     endcase
   end
 
-  // Add, saturate and clip
+  // Add, saturate and clip. Neither limit is counted, as CLIP_COUNT counts input clips only.
   always_comb begin
     for (int j = 0; j < VALUES; j++) begin
       logic signed [HARQ_W:0] stored;
@@ -122,7 +115,6 @@ module alf_harq_comb
       if (total > (HARQ_W + 1)'(SUM_MAX)) total = (HARQ_W + 1)'(SUM_MAX);
       if (total < -(HARQ_W + 1)'(SUM_MAX)) total = -(HARQ_W + 1)'(SUM_MAX);
       sums_now[j] = HARQ_W'(total);
-      flags_now[j] = (total > (HARQ_W + 1)'(CLIP_MAX)) || (total < -(HARQ_W + 1)'(CLIP_MAX));
       if (total > (HARQ_W + 1)'(CLIP_MAX)) part_now[j] = CH_W'(CLIP_MAX);
       else if (total < -(HARQ_W + 1)'(CLIP_MAX)) part_now[j] = CH_W'(-CLIP_MAX);
       else part_now[j] = CH_W'(total);
@@ -156,7 +148,7 @@ module alf_harq_comb
   assign end_fail = in_grp.fail || bad_now;
   assign end_report = !in_grp.fail && bad_now;
   assign end_done = (state == S_END) && (!combine || src_used == src_total) &&
-      (!store || (sum_uncommitted == '0 && !sum_pending)) && !flags_valid && out_free &&
+      (!store || (sum_uncommitted == '0 && !sum_pending)) && out_free &&
       (!end_report || !rep_valid);
 
   assign src_take = (step && combine) || (drain && src_valid);
@@ -171,33 +163,16 @@ module alf_harq_comb
       (sum_uncommitted != '0);
   assign sum_clear = end_done;
 
-  // Add the clipped sums of the last beat
-  always_comb begin
-    logic [FLAG_CNT_W-1:0] ones;
-    logic [COUNT_W:0] wide;
-    ones = '0;
-    for (int j = 0; j < VALUES; j++) ones = ones + FLAG_CNT_W'(flags[j] && flags_valid);
-    wide = (COUNT_W + 1)'(clip_acc) + (COUNT_W + 1)'(ones);
-    clip_total = wide[COUNT_W] ? '1 : wide[COUNT_W-1:0];
-    wide = (COUNT_W + 1)'(in_grp.job.clip_count) + (COUNT_W + 1)'(clip_total);
-    clip_sum = wide[COUNT_W] ? '1 : wide[COUNT_W-1:0];
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= S_RUN;
       beat <= '0;
       src_used <= '0;
       bad <= 1'b0;
-      flags_valid <= 1'b0;
-      clip_acc <= '0;
       out_valid <= 1'b0;
       rep_valid <= 1'b0;
       sum_addr <= '0;
     end else begin
-      flags_valid <= step_ok && combine;
-      if (flags_valid) clip_acc <= clip_total;
-
       if (src_take) src_used <= src_used + SRC_BEATS_W'(1);
       if (step && combine && src_err) bad <= 1'b1;
 
@@ -211,7 +186,6 @@ module alf_harq_comb
         state <= S_RUN;
         src_used <= '0;
         bad <= 1'b0;
-        clip_acc <= '0;
       end
 
       if (pass || (step_ok && beat == 2'd2) || end_done) out_valid <= 1'b1;
@@ -222,10 +196,9 @@ module alf_harq_comb
     end
   end
 
-  // Output group, the clipped flags and the first two beats
+  // Output group and the first two beats
   always_ff @(posedge clk) begin
     if (step_ok) begin
-      flags <= flags_now;
       if (beat == 2'd0) part0 <= part_now;
       if (beat == 2'd1) part1 <= part_now;
     end
@@ -234,7 +207,6 @@ module alf_harq_comb
     else if (end_done) begin
       out_grp <= in_grp;
       out_grp.fail <= end_fail;
-      if (!end_fail && combine) out_grp.job.clip_count <= clip_sum;
     end
     if (end_done && end_report) begin
       rep <= '0;

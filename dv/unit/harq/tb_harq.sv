@@ -325,6 +325,7 @@ module tb_harq;
   longint good_end_cycles[$];
   longint src_beats_used;
   bit owned[longint unsigned];
+  bit saturate_next;
 
   function automatic logic chance(int unsigned pct);
     return ($urandom % 100) < pct;
@@ -422,6 +423,11 @@ module tb_harq;
     t.rd_err = rd_err && combine;
     t.wr_err = wr_err && store;
     for (int v = 0; v < 3 * k; v++) begin
+      if (saturate_next) begin
+        t.stored[v] = byte'(((v % 2) == 0) ? 127 : -127);
+        t.fresh[v] = byte'(((v % 2) == 0) ? 31 : -31);
+        continue;
+      end
       case ($urandom % 4)
         0: t.stored[v] = byte'($urandom_range(96, 127));
         1: t.stored[v] = byte'(-$urandom_range(96, 127));
@@ -639,7 +645,6 @@ module tb_harq;
         end else begin
           int clip_want;
           clip_want = int'(t.job.clip_count);
-          if (t.job.harq_combine) clip_want = sat(clip_want + t.model_outside, 65535);
           if (t.good_end) begin
             check(!out_grp.fail && t.groups_out == int'(t.job.k) / 64 &&
                   int'(out_grp.job.clip_count) == clip_want &&
@@ -791,6 +796,18 @@ module tb_harq;
     queue_job(make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b1));
     queue_job(make_job(128, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
     queue_job(make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+
+    // Saturate every sum, and expect CLIP_COUNT to stay rate recovery's
+    begin
+      tb_job t;
+      saturate_next = 1'b1;
+      t = make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      saturate_next = 1'b0;
+      t.job.clip_count = 16'd5;
+      t.passed_job.clip_count = 16'd5;
+      check(outside_count(t) == 3 * 1024, "saturating job has a sum inside -31..31");
+      queue_job(t);
+    end
     run_phase("directed");
 
     // Random jobs with backpressure everywhere
