@@ -301,7 +301,9 @@ Writing and commit
 
 A storing job first writes the destination header as one all-zero beat (VALID = 0), right after dispatch and also when its header check fails, and the response to that write has returned before its input request is issued. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it.
 
-A job that fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or a reset, leaves the destination header invalid, and its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input stops writing its sums. A read error on the source data or a write error on the destination data completes the job with BUS_ERROR, unless its input has failed first, in which case the input status is reported. A write error on the committing header write gives BUS_ERROR.
+After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input stops writing its sums.
+
+An input failure decides the status of a HARQ job: its completion carries the input status even when a source read or a destination write of the same job also returned an error. Without an input failure, a read error on the source data or a write error on the destination data completes the job with BUS_ERROR. A write error on the committing header write gives BUS_ERROR. Every read and write of a job's HARQ buffers has been answered before the job's completion record is written, also when the job fails.
 
 Buffer hazards
 ~~~~~~~~~~~~~~
@@ -390,7 +392,7 @@ Where requests meet
 - A descriptor slot rewritten by software after DQ_CONS passed it: the block uses the contents it read.
 - A parameter set written while a descriptor that names it is checked: the job uses the snapshot taken when its check started.
 - Completions of different queues: their order relative to each other is free, their order within a queue is ring order.
-- Reads and writes of the block to different buffers: the order is free. The block never reads or writes a job's buffers after that job's completion, with one exception. When a job fails in its input, the block may still read the rest of that job's HARQ source buffer, and finish the destination writes it had already requested, after the job's completion. The source data read then is discarded, and those destination writes are issued on ID 9 ahead of any write of a later job.
+- Reads and writes of the block to different buffers: the order is free. No read or write of a job's buffers is issued or outstanding when that job's completion record is written.
 - A register read and write in the same cycle: the read returns the old value.
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.
 - A statistics update and a clear of the same counter in the same cycle: the update is applied to the cleared value.

@@ -32,7 +32,7 @@ Job flow
 
 1. ``alf_sched`` fetches descriptors, checks them against a one-cycle snapshot of the named parameter set, and builds an ``alf_job_t`` for each good descriptor. It fills every field except the clip and non-zero counts and the HARQ count, including ``pset`` and, for a decode job, the target engine. Decode jobs leave on ``job``, encode jobs on ``enc_job``.
 2. ``alf_harq`` checks the source header of a combining job and writes the invalid destination header of a storing job, and passes the job on in dispatch order.
-3. ``alf_rate_rec`` takes the job, issues the LLR request, matches packets, and sends position groups back through ``alf_harq``, which combines them with the source data and writes the sums, to the loader. On an input failure rate recovery sends a report to the scheduler.
+3. ``alf_rate_rec`` takes the job, issues the LLR request, matches packets, and sends position groups back through ``alf_harq``, which combines them with the source data and writes the sums, to the loader. Input failures are reported as described under Rate recovery to the loader.
 4. ``alf_chan_loader`` builds the block in a staging buffer and copies it row by row into the target engine.
 5. ``alf_engine`` decodes and hands the result and hard decisions to its ``alf_out_packer``.
 6. The packer writes the output buffer, commits the HARQ destination header of a storing job, and sends the final report to the scheduler.
@@ -48,11 +48,21 @@ Reports
 
 A report (``alf_report_t``) names the job by queue and reorder index and gives its final status. The scheduler has NUM_REP = E + 3 report ports:
 
-=============  ===================  ============================================================  =========
+=============  ===================  ============================================================  ================
+Port           Reporter             Statuses                                                      ``engine_valid``
+=============  ===================  ============================================================  ================
+``rep[0]``     rate recovery        input failures of jobs without HARQ flags                     set
+``rep[1+e]``   packer of engine e   every job that reached the engine                             clear
+``rep[E+1]``   ``alf_harq``         HARQ_MISMATCH, BUS_ERROR, input failures of HARQ jobs         set
+``rep[E+2]``   encoder              every encode job (OK, an INPUT status or ILV_COLLISION)       clear
+=============  ===================  ============================================================  ================
+
+A report with ``engine_valid`` set releases the named job's engine assignment. Iterations and counts are meaningful only with status OK, CRC_FAIL or NO_CRC, and the scheduler writes them as 0 for an encode job whatever the report carries. Every dispatched job gets exactly one report. The reports are taken round robin, one per cycle, together with the scheduler's own check failures.
+
 Rate recovery to the loader
 ---------------------------
 
-An ``alf_grp_t`` item is either a data group or an end mark, and ``job`` is valid on both. Data group g of a job holds positions 64g to 64g+63 in natural order. Position i is in ``pos[i mod 64]`` as {p2, p1, s}, with s in bits 5:0, p1 in bits 11:6 and p2 in bits 17:12. Rate recovery sends, for every job it takes, 0 to K/64 data groups and then exactly one end mark, in the order it took the jobs. A good job sends exactly K/64 groups and an end mark with ``fail`` clear, whose ``job`` carries the clip and non-zero counts. A job that fails sends an end mark with ``fail`` set. When the job fails before its packet starts (INPUT_LABEL, or INPUT_TIMEOUT before any beat), that end mark follows no data group. Rate recovery still reports every input failure itself, once per job.
+An ``alf_grp_t`` item is either a data group or an end mark, and ``job`` is valid on both. Data group g of a job holds positions 64g to 64g+63 in natural order. Position i is in ``pos[i mod 64]`` as {p2, p1, s}, with s in bits 5:0, p1 in bits 11:6 and p2 in bits 17:12. Rate recovery sends, for every job it takes, 0 to K/64 data groups and then exactly one end mark, in the order it took the jobs. A good job sends exactly K/64 groups and an end mark with ``fail`` clear, whose ``job`` carries the clip and non-zero counts. A job that fails sends an end mark with ``fail`` set and its input status in ``status``. When the job fails before its packet starts (INPUT_LABEL, or INPUT_TIMEOUT before any beat), that end mark follows no data group. Rate recovery reports the input failure of a job without HARQ flags itself, at once. For a job with HARQ_COMBINE or HARQ_STORE it sends no report, and ``alf_harq`` reports the status of the failed end mark once the job's buffer traffic has finished (see End marks and reports).
 
 The groups pass through ``alf_harq`` on their way to the loader, with the same format. ``alf_harq`` replaces the values of a combining job by clip6 of the sums, leaves the counts alone, and may turn a good end mark into a failed one (a bus error). The loader discards what it holds of a failed job. It accepts an end mark with ``fail`` set at any time, also while both staging buffers hold finished blocks, and needs no buffer for it.
 
@@ -233,15 +243,15 @@ End marks and reports
 
 When the end mark of a combining or storing job arrives from rate recovery, ``alf_harq`` first reads and drops the source beats that the job has not consumed, flushes the write buffer (good end mark) or drops its beats not yet requested (failed end mark or error), and waits until every sum request of the job has its response. Only then does the end mark leave, so the packer can commit the destination header.
 
-============================  ================================  ==============================================  =========
-End mark from rate recovery   Job in ``alf_harq``               End mark to the loader                          Report
-============================  ================================  ==============================================  =========
-good                          no error                          good, counts unchanged                          none
-good                          a source read or sum write error  ``fail`` set                                    BUS_ERROR
-failed                        any                               ``fail`` set                                    none
-============================  ================================  ==============================================  =========
+============================  ================================  ======================  ===================================
+End mark from rate recovery   Job in ``alf_harq``               End mark to the loader  Report
+============================  ================================  ======================  ===================================
+good                          no error                          good, counts unchanged  none
+good                          a source read or sum write error  ``fail`` set            BUS_ERROR
+failed                        any                               ``fail`` set            the input status of the end mark
+============================  ================================  ======================  ===================================
 
-After a source read error or a sum write error, the job's remaining groups are dropped, and no further sums are written. The end mark then decides the report as in the table, because rate recovery reports the job itself when its input fails.
+After a source read error or a sum write error, the job's remaining groups are dropped, and no further sums are written. The report leaves with the end mark, so every source read of the job has returned and every sum write has its response before the job is reported. An input failure decides the status over a bus error of the same job.
 
 Output packer
 -------------

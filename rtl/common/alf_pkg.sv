@@ -221,6 +221,7 @@ package alf_pkg;
   typedef struct packed {
     logic                              end_mark;
     logic                              fail;
+    logic [7:0]                        status;  // input status of a failed end mark, else 0
     logic [POS_PER_GROUP-1:0][POS_W-1:0] pos;
     alf_job_t                          job;
   } alf_grp_t;

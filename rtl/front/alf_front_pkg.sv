@@ -12,6 +12,25 @@ package alf_front_pkg;
   localparam int POS_IDX_W = K_W + 1;
   localparam int NLLR_W = $clog2(LLR_PER_BEAT + 1);
 
+  // Table status of a retired request
+  typedef enum logic [2:0] {
+    RET_GOOD    = 3'd0,
+    RET_LABEL   = 3'd1,
+    RET_SHORT   = 3'd2,
+    RET_LONG    = 3'd3,
+    RET_TIMEOUT = 3'd4
+  } alf_rr_retire_e;
+
+  // Completion status of a failed request
+  function automatic logic [7:0] retire_status(alf_rr_retire_e code);
+    case (code)
+      RET_LABEL: return ST_INPUT_LABEL;
+      RET_SHORT: return ST_INPUT_SHORT;
+      RET_LONG:  return ST_INPUT_LONG;
+      default:   return ST_INPUT_TIMEOUT;
+    endcase
+  endfunction
+
   // Depuncturing plan of one job, derived from K and its rate entry
   typedef struct packed {
     logic [7:0]                        llr_scale;
@@ -32,6 +51,7 @@ package alf_front_pkg;
     logic                                  data;
     logic                                  last_good;
     logic                                  end_fail;
+    alf_rr_retire_e                        code;
     alf_rr_plan_t                          plan;
   } alf_rr_item_t;
 
@@ -41,17 +61,8 @@ package alf_front_pkg;
     logic                                has_group;
     logic                                end_after;
     logic                                fail;
+    alf_rr_retire_e                      code;
     logic [COUNT_W-1:0]                  clip_count;
     logic [COUNT_W-1:0]                  nonzero_count;
   } alf_rr_out_t;
-
-  // Table status of a retired request
-  typedef enum logic [2:0] {
-    RET_GOOD    = 3'd0,
-    RET_LABEL   = 3'd1,
-    RET_SHORT   = 3'd2,
-    RET_LONG    = 3'd3,
-    RET_TIMEOUT = 3'd4
-  } alf_rr_retire_e;
-
 endpackage

@@ -147,6 +147,7 @@ module alf_rate_rec
   always_comb begin
     grp.end_mark = show_end;
     grp.fail = show_end && out_entry.fail;
+    grp.status = (show_end && out_entry.fail) ? retire_status(out_entry.code) : '0;
     grp.pos = show_end ? '0 : out_entry.pos;
     grp.job = job_head;
     if (show_end && !out_entry.fail) begin

@@ -26,6 +26,7 @@ module alf_rr_depunct
     logic data;
     logic last_good;
     logic end_fail;
+    alf_rr_retire_e code;
   } flags_t;
 
   // Index of the phase holding LLR rank n of a period
@@ -245,6 +246,7 @@ module alf_rr_depunct
     out_entry.has_group = f7.data;
     out_entry.end_after = f7.end_fail || f7.last_good;
     out_entry.fail = f7.end_fail;
+    out_entry.code = f7.code;
     out_entry.clip_count = clip7;
     out_entry.nonzero_count = nonzero7;
   end
@@ -297,7 +299,8 @@ module alf_rr_depunct
           first: it1.first,
           data: it1.data,
           last_good: it1.last_good,
-          end_fail: it1.end_fail
+          end_fail: it1.end_fail,
+          code: it1.code
       };
       phase2 <= phase_cur;
       offset2 <= offset_cur;

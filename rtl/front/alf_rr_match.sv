@@ -62,6 +62,7 @@ module alf_rr_match
   logic           [                ROB_W-1:0] entry_rob      [RR_ENTRIES];
   logic           [                      1:0] entry_engine   [RR_ENTRIES];
   logic           [                TAG_W-1:0] entry_tag      [RR_ENTRIES];
+  logic                                       entry_harq     [RR_ENTRIES];
   alf_rr_plan_t                               entry_plan     [RR_ENTRIES];
   alf_rr_retire_e                             entry_status   [RR_ENTRIES];
 
@@ -170,9 +171,11 @@ module alf_rr_match
     req.tag = entry_tag[issue_ptr[RR_SLOT_W-1:0]];
   end
 
-  // Report walker over retired entries
+  // Report walker over retired entries. A HARQ job's input failure travels in its end mark
+  // instead, and alf_harq reports it once the job's buffer traffic has finished.
   assign retired_avail = (free_ptr != head_ptr);
-  assign rep_valid = retired_avail && (entry_status[free_ptr[RR_SLOT_W-1:0]] != RET_GOOD);
+  assign rep_valid = retired_avail && (entry_status[free_ptr[RR_SLOT_W-1:0]] != RET_GOOD) &&
+      !entry_harq[free_ptr[RR_SLOT_W-1:0]];
   assign free_advance = retired_avail && (!rep_valid || rep_ready);
 
   always_comb begin
@@ -181,12 +184,7 @@ module alf_rr_match
     rep.rob_idx = entry_rob[free_ptr[RR_SLOT_W-1:0]];
     rep.engine = entry_engine[free_ptr[RR_SLOT_W-1:0]];
     rep.engine_valid = 1'b1;
-    case (entry_status[free_ptr[RR_SLOT_W-1:0]])
-      RET_LABEL: rep.status = ST_INPUT_LABEL;
-      RET_SHORT: rep.status = ST_INPUT_SHORT;
-      RET_LONG:  rep.status = ST_INPUT_LONG;
-      default:   rep.status = ST_INPUT_TIMEOUT;
-    endcase
+    rep.status = retire_status(entry_status[free_ptr[RR_SLOT_W-1:0]]);
   end
 
   // Select the beat: a held beat first, then the port
@@ -308,6 +306,7 @@ module alf_rr_match
     item.data = item_data;
     item.last_good = item_last_good;
     item.end_fail = item_end_fail;
+    item.code = retire_code;
     item.plan = head_plan;
   end
 
@@ -384,6 +383,7 @@ module alf_rr_match
       entry_rob[alloc_ptr[RR_SLOT_W-1:0]] <= job.rob_idx;
       entry_engine[alloc_ptr[RR_SLOT_W-1:0]] <= job.engine;
       entry_tag[alloc_ptr[RR_SLOT_W-1:0]] <= job.tag;
+      entry_harq[alloc_ptr[RR_SLOT_W-1:0]] <= job.harq_combine || job.harq_store;
     end
     if (plan_valid) entry_plan[tail_ptr[RR_SLOT_W-1:0]] <= plan_out;
     if (held_load) begin
@@ -418,6 +418,9 @@ module alf_rr_match
   assert property (@(posedge clk) disable iff (!rst_n) item_valid |-> run);
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) item_valid |-> (item_data != item_end_fail));
+  a_fail_coded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   item_valid && item_end_fail |-> retire_code != RET_GOOD);
   a_own_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_state == PKT_OWN |-> has_head);
 `endif

@@ -240,9 +240,41 @@ module alf_harq
   assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> rep.engine_valid);
   a_rep_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rep_valid |-> rep.status == ST_HARQ_MISMATCH || rep.status == ST_BUS_ERROR);
+                   rep_valid |-> rep.status inside {ST_HARQ_MISMATCH, ST_BUS_ERROR, ST_INPUT_LABEL,
+                                                    ST_INPUT_SHORT, ST_INPUT_LONG, ST_INPUT_TIMEOUT});
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !rep_valid);
+
+  // Track the jobs handed to rate recovery that are still owed their end mark
+  job_t owed[$];
+  logic owed_match;
+
+  function automatic job_t without_counts(job_t job);
+    job_t named;
+    named = job;
+    named.clip_count = '0;
+    named.nonzero_count = '0;
+    return named;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed.delete();
+    end else begin
+      if (in_grp_valid && in_grp_ready && in_grp.end_mark && owed.size() > 0) begin
+        void'(owed.pop_front());
+      end
+      if (out_job_valid && out_job_ready) owed.push_back(out_job);
+    end
+  end
+
+  always_comb begin
+    owed_match = 1'b0;
+    if (owed.size() > 0) owed_match = without_counts(owed[0]) == without_counts(in_grp.job);
+  end
+
+  a_grp_job_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) in_grp_valid |-> owed_match);
 `endif
 
 endmodule

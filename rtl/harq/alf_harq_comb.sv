@@ -72,7 +72,7 @@ module alf_harq_comb
   logic                             to_end;
   logic                             drain;
   logic                             end_fail;
-  logic                             end_report;
+  logic   [                    7:0] end_status;
   logic                             end_done;
   logic                             src_take;
   grp_t                             group_out;
@@ -143,13 +143,14 @@ module alf_harq_comb
   assign drop_group = (state == S_RUN) && item_valid && active && !in_grp.end_mark && bad_now;
   assign to_end = (state == S_RUN) && item_valid && active && in_grp.end_mark;
 
-  // Finish the job: drain its source, settle its writes, then send the end mark
+  // Finish the job: drain its source, settle its writes, then send the end mark and report a
+  // failure. An input failure decides the status over a bus error of the same job.
   assign drain = (state == S_END) && combine && (src_used != src_total);
   assign end_fail = in_grp.fail || bad_now;
-  assign end_report = !in_grp.fail && bad_now;
+  assign end_status = in_grp.fail ? in_grp.status : 8'(ST_BUS_ERROR);
   assign end_done = (state == S_END) && (!combine || src_used == src_total) &&
       (!store || (sum_uncommitted == '0 && !sum_pending)) && out_free &&
-      (!end_report || !rep_valid);
+      (!end_fail || !rep_valid);
 
   assign src_take = (step && combine) || (drain && src_valid);
   assign src_ready = src_take;
@@ -191,7 +192,7 @@ module alf_harq_comb
       if (pass || (step_ok && beat == 2'd2) || end_done) out_valid <= 1'b1;
       else if (out_ready) out_valid <= 1'b0;
 
-      if (end_done && end_report) rep_valid <= 1'b1;
+      if (end_done && end_fail) rep_valid <= 1'b1;
       else if (rep_ready) rep_valid <= 1'b0;
     end
   end
@@ -207,14 +208,15 @@ module alf_harq_comb
     else if (end_done) begin
       out_grp <= in_grp;
       out_grp.fail <= end_fail;
+      out_grp.status <= end_fail ? end_status : '0;
     end
-    if (end_done && end_report) begin
+    if (end_done && end_fail) begin
       rep <= '0;
       rep.qid <= in_grp.job.qid;
       rep.rob_idx <= in_grp.job.rob_idx;
       rep.engine <= in_grp.job.engine;
       rep.engine_valid <= 1'b1;
-      rep.status <= ST_BUS_ERROR;
+      rep.status <= end_status;
     end
   end
 
@@ -235,6 +237,14 @@ module alf_harq_comb
   assert property (@(posedge clk) disable iff (!rst_n) src_take |-> src_used < src_total);
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) beat <= 2'd2);
+  a_fail_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   to_end && in_grp.fail |-> in_grp.status inside {ST_INPUT_LABEL, ST_INPUT_SHORT,
+                                                                  ST_INPUT_LONG, ST_INPUT_TIMEOUT});
+  a_fail_traffic_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   end_done && in_grp.fail |-> (!combine || src_used == src_total) &&
+                       (!store || (sum_uncommitted == '0 && !sum_pending && !sum_push)));
   a_good_end_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
                    to_end && !in_grp.fail && !bad_now |-> beat == '0);

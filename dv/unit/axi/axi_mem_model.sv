@@ -109,6 +109,7 @@ module axi_mem_model
   // Error map: every line whose hash hits poison_rate, and the lines a test names
   int unsigned poison_rate = 71;
   int unsigned latency_min = 0;
+  int unsigned b_latency_min = 0;
   bit poison_lines[longint unsigned];
 
   function automatic logic poisoned(logic [AXI_ADDR_W-1:0] addr);
@@ -181,7 +182,7 @@ module axi_mem_model
                      ));
     if (aw_list[idx].beat == aw_list[idx].len) begin
       burst_t done = aw_list[idx];
-      done.due = now + 1 + longint'($urandom % (latency_max + 1));
+      done.due = now + 1 + longint'(b_latency_min) + longint'($urandom % (latency_max + 1));
       b_list.push_back(done);
       aw_list.delete(idx);
     end else begin

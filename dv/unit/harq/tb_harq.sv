@@ -67,6 +67,10 @@ module tb_harq;
     logic [7:0] hdr_status;
     bit       good_end;
     bit       report_bus;
+    bit       report_input;
+    logic [7:0] rr_status;
+    bit       reported;
+    int       sum_bursts;
   endclass
 
   logic clk;
@@ -326,6 +330,17 @@ module tb_harq;
   longint src_beats_used;
   bit owned[longint unsigned];
   bit saturate_next;
+  tb_job regions[int];
+  int rd_open_of[int];
+  int wr_open_of[int];
+  typedef struct {
+    int index;
+    logic [AXI_ADDR_W-1:0] addr;
+    int beats;
+  } burst_t;
+  burst_t rd_bursts[$];
+  int wr_burst_job[$];
+  localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 64'h0000_0020_0000_0000;
 
   function automatic logic chance(int unsigned pct);
     return ($urandom % 100) < pct;
@@ -485,6 +500,19 @@ module tb_harq;
         8'(ST_BUS_ERROR) : 8'(ST_HARQ_MISMATCH);
     t.good_end = (rr == RR_GOOD) && !t.rd_err && !t.wr_err;
     t.report_bus = (rr == RR_GOOD) && (t.rd_err || t.wr_err);
+    t.report_input = (rr != RR_GOOD) && (combine || store);
+    case (rr)
+      RR_GOOD: t.rr_status = 8'(ST_OK);
+      RR_FAIL_BEFORE: t.rr_status = chance(50) ? 8'(ST_INPUT_LABEL) : 8'(ST_INPUT_TIMEOUT);
+      default: begin
+        case ($urandom % 3)
+          0: t.rr_status = 8'(ST_INPUT_SHORT);
+          1: t.rr_status = 8'(ST_INPUT_LONG);
+          default: t.rr_status = 8'(ST_INPUT_TIMEOUT);
+        endcase
+      end
+    endcase
+    regions[int'((t.job.harq_src_addr - REGION_BASE) >> 16)] = t;
     t.passed_job = t.job;
     if (combine || store) t.passed_job.harq_count = 8'(tb_harq_model_count(combine, t.src_count));
     return t;
@@ -495,7 +523,7 @@ module tb_harq;
     to_send.push_back(t);
     if (t.hdr_fail) reports_due[report_key(t.job)] = t;
     else expect_pass.push_back(t);
-    if (!t.hdr_fail && t.report_bus) reports_due[report_key(t.job)] = t;
+    if (!t.hdr_fail && (t.report_bus || t.report_input)) reports_due[report_key(t.job)] = t;
   endfunction
 
   function automatic void add_random_job();
@@ -580,6 +608,7 @@ module tb_harq;
           end else begin
             g.end_mark = 1'b1;
             g.fail = (rr_cur.rr != RR_GOOD);
+            g.status = g.fail ? rr_cur.rr_status : 8'(ST_OK);
             if (!g.fail) begin
               g.job.clip_count = rr_cur.job.clip_count;
               g.job.nonzero_count = rr_cur.job.nonzero_count;
@@ -677,11 +706,18 @@ module tb_harq;
         tb_job t;
         logic [7:0] want;
         t = reports_due[key];
-        want = t.hdr_fail ? t.hdr_status : 8'(ST_BUS_ERROR);
+        // An input failure decides the status over a bus error of the same job
+        if (t.hdr_fail) want = t.hdr_status;
+        else if (t.report_input) want = t.rr_status;
+        else want = 8'(ST_BUS_ERROR);
         check(rep.status == want && rep.engine_valid && rep.iterations == '0 &&
               rep.clip_count == '0 && rep.nonzero_count == '0,
               $sformatf("job %0d report status %0d, expected %0d", t.index, rep.status, want));
         if (t.hdr_fail) check_destination(t);
+        check(open_of(rd_open_of, t.index) == 0 && open_of(wr_open_of, t.index) == 0, $sformatf(
+              "job %0d reported with %0d source reads and %0d destination writes open", t.index,
+              open_of(rd_open_of, t.index), open_of(wr_open_of, t.index)));
+        t.reported = 1'b1;
         reports_due.delete(key);
       end
     end
@@ -697,6 +733,57 @@ module tb_harq;
   end
 
   always @(posedge clk) cycles++;
+
+  // Attribute every HARQ burst to its job, and count the bursts still open
+  function automatic int open_of(int table_of[int], int index);
+    return table_of.exists(index) ? table_of[index] : 0;
+  endfunction
+
+  function automatic tb_job job_at(logic [AXI_ADDR_W-1:0] addr);
+    int region;
+    region = int'((addr - REGION_BASE) >> 16);
+    if (!regions.exists(region)) return null;
+    return regions[region];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_bursts.delete();
+      wr_burst_job.delete();
+      rd_open_of.delete();
+      wr_open_of.delete();
+    end else begin
+      if (arvalid && arready) begin
+        tb_job t;
+        t = job_at(araddr);
+        if (t == null) fail($sformatf("read at %h outside every job", araddr));
+        else begin
+          if (t.reported) fail($sformatf("job %0d source read at %h after its report", t.index, araddr));
+          rd_bursts.push_back('{index: t.index, addr: araddr, beats: int'(arlen) + 1});
+          rd_open_of[t.index] = open_of(rd_open_of, t.index) + 1;
+        end
+      end
+      if (rvalid && rready && rlast && rd_bursts.size() > 0) begin
+        rd_open_of[rd_bursts[0].index]--;
+        void'(rd_bursts.pop_front());
+      end
+      if (awvalid && awready) begin
+        tb_job t;
+        t = job_at(awaddr);
+        if (t == null) fail($sformatf("write at %h outside every job", awaddr));
+        else begin
+          if (t.reported) fail($sformatf("job %0d destination write at %h after its report", t.index, awaddr));
+          if (awaddr != t.job.harq_dst_addr) t.sum_bursts++;
+          wr_burst_job.push_back(t.index);
+          wr_open_of[t.index] = open_of(wr_open_of, t.index) + 1;
+        end
+      end
+      if (bvalid && bready && wr_burst_job.size() > 0) begin
+        wr_open_of[wr_burst_job[0]]--;
+        void'(wr_burst_job.pop_front());
+      end
+    end
+  end
 
   // Source buffers are never written, and nothing is written outside the buffers
   function automatic void check_memory();
@@ -768,7 +855,7 @@ module tb_harq;
     cycles = 0;
     end_marks = 0;
     src_beats_used = 0;
-    next_region = 64'h0000_0020_0000_0000;
+    next_region = REGION_BASE;
     u_mem.poison_rate = 0;
     u_mem.latency_min = RD_LATENCY;
     rr_cur = null;
@@ -809,6 +896,43 @@ module tb_harq;
       queue_job(t);
     end
     run_phase("directed");
+
+    // Input failures before the first beat, each followed by a job without HARQ flags
+    for (int flags = 1; flags < 4; flags++) begin
+      tb_job t;
+      t = make_job(1024, flags[0], flags[1], HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b0);
+      t.rr_status = 8'(ST_INPUT_LABEL);
+      queue_job(t);
+      queue_job(make_job(1024, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      t = make_job(1024, flags[0], flags[1], HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b0);
+      t.rr_status = 8'(ST_INPUT_TIMEOUT);
+      queue_job(t);
+      queue_job(make_job(1024, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    end
+    queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    run_phase("failures before input");
+
+    // Input failures in mid write-back, with write responses at least 600 cycles late
+    u_mem.b_latency_min = 600;
+    begin
+      tb_job slow[3];
+      slow[0] = make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0);
+      slow[1] = make_job(BIG_K, 1'b0, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0);
+      slow[2] = make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b1);
+      foreach (slow[i]) begin
+        slow[i].fail_after = 40 + 10 * i;
+        slow[i].rr_status = 8'(ST_INPUT_TIMEOUT);
+        queue_job(slow[i]);
+      end
+      queue_job(make_job(1024, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      run_phase("input failures during slow write-back");
+      foreach (slow[i]) begin
+        check(slow[i].sum_bursts >= 2 && slow[i].reported, $sformatf(
+              "job %0d failed after %0d sum bursts, reported %0d", slow[i].index,
+              slow[i].sum_bursts, slow[i].reported));
+      end
+    end
+    u_mem.b_latency_min = 0;
 
     // Random jobs with backpressure everywhere
     ready_pct = 70;

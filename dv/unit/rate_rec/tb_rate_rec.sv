@@ -38,6 +38,7 @@ module tb_rate_rec;
     int       id;
     bit       id_known;
     bit       reported;
+    bit       harq;
     int       groups_seen;
   endclass
 
@@ -180,6 +181,13 @@ module tb_rate_rec;
     t.job.p = 13'd9;
     t.job.s = {13'd5, 13'd27, 13'd13, 13'd3};
     t.job.ext_scale = 4'd6;
+
+    // A job with a HARQ flag carries its input failure in the end mark instead of a report
+    t.harq = ($urandom_range(0, 3) == 0);
+    if (t.harq) begin
+      t.job.harq_combine = 1'($urandom);
+      t.job.harq_store = !t.job.harq_combine || 1'($urandom);
+    end
     t.model = alf_dpi_job_new(
         k,
         32,
@@ -227,7 +235,7 @@ module tb_rate_rec;
   function automatic void add_job(tb_job t);
     jobs.push_back(t);
     owners.push_back(t);
-    if (t.kind != KIND_GOOD) failures.push_back(t);
+    if (t.kind != KIND_GOOD && !t.harq) failures.push_back(t);
     if (t.junk != JUNK_NONE) drops_expected++;
     if (t.kind == KIND_STALL && t.send_rest) drops_expected++;
   endfunction
@@ -324,7 +332,7 @@ module tb_rate_rec;
           void'(owners.pop_front());
           if (t.kind == KIND_GOOD) begin
             check(
-                !grp.fail && t.groups_seen == int'(t.job.k) / 64 &&
+                !grp.fail && grp.status == '0 && t.groups_seen == int'(t.job.k) / 64 &&
                   int'(grp.job.clip_count) == alf_dpi_clip_count(
                 t.model) && int'(grp.job.nonzero_count) == alf_dpi_nonzero_count(t.model),
                 $sformatf(
@@ -344,7 +352,10 @@ module tb_rate_rec;
             $display("job %0d: K %0d period %0d scale %0d, %0d groups and counts match", t.index,
                      t.job.k, t.job.rate.period, t.job.llr_scale, t.groups_seen);
           end else begin
-            check(grp.fail, $sformatf("job %0d end mark without fail", t.index));
+            check(grp.fail && grp.status == expected_status(t), $sformatf(
+                  "job %0d end mark: fail %0d status %0d, expected status %0d", t.index, grp.fail,
+                  grp.status, expected_status(t)));
+            if (t.harq) t.reported = 1'b1;
             if (t.kind == KIND_SKIP || t.kind == KIND_SILENT) begin
               check(t.groups_seen == 0, $sformatf(
                     "job %0d failed before its packet but sent %0d groups", t.index, t.groups_seen));
