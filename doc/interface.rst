@@ -393,6 +393,7 @@ Where requests meet
 - A parameter set written while a descriptor that names it is checked: the job uses the snapshot taken when its check started.
 - Completions of different queues: their order relative to each other is free, their order within a queue is ring order.
 - Reads and writes of the block to different buffers: the order is free. No read or write of a job's buffers is issued or outstanding when that job's completion record is written.
+- A combining job followed by a storing job whose HARQ_DST is the earlier job's HARQ_SRC: the storing job's invalidating header write is issued only after the header read of every earlier job has returned, so the combining job reads the header as it was at its dispatch.
 - A register read and write in the same cycle: the read returns the old value.
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.
 - A statistics update and a clear of the same counter in the same cycle: the update is applied to the cleared value.

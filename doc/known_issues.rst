@@ -69,7 +69,9 @@ Weaknesses found
    * - HARQ combining rate
      - A combining and storing job at K = 8,192 takes 414 cycles against the 384 of its source beats (0.93 beats per cycle, ``make -f dv/unit/harq/harq.mk harq-test``). The end mark of each job waits until its last 16 sums are written and their response has returned, and the next job's groups wait behind it. Requesting the last burst ahead of its data would shorten this, but would let a stalled input hold the shared write data channel.
    * - HARQ source of a failed job
-     - The source of a combining job is read in full even when the job fails in its input or on a bus error, and the beats it did not use are discarded. This costs read bandwidth, and these reads can continue after the job has completed.
+     - The source of a combining job is read in full even when the job fails in its input or on a bus error, and the beats it did not use are discarded. This costs read bandwidth and delays the report of the failed job until the last of those reads has returned.
+   * - HARQ header write behind reads
+     - The invalidating header write of a storing job waits until every header read queued before it has returned, so a storing job behind a combining job leaves the header stage one read latency plus one write round trip after it arrived, even when the two buffers differ.
    * - Packer during a HARQ commit
      - The output packer takes no new result from its engine between the output of a storing job and the hand-over of its committing header write, which is one write round trip per storing job.
    * - Encoder intake

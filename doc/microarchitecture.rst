@@ -221,7 +221,7 @@ Write order queues              16         one entry per write request
 Header stage
 ~~~~~~~~~~~~
 
-A job is taken from the scheduler into the job queue when the queue has room. In the same cycle a combining job queues a one-beat read of its source header and a storing job a one-beat all-zero write of its destination header, so the header traffic of up to four jobs is in flight together. The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0 or another K or PSET gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set. A combining job is also queued for the source reads when it leaves. A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
+A job is taken from the scheduler into the job queue when the queue has room. In the same cycle a combining job queues a one-beat read of its source header and a storing job a one-beat all-zero write of its destination header, so the header traffic of up to four jobs is in flight together. A header write is issued only after every header read queued before it has returned. IDs 8 and 9 are not ordered, so an earlier write could otherwise overtake the header read of an older combining job whose source is this job's destination. The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0 or another K or PSET gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set. A combining job is also queued for the source reads when it leaves. A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
 
 Source reads
 ~~~~~~~~~~~~

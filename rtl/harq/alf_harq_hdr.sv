@@ -38,6 +38,12 @@ module alf_harq_hdr
   localparam int JOBS = 4;
   localparam int CNT_W = $clog2(JOBS + 1);
   localparam logic [HARQ_CNT_W-1:0] COUNT_MAX = '1;
+  localparam int SEQ_W = $clog2(JOBS) + 2;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [SEQ_W-1:0]      reads_before;
+  } write_t;
 
   typedef struct packed {
     logic                  err;
@@ -60,6 +66,13 @@ module alf_harq_hdr
   logic [     CNT_W-1:0] result_count;
   logic [     CNT_W-1:0] status_count;
   logic                  wr_in_ready;
+  logic                  wr_head_valid;
+  logic                  wr_head_pop;
+  write_t                wr_head;
+  logic [     SEQ_W-1:0] rd_queued;
+  logic [     SEQ_W-1:0] rd_returned;
+  logic [     SEQ_W-1:0] rd_lag;
+  logic                  reads_back;
   result_t               beat_result;
   // Reserved header bits are ignored on read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,19 +134,37 @@ module alf_harq_hdr
   );
 
   alf_fifo #(
-      .T    (logic [AXI_ADDR_W-1:0]),
+      .T    (write_t),
       .DEPTH(JOBS)
   ) u_wr_req (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (job_push && in_job.harq_store),
       .in_ready (wr_in_ready),
-      .in_data  (in_job.harq_dst_addr),
-      .out_valid(wr_req_valid),
-      .out_ready(wr_req_ready),
-      .out_data (wr_req_addr),
+      .in_data  ('{addr: in_job.harq_dst_addr, reads_before: rd_queued}),
+      .out_valid(wr_head_valid),
+      .out_ready(wr_head_pop),
+      .out_data (wr_head),
       .count    (wr_count)
   );
+
+  // Hold an invalidating header write until every header read queued before it has returned,
+  // because an older combining job may read the same buffer and the two IDs are not ordered.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_queued   <= '0;
+      rd_returned <= '0;
+    end else begin
+      if (job_push && in_job.harq_combine) rd_queued <= rd_queued + SEQ_W'(1);
+      if (rd_beat_valid) rd_returned <= rd_returned + SEQ_W'(1);
+    end
+  end
+
+  assign rd_lag = wr_head.reads_before - rd_returned;
+  assign reads_back = rd_lag == '0 || rd_lag[SEQ_W-1];
+  assign wr_req_valid = wr_head_valid && reads_back;
+  assign wr_req_addr = wr_head.addr;
+  assign wr_head_pop = wr_req_valid && wr_req_ready;
 
   // Header read results and header write responses, in job order
   assign beat_hdr = alf_harq_hdr_t'(rd_beat_data);
@@ -237,6 +268,13 @@ module alf_harq_hdr
   assert property (@(posedge clk) disable iff (!rst_n) rd_beat_valid |-> result_in_ready);
   a_status_room :
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> status_in_ready);
+  a_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(SEQ_W'(rd_queued - rd_returned)) <= JOBS);
+  a_write_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_req_valid |->
+                       SEQ_W'(rd_queued - rd_returned) <= SEQ_W'(rd_queued - wr_head.reads_before));
   a_result_owned :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> head_valid);
   a_status_owned :

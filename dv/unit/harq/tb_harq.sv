@@ -70,6 +70,7 @@ module tb_harq;
     bit       report_input;
     logic [7:0] rr_status;
     bit       reported;
+    bit       src_overwritten;
     int       sum_bursts;
   endclass
 
@@ -776,6 +777,13 @@ module tb_harq;
           if (awaddr != t.job.harq_dst_addr) t.sum_bursts++;
           wr_burst_job.push_back(t.index);
           wr_open_of[t.index] = open_of(wr_open_of, t.index) + 1;
+          // A write never overtakes an open read of the same lines, as the IDs are not ordered
+          foreach (rd_bursts[i]) begin
+            if (awaddr < rd_bursts[i].addr + AXI_ADDR_W'(64 * rd_bursts[i].beats) &&
+                rd_bursts[i].addr < awaddr + AXI_ADDR_W'(64 * (int'(awlen) + 1)))
+              fail($sformatf("write at %h while the read at %h of job %0d is open", awaddr,
+                             rd_bursts[i].addr, rd_bursts[i].index));
+          end
         end
       end
       if (bvalid && bready && wr_burst_job.size() > 0) begin
@@ -793,7 +801,7 @@ module tb_harq;
     foreach (all_jobs[i]) begin
       tb_job t;
       t = all_jobs[i];
-      if (t.job.harq_combine) begin
+      if (t.job.harq_combine && !t.src_overwritten) begin
         for (int l = 1; l <= 3 * int'(t.job.k) / 64; l++) begin
           if (u_mem.peek(t.job.harq_src_addr + AXI_ADDR_W'(64 * l)) !== src_line(t, l)) changed++;
         end
@@ -911,6 +919,21 @@ module tb_harq;
     end
     queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
     run_phase("failures before input");
+
+    // A combining job reads A, and the next job stores to A. The memory applies a write at once
+    // and answers a read 200 cycles late, so an early invalidating write would be read back.
+    begin
+      tb_job reader;
+      tb_job writer;
+      reader = make_job(1024, 1'b1, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      writer = make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      writer.job.harq_dst_addr = reader.job.harq_src_addr;
+      writer.passed_job.harq_dst_addr = reader.job.harq_src_addr;
+      reader.src_overwritten = 1'b1;
+      queue_job(reader);
+      queue_job(writer);
+    end
+    run_phase("store to a source being read");
 
     // Input failures in mid write-back, with write responses at least 600 cycles late
     u_mem.b_latency_min = 600;
