@@ -281,7 +281,7 @@ A descriptor with HARQ_COMBINE set reads the buffer at HARQ_SRC, and one with HA
 Header check
 ~~~~~~~~~~~~
 
-A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, or K or PSET differ from the descriptor's, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR. In both cases the job issues no input request and writes no sums. A job that also has HARQ_STORE set has written its destination header invalid (see Writing and commit), because that write is issued together with the header read.
+A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, or K or PSET differ from the descriptor's, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR. In both cases the job issues no input request and writes no sums.
 
 Combining
 ~~~~~~~~~
@@ -299,7 +299,7 @@ The destination COUNT is the source COUNT + 1, saturating at 255, for a combinin
 Writing and commit
 ~~~~~~~~~~~~~~~~~~
 
-A storing job first writes the destination header as one all-zero beat (VALID = 0), right after dispatch and also when its header check fails, and the response to that write has returned before its input request is issued. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it.
+A storing job first writes the destination header as one all-zero beat (VALID = 0) right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it.
 
 After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input stops writing its sums.
 
@@ -308,7 +308,7 @@ An input failure decides the status of a HARQ job: its completion carries the in
 Buffer hazards
 ~~~~~~~~~~~~~~
 
-A job whose HARQ_SRC (with HARQ_COMBINE) or HARQ_DST (with HARQ_STORE) equals the HARQ_DST of a storing job still in flight (dispatched and not yet completed) is not dispatched until that job has completed. It waits in ring order, so the queue behind it waits too. A storing job also waits while the block's table of in-flight destinations is full. Firmware normally alternates two buffers per HARQ process, and with this rule a retransmission always combines with a committed or an invalid header, never with one that is being written.
+A job that uses the destination of a storing job in flight waits at dispatch (see Dispatch). Firmware normally alternates two buffers per HARQ process, and with that rule a retransmission always combines with a committed or an invalid header, never with one that is being written.
 
 Input requests and the LLR stream
 ---------------------------------
@@ -363,7 +363,7 @@ Dispatch is strict priority, queue 0 first, and in ring order within a queue. A 
 
 An encode job (OP = 2) leaves its queue in the same strict priority and ring order. It needs no engine, but it waits until the encoder has a free input buffer. A queue whose head waits for an engine, for the encoder or for a HARQ buffer (below) holds back only its own later descriptors, and a lower-priority queue may dispatch in the meantime.
 
-A HARQ job is held back while another job uses its buffer. A STORE job is in flight from its dispatch until its own completion is reported inside the block, which is no later than the publication of its record. A decode job is not dispatched while its HARQ_SRC (with HARQ_COMBINE) or its HARQ_DST (with HARQ_STORE) equals the HARQ_DST of a STORE job in flight. It waits at the head of its queue until that job has completed, so a combining job always reads a buffer whose write-back has finished or failed. The block tracks at most eight STORE jobs in flight, and a further STORE job waits until one of them completes. Two jobs that only read the same source buffer are not held back.
+A HARQ job is held back while another job uses its buffer. A STORE job is in flight from its dispatch until its own completion is reported inside the block. That report follows the response of its commit write, or every answer to its HARQ accesses when it fails, and comes no later than the publication of its record. A decode job is not dispatched while its HARQ_SRC (with HARQ_COMBINE) or its HARQ_DST (with HARQ_STORE) equals the HARQ_DST of a STORE job in flight. It waits at the head of its queue until that STORE job has left flight, so a combining job always reads a buffer whose write-back has finished or failed. The block tracks at most eight STORE jobs in flight, and a further STORE job waits until one of them has left flight. Two jobs that only read the same source buffer are not held back.
 
 Completion latency
 ------------------
@@ -398,5 +398,5 @@ Where requests meet
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.
 - A statistics update and a clear of the same counter in the same cycle: the update is applied to the cleared value.
 - A drained packet on the LLR stream and one on the bit stream in the same cycle: DROP_COUNT advances by two.
-- A HARQ job whose source or destination is the destination of a STORE job in flight: it is dispatched only after that job has completed, in its queue's order.
-- Two STORE jobs with the same destination: the second is dispatched only after the first has completed, so the last one dispatched writes the buffer last.
+- A HARQ job whose source or destination is the destination of a STORE job in flight: it is dispatched only after that STORE job has left flight (see Dispatch), in its queue's order.
+- Two STORE jobs with the same destination: the second is dispatched only after the first has left flight, so the last one dispatched writes the buffer last.
