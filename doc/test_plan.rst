@@ -301,6 +301,33 @@ Encoder unit test
    * - Reset
      - Reset while K = 8,192 blocks are loading, in pass 1 and in pass 2 with the coded stream held, then a new EPOCH and two jobs offered in the first cycle after reset
 
+HARQ combiner unit test
+-----------------------
+
+``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery and the loader. Every group is compared with the reference model's combiner, every stored sum and destination header with the model, every handed-on job with its expected ``harq_count``, and every report with the expected status. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Phase
+     - What it does
+   * - Directed
+     - Every header case (good, VALID clear, another K, another PSET, read error, write error) for each combination of flags, failed end marks mid-job and before the packet, source read and destination write errors, input failures of jobs with a source read error or a destination write error (the input status is reported), a job without flags, one K = 8,192 job, and a combining job whose sums all lie outside -31..31, whose CLIP_COUNT must stay rate recovery's
+   * - Failures before input
+     - For each combination of flags, a HARQ job failed with INPUT_LABEL and one failed with INPUT_TIMEOUT before any group, each followed by a job without flags, then a good combining job. The failed jobs are reported by ``alf_harq`` with their input status, and the later jobs get their own source data.
+   * - Store to a source being read
+     - A combine-only job reading buffer A, then a store-only job writing A. The memory applies writes at once and answers reads 200 cycles late, so the combining job passes only if its header read returns before the invalidating write is issued.
+   * - Slow write-back
+     - Three K = 8,192 HARQ jobs that fail in their input after 40 to 60 groups, one of them with a poisoned destination line, with write responses at least 600 cycles late. Each must have written at least one sum burst and must report its input status with no source read or destination write open.
+   * - Random
+     - 40 jobs of random K, flags, header case, input outcome and bus errors, with backpressure on every port and channel
+   * - Full rate
+     - Eight K = 8,192 combining and storing jobs back to back. The test fails at 768 cycles per job or more, or with fewer than 13 read bursts in flight.
+   * - Reset
+     - Three resets in mid-job, each followed by jobs offered from the first cycle after reset
+
+The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported.
 
 Planned tests
 -------------
