@@ -235,7 +235,9 @@ module alf_harq
 `ifndef SYNTHESIS
   a_rep_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rep_valid && !rep_ready |=> rep_valid && $stable(rep));
+                   rep_valid && !rep_ready |=> rep_valid && $stable(
+      rep
+  ));
   a_rep_engine :
   assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> rep.engine_valid);
   a_rep_status :

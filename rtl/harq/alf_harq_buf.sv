@@ -1,8 +1,8 @@
 // HARQ beat buffer
 
 module alf_harq_buf #(
-    parameter int WIDTH = 512,
-    parameter int DEPTH = 256,
+    parameter  int WIDTH = 512,
+    parameter  int DEPTH = 256,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             clk,
@@ -35,8 +35,8 @@ module alf_harq_buf #(
   logic [STAGE_W-1:0] stage_count;
   logic               pop;
 
-  assign pop         = out_valid && out_ready;
-  assign used        = CNT_W'(write_ptr - out_ptr);
+  assign pop = out_valid && out_ready;
+  assign used = CNT_W'(write_ptr - out_ptr);
   assign uncommitted = CNT_W'(write_ptr - commit_ptr);
 
   // Read committed beats ahead into the output stage

@@ -8,31 +8,31 @@ module alf_harq_comb
     parameter int SRC_BEATS_W = 10,
     parameter int WBUF_CNT_W = 6
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    output logic                         in_ready,
-    input  grp_t                         in_grp,
-    output logic                         out_valid,
-    input  logic                         out_ready,
-    output grp_t                         out_grp,
-    input  logic                         src_valid,
-    output logic                         src_ready,
-    input  logic        [AXI_DATA_W-1:0] src_data,
-    input  logic                         src_err,
-    output logic                         sum_push,
-    output logic        [AXI_DATA_W-1:0] sum_data,
-    input  logic                         sum_room,
-    output logic        [AXI_ADDR_W-1:0] sum_addr,
-    output logic                         sum_clear,
-    output logic                         sum_flush,
-    output logic                         sum_drop,
-    input  logic        [WBUF_CNT_W-1:0] sum_uncommitted,
-    input  logic                         sum_pending,
-    input  logic                         sum_err,
-    output logic                         rep_valid,
-    input  logic                         rep_ready,
-    output rep_t                         rep
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  in_valid,
+    output logic                  in_ready,
+    input  grp_t                  in_grp,
+    output logic                  out_valid,
+    input  logic                  out_ready,
+    output grp_t                  out_grp,
+    input  logic                  src_valid,
+    output logic                  src_ready,
+    input  logic [AXI_DATA_W-1:0] src_data,
+    input  logic                  src_err,
+    output logic                  sum_push,
+    output logic [AXI_DATA_W-1:0] sum_data,
+    input  logic                  sum_room,
+    output logic [AXI_ADDR_W-1:0] sum_addr,
+    output logic                  sum_clear,
+    output logic                  sum_flush,
+    output logic                  sum_drop,
+    input  logic [WBUF_CNT_W-1:0] sum_uncommitted,
+    input  logic                  sum_pending,
+    input  logic                  sum_err,
+    output logic                  rep_valid,
+    input  logic                  rep_ready,
+    output rep_t                  rep
 );
 
   localparam int VALUES = AXI_DATA_W / 8;
@@ -47,35 +47,35 @@ module alf_harq_comb
 
   typedef logic [VALUES-1:0][CH_W-1:0] part_t;
 
-  state_e                           state;
-  logic                             ports_on;
-  logic                             item_valid;
-  logic   [                    1:0] beat;
-  logic   [        SRC_BEATS_W-1:0] src_used;
-  logic   [        SRC_BEATS_W-1:0] src_total;
-  logic                             bad;
-  logic                             bad_now;
-  part_t                            part0;
-  part_t                            part1;
-  part_t                            part_now;
-  logic   [VALUES-1:0][HARQ_W-1:0] sums_now;
-  logic   [VALUES-1:0][  CH_W-1:0] new_values;
-  part_t  [     BEATS-1:0]           beat_values;
-  logic                             active;
-  logic                             combine;
-  logic                             store;
-  logic                             out_free;
-  logic                             step;
-  logic                             step_ok;
-  logic                             pass;
-  logic                             drop_group;
-  logic                             to_end;
-  logic                             drain;
-  logic                             end_fail;
-  logic   [                    7:0] end_status;
-  logic                             end_done;
-  logic                             src_take;
-  grp_t                             group_out;
+  state_e                               state;
+  logic                                 ports_on;
+  logic                                 item_valid;
+  logic   [            1:0]             beat;
+  logic   [SRC_BEATS_W-1:0]             src_used;
+  logic   [SRC_BEATS_W-1:0]             src_total;
+  logic                                 bad;
+  logic                                 bad_now;
+  part_t                                part0;
+  part_t                                part1;
+  part_t                                part_now;
+  logic   [     VALUES-1:0][HARQ_W-1:0] sums_now;
+  logic   [     VALUES-1:0][  CH_W-1:0] new_values;
+  part_t  [      BEATS-1:0]             beat_values;
+  logic                                 active;
+  logic                                 combine;
+  logic                                 store;
+  logic                                 out_free;
+  logic                                 step;
+  logic                                 step_ok;
+  logic                                 pass;
+  logic                                 drop_group;
+  logic                                 to_end;
+  logic                                 drain;
+  logic                                 end_fail;
+  logic   [            7:0]             end_status;
+  logic                                 end_done;
+  logic                                 src_take;
+  grp_t                                 group_out;
 
   // Hold every ready low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,7 +111,7 @@ module alf_harq_comb
       logic signed [HARQ_W:0] stored;
       logic signed [HARQ_W:0] total;
       stored = combine ? (HARQ_W + 1)'($signed(src_data[HARQ_W*j+:HARQ_W])) : '0;
-      total = stored + (HARQ_W + 1)'($signed(new_values[j]));
+      total  = stored + (HARQ_W + 1)'($signed(new_values[j]));
       if (total > (HARQ_W + 1)'(SUM_MAX)) total = (HARQ_W + 1)'(SUM_MAX);
       if (total < -(HARQ_W + 1)'(SUM_MAX)) total = -(HARQ_W + 1)'(SUM_MAX);
       sums_now[j] = HARQ_W'(total);
@@ -223,13 +223,19 @@ module alf_harq_comb
 `ifndef SYNTHESIS
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   in_valid && !in_ready |=> in_valid && $stable(in_grp));
+                   in_valid && !in_ready |=> in_valid && $stable(
+      in_grp
+  ));
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !out_ready |=> out_valid && $stable(out_grp));
+                   out_valid && !out_ready |=> out_valid && $stable(
+      out_grp
+  ));
   a_rep_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rep_valid && !rep_ready |=> rep_valid && $stable(rep));
+                   rep_valid && !rep_ready |=> rep_valid && $stable(
+      rep
+  ));
   a_end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state == S_END |-> in_valid && in_grp.end_mark && active);

@@ -7,32 +7,32 @@ module alf_harq_hdr
     parameter type job_t = alf_job_t,
     parameter type rep_t = alf_report_t
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_job_valid,
-    output logic                         in_job_ready,
-    input  job_t                         in_job,
-    output logic                         out_job_valid,
-    input  logic                         out_job_ready,
-    output job_t                         out_job,
-    output logic                         rd_req_valid,
-    input  logic                         rd_req_ready,
-    output logic        [AXI_ADDR_W-1:0] rd_req_addr,
-    input  logic                         rd_beat_valid,
-    input  logic        [AXI_DATA_W-1:0] rd_beat_data,
-    input  logic                         rd_beat_err,
-    output logic                         wr_req_valid,
-    input  logic                         wr_req_ready,
-    output logic        [AXI_ADDR_W-1:0] wr_req_addr,
-    input  logic                         wr_rsp_valid,
-    input  logic                         wr_rsp_err,
-    output logic                         fetch_valid,
-    input  logic                         fetch_ready,
-    output logic        [AXI_ADDR_W-1:0] fetch_addr,
-    output logic        [SRC_BEATS_W-1:0] fetch_beats,
-    output logic                         rep_valid,
-    input  logic                         rep_ready,
-    output rep_t                         rep
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_job_valid,
+    output logic                   in_job_ready,
+    input  job_t                   in_job,
+    output logic                   out_job_valid,
+    input  logic                   out_job_ready,
+    output job_t                   out_job,
+    output logic                   rd_req_valid,
+    input  logic                   rd_req_ready,
+    output logic [ AXI_ADDR_W-1:0] rd_req_addr,
+    input  logic                   rd_beat_valid,
+    input  logic [ AXI_DATA_W-1:0] rd_beat_data,
+    input  logic                   rd_beat_err,
+    output logic                   wr_req_valid,
+    input  logic                   wr_req_ready,
+    output logic [ AXI_ADDR_W-1:0] wr_req_addr,
+    input  logic                   wr_rsp_valid,
+    input  logic                   wr_rsp_err,
+    output logic                   fetch_valid,
+    input  logic                   fetch_ready,
+    output logic [ AXI_ADDR_W-1:0] fetch_addr,
+    output logic [SRC_BEATS_W-1:0] fetch_beats,
+    output logic                   rep_valid,
+    input  logic                   rep_ready,
+    output rep_t                   rep
 );
 
   localparam int JOBS = 4;
@@ -53,45 +53,45 @@ module alf_harq_hdr
     logic [HARQ_CNT_W-1:0] count;
   } result_t;
 
-  logic                  ports_on;
-  logic                  job_push;
-  logic                  head_valid;
-  logic                  head_pop;
-  job_t                  head;
-  logic [     CNT_W-1:0] job_count;
-  logic                  rd_in_ready;
-  logic                  job_in_ready;
-  logic [     CNT_W-1:0] rd_count;
-  logic [     CNT_W-1:0] wr_count;
-  logic [     CNT_W-1:0] result_count;
-  logic [     CNT_W-1:0] status_count;
-  logic                  wr_in_ready;
-  logic                  wr_head_valid;
-  logic                  wr_head_pop;
-  write_t                wr_head;
-  logic [     SEQ_W-1:0] rd_queued;
-  logic [     SEQ_W-1:0] rd_returned;
-  logic [     SEQ_W-1:0] rd_lag;
-  logic                  reads_back;
-  result_t               beat_result;
+  logic                           ports_on;
+  logic                           job_push;
+  logic                           head_valid;
+  logic                           head_pop;
+  job_t                           head;
+  logic          [     CNT_W-1:0] job_count;
+  logic                           rd_in_ready;
+  logic                           job_in_ready;
+  logic          [     CNT_W-1:0] rd_count;
+  logic          [     CNT_W-1:0] wr_count;
+  logic          [     CNT_W-1:0] result_count;
+  logic          [     CNT_W-1:0] status_count;
+  logic                           wr_in_ready;
+  logic                           wr_head_valid;
+  logic                           wr_head_pop;
+  write_t                         wr_head;
+  logic          [     SEQ_W-1:0] rd_queued;
+  logic          [     SEQ_W-1:0] rd_returned;
+  logic          [     SEQ_W-1:0] rd_lag;
+  logic                           reads_back;
+  result_t                        beat_result;
   // Reserved header bits are ignored on read
   /* verilator lint_off UNUSEDSIGNAL */
-  alf_harq_hdr_t         beat_hdr;
+  alf_harq_hdr_t                  beat_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  result_valid;
-  logic                  result_ready;
-  result_t               result;
-  logic                  result_in_ready;
-  logic                  status_valid;
-  logic                  status_ready;
-  logic                  status_err;
-  logic                  status_in_ready;
-  logic                  decided;
-  logic                  bus_error;
-  logic                  mismatch;
-  logic                  pass;
-  logic                  fail;
-  logic [HARQ_CNT_W-1:0] count_next;
+  logic                           result_valid;
+  logic                           result_ready;
+  result_t                        result;
+  logic                           result_in_ready;
+  logic                           status_valid;
+  logic                           status_ready;
+  logic                           status_err;
+  logic                           status_in_ready;
+  logic                           decided;
+  logic                           bus_error;
+  logic                           mismatch;
+  logic                           pass;
+  logic                           fail;
+  logic          [HARQ_CNT_W-1:0] count_next;
 
   // Hold every ready and valid low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,10 +281,14 @@ module alf_harq_hdr
   assert property (@(posedge clk) disable iff (!rst_n) status_valid |-> head_valid);
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_job_valid && !out_job_ready |=> out_job_valid && $stable(out_job));
+                   out_job_valid && !out_job_ready |=> out_job_valid && $stable(
+      out_job
+  ));
   a_rep_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rep_valid && !rep_ready |=> rep_valid && $stable(rep));
+                   rep_valid && !rep_ready |=> rep_valid && $stable(
+      rep
+  ));
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !in_job_ready && !out_job_valid && !rep_valid);
 `endif

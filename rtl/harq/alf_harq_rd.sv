@@ -7,28 +7,28 @@ module alf_harq_rd
     parameter type mem_req_t = alf_mem_req_t,
     parameter type mem_rd_rsp_t = alf_mem_rd_rsp_t
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         hdr_req_valid,
-    output logic                         hdr_req_ready,
-    input  logic        [AXI_ADDR_W-1:0] hdr_req_addr,
-    output logic                         hdr_beat_valid,
-    output logic        [AXI_DATA_W-1:0] hdr_beat_data,
-    output logic                         hdr_beat_err,
-    input  logic                         fetch_valid,
-    output logic                         fetch_ready,
-    input  logic        [AXI_ADDR_W-1:0] fetch_addr,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          hdr_req_valid,
+    output logic                          hdr_req_ready,
+    input  logic        [ AXI_ADDR_W-1:0] hdr_req_addr,
+    output logic                          hdr_beat_valid,
+    output logic        [ AXI_DATA_W-1:0] hdr_beat_data,
+    output logic                          hdr_beat_err,
+    input  logic                          fetch_valid,
+    output logic                          fetch_ready,
+    input  logic        [ AXI_ADDR_W-1:0] fetch_addr,
     input  logic        [SRC_BEATS_W-1:0] fetch_beats,
-    output logic                         src_valid,
-    input  logic                         src_ready,
-    output logic        [AXI_DATA_W-1:0] src_data,
-    output logic                         src_err,
-    output logic                         rd_req_valid,
-    input  logic                         rd_req_ready,
-    output mem_req_t                     rd_req,
-    input  logic                         rd_rsp_valid,
-    output logic                         rd_rsp_ready,
-    input  mem_rd_rsp_t                  rd_rsp
+    output logic                          src_valid,
+    input  logic                          src_ready,
+    output logic        [ AXI_DATA_W-1:0] src_data,
+    output logic                          src_err,
+    output logic                          rd_req_valid,
+    input  logic                          rd_req_ready,
+    output mem_req_t                      rd_req,
+    input  logic                          rd_rsp_valid,
+    output logic                          rd_rsp_ready,
+    input  mem_rd_rsp_t                   rd_rsp
 );
 
   localparam int BUF_DEPTH = 256;
@@ -44,30 +44,30 @@ module alf_harq_rd
     logic [SRC_BEATS_W-1:0] beats;
   } fetch_t;
 
-  logic                   ports_on;
-  logic                   fetch_head_valid;
-  logic                   fetch_pop;
-  fetch_t                 fetch_in;
-  fetch_t                 fetch_head;
-  logic [SRC_BEATS_W-1:0] left;
-  logic [ AXI_ADDR_W-1:0] next_addr;
-  logic [  BUF_CNT_W-1:0] reserved;
-  logic [SRC_BEATS_W-1:0] chunk;
-  logic                   data_want;
-  logic                   slot_free;
-  logic                   load_hdr;
-  logic                   load_data;
-  logic [            2:0] fetch_count;
-  logic                   order_in_ready;
-  logic                   order_valid;
-  logic                   order_hdr;
-  logic [ORDER_CNT_W-1:0] order_count;
-  logic                   rsp_take;
-  logic                   data_push;
-  logic                   src_pop;
-  logic [AXI_DATA_W:0]    src_word;
-  logic [  BUF_CNT_W-1:0] buf_used;
-  logic [  BUF_CNT_W-1:0] buf_uncommitted;
+  logic                     ports_on;
+  logic                     fetch_head_valid;
+  logic                     fetch_pop;
+  fetch_t                   fetch_in;
+  fetch_t                   fetch_head;
+  logic   [SRC_BEATS_W-1:0] left;
+  logic   [ AXI_ADDR_W-1:0] next_addr;
+  logic   [  BUF_CNT_W-1:0] reserved;
+  logic   [SRC_BEATS_W-1:0] chunk;
+  logic                     data_want;
+  logic                     slot_free;
+  logic                     load_hdr;
+  logic                     load_data;
+  logic   [            2:0] fetch_count;
+  logic                     order_in_ready;
+  logic                     order_valid;
+  logic                     order_hdr;
+  logic   [ORDER_CNT_W-1:0] order_count;
+  logic                     rsp_take;
+  logic                     data_push;
+  logic                     src_pop;
+  logic   [   AXI_DATA_W:0] src_word;
+  logic   [  BUF_CNT_W-1:0] buf_used;
+  logic   [  BUF_CNT_W-1:0] buf_uncommitted;
 
   // Hold every ready and valid low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,8 +97,7 @@ module alf_harq_rd
 
   // Next source request, credited against free buffer space
   assign chunk = (left > SRC_BEATS_W'(BURST)) ? SRC_BEATS_W'(BURST) : left;
-  assign data_want = (left != '0) &&
-      (32'(reserved) + 32'(chunk) <= BUF_DEPTH);
+  assign data_want = (left != '0) && (32'(reserved) + 32'(chunk) <= BUF_DEPTH);
 
   // One request register, header reads first
   assign slot_free = !rd_req_valid || rd_req_ready;
@@ -116,13 +115,13 @@ module alf_harq_rd
     end else begin
       if (load_hdr) begin
         rd_req_valid <= 1'b1;
-        rd_req.addr <= hdr_req_addr;
+        rd_req.addr  <= hdr_req_addr;
         rd_req.beats <= MAX_BEATS_W'(1);
       end else if (load_data) begin
         rd_req_valid <= 1'b1;
-        rd_req.addr <= next_addr;
+        rd_req.addr  <= next_addr;
         rd_req.beats <= MAX_BEATS_W'(chunk);
-        end else if (rd_req_ready) begin
+      end else if (rd_req_ready) begin
         rd_req_valid <= 1'b0;
       end
 
@@ -196,7 +195,9 @@ module alf_harq_rd
   assert property (@(posedge clk) disable iff (!rst_n) buf_uncommitted == '0);
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req));
+                   rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req
+  ));
   a_order_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= ORDER_DEPTH);
   a_reset_quiet :

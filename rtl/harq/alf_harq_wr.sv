@@ -9,32 +9,32 @@ module alf_harq_wr
     localparam int BUF_DEPTH = 32,
     localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        hdr_req_valid,
-    output logic                        hdr_req_ready,
-    input  logic       [AXI_ADDR_W-1:0] hdr_req_addr,
-    output logic                        hdr_rsp_valid,
-    output logic                        hdr_rsp_err,
-    input  logic                        push,
-    input  logic       [AXI_DATA_W-1:0] push_data,
-    output logic                        room,
-    input  logic       [AXI_ADDR_W-1:0] job_addr,
-    input  logic                        job_clear,
-    input  logic                        flush,
-    input  logic                        drop,
-    output logic       [ BUF_CNT_W-1:0] uncommitted,
-    output logic                        pending,
-    output logic                        data_err,
-    output logic                        wr_req_valid,
-    input  logic                        wr_req_ready,
-    output mem_req_t                    wr_req,
-    output logic                        wr_dat_valid,
-    input  logic                        wr_dat_ready,
-    output mem_wr_dat_t                 wr_dat,
-    input  logic                        wr_rsp_valid,
-    output logic                        wr_rsp_ready,
-    input  mem_wr_rsp_t                 wr_rsp
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         hdr_req_valid,
+    output logic                         hdr_req_ready,
+    input  logic        [AXI_ADDR_W-1:0] hdr_req_addr,
+    output logic                         hdr_rsp_valid,
+    output logic                         hdr_rsp_err,
+    input  logic                         push,
+    input  logic        [AXI_DATA_W-1:0] push_data,
+    output logic                         room,
+    input  logic        [AXI_ADDR_W-1:0] job_addr,
+    input  logic                         job_clear,
+    input  logic                         flush,
+    input  logic                         drop,
+    output logic        [ BUF_CNT_W-1:0] uncommitted,
+    output logic                         pending,
+    output logic                         data_err,
+    output logic                         wr_req_valid,
+    input  logic                         wr_req_ready,
+    output mem_req_t                     wr_req,
+    output logic                         wr_dat_valid,
+    input  logic                         wr_dat_ready,
+    output mem_wr_dat_t                  wr_dat,
+    input  logic                         wr_rsp_valid,
+    output logic                         wr_rsp_ready,
+    input  mem_wr_rsp_t                  wr_rsp
 );
 
   localparam int BURST = 16;
@@ -49,35 +49,35 @@ module alf_harq_wr
     logic [LEN_W-1:0] beats;
   } order_t;
 
-  logic                   ports_on;
-  logic [  BUF_CNT_W-1:0] used;
-  logic [      LEN_W-1:0] chunk;
-  logic                   chunk_ready;
-  logic                   slot_free;
-  logic                   order_room;
-  logic                   load_hdr;
-  logic                   load_data;
-  logic [   OFFSET_W-1:0] offset;
-  logic [      LEN_W-1:0] pending_count;
-  order_t                 order_in;
-  logic                   dat_order_in_ready;
-  logic                   rsp_order_in_ready;
-  logic                   dat_order_valid;
-  order_t                 dat_order;
-  logic                   dat_order_ready;
-  logic [ORDER_CNT_W-1:0] dat_order_count;
-  logic                   rsp_order_valid;
-  logic                   rsp_order_hdr;
-  logic                   rsp_order_ready;
-  logic [ORDER_CNT_W-1:0] rsp_order_count;
-  logic                   buf_valid;
-  logic                   buf_ready;
-  logic [ AXI_DATA_W-1:0] buf_data;
-  logic [      LEN_W-1:0] dat_beat;
-  logic                   dat_last;
-  logic                   dat_take;
-  logic                   rsp_take;
-  logic                   data_rsp;
+  logic                     ports_on;
+  logic   [  BUF_CNT_W-1:0] used;
+  logic   [      LEN_W-1:0] chunk;
+  logic                     chunk_ready;
+  logic                     slot_free;
+  logic                     order_room;
+  logic                     load_hdr;
+  logic                     load_data;
+  logic   [   OFFSET_W-1:0] offset;
+  logic   [      LEN_W-1:0] pending_count;
+  order_t                   order_in;
+  logic                     dat_order_in_ready;
+  logic                     rsp_order_in_ready;
+  logic                     dat_order_valid;
+  order_t                   dat_order;
+  logic                     dat_order_ready;
+  logic   [ORDER_CNT_W-1:0] dat_order_count;
+  logic                     rsp_order_valid;
+  logic                     rsp_order_hdr;
+  logic                     rsp_order_ready;
+  logic   [ORDER_CNT_W-1:0] rsp_order_count;
+  logic                     buf_valid;
+  logic                     buf_ready;
+  logic   [ AXI_DATA_W-1:0] buf_data;
+  logic   [      LEN_W-1:0] dat_beat;
+  logic                     dat_last;
+  logic                     dat_take;
+  logic                     rsp_take;
+  logic                     data_rsp;
 
   // Hold every ready and valid low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,11 +125,11 @@ module alf_harq_wr
     end else begin
       if (load_hdr) begin
         wr_req_valid <= 1'b1;
-        wr_req.addr <= hdr_req_addr;
+        wr_req.addr  <= hdr_req_addr;
         wr_req.beats <= MAX_BEATS_W'(1);
       end else if (load_data) begin
         wr_req_valid <= 1'b1;
-        wr_req.addr <= job_addr + AXI_ADDR_W'(32'(offset) * BEAT_BYTES);
+        wr_req.addr  <= job_addr + AXI_ADDR_W'(32'(offset) * BEAT_BYTES);
         wr_req.beats <= MAX_BEATS_W'(chunk);
       end else if (wr_req_ready) begin
         wr_req_valid <= 1'b0;
@@ -228,10 +228,14 @@ module alf_harq_wr
                    job_clear |-> pending_count == '0 && uncommitted == '0 && !load_data);
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req));
+                   wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req
+  ));
   a_dat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_dat_valid && !wr_dat_ready |=> wr_dat_valid && $stable(wr_dat));
+                   wr_dat_valid && !wr_dat_ready |=> wr_dat_valid && $stable(
+      wr_dat
+  ));
   a_reset_quiet :
   assert property (@(posedge clk)
                    !rst_n |-> !wr_req_valid && !wr_dat_valid && !wr_rsp_ready && !room);
