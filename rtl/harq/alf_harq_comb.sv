@@ -8,36 +8,35 @@ module alf_harq_comb
     parameter int SRC_BEATS_W = 10,
     parameter int WBUF_CNT_W = 6
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    output logic                         in_ready,
-    input  grp_t                         in_grp,
-    output logic                         out_valid,
-    input  logic                         out_ready,
-    output grp_t                         out_grp,
-    input  logic                         src_valid,
-    output logic                         src_ready,
-    input  logic        [AXI_DATA_W-1:0] src_data,
-    input  logic                         src_err,
-    output logic                         sum_push,
-    output logic        [AXI_DATA_W-1:0] sum_data,
-    input  logic                         sum_room,
-    output logic        [AXI_ADDR_W-1:0] sum_addr,
-    output logic                         sum_clear,
-    output logic                         sum_flush,
-    output logic                         sum_drop,
-    input  logic        [WBUF_CNT_W-1:0] sum_uncommitted,
-    input  logic                         sum_pending,
-    input  logic                         sum_err,
-    output logic                         rep_valid,
-    input  logic                         rep_ready,
-    output rep_t                         rep
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  in_valid,
+    output logic                  in_ready,
+    input  grp_t                  in_grp,
+    output logic                  out_valid,
+    input  logic                  out_ready,
+    output grp_t                  out_grp,
+    input  logic                  src_valid,
+    output logic                  src_ready,
+    input  logic [AXI_DATA_W-1:0] src_data,
+    input  logic                  src_err,
+    output logic                  sum_push,
+    output logic [AXI_DATA_W-1:0] sum_data,
+    input  logic                  sum_room,
+    output logic [AXI_ADDR_W-1:0] sum_addr,
+    output logic                  sum_clear,
+    output logic                  sum_flush,
+    output logic                  sum_drop,
+    input  logic [WBUF_CNT_W-1:0] sum_uncommitted,
+    input  logic                  sum_pending,
+    input  logic                  sum_err,
+    output logic                  rep_valid,
+    input  logic                  rep_ready,
+    output rep_t                  rep
 );
 
   localparam int VALUES = AXI_DATA_W / 8;
   localparam int BEATS = 3;
-  localparam int FLAG_CNT_W = $clog2(VALUES + 1);
   localparam int SUM_MAX = HARQ_MAX;
   localparam int CLIP_MAX = (1 << (CH_W - 1)) - 1;
 
@@ -48,41 +47,35 @@ module alf_harq_comb
 
   typedef logic [VALUES-1:0][CH_W-1:0] part_t;
 
-  state_e                           state;
-  logic                             ports_on;
-  logic                             item_valid;
-  logic   [                    1:0] beat;
-  logic   [        SRC_BEATS_W-1:0] src_used;
-  logic   [        SRC_BEATS_W-1:0] src_total;
-  logic                             bad;
-  logic                             bad_now;
-  logic   [             VALUES-1:0] flags;
-  logic                             flags_valid;
-  logic   [            COUNT_W-1:0] clip_acc;
-  part_t                            part0;
-  part_t                            part1;
-  part_t                            part_now;
-  logic   [             VALUES-1:0] flags_now;
-  logic   [VALUES-1:0][HARQ_W-1:0] sums_now;
-  logic   [VALUES-1:0][  CH_W-1:0] new_values;
-  part_t  [     BEATS-1:0]           beat_values;
-  logic                             active;
-  logic                             combine;
-  logic                             store;
-  logic                             out_free;
-  logic                             step;
-  logic                             step_ok;
-  logic                             pass;
-  logic                             drop_group;
-  logic                             to_end;
-  logic                             drain;
-  logic                             end_fail;
-  logic                             end_report;
-  logic                             end_done;
-  logic                             src_take;
-  grp_t                             group_out;
-  logic   [            COUNT_W-1:0] clip_total;
-  logic   [            COUNT_W-1:0] clip_sum;
+  state_e                               state;
+  logic                                 ports_on;
+  logic                                 item_valid;
+  logic   [            1:0]             beat;
+  logic   [SRC_BEATS_W-1:0]             src_used;
+  logic   [SRC_BEATS_W-1:0]             src_total;
+  logic                                 bad;
+  logic                                 bad_now;
+  part_t                                part0;
+  part_t                                part1;
+  part_t                                part_now;
+  logic   [     VALUES-1:0][HARQ_W-1:0] sums_now;
+  logic   [     VALUES-1:0][  CH_W-1:0] new_values;
+  part_t  [      BEATS-1:0]             beat_values;
+  logic                                 active;
+  logic                                 combine;
+  logic                                 store;
+  logic                                 out_free;
+  logic                                 step;
+  logic                                 step_ok;
+  logic                                 pass;
+  logic                                 drop_group;
+  logic                                 to_end;
+  logic                                 drain;
+  logic                                 end_fail;
+  logic   [            7:0]             end_status;
+  logic                                 end_done;
+  logic                                 src_take;
+  grp_t                                 group_out;
 
   // Hold every ready low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,17 +105,16 @@ module alf_harq_comb
     endcase
   end
 
-  // Add, saturate and clip
+  // Add, saturate and clip. Neither limit is counted, as CLIP_COUNT counts input clips only.
   always_comb begin
     for (int j = 0; j < VALUES; j++) begin
       logic signed [HARQ_W:0] stored;
       logic signed [HARQ_W:0] total;
       stored = combine ? (HARQ_W + 1)'($signed(src_data[HARQ_W*j+:HARQ_W])) : '0;
-      total = stored + (HARQ_W + 1)'($signed(new_values[j]));
+      total  = stored + (HARQ_W + 1)'($signed(new_values[j]));
       if (total > (HARQ_W + 1)'(SUM_MAX)) total = (HARQ_W + 1)'(SUM_MAX);
       if (total < -(HARQ_W + 1)'(SUM_MAX)) total = -(HARQ_W + 1)'(SUM_MAX);
       sums_now[j] = HARQ_W'(total);
-      flags_now[j] = (total > (HARQ_W + 1)'(CLIP_MAX)) || (total < -(HARQ_W + 1)'(CLIP_MAX));
       if (total > (HARQ_W + 1)'(CLIP_MAX)) part_now[j] = CH_W'(CLIP_MAX);
       else if (total < -(HARQ_W + 1)'(CLIP_MAX)) part_now[j] = CH_W'(-CLIP_MAX);
       else part_now[j] = CH_W'(total);
@@ -151,13 +143,14 @@ module alf_harq_comb
   assign drop_group = (state == S_RUN) && item_valid && active && !in_grp.end_mark && bad_now;
   assign to_end = (state == S_RUN) && item_valid && active && in_grp.end_mark;
 
-  // Finish the job: drain its source, settle its writes, then send the end mark
+  // Finish the job: drain its source, settle its writes, then send the end mark and report a
+  // failure. An input failure decides the status over a bus error of the same job.
   assign drain = (state == S_END) && combine && (src_used != src_total);
   assign end_fail = in_grp.fail || bad_now;
-  assign end_report = !in_grp.fail && bad_now;
+  assign end_status = in_grp.fail ? in_grp.status : 8'(ST_BUS_ERROR);
   assign end_done = (state == S_END) && (!combine || src_used == src_total) &&
-      (!store || (sum_uncommitted == '0 && !sum_pending)) && !flags_valid && out_free &&
-      (!end_report || !rep_valid);
+      (!store || (sum_uncommitted == '0 && !sum_pending)) && out_free &&
+      (!end_fail || !rep_valid);
 
   assign src_take = (step && combine) || (drain && src_valid);
   assign src_ready = src_take;
@@ -171,33 +164,16 @@ module alf_harq_comb
       (sum_uncommitted != '0);
   assign sum_clear = end_done;
 
-  // Add the clipped sums of the last beat
-  always_comb begin
-    logic [FLAG_CNT_W-1:0] ones;
-    logic [COUNT_W:0] wide;
-    ones = '0;
-    for (int j = 0; j < VALUES; j++) ones = ones + FLAG_CNT_W'(flags[j] && flags_valid);
-    wide = (COUNT_W + 1)'(clip_acc) + (COUNT_W + 1)'(ones);
-    clip_total = wide[COUNT_W] ? '1 : wide[COUNT_W-1:0];
-    wide = (COUNT_W + 1)'(in_grp.job.clip_count) + (COUNT_W + 1)'(clip_total);
-    clip_sum = wide[COUNT_W] ? '1 : wide[COUNT_W-1:0];
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= S_RUN;
       beat <= '0;
       src_used <= '0;
       bad <= 1'b0;
-      flags_valid <= 1'b0;
-      clip_acc <= '0;
       out_valid <= 1'b0;
       rep_valid <= 1'b0;
       sum_addr <= '0;
     end else begin
-      flags_valid <= step_ok && combine;
-      if (flags_valid) clip_acc <= clip_total;
-
       if (src_take) src_used <= src_used + SRC_BEATS_W'(1);
       if (step && combine && src_err) bad <= 1'b1;
 
@@ -211,21 +187,19 @@ module alf_harq_comb
         state <= S_RUN;
         src_used <= '0;
         bad <= 1'b0;
-        clip_acc <= '0;
       end
 
       if (pass || (step_ok && beat == 2'd2) || end_done) out_valid <= 1'b1;
       else if (out_ready) out_valid <= 1'b0;
 
-      if (end_done && end_report) rep_valid <= 1'b1;
+      if (end_done && end_fail) rep_valid <= 1'b1;
       else if (rep_ready) rep_valid <= 1'b0;
     end
   end
 
-  // Output group, the clipped flags and the first two beats
+  // Output group and the first two beats
   always_ff @(posedge clk) begin
     if (step_ok) begin
-      flags <= flags_now;
       if (beat == 2'd0) part0 <= part_now;
       if (beat == 2'd1) part1 <= part_now;
     end
@@ -234,28 +208,34 @@ module alf_harq_comb
     else if (end_done) begin
       out_grp <= in_grp;
       out_grp.fail <= end_fail;
-      if (!end_fail && combine) out_grp.job.clip_count <= clip_sum;
+      out_grp.status <= end_fail ? end_status : '0;
     end
-    if (end_done && end_report) begin
+    if (end_done && end_fail) begin
       rep <= '0;
       rep.qid <= in_grp.job.qid;
       rep.rob_idx <= in_grp.job.rob_idx;
       rep.engine <= in_grp.job.engine;
       rep.engine_valid <= 1'b1;
-      rep.status <= ST_BUS_ERROR;
+      rep.status <= end_status;
     end
   end
 
 `ifndef SYNTHESIS
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   in_valid && !in_ready |=> in_valid && $stable(in_grp));
+                   in_valid && !in_ready |=> in_valid && $stable(
+      in_grp
+  ));
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !out_ready |=> out_valid && $stable(out_grp));
+                   out_valid && !out_ready |=> out_valid && $stable(
+      out_grp
+  ));
   a_rep_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rep_valid && !rep_ready |=> rep_valid && $stable(rep));
+                   rep_valid && !rep_ready |=> rep_valid && $stable(
+      rep
+  ));
   a_end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state == S_END |-> in_valid && in_grp.end_mark && active);
@@ -263,6 +243,14 @@ module alf_harq_comb
   assert property (@(posedge clk) disable iff (!rst_n) src_take |-> src_used < src_total);
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) beat <= 2'd2);
+  a_fail_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   to_end && in_grp.fail |-> in_grp.status inside {ST_INPUT_LABEL, ST_INPUT_SHORT,
+                                                                  ST_INPUT_LONG, ST_INPUT_TIMEOUT});
+  a_fail_traffic_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   end_done && in_grp.fail |-> (!combine || src_used == src_total) &&
+                       (!store || (sum_uncommitted == '0 && !sum_pending && !sum_push)));
   a_good_end_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
                    to_end && !in_grp.fail && !bad_now |-> beat == '0);

@@ -67,6 +67,11 @@ module tb_harq;
     logic [7:0] hdr_status;
     bit       good_end;
     bit       report_bus;
+    bit       report_input;
+    logic [7:0] rr_status;
+    bit       reported;
+    bit       src_overwritten;
+    int       sum_bursts;
   endclass
 
   logic clk;
@@ -325,6 +330,18 @@ module tb_harq;
   longint good_end_cycles[$];
   longint src_beats_used;
   bit owned[longint unsigned];
+  bit saturate_next;
+  tb_job regions[int];
+  int rd_open_of[int];
+  int wr_open_of[int];
+  typedef struct {
+    int index;
+    logic [AXI_ADDR_W-1:0] addr;
+    int beats;
+  } burst_t;
+  burst_t rd_bursts[$];
+  int wr_burst_job[$];
+  localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 64'h0000_0020_0000_0000;
 
   function automatic logic chance(int unsigned pct);
     return ($urandom % 100) < pct;
@@ -422,6 +439,11 @@ module tb_harq;
     t.rd_err = rd_err && combine;
     t.wr_err = wr_err && store;
     for (int v = 0; v < 3 * k; v++) begin
+      if (saturate_next) begin
+        t.stored[v] = byte'(((v % 2) == 0) ? 127 : -127);
+        t.fresh[v] = byte'(((v % 2) == 0) ? 31 : -31);
+        continue;
+      end
       case ($urandom % 4)
         0: t.stored[v] = byte'($urandom_range(96, 127));
         1: t.stored[v] = byte'(-$urandom_range(96, 127));
@@ -479,6 +501,19 @@ module tb_harq;
         8'(ST_BUS_ERROR) : 8'(ST_HARQ_MISMATCH);
     t.good_end = (rr == RR_GOOD) && !t.rd_err && !t.wr_err;
     t.report_bus = (rr == RR_GOOD) && (t.rd_err || t.wr_err);
+    t.report_input = (rr != RR_GOOD) && (combine || store);
+    case (rr)
+      RR_GOOD: t.rr_status = 8'(ST_OK);
+      RR_FAIL_BEFORE: t.rr_status = chance(50) ? 8'(ST_INPUT_LABEL) : 8'(ST_INPUT_TIMEOUT);
+      default: begin
+        case ($urandom % 3)
+          0: t.rr_status = 8'(ST_INPUT_SHORT);
+          1: t.rr_status = 8'(ST_INPUT_LONG);
+          default: t.rr_status = 8'(ST_INPUT_TIMEOUT);
+        endcase
+      end
+    endcase
+    regions[int'((t.job.harq_src_addr - REGION_BASE) >> 16)] = t;
     t.passed_job = t.job;
     if (combine || store) t.passed_job.harq_count = 8'(tb_harq_model_count(combine, t.src_count));
     return t;
@@ -489,7 +524,7 @@ module tb_harq;
     to_send.push_back(t);
     if (t.hdr_fail) reports_due[report_key(t.job)] = t;
     else expect_pass.push_back(t);
-    if (!t.hdr_fail && t.report_bus) reports_due[report_key(t.job)] = t;
+    if (!t.hdr_fail && (t.report_bus || t.report_input)) reports_due[report_key(t.job)] = t;
   endfunction
 
   function automatic void add_random_job();
@@ -574,6 +609,7 @@ module tb_harq;
           end else begin
             g.end_mark = 1'b1;
             g.fail = (rr_cur.rr != RR_GOOD);
+            g.status = g.fail ? rr_cur.rr_status : 8'(ST_OK);
             if (!g.fail) begin
               g.job.clip_count = rr_cur.job.clip_count;
               g.job.nonzero_count = rr_cur.job.nonzero_count;
@@ -639,7 +675,6 @@ module tb_harq;
         end else begin
           int clip_want;
           clip_want = int'(t.job.clip_count);
-          if (t.job.harq_combine) clip_want = sat(clip_want + t.model_outside, 65535);
           if (t.good_end) begin
             check(!out_grp.fail && t.groups_out == int'(t.job.k) / 64 &&
                   int'(out_grp.job.clip_count) == clip_want &&
@@ -672,11 +707,18 @@ module tb_harq;
         tb_job t;
         logic [7:0] want;
         t = reports_due[key];
-        want = t.hdr_fail ? t.hdr_status : 8'(ST_BUS_ERROR);
+        // An input failure decides the status over a bus error of the same job
+        if (t.hdr_fail) want = t.hdr_status;
+        else if (t.report_input) want = t.rr_status;
+        else want = 8'(ST_BUS_ERROR);
         check(rep.status == want && rep.engine_valid && rep.iterations == '0 &&
               rep.clip_count == '0 && rep.nonzero_count == '0,
               $sformatf("job %0d report status %0d, expected %0d", t.index, rep.status, want));
         if (t.hdr_fail) check_destination(t);
+        check(open_of(rd_open_of, t.index) == 0 && open_of(wr_open_of, t.index) == 0, $sformatf(
+              "job %0d reported with %0d source reads and %0d destination writes open", t.index,
+              open_of(rd_open_of, t.index), open_of(wr_open_of, t.index)));
+        t.reported = 1'b1;
         reports_due.delete(key);
       end
     end
@@ -693,6 +735,64 @@ module tb_harq;
 
   always @(posedge clk) cycles++;
 
+  // Attribute every HARQ burst to its job, and count the bursts still open
+  function automatic int open_of(int table_of[int], int index);
+    return table_of.exists(index) ? table_of[index] : 0;
+  endfunction
+
+  function automatic tb_job job_at(logic [AXI_ADDR_W-1:0] addr);
+    int region;
+    region = int'((addr - REGION_BASE) >> 16);
+    if (!regions.exists(region)) return null;
+    return regions[region];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_bursts.delete();
+      wr_burst_job.delete();
+      rd_open_of.delete();
+      wr_open_of.delete();
+    end else begin
+      if (arvalid && arready) begin
+        tb_job t;
+        t = job_at(araddr);
+        if (t == null) fail($sformatf("read at %h outside every job", araddr));
+        else begin
+          if (t.reported) fail($sformatf("job %0d source read at %h after its report", t.index, araddr));
+          rd_bursts.push_back('{index: t.index, addr: araddr, beats: int'(arlen) + 1});
+          rd_open_of[t.index] = open_of(rd_open_of, t.index) + 1;
+        end
+      end
+      if (rvalid && rready && rlast && rd_bursts.size() > 0) begin
+        rd_open_of[rd_bursts[0].index]--;
+        void'(rd_bursts.pop_front());
+      end
+      if (awvalid && awready) begin
+        tb_job t;
+        t = job_at(awaddr);
+        if (t == null) fail($sformatf("write at %h outside every job", awaddr));
+        else begin
+          if (t.reported) fail($sformatf("job %0d destination write at %h after its report", t.index, awaddr));
+          if (awaddr != t.job.harq_dst_addr) t.sum_bursts++;
+          wr_burst_job.push_back(t.index);
+          wr_open_of[t.index] = open_of(wr_open_of, t.index) + 1;
+          // A write never overtakes an open read of the same lines, as the IDs are not ordered
+          foreach (rd_bursts[i]) begin
+            if (awaddr < rd_bursts[i].addr + AXI_ADDR_W'(64 * rd_bursts[i].beats) &&
+                rd_bursts[i].addr < awaddr + AXI_ADDR_W'(64 * (int'(awlen) + 1)))
+              fail($sformatf("write at %h while the read at %h of job %0d is open", awaddr,
+                             rd_bursts[i].addr, rd_bursts[i].index));
+          end
+        end
+      end
+      if (bvalid && bready && wr_burst_job.size() > 0) begin
+        wr_open_of[wr_burst_job[0]]--;
+        void'(wr_burst_job.pop_front());
+      end
+    end
+  end
+
   // Source buffers are never written, and nothing is written outside the buffers
   function automatic void check_memory();
     int changed;
@@ -701,7 +801,7 @@ module tb_harq;
     foreach (all_jobs[i]) begin
       tb_job t;
       t = all_jobs[i];
-      if (t.job.harq_combine) begin
+      if (t.job.harq_combine && !t.src_overwritten) begin
         for (int l = 1; l <= 3 * int'(t.job.k) / 64; l++) begin
           if (u_mem.peek(t.job.harq_src_addr + AXI_ADDR_W'(64 * l)) !== src_line(t, l)) changed++;
         end
@@ -763,7 +863,7 @@ module tb_harq;
     cycles = 0;
     end_marks = 0;
     src_beats_used = 0;
-    next_region = 64'h0000_0020_0000_0000;
+    next_region = REGION_BASE;
     u_mem.poison_rate = 0;
     u_mem.latency_min = RD_LATENCY;
     rr_cur = null;
@@ -791,7 +891,71 @@ module tb_harq;
     queue_job(make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b1));
     queue_job(make_job(128, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
     queue_job(make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+
+    // Saturate every sum, and expect CLIP_COUNT to stay rate recovery's
+    begin
+      tb_job t;
+      saturate_next = 1'b1;
+      t = make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      saturate_next = 1'b0;
+      t.job.clip_count = 16'd5;
+      t.passed_job.clip_count = 16'd5;
+      check(outside_count(t) == 3 * 1024, "saturating job has a sum inside -31..31");
+      queue_job(t);
+    end
     run_phase("directed");
+
+    // Input failures before the first beat, each followed by a job without HARQ flags
+    for (int flags = 1; flags < 4; flags++) begin
+      tb_job t;
+      t = make_job(1024, flags[0], flags[1], HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b0);
+      t.rr_status = 8'(ST_INPUT_LABEL);
+      queue_job(t);
+      queue_job(make_job(1024, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      t = make_job(1024, flags[0], flags[1], HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b0);
+      t.rr_status = 8'(ST_INPUT_TIMEOUT);
+      queue_job(t);
+      queue_job(make_job(1024, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    end
+    queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    run_phase("failures before input");
+
+    // A combining job reads A, and the next job stores to A. The memory applies a write at once
+    // and answers a read 200 cycles late, so an early invalidating write would be read back.
+    begin
+      tb_job reader;
+      tb_job writer;
+      reader = make_job(1024, 1'b1, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      writer = make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      writer.job.harq_dst_addr = reader.job.harq_src_addr;
+      writer.passed_job.harq_dst_addr = reader.job.harq_src_addr;
+      reader.src_overwritten = 1'b1;
+      queue_job(reader);
+      queue_job(writer);
+    end
+    run_phase("store to a source being read");
+
+    // Input failures in mid write-back, with write responses at least 600 cycles late
+    u_mem.b_latency_min = 600;
+    begin
+      tb_job slow[3];
+      slow[0] = make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0);
+      slow[1] = make_job(BIG_K, 1'b0, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0);
+      slow[2] = make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b1);
+      foreach (slow[i]) begin
+        slow[i].fail_after = 40 + 10 * i;
+        slow[i].rr_status = 8'(ST_INPUT_TIMEOUT);
+        queue_job(slow[i]);
+      end
+      queue_job(make_job(1024, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      run_phase("input failures during slow write-back");
+      foreach (slow[i]) begin
+        check(slow[i].sum_bursts >= 2 && slow[i].reported, $sformatf(
+              "job %0d failed after %0d sum bursts, reported %0d", slow[i].index,
+              slow[i].sum_bursts, slow[i].reported));
+      end
+    end
+    u_mem.b_latency_min = 0;
 
     // Random jobs with backpressure everywhere
     ready_pct = 70;
