@@ -55,10 +55,12 @@
     cod.abandon();
     check_counters = 1'b0;
     new_epoch = (host.epoch + 29) & 'hFF;
+    bits.valid_pct = 100;
     fork
       axil.access(1'b1, ALF_REG_EPOCH, new_epoch, 4'hF, wresp, 1'b1, ALF_REG_ID, value, rresp);
       bits.send_packet(int'($urandom_range(255)), 0, null, 1, 1'b1, -1, 0, ok);
     join
+    bits.valid_pct = 80;
     alf_log::check(
         wresp == 0 && rresp == 0 && value == ALF_ID_VALUE, $sformatf(
         "first register access after reset: write %0d, read %0d data 0x%08h", wresp, rresp, value));

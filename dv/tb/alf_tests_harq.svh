@@ -121,15 +121,21 @@
     foreach (dests[i]) hx.check_harq(dests[i], $sformatf("destination %0d", i));
   endtask
 
-  // A bad retransmission leaves the stored source intact (DR-4)
+  // A bad retransmission leaves the stored source intact (DR-4). Each retransmission stores to
+  // a fresh buffer, because writes of a job that failed in its input may land after its
+  // completion.
   task test_harq_dr4();
     longint unsigned a;
     longint unsigned b;
+    longint unsigned c;
+    longint unsigned d;
     alf_job j;
     bring_up();
     set_timeout_all(1000);
     a = hx.alloc_harq();
     b = hx.alloc_harq();
+    c = hx.alloc_harq();
+    d = hx.alloc_harq();
     host.submit(harq_tx(0, 1024, 2, 0, a, 41, 200));
     wait_done();
     hx.check_harq(a, "first transmission");
@@ -142,17 +148,18 @@
     hx.check_harq(a, "source after a truncated retransmission");
     hx.check_harq(b, "destination after a truncated retransmission");
 
-    j = harq_tx(1, 1024, 1, a, b, 41, 200);
+    j = harq_tx(1, 1024, 1, a, c, 41, 200);
     j.fault = FAULT_MISLABEL;
     host.submit(j);
     wait_done();
     hx.check_harq(a, "source after a mislabeled retransmission");
-    hx.check_harq(b, "destination after a mislabeled retransmission");
+    hx.check_harq(c, "destination after a mislabeled retransmission");
 
-    host.submit(harq_tx(0, 1024, 0, a, b, 41, 200));
+    host.submit(harq_tx(0, 1024, 0, a, d, 41, 200));
     wait_done();
     hx.check_harq(a, "source after the good retransmission");
-    hx.check_harq(b, "destination of the good retransmission");
+    hx.check_harq(d, "destination of the good retransmission");
+    hx.check_harq(b, "destination of the truncated retransmission at the end");
     expect_all_drops();
   endtask
 
@@ -163,6 +170,7 @@
     longint unsigned c;
     longint unsigned d;
     longint unsigned e;
+    longint unsigned f;
     alf_job j;
     bring_up();
     a = hx.alloc_harq();
@@ -170,6 +178,7 @@
     c = hx.alloc_harq();
     d = hx.alloc_harq();
     e = hx.alloc_harq();
+    f = hx.alloc_harq();
 
     // Parameter set 3 collides, and the header matches it
     hx.harq_prefill(a, 1, 1024, 3, 1, 0, 51);
@@ -204,9 +213,10 @@
     hx.check_harq(a, "source after a write error");
 
     // A good job still combines afterwards
-    host.submit(harq_tx(3, 1024, 0, a, b, -1, 300));
+    host.submit(harq_tx(3, 1024, 0, a, f, -1, 300));
     wait_done();
-    hx.check_harq(b, "destination of a good job after the failures");
+    hx.check_harq(f, "destination of a good job after the failures");
+    hx.check_harq(b, "destination of the collision at the end");
   endtask
 
   // Combining jobs back to back on every queue (DR-10)
