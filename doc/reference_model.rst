@@ -29,7 +29,7 @@ Command                                       What it does
 ============================================  ============================================================
 ``make -f dv/model/model.mk model-test``      builds and runs the self test in a few seconds
 ``make -f dv/model/model.mk model-dpi-test``  builds the DPI package with Verilator and calls every function
-``make -f dv/model/model.mk fer``             measures the fixed-point loss, a few minutes on 8 free cores
+``make -f dv/model/model.mk fer``             measures the fixed-point loss (see below)
 ============================================  ============================================================
 
 Every test prints its progress and ends with a line ``N passed, N failed``. The exit code is non-zero on any failure.
@@ -37,7 +37,9 @@ Every test prints its progress and ends with a line ``N passed, N failed``. The 
 Decoder model
 -------------
 
-The decoder works one radix-2 trellis step at a time, because two radix-2 steps give exactly the numbers of one radix-4 step. A half-iteration first reads Lu, Lp and ys for every step and only then runs the windows, so no window sees a value written in the same half-iteration. Each of the M = min(L, K/32) windows runs its forward recursion from A(w), its backward recursion from B(w) and then its LLRs, extrinsic values and, in D2, hard decisions. The boundary metrics that a window leaves are handed to its neighbours for the same half-iteration of the next iteration, and D1 and D2 keep separate sets. The first iteration starts every window from all-zero metrics.
+The decoder works one radix-2 trellis step at a time, because two radix-2 steps give exactly the numbers of one radix-4 step. A half-iteration first reads Lu, Lp and ys for every step and only then runs the windows, so no window sees a value written in the same half-iteration. Each of the M = min(L, K/32) windows of N steps runs its forward recursion from A(w) at local offset -16 and its backward recursion from B(w) at local offset N + 16, so each recursion passes a warm-up of G = 16 steps (``ALF_WARMUP``) before it reaches the window's own steps. A warm-up step at local offset x takes Lu and Lp of step (w*N + x) mod K of the half-iteration order, which is natural in D1 and interleaved in D2, so window 0 warms up its forward recursion on steps K-16 to K-1 and window M-1 its backward recursion on steps 0 to 15. Only the own steps 0 to N-1 produce LLRs, extrinsic values and, in D2, hard decisions.
+
+A window keeps its forward vector at local offset N - 16 and its backward vector at local offset 16. In the same half-iteration of the next iteration, window w starts with A(w) from window (w - 1) mod M and B(w) from window (w + 1) mod M, and D1 and D2 keep separate sets. The first iteration starts every warm-up from all-zero metrics. The model refuses a window shorter than the warm-up, which no valid K and lane count gives.
 
 D1 writes sat(e + ys) and D2 writes sat(e) into the one extrinsic array, and the value e is not saturated before ys is added. The stopping rule, the CRC and the status follow the algorithm specification. In addition to the statuses OK, CRC_FAIL and NO_CRC, ``alf_decode`` returns ILV_COLLISION, with no iterations and all-zero hard decisions, when (P*l + S(l)) mod 4 is not one to one. It also returns PSET_INVALID when P is not coprime with K and K_INVALID for a K that is a multiple of 7 or that M does not split into windows of an even length. Those two cases never reach a hardware engine, and the model only refuses them.
 
@@ -116,7 +118,10 @@ The self test takes its expected values from outside the model or from a second 
 - the CRC-16/CCITT-FALSE check value 0x29B1 and the CRC-8/SAE-J1850 check value (without its final inversion) over "123456789",
 - scale, clip and extrinsic values worked by hand, and the clip and non-zero counts of a packet,
 - the radix-4 functions against two radix-2 steps of the test's own trellis over 20,000 random cases,
-- the decoder against a radix-4 decoder built from the lane functions, bit-exact over six iterations,
+- the decoder against a radix-4 decoder built from the lane functions, which runs the warm-up and X-shaped schedule cycle by cycle, bit-exact over six iterations at seven sizes from K = 128 (4 windows, with 4 and with 32 lanes) to K = 8,192,
+- every half-iteration of the first three iterations against recursion chains of the test's own trellis, which start from zeros 16 steps before the first window they pass through and use each earlier iteration's inputs over the steps that it covered (this pins the warm-up length, the offsets where boundary vectors are kept, the neighbour that takes them, the separate D1 and D2 sets and the wrap of window 0 to window M-1),
+- the reach of the warm-up in the first D1 at K = 128 with 4 windows: step 111 does not reach window 0 and step 16 does not reach window 3, while steps 112 to 127 reach window 0 and steps 0 to 15 reach window 3,
+- the identity pi((v*N + x) mod K) = (j*N + pi(x mod K)) mod K with j = (P*v) mod M over the warm-up offsets -16 to N+15 of every window, for seven permutations,
 - noiseless, saturated, erased and opposite-sign blocks, early termination, NO_CRC and ILV_COLLISION,
 - the largest state-metric spread (at most 945) and the largest LLR-unit candidate relative to state 0 (at most 2,268) over random, AWGN and all-saturated inputs.
 
@@ -125,17 +130,17 @@ The largest values seen are a spread of 313 and a candidate of 942.
 Fixed-point loss
 ----------------
 
-``make -f dv/model/model.mk fer`` sends the same QPSK AWGN frames through the floating-point decoder and the fixed-point model. The conditions are K = 1,024, R = 1/3 and 8/9, 8 iterations, early termination off, no CRC and an extrinsic scale of 6 (0.75). The permutation is P = 429, S = [3, 13, 27, 5]. It is contention-free and coprime with K, and its spread is 38, where P = 9 reaches only 8 at this length and gives a flat error-rate curve. The floating-point decoder is the scaled Max-Log-MAP over the whole circular trellis, with one warm-up lap of each recursion instead of windows, on the unquantized LLRs. The fixed-point model runs with 32 lanes, so with 32 windows of 32 steps. A third column runs the fixed-point model with one window to separate the window loss from the quantization loss. Each rate is swept upwards in steps of 0.25 dB until every decoder is below a FER of 1e-2. At each point the frames are shared among eight worker processes, and a decoder stops once it has 100 frame errors or 30,000 frames have run. The Eb/N0 at a FER of 1e-2 is interpolated linearly in log(FER) between the two points around it. The target passes when the fixed-point model needs at most 0.2 dB more than the floating-point decoder. Optional arguments of ``build/model/alf_fer`` set the worker count, the error count and the frame limit of a point.
+``make -f dv/model/model.mk fer`` sends the same QPSK AWGN frames through the floating-point decoder and the fixed-point model. The conditions are K = 1,024, R = 1/3 and 8/9, 8 iterations, early termination off, no CRC and an extrinsic scale of 6 (0.75). The permutation is P = 429, S = [3, 13, 27, 5]. It is contention-free and coprime with K, and its spread is 38, where P = 9 reaches only 8 at this length and gives a flat error-rate curve. The floating-point decoder is the scaled Max-Log-MAP over the whole circular trellis, with one warm-up lap of each recursion instead of windows, on the unquantized LLRs. The fixed-point model runs with 32 lanes, so with 32 windows of 32 steps and their 16-step warm-ups. A third column runs the fixed-point model with one window to separate the window loss from the quantization loss. Each rate is swept upwards in steps of 0.25 dB until every decoder is below a FER of 1e-2. At each point the frames are shared among ``FER_WORKERS`` worker processes (8 unless you set it on the make command line), and a decoder stops once it has 100 frame errors or 30,000 frames have run. The Eb/N0 at a FER of 1e-2 is interpolated linearly in log(FER) between the two points around it. The target passes when the fixed-point model needs at most 0.2 dB more than the floating-point decoder. Optional arguments of ``build/model/alf_fer`` set the worker count, the error count and the frame limit of a point.
 
-The table gives the Eb/N0 at a FER of 1e-2 as measured by ``make -f dv/model/model.mk fer``.
+The table gives the Eb/N0 at a FER of 1e-2 as measured by ``make -f dv/model/model.mk fer FER_WORKERS=4``. Each worker stops at its share of the 100 errors, so another worker count runs a slightly different set of frames.
 
 ======  ==============  ===========  =====================  ================  ======
 Rate    Floating point  Fixed point  Fixed point, 1 window  Fixed-point loss  Target
 ======  ==============  ===========  =====================  ================  ======
-1/3     0.826 dB        0.965 dB     0.832 dB               0.138 dB          met
-8/9     4.430 dB        4.847 dB     4.481 dB               0.417 dB          missed
+1/3     0.824 dB        0.840 dB     0.828 dB               0.016 dB          met
+8/9     4.431 dB        4.572 dB     4.464 dB               0.141 dB          met
 ======  ==============  ===========  =====================  ================  ======
 
-The loss at R = 8/9 misses the 0.2 dB target of the requirements. The one-window column shows that quantization costs only about 0.05 dB and that the rest comes from the 32-step windows. Their boundaries start from zeros in the first iteration and later only from the metrics of the previous iteration, and a heavily punctured code needs a longer run to settle its state metrics. At R = 1/3 the windows cost about 0.13 dB.
+Both rates meet the 0.2 dB target of the requirements. The one-window column puts the quantization loss at 0.033 dB or less, so most of the loss at R = 8/9 still comes from the 32-step windows. A heavily punctured code needs a long run to settle its state metrics, and the 16-step warm-up gives the recursions part of that run.
 
-The measurement used 11 minutes of processor time in all, so it takes a few minutes on 8 free cores.
+The measurement used 15 minutes of processor time in all, and 7 minutes of wall time with 4 workers on a shared machine.
