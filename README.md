@@ -58,7 +58,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 |---|---|---|---|
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Fixed-point loss at FER 1e-2, K = 1,024, R = 1/3 | at most 0.2 dB | 0.015 dB | `make fer` |
+| Fixed-point loss at FER 1e-2, K = 1,024, R = 1/3 | at most 0.2 dB | 0.016 dB | `make fer` |
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9 | at most 0.2 dB | 0.141 dB | `make fer` |
 | Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
