@@ -4,7 +4,7 @@ ENGINE_BUILD := build/engine
 ENGINE_TB := dv/unit/engine/tb_engine.sv
 ENGINE_RTL_F := rtl/common/common.f rtl/lane/lane.f rtl/ilv/ilv.f rtl/engine/engine.f
 ENGINE_RTL := $(shell cat $(ENGINE_RTL_F) 2>/dev/null)
-ENGINE_MODEL_C := dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c
+ENGINE_MODEL_C := $(shell grep -L "^int main" dv/model/*.c)
 ENGINE_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
   -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME -Wno-BLKSEQ -Wno-WIDTHEXPAND \
   -Wno-WIDTHTRUNC -fno-inline -CFLAGS "-O0 -I$(CURDIR)/dv/model" -LDFLAGS -lm \

@@ -12,7 +12,7 @@ ILV_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-
 
 ILV_RTL := rtl/common/alf_pkg.sv $(shell cat rtl/ilv/ilv.f)
 ILV_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/ilv/alf_ilv_tb.sv
-ILV_C := dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c
+ILV_C := $(shell grep -L "^int main" dv/model/*.c)
 
 .PHONY: ilv-test ilv-lint synth-bank-net synth-bank-net-read synth-bank-net-write
 
