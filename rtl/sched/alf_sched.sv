@@ -242,8 +242,11 @@ module alf_sched
   alf_sched_hazard u_hazard (
       .clk          (clk),
       .rst_n        (rst_n),
+      .head_valid   (head_valid),
       .head_harq    (head_harq),
       .head_hazard  (head_hazard),
+      .pop_valid    (pop_valid),
+      .pop_queue    (pop_queue),
       .take_valid   (assign_valid),
       .take_queue   (pop_queue),
       .take_entry   (assign_entry),

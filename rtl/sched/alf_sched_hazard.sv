@@ -10,8 +10,11 @@ module alf_sched_hazard
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
+    input  logic            [NUM_QUEUES-1:0] head_valid,
     input  alf_sched_harq_t                  head_harq  [NUM_QUEUES],
     output logic            [NUM_QUEUES-1:0] head_hazard,
+    input  logic                             pop_valid,
+    input  logic            [   QUEUE_W-1:0] pop_queue,
 
     input logic                  take_valid,
     input logic [   QUEUE_W-1:0] take_queue,
@@ -35,6 +38,9 @@ module alf_sched_hazard
   logic [HAZARD_SLOT_W-1:0] free_slot;
   logic [NUM_QUEUES-1:0][HAZARD_DEPTH-1:0] src_match;
   logic [NUM_QUEUES-1:0][HAZARD_DEPTH-1:0] dst_match;
+  logic [NUM_QUEUES-1:0] head_harq_job;
+  logic [NUM_QUEUES-1:0] flag;
+  logic [NUM_QUEUES-1:0] flag_current;
 
   always_comb begin
     for (int i = 0; i < HAZARD_DEPTH; i++) in_use[i] = entries[i].valid;
@@ -60,16 +66,27 @@ module alf_sched_hazard
     end
   end
 
-  // Flags are one cycle old when dispatch reads them, which is safe because dispatch never
-  // takes a job in the cycle after it added an entry.
+  // Register the flags for timing. A flag is current only when it was computed for the head
+  // that is now at the front of its queue and no entry was added since, so a HARQ head waits
+  // one cycle after it arrives and after every add.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_hazard <= '0;
+      flag <= '0;
+      flag_current <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        head_hazard[q] <= (head_harq[q].combine && (src_match[q] != '0)) ||
+        flag[q] <= (head_harq[q].combine && (src_match[q] != '0)) ||
             (head_harq[q].store && ((dst_match[q] != '0) || full));
+        flag_current[q] <= head_valid[q] && !(pop_valid && (pop_queue == QUEUE_W'(q))) && !insert;
       end
+    end
+  end
+
+  // Hold back a HARQ head until its flag is current and clear
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      head_harq_job[q] = head_harq[q].combine || head_harq[q].store;
+      head_hazard[q] = head_harq_job[q] && (!flag_current[q] || flag[q]);
     end
   end
 
@@ -90,13 +107,25 @@ module alf_sched_hazard
   end
 
 `ifndef SYNTHESIS
+  // Compare the dispatched head with the table as it stands, apart from the registered flags
   logic take_clear;
-  assign take_clear = !(head_harq[take_queue].combine && (src_match[take_queue] != '0)) &&
-      !(head_harq[take_queue].store && ((dst_match[take_queue] != '0) || full));
+  assign take_clear = !(head_harq[take_queue].combine &&
+                        (entry_buffers(entries, head_harq[take_queue].src) != '0)) &&
+      !(head_harq[take_queue].store &&
+        ((entry_buffers(entries, head_harq[take_queue].dst) != '0) || (&in_use)));
 
   a_take_clear :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> take_clear)
   else $error("alf_sched_hazard: queue %0d dispatched onto a HARQ buffer in flight", take_queue);
+  alf_sched_harq_t [NUM_QUEUES-1:0] head_harq_seen;
+  always_comb for (int q = 0; q < NUM_QUEUES; q++) head_harq_seen[q] = head_harq[q];
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head_checks
+    a_checked_head_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     head_valid[q] && !(pop_valid && (pop_queue == QUEUE_W'(q))) |=>
+                     $stable(head_harq_seen[q]));
+  end
   a_insert_room :
   assert property (@(posedge clk) disable iff (!rst_n) insert |-> !full);
   a_release_unique :
@@ -111,6 +140,13 @@ module alf_sched_hazard
                                                             logic [ENTRY_ID_W-1:0] id);
     logic [HAZARD_DEPTH-1:0] hits;
     for (int i = 0; i < HAZARD_DEPTH; i++) hits[i] = t[i].valid && (t[i].entry == id);
+    return hits;
+  endfunction
+
+  function automatic logic [HAZARD_DEPTH-1:0] entry_buffers(
+      hazard_entry_t [HAZARD_DEPTH-1:0] t, logic [AXI_ADDR_W-1:HARQ_ADDR_LSB] buffer);
+    logic [HAZARD_DEPTH-1:0] hits;
+    for (int i = 0; i < HAZARD_DEPTH; i++) hits[i] = t[i].valid && (t[i].dst == buffer);
     return hits;
   endfunction
 `endif

@@ -1612,6 +1612,87 @@ module tb_sched;
     finish_case("HARQ buffers in flight", start_errors);
   endtask
 
+  // A HARQ head that reaches the front of an empty queue just after a STORE to its buffer
+  // dispatched must wait for that STORE. The post delay is swept so that the head arrives in
+  // each cycle around the dispatch.
+  task automatic case_hazard_arrival();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: HARQ heads arriving around a STORE dispatch", cycle);
+    reset_all();
+    lead_time <= 16'hFFFF;
+    for (int delay = 0; delay < 40; delay++) begin
+      Job store_b;
+      Job combine_b;
+      Job store_again;
+      hold_packers = 1'b1;
+      store_b = Job::create(0, 128, 1, 0, 0);
+      store_b.harq_store = 1'b1;
+      store_b.harq_dst = Job::harq_buffer(1);
+      post(store_b);
+      repeat (delay) @(posedge clk);
+      combine_b = Job::create(1, 128, 1, 0, 0);
+      combine_b.harq_combine = 1'b1;
+      combine_b.harq_src = Job::harq_buffer(1);
+      post(combine_b);
+      store_again = Job::create(2, 128, 1, 0, 0);
+      store_again.harq_store = 1'b1;
+      store_again.harq_dst = Job::harq_buffer(1);
+      post(store_again);
+      repeat (600) @(posedge clk);
+      if (store_b.shown_at < 0) fail($sformatf("delay %0d: the STORE job was not dispatched", delay));
+      if (combine_b.shown_at >= 0)
+        fail($sformatf("delay %0d: combining head dispatched onto a buffer being stored", delay));
+      if (store_again.shown_at >= 0)
+        fail($sformatf("delay %0d: STORE head dispatched onto a buffer being stored", delay));
+      hold_packers = 1'b0;
+      drain("hazard arrival");
+      if (combine_b.shown_at <= store_b.reported_at || store_again.shown_at <= store_b.reported_at)
+        fail($sformatf("delay %0d: HARQ job shown before the STORE job reported", delay));
+    end
+    finish_case("HARQ heads arriving around a STORE dispatch", start_errors);
+  endtask
+
+  // A STORE head that reaches the front of an empty queue as the table fills must wait
+  task automatic case_hazard_full_arrival();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: STORE heads arriving as the HARQ table fills", cycle);
+    reset_all();
+    lead_time <= 16'hFFFF;
+    for (int delay = 0; delay < 24; delay++) begin
+      Job last_store;
+      Job extra_store;
+      int shown;
+      hold_packers = 1'b1;
+      for (int n = 0; n < HAZARD_ENTRIES - 1; n++) begin
+        Job j;
+        j = Job::create(0, 128, 1, 0, 0);
+        j.harq_store = 1'b1;
+        j.harq_dst = Job::harq_buffer(10 + n);
+        post(j);
+      end
+      repeat (1500) @(posedge clk);
+      last_store = Job::create(0, 128, 1, 0, 0);
+      last_store.harq_store = 1'b1;
+      last_store.harq_dst = Job::harq_buffer(10 + HAZARD_ENTRIES);
+      post(last_store);
+      repeat (delay) @(posedge clk);
+      extra_store = Job::create(1, 128, 1, 0, 0);
+      extra_store.harq_store = 1'b1;
+      extra_store.harq_dst = Job::harq_buffer(11 + HAZARD_ENTRIES);
+      post(extra_store);
+      repeat (600) @(posedge clk);
+      if (last_store.shown_at < 0)
+        fail($sformatf("delay %0d: the STORE job that fills the table was not dispatched", delay));
+      if (extra_store.shown_at >= 0)
+        fail($sformatf("delay %0d: STORE head dispatched into a full HARQ table", delay));
+      hold_packers = 1'b0;
+      drain("hazard full arrival");
+    end
+    finish_case("STORE heads arriving as the HARQ table fills", start_errors);
+  endtask
+
   // A header failure releases its own engine entry, in either order with the next start
   task automatic case_engine_release();
     int start_errors;
@@ -1845,6 +1926,8 @@ module tb_sched;
     case_encode_priority();
     case_mixed_order();
     case_hazard();
+    case_hazard_arrival();
+    case_hazard_full_arrival();
     case_engine_release();
     case_snapshot();
     case_ring_full();
