@@ -694,9 +694,19 @@ module alf_axi_master
                      wr_dat[c].last == (w_beat == w_order_head.len && w_order_head.final_burst));
   end
 
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // Nothing offered during reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_arvalid && !m_axi_wvalid &&
+  assert property (@(posedge clk)
+                   !rst_n && reset_applied |-> !m_axi_awvalid && !m_axi_arvalid && !m_axi_wvalid &&
                    !m_axi_bready && !m_axi_rready && rd_req_ready == '0 &&
                    wr_req_ready == '0 && rd_rsp_valid == '0 && wr_rsp_valid == '0 &&
                    wr_dat_ready == '0);

@@ -241,8 +241,18 @@ module alf_harq
   a_rep_status :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rep_valid |-> rep.status == ST_HARQ_MISMATCH || rep.status == ST_BUS_ERROR);
+
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !rep_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !rep_valid);
 `endif
 
 endmodule

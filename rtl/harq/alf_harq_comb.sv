@@ -266,8 +266,19 @@ module alf_harq_comb
   a_good_end_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
                    to_end && !in_grp.fail && !bad_now |-> beat == '0);
+
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !out_valid && !in_ready && !rep_valid && !src_ready);
+  assert property (@(posedge clk)
+                   !rst_n && reset_applied |-> !out_valid && !in_ready && !rep_valid && !src_ready);
 `endif
 
 endmodule

@@ -247,8 +247,19 @@ module alf_harq_hdr
   a_rep_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rep_valid && !rep_ready |=> rep_valid && $stable(rep));
+
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !in_job_ready && !out_job_valid && !rep_valid);
+  assert property (@(posedge clk)
+                   !rst_n && reset_applied |-> !in_job_ready && !out_job_valid && !rep_valid);
 `endif
 
 endmodule

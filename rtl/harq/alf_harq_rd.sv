@@ -199,8 +199,19 @@ module alf_harq_rd
                    rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req));
   a_order_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= ORDER_DEPTH);
+
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !rd_req_valid && !rd_rsp_ready && !src_valid);
+  assert property (@(posedge clk)
+                   !rst_n && reset_applied |-> !rd_req_valid && !rd_rsp_ready && !src_valid);
 `endif
 
 endmodule

@@ -232,9 +232,20 @@ module alf_harq_wr
   a_dat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wr_dat_valid && !wr_dat_ready |=> wr_dat_valid && $stable(wr_dat));
+
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
   assert property (@(posedge clk)
-                   !rst_n |-> !wr_req_valid && !wr_dat_valid && !wr_rsp_ready && !room);
+                   !rst_n && reset_applied |->
+                       !wr_req_valid && !wr_dat_valid && !wr_rsp_ready && !room);
 `endif
 
 endmodule

@@ -451,10 +451,20 @@ module alf_host_regs
     assert property (@(posedge clk) disable iff (!rst_n)
                      qcfg[q].dq_base[5:0] == '0 && qcfg[q].cq_base[5:0] == '0);
   end
+
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
   assert property (@(posedge clk)
-                   !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
-                   !s_axil_bvalid && !s_axil_rvalid);
+                   !rst_n && reset_applied |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 `endif
 
 endmodule

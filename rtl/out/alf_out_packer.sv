@@ -415,10 +415,20 @@ module alf_out_packer
   a_commit_decoded :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pend_valid && pend_head.commit |-> pend_head.wrote);
+
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
   assert property (@(posedge clk)
-                   !rst_n |-> !res_ready && !hd_ready && !wr_req_valid && !wr_dat_valid &&
-                   !wr_rsp_ready && !rep_valid);
+                   !rst_n && reset_applied |-> !res_ready && !hd_ready && !wr_req_valid &&
+                   !wr_dat_valid && !wr_rsp_ready && !rep_valid);
 `endif
 
 endmodule

@@ -80,10 +80,9 @@ module tb_host;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  initial begin
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-  end
+  // Hold reset from time zero with no edge, as at power-on, so the first clock edge in reset
+  // is the first event the flops see
+  initial rst_n = 1'b0;
 
   int passed;
   int failed;
@@ -605,9 +604,13 @@ module tb_host;
     #1;
   endtask
 
-  // Nothing is offered or taken during reset
+  // Nothing is offered or taken during reset, judged from the first clock edge on
+  logic clocked;
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   always @(negedge clk) begin
-    if (!rst_n)
+    if (clocked && !rst_n)
       check(!awready && !wready && !arready && !bvalid && !rvalid,
             "a valid or ready output is high during reset");
   end

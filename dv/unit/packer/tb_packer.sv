@@ -220,10 +220,9 @@ module tb_packer;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  initial begin
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-  end
+  // Hold reset from time zero with no edge, as at power-on, so the first clock edge in reset
+  // is the first event the flops see
+  initial rst_n = 1'b0;
 
   int passed;
   int failed;
@@ -454,9 +453,13 @@ module tb_packer;
     end
   end
 
-  // Nothing is offered or taken during reset
+  // Nothing is offered or taken during reset, judged from the first clock edge on
+  logic clocked;
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   always @(negedge clk) begin
-    if (!rst_n && (res_ready || hd_ready || wr_req_valid[0] || wr_dat_valid[0] || wr_rsp_ready[0] ||
+    if (clocked && !rst_n && (res_ready || hd_ready || wr_req_valid[0] || wr_dat_valid[0] || wr_rsp_ready[0] ||
                    rep_valid))
       fail("a valid or ready output of the packer is high during reset");
   end
