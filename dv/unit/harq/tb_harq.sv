@@ -324,6 +324,10 @@ module tb_harq;
   int end_marks;
   longint good_end_cycles[$];
   longint src_beats_used;
+  logic pass_watch;
+  int pass_items;
+  longint pass_first;
+  longint pass_last;
   bit owned[longint unsigned];
 
   function automatic logic chance(int unsigned pct);
@@ -614,6 +618,11 @@ module tb_harq;
 
   // Loader side
   always @(posedge clk) begin
+    if (rst_n && out_grp_valid && out_grp_ready && pass_watch) begin
+      if (pass_items == 0) pass_first = cycles;
+      pass_last = cycles;
+      pass_items++;
+    end
     if (rst_n && out_grp_valid && out_grp_ready) begin
       if (loader_expect.size() == 0) fail("group with no job");
       else begin
@@ -763,6 +772,8 @@ module tb_harq;
     cycles = 0;
     end_marks = 0;
     src_beats_used = 0;
+    pass_watch = 1'b0;
+    pass_items = 0;
     next_region = 64'h0000_0020_0000_0000;
     u_mem.poison_rate = 0;
     u_mem.latency_min = RD_LATENCY;
@@ -833,6 +844,22 @@ module tb_harq;
     end else begin
       fail($sformatf("full rate: %0d good end marks of %0d", good_end_cycles.size(), RATE_JOBS));
     end
+
+    // Jobs without HARQ flags pass at one group or end mark per cycle, with at most one
+    // cycle of the rate recovery model between jobs
+    pass_items = 0;
+    pass_watch = 1'b1;
+    for (int n = 0; n < RATE_JOBS; n++) begin
+      queue_job(make_job(BIG_K, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    end
+    run_phase("pass-through rate");
+    pass_watch = 1'b0;
+    $display("pass-through: %0d groups and end marks in %0d cycles", pass_items,
+             pass_last - pass_first + 1);
+    check(pass_items == RATE_JOBS * (BIG_K / 64 + 1) &&
+          pass_last - pass_first + 1 <= pass_items + RATE_JOBS,
+          $sformatf("pass-through: %0d groups and end marks in %0d cycles", pass_items,
+                    pass_last - pass_first + 1));
 
     // Reset in mid-job, then jobs offered from the first cycle after reset
     for (int n = 0; n < 3; n++) begin
