@@ -7,7 +7,9 @@ ENC_SEEDS ?= 1 2
 ENC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_ram_1r1w.sv $(shell cat rtl/enc/enc.f)
 ENC_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/enc/tb_enc.sv
 ENC_C := $(shell grep -L "^int main" dv/model/*.c)
-ENC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+# An elaboration check of the RTL ($error in a generate block) stops the build
+ENC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR \
+              --x-assign unique --x-initial unique \
               -O2 -j 2 -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) dv/unit/enc/lint.vlt
 
 .PHONY: enc-test enc-lint
