@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults and append them to the mutant table
-# Usage: dv/mutants/draw.sh COUNT SEED
+# Usage: dv/mutants/draw.sh COUNT SEED [PATH_REGEX]; PATH_REGEX limits the draw to matching files
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:?count}
 seed=${2:?seed}
+only=${3:-.}
 table=dv/mutants/mutants.tsv
 
 # Units whose logic is mostly control, and the test that exercises each unit
 control_re='^rtl/(sched|host|axi|out)/|^rtl/front/alf_rate_rec|^rtl/front/alf_rr_|^rtl/engine/alf_engine_ctrl'
+control_re+='|^rtl/harq/alf_harq(_hdr|_rd|_wr)?\.sv|^rtl/enc/alf_enc(oder|_match)\.sv'
 test_for() {
   case "$1" in
     rtl/lane/*) echo "dv/unit/lane/lane.mk:lane-test" ;;
@@ -20,6 +22,8 @@ test_for() {
     rtl/sched/*) echo "dv/unit/sched/sched.mk:sched-test" ;;
     rtl/front/alf_chan_loader.sv | rtl/front/alf_loader_*) echo "dv/unit/loader/loader.mk:loader-test" ;;
     rtl/host/*) echo "dv/unit/host/host.mk:host-test" ;;
+    rtl/harq/*) echo "dv/unit/harq/harq.mk:harq-test" ;;
+    rtl/enc/*) echo "dv/unit/enc/enc.mk:enc-test" ;;
     rtl/out/*) echo "dv/unit/packer/packer.mk:packer-test" ;;
     *) echo "dv/tb/tb.mk:tb-test" ;;
   esac
@@ -57,8 +61,12 @@ if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of the design, never to the product" > "$table"
   printf 'id\tfile\tline\told text\tnew text\ttest\n' >> "$table"
 fi
-next=$(($(wc -l < "$table") - 1))
-all=$(candidates)
+# Number new rows after the highest id, as rows whose line is gone leave the table
+next_id() {
+  awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table"
+}
+next=$(next_id)
+all=$(candidates | grep -E "^($only)" || true)
 half=$((count / 2))
 
 # Draw each class from its own shuffled list
@@ -76,6 +84,6 @@ draw_class() {
   done
 }
 grep -E "$control_re" <<< "$all" | shuf --random-source=<(yes "$seed") | draw_class "$half" || true
-next=$(($(wc -l < "$table") - 1))
+next=$(next_id)
 grep -vE "$control_re" <<< "$all" | shuf --random-source=<(yes "$seed") | draw_class $((count - half)) || true
 echo "draw: table has $(($(wc -l < "$table") - 2)) rows"
