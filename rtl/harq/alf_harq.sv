@@ -244,8 +244,17 @@ module alf_harq
   assert property (@(posedge clk) disable iff (!rst_n)
                    rep_valid |-> rep.status inside {ST_HARQ_MISMATCH, ST_BUS_ERROR, ST_INPUT_LABEL,
                                                     ST_INPUT_SHORT, ST_INPUT_LONG, ST_INPUT_TIMEOUT});
+  // Judge the ports in reset only after the flops have seen a reset event. Before the first
+  // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
+  // which the level-sensitive reset of the silicon never shows.
+  logic reset_applied;
+  initial reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !rep_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !rep_valid);
 
   // Track the jobs handed to rate recovery that are still owed their end mark
   job_t owed[$];
