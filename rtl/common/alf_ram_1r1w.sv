@@ -14,13 +14,84 @@ module alf_ram_1r1w #(
     input  logic [ WIDTH-1:0] wdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef ALF_RAM_MACROS
+  localparam int MACRO_THRESHOLD = 4096;
+  localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_THRESHOLD;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  // Write and read ports; a read of the address written in the same cycle returns the old data
-  always_ff @(posedge clk) begin
-    if (we) mem[waddr] <= wdata;
-    if (re) rdata <= mem[raddr];
+  if (!USE_MACRO) begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Write and read ports; a read of the address written in the same cycle returns the old data
+    always_ff @(posedge clk) begin
+      if (we) mem[waddr] <= wdata;
+      if (re) rdata <= mem[raddr];
+    end
   end
+`ifdef ALF_RAM_MACROS
+  else begin : g_macro
+    // Tile the ASAP7 register-file macros across the width. The macro's read data is only
+    // defined in the cycle after a read, and a read of the address being written is left to the
+    // macro.
+    localparam int MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    localparam int MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
+    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int NUM_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+
+    logic [NUM_TILES*MACRO_WIDTH-1:0] tile_wdata;
+    logic [NUM_TILES*MACRO_WIDTH-1:0] tile_rdata;
+    logic [MACRO_ADDR_W-1:0] tile_raddr;
+    logic [MACRO_ADDR_W-1:0] tile_waddr;
+
+    if (DEPTH > 128) begin : g_too_deep
+      $fatal(1, "alf_ram_1r1w: no macro for depth %0d", DEPTH);
+    end
+
+    assign tile_wdata = (NUM_TILES * MACRO_WIDTH)'(wdata);
+    assign tile_raddr = MACRO_ADDR_W'(raddr);
+    assign tile_waddr = MACRO_ADDR_W'(waddr);
+    assign rdata = tile_rdata[WIDTH-1:0];
+
+    for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+      if (MACRO_DEPTH == 32) begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .ren_in   (re),
+            .raddr_in (tile_raddr),
+            .rdata_out(tile_rdata[t*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (we),
+            .waddr_in (tile_waddr),
+            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end else if (MACRO_DEPTH == 64) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (re),
+            .raddr_in (tile_raddr),
+            .rdata_out(tile_rdata[t*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (we),
+            .waddr_in (tile_waddr),
+            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end else begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (re),
+            .raddr_in (tile_raddr),
+            .rdata_out(tile_rdata[t*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (we),
+            .waddr_in (tile_waddr),
+            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+  end
+`endif
 
 `ifndef SYNTHESIS
   a_raddr_range :
