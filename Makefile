@@ -23,7 +23,7 @@ mk.packer-test := dv/unit/packer/packer.mk
 mk.host-test := dv/unit/host/host.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test fer synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
+.PHONY: all ci lint elab test unit-test top-test fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
 
 all: ci
 
@@ -77,6 +77,13 @@ $(PASS_THROUGH):
 
 mutants:
 	dv/mutants/run.sh
+
+# Unit synthesis and timing after global placement, largest units first, two flow runs at a time
+SYNTH_UNITS ?= lane engine loader sched rate_rec axi packer host stats bank_net_read bank_net_write \
+	agen crc
+
+synth:
+	syn/synth.sh $(SYNTH_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Unit synthesis and placement-level timing on ASAP7
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+units=("$@")
+step=3_3_place_gp
+jobs=${SYNTH_JOBS:-2}
+cores=${NUM_CORES:-3}
+
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "synth: FLOW_HOME is not set"
+  exit 1
+fi
+
+# Run one unit through global placement
+run_unit() {
+  local unit=$1
+  local work=$root/build/synth/$unit
+  mkdir -p "$work"
+  echo "synth: $unit started $(date +%T)"
+  local start=$SECONDS
+  if TMPDIR=/tmp make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/unit/config.mk" \
+    UNIT="$unit" NUM_CORES="$cores" $step > "$work/flow.log" 2>&1; then
+    echo "synth: $unit finished in $((SECONDS - start)) s"
+  else
+    echo "synth: $unit FAILED after $((SECONDS - start)) s, log in $work/flow.log"
+  fi
+}
+export -f run_unit
+export root step cores
+
+printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
+
+# Summarize cells and worst setup slack of every unit
+status=0
+printf '%-16s %10s %12s %7s %-12s\n' unit cells slack_ps corner step
+for unit in "${units[@]}"; do
+  nick=alf_$unit
+  stat=$root/build/synth/$unit/reports/asap7/$nick/base/synth_stat.txt
+  timing=$root/build/synth/$unit/reports/asap7/$nick/base/alf_timing.rpt
+  cells=$(awk '/ cells$/ {n = $1} END {print n}' "$stat" 2>/dev/null)
+  slack=$(awk '/^worst_slack:/ {print $2}' "$timing" 2>/dev/null)
+  if [ -z "$cells" ] || [ -z "$slack" ] || [ "$slack" = none ]; then
+    printf '%-16s %10s %12s %7s %-12s\n' "$unit" "${cells:-missing}" "${slack:-missing}" WC $step
+    status=1
+    continue
+  fi
+  printf '%-16s %10s %12s %7s %-12s\n' "$unit" "$cells" "$slack" WC $step
+  if [[ $slack == -* ]]; then
+    status=1
+  fi
+done
+
+if [ $status -ne 0 ]; then
+  echo "synth: a unit did not finish or has negative slack"
+fi
+exit $status

@@ -1,0 +1,66 @@
+# Unit timing runs on ASAP7, one unit per run, selected by UNIT
+
+ALF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+UNIT ?= lane
+
+# Top module, top-level parameters and black boxes of each unit
+top.sched := alf_sched
+top.axi := alf_axi_master
+top.host := alf_host_regs
+top.stats := alf_stats
+top.rate_rec := alf_rate_rec
+top.loader := alf_chan_loader
+top.engine := alf_engine
+top.agen := alf_ilv_agen
+top.bank_net_read := alf_bank_net
+top.bank_net_write := alf_bank_net
+top.lane := alf_siso_lane
+top.crc := alf_crc_par
+top.packer := alf_out_packer
+
+params.axi := NUM_RD 2 NUM_WR 6
+params.bank_net_read := NUM_LANES 32 WIDTH 8 WRITE 0
+params.bank_net_write := NUM_LANES 32 WIDTH 8 WRITE 1
+
+# Time the engine with every lane replaced by a box of registers on its ports. The lane's outputs
+# are registered, so paths out of a lane are exact; paths into a lane end at the box registers and
+# leave out the lane's input logic, which the lane's own run times against its input delay.
+box.engine := syn/unit/alf_siso_lane_box.sv
+keep.engine := 1000
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(top.$(UNIT))
+export DESIGN_NICKNAME = alf_$(UNIT)
+export WORK_HOME = $(ALF_ROOT)/build/synth/$(UNIT)
+
+RTL_FILES := $(shell cat $(addprefix $(ALF_ROOT)/,$(shell sed 's/^-f //' $(ALF_ROOT)/rtl/alf.f)))
+
+export VERILOG_FILES = $(addprefix $(ALF_ROOT)/,$(if $(box.$(UNIT)),$(filter-out rtl/lane/alf_siso_lane.sv,$(RTL_FILES)) $(box.$(UNIT)),$(RTL_FILES)))
+export VERILOG_DEFINES = -D ALF_RAM_MACROS
+export VERILOG_TOP_PARAMS = $(params.$(UNIT))
+export SDC_FILE = $(ALF_ROOT)/syn/unit/constraint.sdc
+export POST_GLOBAL_PLACE_TCL = $(ALF_ROOT)/syn/unit/report.tcl
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = $(or $(keep.$(UNIT)),2000)
+export ADDER_MAP_FILE =
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros that the wrappers may pick
+MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
+          fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55

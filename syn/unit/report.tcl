@@ -1,0 +1,41 @@
+# Worst setup paths after global placement
+
+set report_file $::env(REPORTS_DIR)/alf_timing.rpt
+set output_pins {Y QN Q CON SN}
+set sequential {^(DFF|ASYNC_DFF|DHL|DLL|SDF|ICG|fake)}
+
+# Read the ten worst endpoints as text, so no path object is held
+sta::redirect_string_begin
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -digits 1
+set text [sta::redirect_string_end]
+
+# Summarize each path: slack, combinational cells, start and end
+set summary {}
+set worst none
+set levels 0
+set arriving 1
+foreach line [split $text "\n"] {
+  if { [regexp {^Startpoint: (\S+)} $line -> start] } {
+    set levels 0
+    set arriving 1
+  } elseif { [regexp {^Endpoint: (\S+)} $line -> end] } {
+  } elseif { [regexp {data arrival time} $line] } {
+    set arriving 0
+  } elseif { $arriving && [regexp {[v^] (\S+)/(\S+) \((\S+)\)} $line -> inst pin cell] } {
+    if { [lsearch -exact $output_pins $pin] >= 0 && ![regexp $sequential $cell] } {
+      incr levels
+    }
+  } elseif { [regexp {^\s*(-?[0-9.]+)\s+slack} $line -> slack] } {
+    if { $worst == "none" } {
+      set worst $slack
+    }
+    lappend summary "path: slack $slack levels $levels from $start to $end"
+  }
+}
+
+set out [open $report_file w]
+puts $out "worst_slack: $worst"
+puts $out [join $summary "\n"]
+puts $out $text
+close $out
+puts "alf timing report written to $report_file"
