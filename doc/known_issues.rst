@@ -30,6 +30,8 @@ Missed targets
      - 0.417 dB against 0.2 dB at FER 1e-2 (``make fer``). R = 1/3 meets it at 0.138 dB. The loss comes from the 32-step windows that M = min(32, K/32) gives at K = 1,024: with one window the loss is about 0.05 dB. A model study of a 16-step warm-up before every window, started from the previous iteration's metrics, measured 0.144 dB at R = 8/9 and 0.014 dB at R = 1/3, at a cost of 8 cycles per half-iteration (9.37 Gb/s at the throughput point by the decode-bound formula). The engine does not have the warm-up yet.
    * - 9 Gb/s decode throughput
      - Not measured at the top level. The shipped configuration (4 engines of 32 lanes) takes over an hour to build in Verilator, because it generates code for each of the 128 lane instances, so the ``throughput`` test has not run. The engine testbench measures 1,717 cycles per K = 8,192 block at 6 iterations (``make -f dv/unit/engine/engine.mk engine-test-32``), which would give 10.2 Gb/s with four engines if the front end keeps them fed.
+   * - Setup timing at 533 MHz
+     - The channel loader misses by 525 ps after placement and rate recovery by 179 ps on its synthesized netlist, both on paths from their input ports (``make synth``). The proposed pipelining is in the Synthesis and timing document, section Failing paths.
 
 Checks that fail or have not run
 --------------------------------
@@ -51,7 +53,7 @@ Checks that fail or have not run
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Synthesis and timing
-     - Only one lane and one rotation network were taken through the stock flow, to global placement and global route (``make synth-lane``, ``make synth-bank-net``). The full design has not been synthesized (``make synth``) or laid out (``make pnr``), and the other units are not timed.
+     - Every unit is synthesized and timed on its own (``make synth``), most of them after global placement. The engine, the scheduler and rate recovery were timed on their synthesized netlists only, the engine with its lanes as register boxes, and the whole decoder has not been synthesized as one netlist. Nothing has been laid out (``make pnr``), and the fast corner and hold timing have not been checked.
 
 Weaknesses found
 ----------------
@@ -63,7 +65,9 @@ Weaknesses found
    * - Item
      - Detail
    * - Lane area
-     - One lane is 37,614 cells after synthesis, about 4.8 million cells for 128 lanes. The path-metric arrays of the LLR units are the first place to cut.
+     - One lane is 37,614 cells after a flat synthesis, about 4.8 million cells for 128 lanes, and the two LLR units are 56 % of it. The Synthesis and timing document, section Lane area, gives the breakdown and four cuts that keep every output bit.
+   * - RAM macro read data
+     - The macro mapping of the RAM wrappers has not been simulated. A macro's read data is only defined in the cycle after a read, while the behavioral array holds it, and the users have not been checked for reading it later.
    * - Decode bound under output backpressure
      - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. This has not been tested with heavy backpressure.
    * - Lane-level testbench dependence

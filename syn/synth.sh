@@ -4,7 +4,7 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 units=("$@")
-step=3_3_place_gp
+step=3_4_place_resized
 jobs=${SYNTH_JOBS:-2}
 cores=${NUM_CORES:-3}
 

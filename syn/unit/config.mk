@@ -39,7 +39,7 @@ export VERILOG_FILES = $(addprefix $(ALF_ROOT)/,$(if $(box.$(UNIT)),$(filter-out
 export VERILOG_DEFINES = -D ALF_RAM_MACROS
 export VERILOG_TOP_PARAMS = $(params.$(UNIT))
 export SDC_FILE = $(ALF_ROOT)/syn/unit/constraint.sdc
-export POST_GLOBAL_PLACE_TCL = $(ALF_ROOT)/syn/unit/report.tcl
+export POST_RESIZE_TCL = $(ALF_ROOT)/syn/unit/report.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -59,8 +59,25 @@ export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACEMENT_TCL = $(ALF_ROOT)/syn/unit/macro_rows.tcl
 
-export CORE_UTILIZATION ?= 40
+# Give the units with thousands of port bits a die large enough for their pins
+die.host := 0 0 110 110
+die.axi := 0 0 100 100
+core.host := 2 2 108 108
+core.axi := 2 2 98 98
+
+export DIE_AREA = $(die.$(UNIT))
+export CORE_AREA = $(core.$(UNIT))
+export CORE_UTILIZATION = $(if $(die.$(UNIT)),,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.55
+export PLACE_DENSITY = 0.55
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Place without the timing and routability passes and skip the flow's own metric reports, to keep
+# the largest units within an hour; the timing report is written after global placement and the
+# repair of slew, capacitance and fanout that follows it
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+export SKIP_REPORT_METRICS = 1

@@ -34,7 +34,7 @@ The HARQ combiner and the encoder are not built yet; see the known issues.
 | `dv/unit/` | unit testbenches |
 | `dv/tb/` | top-level testbench |
 | `dv/mutants/` | mutant table and scripts |
-| `doc/` | interface, algorithm, microarchitecture, design review, test plan, known issues |
+| `doc/` | interface, algorithm, microarchitecture, synthesis and timing, design review, test plan, known issues |
 | `sw/alf_regs.h` | register header for software |
 | `syn/` | elaboration script and synthesis configurations |
 
@@ -49,6 +49,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | `make test` | model self test, unit testbenches and top-level tests |
 | `make fer` | fixed-point loss against the floating-point decoder (not in CI) |
 | `make lane-formal` | state-metric spread proof on the radix-4 add-compare-select (not yet decided, see the known issues) |
+| `make synth` | stock-flow synthesis and timing of every unit after global placement, `SYNTH_UNITS` to pick units (needs `FLOW_HOME`) |
 | `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
 | `make mutants` | applies each fault of the mutant table to a copy and runs its test |
 
@@ -62,6 +63,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9 | at most 0.2 dB | 0.417 dB (missed) | `make fer` |
 | Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
+| Worst setup slack of every unit, slow corner, 533 MHz | at least 0 | -525 ps (channel loader), -179 ps (rate recovery, before placement), the other units positive | `make synth` |
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
 | Encoder throughput | at least 12 Gb/s | not built | |
 
