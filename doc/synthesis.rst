@@ -74,30 +74,30 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
    * - Scheduler
      - ``alf_sched``
      - 109,824
-     - +586
+     - +26
      - slow (WC)
-     - synthesized netlist, no placement (OpenSTA, no wire load)
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=sched``
    * - AXI master
      - ``alf_axi_master``
-     - not run
-     - not run
+     - 23,252
+     - +372
      - slow (WC)
-     - not run
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=axi``
    * - Host registers
      - ``alf_host_regs``
-     - not run
-     - not run
+     - 56,054
+     - +302
      - slow (WC)
-     - not run
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=host``
    * - Statistics
      - ``alf_stats``
-     - not run
-     - not run
+     - 3,671
+     - +648
      - slow (WC)
-     - not run
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=stats``
    * - Rate recovery
      - ``alf_rate_rec``
@@ -109,7 +109,7 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
    * - Channel loader
      - ``alf_chan_loader``
      - 84,812
-     - -524
+     - -525
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=loader``
@@ -130,9 +130,9 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
    * - Bank network, read
      - ``alf_bank_net``
      - 27,099
-     - not run
+     - +383
      - slow (WC)
-     - not run
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=bank_net_read``
    * - Bank network, write
      - ``alf_bank_net``
@@ -158,9 +158,9 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
    * - Output packer
      - ``alf_out_packer``
      - 6,361
-     - not run
+     - +888
      - slow (WC)
-     - not run
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=packer``
 
 The lane row comes from an earlier run of the same configuration with the timing-driven placement passes switched on, read after global placement. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
@@ -265,14 +265,14 @@ Two units have negative slack. Neither lies in a unit that this timing work may 
      - 34
      - Take every beat through the existing holding register, and count the kept LLRs of a last beat when it is captured, so the classification starts from flip-flops. Compare the running total with the planned length in the next cycle, and derive ``ready_q`` from the holding register's occupancy, so the stream keeps one beat per cycle.
 
-The other units have positive slack at the step given in the table. Their worst paths are in the ten-path summary of each unit's timing report.
+The other units have positive slack at the step given in the table. The scheduler is the closest, at +26 ps after placement, on the read of its descriptor RAM (from ``u_fetch`` ``head_slot`` through the 16-entry read multiplexer of the flip-flop array to ``rdata``, 26 levels). A register-file macro for that RAM, or a read address registered one cycle earlier, would give it margin. The worst paths of every unit are in the ten-path summary of its timing report.
 
 What was not run
 ----------------
 
 The following was not run or did not finish:
 
-* Placement of the engine, the scheduler and rate recovery. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes, and the other two were stopped to leave room for the smaller units. They were timed on their synthesized netlists only, which leaves out wire delay.
+* Placement of the engine and rate recovery. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes, and rate recovery was stopped after synthesis to leave room for the smaller units. Both were timed on their synthesized netlists only, which leaves out wire delay.
 * Timing at the fast corner, hold timing, clock tree synthesis, routing and a full layout (``make pnr``).
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.

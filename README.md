@@ -63,7 +63,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9 | at most 0.2 dB | 0.417 dB (missed) | `make fer` |
 | Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
-| Worst setup slack of every unit, slow corner, 533 MHz | at least 0 | -525 ps (channel loader), -179 ps (rate recovery, before placement), the other units positive | `make synth` |
+| Worst setup slack of every unit, slow corner, 533 MHz | at least 0 | -525 ps (channel loader), -179 ps (rate recovery, before placement), the scheduler +26 ps, the other units above +260 ps | `make synth` |
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
 | Encoder throughput | at least 12 Gb/s | not built | |
 
