@@ -35,7 +35,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo decoder subsystem in Syste
 | `dv/unit/` | unit testbenches |
 | `dv/tb/` | top-level testbench |
 | `dv/mutants/` | mutant table and scripts |
-| `doc/` | interface, algorithm, microarchitecture, design review, test plan, known issues |
+| `doc/` | interface, algorithm, microarchitecture, synthesis and timing, design review, test plan, known issues |
 | `sw/alf_regs.h` | register header for software |
 | `syn/` | elaboration script and synthesis configurations |
 
@@ -50,6 +50,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | `make test` | model self test, unit testbenches and top-level tests |
 | `make fer` | fixed-point loss against the floating-point decoder (not in CI) |
 | `make lane-formal` | state-metric spread proof on the radix-4 add-compare-select (not yet decided, see the known issues) |
+| `make synth` | stock-flow synthesis and timing of every unit after global placement, `SYNTH_UNITS` to pick units (needs `FLOW_HOME`) |
 | `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
 | `make mutants` | applies each fault of the mutant table to a copy and runs its test |
 
@@ -63,6 +64,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9 | at most 0.2 dB | 0.141 dB | `make fer` |
 | Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
+| Worst setup slack of every unit, slow corner, 533 MHz | at least 0 | -525 ps (channel loader), -179 ps (rate recovery, before placement), the scheduler +26 ps, the other units above +260 ps | `make synth` |
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
 | HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 414 cycles per job, 0.93 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
 | Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s (at most 364 cycles per block) | 257 cycles per block, 17.0 Gb/s, encoder alone | `make -f dv/unit/enc/enc.mk enc-test` |
