@@ -69,7 +69,7 @@ module alf_rr_match
   // Packet state
   pkt_state_e                                 pkt_state;
   logic           [               USER_W-1:0] pkt_user;
-  logic           [        COUNT_TOTAL_W-1:0] llr_count;
+  logic           [        COUNT_TOTAL_W-1:0] llr_left;
   logic                                       held_valid;
   logic           [LLR_PER_BEAT*LLR_IN_W-1:0] held_data;
   logic           [         LLR_PER_BEAT-1:0] held_keep;
@@ -104,13 +104,16 @@ module alf_rr_match
   logic                                       match_later;
   logic           [             REQ_ID_W-1:0] later_offset;
   alf_rr_plan_t                               head_plan;
-  logic           [        COUNT_TOTAL_W-1:0] beat_total;
+  logic           [        COUNT_TOTAL_W-1:0] left_cur;
+  logic                                       full_over;
+  logic                                       last_over;
+  logic                                       last_exact;
   logic                                       fire;
 
   // Classification results
   pkt_state_e                                 state_next;
   logic           [               USER_W-1:0] user_next;
-  logic           [        COUNT_TOTAL_W-1:0] count_next;
+  logic           [        COUNT_TOTAL_W-1:0] left_next;
   logic                                       held_load;
   logic                                       retire_one;
   alf_rr_retire_e                             retire_code;
@@ -125,7 +128,11 @@ module alf_rr_match
   logic           [             RR_PTR_W-1:0] issue_ptr_next;
   logic           [            TIMEOUT_W-1:0] timer_next;
   logic                                       at_limit_next;
-  logic           [             RR_PTR_W-1:0] head_step;
+  logic                                       limit_if_clear;
+  logic                                       limit_if_count;
+  logic                                       limit_if_hold;
+  logic                                       limit_next;
+  logic                                       owed_next;
 
   // Intake and plan
   assign occupancy = alloc_ptr - free_ptr;
@@ -217,14 +224,21 @@ module alf_rr_match
   assign match_later = (later_offset != '0) &&
                        ({{(REQ_ID_W + 1 - RR_PTR_W){1'b0}}, outstanding} > {1'b0, later_offset}) &&
                        (entry_check[head_slot + later_offset[RR_SLOT_W-1:0]] == beat_user[USER_W-1:REQ_ID_W]);
-  assign beat_total = ((pkt_state == PKT_OWN) ? llr_count : '0) + COUNT_TOTAL_W'(beat_llrs);
+
+  // Compare the beat with the LLRs still owed
+  // Only the item flags and the retire code depend on TKEEP. Whether the head retires is decided
+  // from TLAST and the owed count alone, which keeps the TKEEP count off the table pointers.
+  assign left_cur = (pkt_state == PKT_OWN) ? llr_left : COUNT_TOTAL_W'(head_plan.tx_len);
+  assign full_over = (left_cur < COUNT_TOTAL_W'(LLR_PER_BEAT));
+  assign last_over = (COUNT_TOTAL_W'(beat_llrs) > left_cur);
+  assign last_exact = (COUNT_TOTAL_W'(beat_llrs) == left_cur) && (beat_llrs != '0);
   assign fire = at_limit && go && !held_valid;
 
   // Classify the beat or the timeout
   always_comb begin
     state_next = pkt_state;
     user_next = pkt_user;
-    count_next = llr_count;
+    left_next = llr_left;
     held_load = 1'b0;
     retire_one = 1'b0;
     retire_code = RET_GOOD;
@@ -243,13 +257,11 @@ module alf_rr_match
         item_valid = 1'b1;
         item_first = (pkt_state != PKT_OWN);
         user_next  = beat_user;
-        if (beat_total > COUNT_TOTAL_W'(head_plan.tx_len)) begin
-          item_end_fail = 1'b1;
-          retire_one = 1'b1;
-          retire_code = RET_LONG;
-          state_next = beat_last ? PKT_IDLE : PKT_DRAIN;
-        end else if (beat_last) begin
-          if (beat_total == COUNT_TOTAL_W'(head_plan.tx_len) && beat_llrs != '0) begin
+        if (beat_last) begin
+          if (last_over) begin
+            item_end_fail = 1'b1;
+            retire_code   = RET_LONG;
+          end else if (last_exact) begin
             item_data = 1'b1;
             item_last_good = 1'b1;
             retire_code = RET_GOOD;
@@ -259,10 +271,15 @@ module alf_rr_match
           end
           retire_one = 1'b1;
           state_next = PKT_IDLE;
+        end else if (full_over) begin
+          item_end_fail = 1'b1;
+          retire_one = 1'b1;
+          retire_code = RET_LONG;
+          state_next = PKT_DRAIN;
         end else begin
           item_data  = 1'b1;
           state_next = PKT_OWN;
-          count_next = beat_total;
+          left_next  = left_cur - COUNT_TOTAL_W'(LLR_PER_BEAT);
         end
       end else if (pkt_state == PKT_OWN) begin
         // Hold the beat one cycle so that it starts the next packet after the head retires
@@ -289,7 +306,7 @@ module alf_rr_match
         state_next = beat_last ? PKT_IDLE : PKT_DRAIN;
       end
     end else if (fire) begin
-      retire_one  = 1'b1;
+      retire_one = 1'b1;
       retire_code = RET_TIMEOUT;
       item_valid = 1'b1;
       item_end_fail = 1'b1;
@@ -314,15 +331,35 @@ module alf_rr_match
 
   // Next head and timeout
   always_comb begin
-    head_step  = RR_PTR_W'(retire_one);
     head_moves = retire_one;
-    head_ptr_next = head_ptr + head_step;
+    head_ptr_next = retire_one ? head_ptr + RR_PTR_W'(1) : head_ptr;
     issue_ptr_next = issue_ptr + RR_PTR_W'(req_fire);
 
-    if (!has_head || head_moves || (port_accept && head_beat)) timer_next = '0;
-    else if (s_tready) timer_next = timer + TIMEOUT_W'(1);
-    else timer_next = timer;
-    at_limit_next = (issue_ptr_next != head_ptr_next) && (timer_next >= input_timeout);
+    // Compare each candidate from registers and select late, which keeps the 24-bit compare and
+    // the pointer compare off the path from the stream
+    limit_if_clear = (input_timeout == '0);
+    limit_if_count = (TIMEOUT_W'(timer + TIMEOUT_W'(1)) >= input_timeout);
+    limit_if_hold = (timer >= input_timeout);
+    if (!has_head || head_moves || (port_accept && head_beat)) begin
+      timer_next = '0;
+      limit_next = limit_if_clear;
+    end else if (s_tready) begin
+      timer_next = timer + TIMEOUT_W'(1);
+      limit_next = limit_if_count;
+    end else begin
+      timer_next = timer;
+      limit_next = limit_if_hold;
+    end
+
+    // Find whether a request stays outstanding
+    case ({
+      req_fire, retire_one
+    })
+      2'b10:   owed_next = (outstanding != '1);
+      2'b01:   owed_next = (outstanding != RR_PTR_W'(1));
+      default: owed_next = has_head;
+    endcase
+    at_limit_next = owed_next && limit_next;
   end
 
   // Table control
@@ -339,7 +376,7 @@ module alf_rr_match
       job_ready <= 1'b0;
       pkt_state <= PKT_IDLE;
       pkt_user <= '0;
-      llr_count <= '0;
+      llr_left <= '0;
       held_valid <= 1'b0;
       ready_q <= 1'b0;
       timer <= '0;
@@ -355,14 +392,14 @@ module alf_rr_match
       if (req_fire) issue_id <= issue_id + REQ_ID_W'(1);
       issue_ptr <= issue_ptr_next;
       head_ptr  <= head_ptr_next;
-      head_id   <= head_id + REQ_ID_W'(head_step);
+      if (retire_one) head_id <= head_id + REQ_ID_W'(1);
       if (free_advance) free_ptr <= free_ptr + RR_PTR_W'(1);
       job_ready <= (occupancy_next < RR_PTR_W'(RR_ENTRIES));
 
       if (beat_go || fire) begin
         pkt_state <= state_next;
         pkt_user  <= user_next;
-        llr_count <= count_next;
+        llr_left  <= left_next;
       end
       if (beat_go) held_valid <= held_load;
       ready_q <= !(held_load || (held_valid && !beat_go)) && !at_limit_next;
@@ -423,6 +460,9 @@ module alf_rr_match
                    item_valid && item_end_fail |-> retire_code != RET_GOOD);
   a_own_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_state == PKT_OWN |-> has_head);
+  a_left_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pkt_state == PKT_OWN |-> llr_left <= COUNT_TOTAL_W'(head_plan.tx_len));
 `endif
 
 endmodule
