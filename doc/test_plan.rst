@@ -333,6 +333,8 @@ HARQ combiner unit test
 
 The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported.
 
+Its timeout sweep runs at INPUT_TIMEOUT = 1, 2 and 4 with K of 128 or 256 and no other traffic. The first beat of each job comes d cycles after the request's handshake, with d from INPUT_TIMEOUT - 1 (at least 1) to INPUT_TIMEOUT + 2. A job must be good for d up to INPUT_TIMEOUT and fail with INPUT_TIMEOUT above it, and its late packet must be drained.
+
 Planned tests
 -------------
 

@@ -586,6 +586,54 @@ module tb_rate_rec;
     drain("directed protocol cases");
   endtask
 
+  // Sweep the first-beat delay around INPUT_TIMEOUT
+  task automatic run_timeout_sweep();
+    int limits[3] = '{1, 2, 4};
+    int saved_gap;
+    int saved_grp;
+    int saved_req;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    saved_req = req_stall_percent;
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    req_stall_percent = 0;
+    repeat (4) @(posedge clk);
+    foreach (limits[n]) begin
+      int limit;
+      limit = limits[n];
+      input_timeout = 24'(limit);
+      for (int delay = (limit > 1) ? limit - 1 : 1; delay <= limit + 2; delay++) begin
+        tb_job t;
+        int from;
+        from = jobs.size();
+        t = make_job(jobs.size(), (delay > limit) ? KIND_SILENT : KIND_GOOD, 256);
+        add_job(t);
+        if (delay > limit) drops_expected++;
+        $display("timeout sweep: INPUT_TIMEOUT %0d, first beat %0d cycles after the request",
+                 limit, delay);
+        fork
+          drive_jobs(from);
+          begin
+            logic [15:0] user;
+
+            // Hold the first beat back from the request's handshake
+            do @(posedge clk); while (!(req_valid && req_ready));
+            user = {tb_check_word(epoch, req.id), req.id};
+            repeat (delay - 1) @(posedge clk);
+            send_llrs(t, 0, t.tx_len, 1'b1, user);
+            stream_idle();
+          end
+        join
+        drain("timeout sweep");
+      end
+    end
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
+    req_stall_percent = saved_req;
+  endtask
+
   // Reset in mid-packet, then a packet of the old epoch must be drained
   task automatic run_reset();
     tb_job t;
@@ -674,6 +722,8 @@ module tb_rate_rec;
     gap_percent = 8;
     grp_stall_percent = 15;
     run_phase("mixed protocol errors", NUM_MIXED, 2048, 1'b1);
+
+    run_timeout_sweep();
 
     run_reset();
 
