@@ -113,3 +113,113 @@ Second review
      - major
      - The remaining time of an engine includes the full bound of every assigned job that has not started.
      - Top-level test ``lead_time``.
+
+Review of the window warm-up
+----------------------------
+
+The window warm-up changed the engine's schedule, so the changed specification was reviewed again in the same way. The reviewer traced every lane, cycle, row, class and rotation of the warm-up for K = 128, 256, 384, 640, 1,024, 1,152, 2,048 and 3,200 at 4 and 32 lanes, with every odd P below 200 that is coprime with K, and found no fault that changes bits. Two wordings allowed a second reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WR-1
+     - The hand-over of captured boundary vectors was described as a rotation by r lanes without its modulus. A ring over all 32 lanes gives lane 0 the vector of lane 31 at K = 384 (M = 12), which this block never wrote.
+     - minor
+     - The specification gives the hand-over as a formula: lane j takes the forward vector of lane (j - r) mod M and the backward vector of lane (j + r) mod M.
+     - Engine cases at K = 384, 640 and 1,536 after larger blocks on the same engine (``make -f dv/unit/engine/engine.mk engine-test-32``), bit-exact with the model.
+   * - WR-2
+     - The decode bound T(K, I) used M without defining it, so a checker that took M as the lane count computed 872 cycles instead of 1,320 at K = 128 and I = 16.
+     - minor
+     - The interface specification defines M = min(L, K/32) with L from CONFIG.
+     - The completion-latency check of the top-level scoreboard, which computes T from CONFIG in every test.
+
+Review of the HARQ combiner, the encoder and the scheduler changes
+------------------------------------------------------------------
+
+The HARQ combiner, the encoder and the scheduler's HARQ and encode dispatch were reviewed in the same way before they were merged. Each finding below held for the text the reviewer had, and was fixed as the fix column says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HR-1
+     - The HARQ hazard flag of a queue head is registered. A combining head that reaches an empty queue in the cycle after a STORE to its source was dispatched uses a flag computed for the empty head, and can combine with a buffer that is being written. A STORE head can enter a full table the same way.
+     - critical
+     - A HARQ head leaves only when its flag was computed for that head after the last table addition, and an assertion compares every dispatched head with the table in the dispatch cycle.
+     - Scheduler unit test, hazard cases around a STORE dispatch and a filling table (``make -f dv/unit/sched/sched.mk sched-test``), and the assertion on every dispatch.
+   * - HR-2
+     - The texts disagreed on whether a job that fails before its packet gets an end mark. Without one, ``alf_harq`` pairs the next job's groups with the failed job's source.
+     - critical
+     - Every job gets exactly one end mark from rate recovery, stated once, and ``alf_harq`` asserts that every group and end mark belongs to the job at the head of its queue.
+     - HARQ unit test, INPUT_LABEL and INPUT_TIMEOUT before the first group for every flag combination, each followed by a job without flags (``make -f dv/unit/harq/harq.mk harq-test``).
+   * - HR-3
+     - Rate recovery reported a HARQ job's input failure at once, while the job's source reads and destination writes were still under way, so they continued after its completion and after its hazard entry was released.
+     - major
+     - Rate recovery puts the failure in the end mark of a HARQ job, and ``alf_harq`` reports it after every read and write response of the job has returned.
+     - HARQ unit test with write responses at least 600 cycles late and a monitor that ties every burst to its job, and the top-level scoreboard's check that no HARQ access follows its job's completion.
+   * - HR-4
+     - A job that fails before input, queued behind a job still waiting for its input, cannot complete within 4,000 cycles plus T_I of its own dispatch, because completions are written in ring order.
+     - major
+     - The latency bound is measured from the latest of the job's own reference point and the input end of every earlier job of its queue still in flight.
+     - The completion-latency check of the top-level scoreboard in every test and in the campaign.
+   * - HR-5
+     - A held coded stream delays the completion of an encode job and of every later job of its queue without limit, and MAX_ITER of an encode job, which is ignored, entered T_I.
+     - major
+     - Held cycles of the coded stream count in H, and an encode job's own bound is 0.
+     - The completion-latency check of the top-level scoreboard, with coded-stream backpressure in ``enc_backpressure`` and in the campaign.
+   * - HR-6
+     - A block whose coded length is a multiple of 128 bits might leave its last full beat before the flush cycle, with no TLAST.
+     - major
+     - No fault in the design: the beat that completes the block carries TLAST. Assertions now check exactly one TLAST per block and the last beat's bit count.
+     - Encoder unit test, full-beat blocks at K = 1,024 and 8,192 at the three reference rates with and without backpressure (``make -f dv/unit/enc/enc.mk enc-test``).
+   * - HR-7
+     - The interface and the microarchitecture disagreed on the status of a job with both an input failure and a HARQ bus error.
+     - major
+     - An input failure always decides the status.
+     - HARQ unit test, read and write errors before, during and after an input failure.
+   * - HR-8
+     - The interface said a job whose header check fails writes nothing, while the header stage writes the destination header invalid.
+     - major
+     - A storing job writes its destination header invalid whatever its header check finds, and the interface says so.
+     - Top-level test ``harq_mismatch``, which expects the invalid destination header.
+   * - HR-9
+     - A combine-only job reading buffer A and a later STORE job writing A race between the header read and the invalidating write on two AXI IDs.
+     - minor
+     - A header write is issued only after every earlier header read has returned.
+     - HARQ unit test, a memory that serves the write before the read, and the assertion on the header stage.
+   * - HR-10
+     - "A reset leaves the destination header invalid" is false between the commit response and the completion record.
+     - minor
+     - After a failure or a reset the destination must be treated as invalid. Its header is then invalid, a complete commit of the job, or its previous contents after an error on the invalidating write.
+     - Wording. The top-level test ``harq_reset`` checks the destination after a reset in mid-combine.
+   * - HR-11
+     - Two texts gave different release points for the HARQ hazard (the completion record or the scheduler's report).
+     - minor
+     - The hazard is released at the scheduler's report of the STORE job, which follows its commit response, stated once.
+     - Scheduler unit test hazard cases and top-level test ``harq_order``.
+   * - HR-12
+     - Chase combining of unclipped inputs reported clipped sums in CLIP_COUNT, and so in the inputs-clipped statistic.
+     - minor
+     - CLIP_COUNT counts the inputs clipped by rate recovery only.
+     - HARQ unit test with saturating sums and the model self test.
+   * - HR-13
+     - The encoder lowered its stream ready one cycle before its timeout fired, unlike the rule of the interface.
+     - minor
+     - The bit-stream timeout fires in the INPUT_TIMEOUT-th ready cycle without a beat, and a beat offered in that cycle wins.
+     - Timeout sweeps around INPUT_TIMEOUT = 1, 2 and 4 in the encoder and rate-recovery unit tests.
+   * - HR-14
+     - The three texts gave different register maps, LEAD_TIME reset values and read limits.
+     - major
+     - One map (the 64-bit statistics), LEAD_TIME 1,632 and 16 reads in flight per read client.
+     - Top-level test ``regs`` and the AXI master unit test.
