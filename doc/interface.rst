@@ -361,7 +361,7 @@ Every beat but the last carries 128 bits. When the block's coded length is a mul
 Dispatch
 --------
 
-Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 24) + 40 cycles, with W = K/(2M) and I the iteration bound. At K = 8,192 with 32 lanes and I = 6, T = 1,864 cycles. Which eligible engine takes a job is not visible at the ports.
+Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 24) + 40 cycles, with M = min(L, K/32) windows (L from CONFIG bits 15:8), W = K/(2M) and I the iteration bound. At K = 8,192 with 32 lanes and I = 6, T = 1,864 cycles. Which eligible engine takes a job is not visible at the ports.
 
 An encode job (OP = 2) leaves its queue in the same strict priority and ring order. It needs no engine, but it waits until the encoder can take it (see Encode jobs). A queue whose head waits for an engine, for the encoder or for a HARQ buffer (below) holds back only its own later descriptors, and a lower-priority queue may dispatch in the meantime.
 
