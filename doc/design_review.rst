@@ -132,7 +132,7 @@ The window warm-up changed the engine's schedule, so the changed specification w
      - The hand-over of captured boundary vectors was described as a rotation by r lanes without its modulus. A ring over all 32 lanes gives lane 0 the vector of lane 31 at K = 384 (M = 12), which this block never wrote.
      - minor
      - The specification gives the hand-over as a formula: lane j takes the forward vector of lane (j - r) mod M and the backward vector of lane (j + r) mod M.
-     - Engine cases at K = 384, 640 and 1,536 after larger blocks on the same engine (``make -f dv/unit/engine/engine.mk engine-test-32``), bit-exact with the model.
+     - Engine cases ``k384-m12`` (8 iterations) and ``k640-m20`` (4 iterations) after K = 1,024 blocks on the same engine (``make -f dv/unit/engine/engine.mk engine-test-32``), bit-exact with the model.
    * - WR-2
      - The decode bound T(K, I) used M without defining it, so a checker that took M as the lane count computed 872 cycles instead of 1,320 at K = 128 and I = 16.
      - minor
