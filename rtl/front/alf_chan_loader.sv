@@ -63,7 +63,7 @@ module alf_chan_loader
   logic                                                  fill_sel;
   logic                                                  copy_sel;
   logic     [            1:0]                            full_count;
-  alf_job_t                                              buffer_job   [NUM_BUFFERS];
+  alf_job_t                                              buffer_job     [NUM_BUFFERS];
   logic                                                  fill_started;
 
   // Fill position
@@ -83,11 +83,25 @@ module alf_chan_loader
   logic     [NUM_BUFFERS-1:0]                            map_done;
   logic     [NUM_BUFFERS-1:0][NUM_LANES-1:0][LANE_W-1:0] map_source;
 
+  // Input stage
+  logic                                                  input_enabled;
+  logic                                                  hold_valid;
+  alf_grp_t                                              hold;
+  logic     [        M_W-1:0]                            hold_windows;
+  logic     [        ROW_W:0]                            hold_steps;
+  logic                                                  hold_take;
+
+  // Write stage
+  logic                                                  write_valid;
+  logic                                                  write_sel;
+  logic     [  NUM_LANES-1:0]                            write_enable;
+  logic     [  NUM_LANES-1:0][    ROW_W-1:0]             write_addr;
+  logic     [     LANE_W-1:0]                            write_rotation;
+  row_t                                                  write_source;
+
   // Fill control
   logic                                                  fill_open;
   logic                                                  first_item;
-  logic     [        M_W-1:0]                            grp_windows;
-  logic     [        ROW_W:0]                            grp_steps;
   logic     [    GSTEP_W-1:0]                            chunk;
   logic                                                  group_done;
   logic                                                  window_done;
@@ -96,6 +110,8 @@ module alf_chan_loader
   row_t                                                  group_row;
   row_t                                                  write_row;
   logic                                                  write_fire;
+  logic     [  NUM_LANES-1:0]                            chunk_enable;
+  logic     [  NUM_LANES-1:0][    ROW_W-1:0]             chunk_addr;
 
   // Copy control
   logic                                                  copy_active;
@@ -114,56 +130,104 @@ module alf_chan_loader
   alf_job_t                                              copy_job;
   row_t                                                  permuted;
 
-  // Accept groups while the fill buffer is not holding a finished block
-  assign fill_open   = (full_count < 2'd2);
-  assign first_item  = !fill_started;
-  assign grp_windows = windows_of_k(grp.job.k);
-  assign grp_steps   = steps_of_k(grp.job.k);
+  // Hold the incoming group for one cycle
+  assign grp_ready = input_enabled && (!hold_valid || hold_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_enabled <= 1'b0;
+      hold_valid <= 1'b0;
+    end else begin
+      input_enabled <= 1'b1;
+      if (grp_ready) hold_valid <= grp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grp_valid && grp_ready) begin
+      hold <= grp;
+      hold_windows <= windows_of_k(grp.job.k);
+      hold_steps <= steps_of_k(grp.job.k);
+    end
+  end
+
+  // Take groups while the fill buffer is not holding a finished block
+  assign fill_open  = (full_count < 2'd2);
+  assign first_item = !fill_started;
 
   // Write at most one window and at most L steps per cycle
   always_comb begin
     logic [GSTEP_W-1:0] left_group;
     logic [ROW_W:0] left_window;
     left_group = GSTEP_W'(STEPS_PER_GROUP) - group_step;
-    left_window = grp_steps - fill_step;
+    left_window = hold_steps - fill_step;
     chunk = left_group;
     if ((ROW_W + 1)'(chunk) > left_window) chunk = GSTEP_W'(left_window);
     if (32'(chunk) > NUM_LANES) chunk = GSTEP_W'(NUM_LANES);
     group_done  = (group_step + chunk == GSTEP_W'(STEPS_PER_GROUP));
     window_done = ((ROW_W + 1)'(chunk) == left_window);
-    block_done  = window_done && (fill_window == grp_windows - M_W'(1));
+    block_done  = window_done && (fill_window == hold_windows - M_W'(1));
     chunk_base  = LANE_W'(32'(fill_window) + 32'(fill_step));
   end
 
-  // Gather the steps of this chunk into their banks
+  // Gather the steps of this chunk, lane j taking step group_step + j
   always_comb begin
-    row_t picked;
     for (int j = 0; j < NUM_LANES; j++) begin
       int step;
       step = (32'(group_step) + j) % STEPS_PER_GROUP;
-      group_row[j] = {grp.pos[2*step+1], grp.pos[2*step]};
+      group_row[j] = {hold.pos[2*step+1], hold.pos[2*step]};
     end
-    picked = group_row;
+  end
+
+  // Enable and address the banks of this chunk
+  always_comb begin
     for (int j = 0; j < NUM_LANES; j++) begin
-      if (32'(j) >= 32'(chunk)) picked[j] = '0;
+      logic [LANE_W-1:0] offset;
+      offset = LANE_W'(32'(j) - 32'(chunk_base));
+      chunk_enable[j] = (32'(offset) < 32'(chunk));
+      chunk_addr[j] = ROW_W'(32'(fill_step) + 32'(offset));
     end
-    write_row = rotate_down(picked, LANE_W'(NUM_LANES - 32'(chunk_base)));
   end
 
   // A failed end mark is taken at once, so it never waits for a staging buffer
-  assign write_fire = grp_valid && fill_open && !grp.end_mark;
-  assign grp_ready  = (grp.end_mark && grp.fail) || (fill_open && (grp.end_mark || group_done));
+  assign write_fire = hold_valid && fill_open && !hold.end_mark;
+  assign hold_take = hold_valid &&
+      ((hold.end_mark && hold.fail) || (fill_open && (hold.end_mark || group_done)));
+
+  // Register the chunk and write it in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid  <= 1'b0;
+      write_sel    <= 1'b0;
+      write_enable <= '0;
+    end else begin
+      write_valid <= write_fire;
+      if (write_fire) begin
+        write_sel    <= fill_sel;
+        write_enable <= chunk_enable;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_fire) begin
+      write_addr     <= chunk_addr;
+      write_rotation <= LANE_W'(NUM_LANES - 32'(chunk_base));
+      write_source   <= group_row;
+    end
+  end
+
+  // Rotate the chunk onto its banks; lanes outside the chunk are not enabled
+  assign write_row = rotate_down(write_source, write_rotation);
 
   // Bank ports of both buffers
   always_comb begin
     for (int b = 0; b < NUM_BUFFERS; b++) begin
       for (int j = 0; j < NUM_LANES; j++) begin
-        logic [LANE_W-1:0] offset;
-        offset = LANE_W'(32'(j) - 32'(chunk_base));
-        if (write_fire && fill_sel == 1'(b)) begin
-          bank_en[b][j] = (32'(offset) < 32'(chunk));
+        if (write_valid && write_sel == 1'(b)) begin
+          bank_en[b][j] = write_enable[j];
           bank_we[b][j] = 1'b1;
-          bank_addr[b][j] = ROW_W'(32'(fill_step) + 32'(offset));
+          bank_addr[b][j] = write_addr[j];
           bank_wdata[b][j] = write_row[j];
         end else begin
           bank_en[b][j] = issue_read && copy_sel == 1'(b);
@@ -199,8 +263,8 @@ module alf_chan_loader
         .clk    (clk),
         .rst_n  (rst_n),
         .start  (map_start[b]),
-        .p      (grp.job.p),
-        .windows(grp_windows),
+        .p      (hold.job.p),
+        .windows(hold_windows),
         .done   (map_done[b]),
         .source (map_source[b])
     );
@@ -227,14 +291,14 @@ module alf_chan_loader
           fill_step <= fill_step + (ROW_W + 1)'(chunk);
         end
       end
-      if (grp_valid && grp_ready && grp.end_mark) begin
+      if (hold_take && hold.end_mark) begin
         fill_started <= 1'b0;
         fill_window <= '0;
         fill_step <= '0;
         group_step <= '0;
-        if (!grp.fail) fill_sel <= !fill_sel;
+        if (!hold.fail) fill_sel <= !fill_sel;
       end
-      full_count <= full_count + 2'(grp_valid && grp_ready && grp.end_mark && !grp.fail) -
+      full_count <= full_count + 2'(hold_take && hold.end_mark && !hold.fail) -
                     2'(out_fire && ld_eop);
       if (out_fire && ld_eop) copy_sel <= !copy_sel;
     end
@@ -243,7 +307,7 @@ module alf_chan_loader
   // Keep the job of each block
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BUFFERS; b++) begin
-      if (grp_valid && fill_open && fill_sel == 1'(b)) buffer_job[b] <= grp.job;
+      if (hold_valid && fill_open && fill_sel == 1'(b)) buffer_job[b] <= hold.job;
     end
   end
 
@@ -329,6 +393,21 @@ module alf_chan_loader
   assert property (@(posedge clk) disable iff (!rst_n) full_count <= 2'd2);
   a_block_fits :
   assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> !(block_done && !group_done));
+  a_hold_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && !hold_take |=> hold_valid && $stable(
+      hold
+  ));
+  a_hold_open :
+  assert property (@(posedge clk) disable iff (!rst_n) input_enabled && !hold_valid |-> grp_ready);
+  a_write_follows_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |=> write_valid && write_enable != '0);
+  a_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_fire |=> !write_valid);
+  a_write_not_copied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_valid |-> write_sel != copy_sel || full_count == '0);
+  a_write_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && issue_read |-> write_sel != copy_sel);
   a_lanes_pow2 :
   assert property (@(posedge clk) (NUM_LANES & (NUM_LANES - 1)) == 0);
 `endif
