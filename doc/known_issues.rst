@@ -25,7 +25,7 @@ Missed targets
    * - 9 Gb/s decode throughput
      - Not measured at the top level. The shipped configuration (4 engines of 32 lanes) takes over an hour to build in Verilator, because it generates code for each of the 128 lane instances, so the ``throughput`` test has not run. The engine testbench measures 1,813 cycles per K = 8,192 block at 6 iterations (``make -f dv/unit/engine/engine.mk engine-test-32``), which would give 9.63 Gb/s with four engines if the front end keeps them fed.
    * - Setup timing at 533 MHz
-     - The channel loader misses by 525 ps after placement and rate recovery by 179 ps on its synthesized netlist, both on paths from their input ports (``make synth``). The proposed pipelining is in the Synthesis and timing document, section Failing paths.
+     - Rate recovery misses by 179 ps on its synthesized netlist, on a path from its input ports (``make synth``). The proposed pipelining is in the Synthesis and timing document, section Failing paths.
 
 Checks that fail or have not run
 --------------------------------

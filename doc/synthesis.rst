@@ -108,8 +108,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=rate_rec``
    * - Channel loader
      - ``alf_chan_loader``
-     - 84,812
-     - -525
+     - 94,956
+     - +47.7
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=loader``
@@ -243,7 +243,7 @@ The cuts below change no output bit of the lane. They were not applied, because 
 Failing paths
 -------------
 
-Two units have negative slack. Neither lies in a unit that this timing work may change, so both are proposed here and left to their owners.
+Rate recovery has negative slack. Its fix is proposed here and left to its owner.
 
 .. list-table::
    :header-rows: 1
@@ -254,16 +254,13 @@ Two units have negative slack. Neither lies in a unit that this timing work may 
      - Slack (ps)
      - Levels
      - Proposed pipelining
-   * - Channel loader
-     - From a job field of the incoming group (``grp`` bit 396), through the chunk size, the chunk base and the lane rotation, to the write data of bank 9 of fill buffer 1 (``wd_in[8]``). The data arrives at 2,350 ps after a 375 ps input delay, and eight of the cells are repeaters in front of the macro.
-     - -525
-     - 30
-     - Register the incoming group in a one-entry input stage (a skid register, so ``grp_ready`` keeps full rate), and compute the chunk, the chunk base, the bank enables and the bank addresses from it in one cycle. Rotate the data and write the banks in the next cycle from registered chunk values. Placing the bank macros next to their write logic removes the repeaters.
    * - Rate recovery
      - From ``s_tkeep[47]`` through the LLR count of the last beat, the running total, its comparison with the planned length and the beat classification, to ``ready_q`` and ``head_id`` of ``alf_rr_match``. This is read on the synthesized netlist without wire load, so the path will be longer after placement.
      - -179
      - 34
      - Take every beat through the existing holding register, and count the kept LLRs of a last beat when it is captured, so the classification starts from flip-flops. Compare the running total with the planned length in the next cycle, and derive ``ready_q`` from the holding register's occupancy, so the stream keeps one beat per cycle.
+
+The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
 
 The other units have positive slack at the step given in the table. The scheduler is the closest, at +26 ps after placement, on the read of its descriptor RAM (from ``u_fetch`` ``head_slot`` through the 16-entry read multiplexer of the flip-flop array to ``rdata``, 26 levels). A register-file macro for that RAM, or a read address registered one cycle earlier, would give it margin. The worst paths of every unit are in the ten-path summary of its timing report.
 
