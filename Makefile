@@ -23,7 +23,7 @@ mk.packer-test := dv/unit/packer/packer.mk
 mk.host-test := dv/unit/host/host.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test fer synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
+.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
 
 all: ci
 
@@ -52,7 +52,15 @@ test: unit-test top-test
 # Each test runs in its own build folder, so they run side by side under make -j
 unit-test: $(addprefix run.,$(UNIT_TESTS))
 
-top-test: run.tb-test
+top-test: run.tb-test run.tb-ship run.tb-campaign
+
+# The quick tests and the campaign share one build, made once before either starts
+run.tb-test run.tb-campaign: tb-build-small
+
+tb-build-small:
+	@mkdir -p $(BUILD)/logs
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-build > $(BUILD)/logs/tb-build.log 2>&1 || \
+	  { tail -30 $(BUILD)/logs/tb-build.log; echo "test: top-level build FAILED"; exit 1; }
 
 run.%:
 	@mkdir -p $(BUILD)/logs

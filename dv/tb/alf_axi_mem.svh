@@ -51,6 +51,12 @@ class alf_axi_mem;
   int b_delay_max = 8;
   bit reorder_ids = 1'b1;
 
+  // Long holds of the write channels, started at random (chance per 100,000 cycles)
+  int hold_chance = 0;
+  int hold_max = 2000;
+  longint aw_hold_until;
+  longint w_hold_until;
+
   // Error ranges, inclusive low and exclusive high
   longint unsigned rd_err_lo[$];
   longint unsigned rd_err_hi[$];
@@ -125,6 +131,15 @@ class alf_axi_mem;
   function void add_write_error(longint unsigned lo, longint unsigned hi);
     wr_err_lo.push_back(lo);
     wr_err_hi.push_back(hi);
+  endfunction
+
+  function void remove_write_error(longint unsigned lo);
+    foreach (wr_err_lo[i])
+      if (wr_err_lo[i] == lo) begin
+        wr_err_lo.delete(i);
+        wr_err_hi.delete(i);
+        return;
+      end
   endfunction
 
   function void clear_errors();
@@ -281,8 +296,13 @@ class alf_axi_mem;
 
       // Drive the next cycle
       vif.arready <= coin(ar_ready_pct);
-      vif.awready <= coin(aw_ready_pct);
-      vif.wready  <= coin(w_ready_pct);
+      if (hold_chance > 0 && int'($urandom_range(99999)) < hold_chance) begin
+        longint hold_end = longint'(now_cycle) + longint'($urandom_range(hold_max, hold_max / 4));
+        if ($urandom_range(1)) aw_hold_until = hold_end;
+        else w_hold_until = hold_end;
+      end
+      vif.awready <= coin(aw_ready_pct) && longint'(now_cycle) >= aw_hold_until;
+      vif.wready  <= coin(w_ready_pct) && longint'(now_cycle) >= w_hold_until;
       if (!r_valid_q) begin
         if (rd_cur < 0) rd_cur = pick_read();
         if (rd_cur >= 0 && coin(r_valid_pct)) begin

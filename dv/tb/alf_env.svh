@@ -8,6 +8,7 @@ class alf_env;
   alf_llr_src src;
   alf_scoreboard sb;
   alf_host host;
+  alf_port_mon port_mon;
   string test_name = "smoke";
   int seed = 1;
   int jobs = 150;
@@ -23,6 +24,8 @@ class alf_env;
     mem = new(axi_vif, int'(cfg.num_engines));
     src = new(stream_vif);
     sb = new(mem, int'(cfg.num_lanes), int'(cfg.num_engines));
+    port_mon = new(axi_vif, stream_vif);
+    sb.port_mon = port_mon;
     host = new(axil, mem, src, sb, cfg);
   endfunction
 
@@ -324,12 +327,34 @@ class alf_env;
   endtask
 
   task test_ship_smoke();
+    alf_job jobs_sent[$];
+    bit [15:0] engines_seen;
+    bit [3:0] queues_seen;
     test_smoke();
     host.submit(job(1, 8192, 0, 3, 6, 0, 900));
     host.submit(job(2, 8192, 0, 0, 4, 0, 0));
     host.submit(job(3, 1024, 7, 1, 8, 0, 400));
     host.submit(job(0, 256, 0, 0, 2, 1));
     wait_done();
+
+    // Enough long blocks at once that every engine takes some
+    for (int i = 0; i < 12; i++) begin
+      alf_job j = job(i % 4, i < 8 ? 8192 : 1024 * (i - 7), i % 3 == 2 ? 4 : 0, i % 4, 4, 0,
+                      300 + 50 * i);
+      jobs_sent.push_back(j);
+      host.submit(j);
+    end
+    wait_done();
+    engines_seen = '0;
+    queues_seen  = '0;
+    foreach (jobs_sent[i])
+    if (jobs_sent[i].out_id >= 2 && decoded_status(jobs_sent[i].seen_status)) begin
+      engines_seen[jobs_sent[i].out_id-2] = 1'b1;
+      queues_seen[jobs_sent[i].q] = 1'b1;
+    end
+    alf_log::check(engines_seen == 16'((1 << cfg.num_engines) - 1) && queues_seen == 4'hF,
+                   $sformatf("decoded blocks on engines 0x%04h and queues 0x%h", engines_seen,
+                             queues_seen));
   endtask
 
   task test_masks();
@@ -866,36 +891,65 @@ class alf_env;
                   ));
   endtask
 
-  task test_throughput();
-    int total = 20;
-    int skip = 4;
+  // Full-rate K = 8,192 blocks at R = 8/9 behind a 200-cycle memory, timed by record offers
+  task test_throughput(bit harq = 1'b0);
+    int total = 24;
+    int first = 4;
+    int last = 20;
     longint start_cycle;
     longint end_cycle;
     real bits_per_cycle;
     real gbps;
+    string name = harq ? "decode throughput with HARQ combine and store" : "decode throughput";
     bring_up(5, 5);
     mem.read_latency = 200;
     mem.set_backpressure(100);
+    mem.b_delay_min = 0;
+    mem.b_delay_max = 0;
     src.valid_pct = 100;
     src.req_ready_pct = 100;
+    host.harq_built = harq;
     for (int i = 0; i < total; i++) begin
-      alf_job j = job(0, 8192, 0, 2, 6, 1);
+      alf_job j = job(0, 8192, 0, 2, 6, 0, 900);
       j.et = 1'b0;
+      if (harq) host.attach_harq(j, 1'b1, 1'b1);
       host.submit(j);
     end
     wait_done();
-    if (sb.done_cycles.size() < total) begin
-      alf_log::fail("throughput not measured, completions missing");
+    if (sb.cpl_cycles.size() < last) begin
+      alf_log::fail($sformatf("%s not measured, %0d of %0d completions seen", name,
+                              sb.cpl_cycles.size(), total));
       return;
     end
-    start_cycle = sb.done_cycles[skip-1];
-    end_cycle = sb.done_cycles[total-1];
-    bits_per_cycle = real'((total - skip) * 8192) / real'(end_cycle - start_cycle);
+    start_cycle = sb.cpl_cycles[first-1];
+    end_cycle = sb.cpl_cycles[last-1];
+    bits_per_cycle = real'((last - first) * 8192) / real'(end_cycle - start_cycle);
     gbps = bits_per_cycle * 0.533;
-    alf_log::note(
-        $sformatf(
-        "throughput %.2f bits per cycle, %.2f Gb/s at 533 MHz (target 9)", bits_per_cycle, gbps));
-    alf_log::check(gbps >= 9.0, $sformatf("decode throughput %.2f Gb/s against 9 Gb/s", gbps));
+    alf_log::note($sformatf(
+                  "%s: %0d blocks in %0d cycles, %.2f bits per cycle, %.2f Gb/s at 533 MHz (target 9)",
+                  name, last - first, end_cycle - start_cycle, bits_per_cycle, gbps));
+    alf_log::check(gbps >= 9.0, $sformatf("%s %.2f Gb/s against 9 Gb/s", name, gbps));
+  endtask
+
+  // Cycle limit of each test, from its own length
+  function longint watchdog_cycles();
+    case (test_name)
+      "campaign", "random": return 300_000 + longint'(jobs) * 6_000;
+      "throughput", "throughput_harq": return 400_000;
+      "ship_smoke": return 600_000;
+      default: return 400_000;
+    endcase
+  endfunction
+
+  task watchdog();
+    longint limit = watchdog_cycles();
+    void'($value$plusargs("max_cycles=%d", limit));
+    while (longint'(now_cycle) < limit) wait_cycles(1000);
+    alf_log::fail($sformatf("watchdog: test %s still running after %0d cycles, %0d jobs pending",
+                            test_name, limit, sb.pending()));
+    sb.report_latency();
+    alf_log::summary();
+    $finish;
   endtask
 
   // Test selection
@@ -916,8 +970,10 @@ class alf_env;
     axil.idle();
     fork
       mem.run();
+      port_mon.run();
       src.run();
       host.poll_loop();
+      watchdog();
     join_none
     wait_cycles(3);
     case (test_name)
@@ -951,6 +1007,11 @@ class alf_env;
       "bus_error": test_bus_error();
       "random": test_random();
       "throughput": test_throughput();
+      "throughput_harq": test_throughput(1'b1);
+      "campaign": begin
+        alf_campaign campaign = new(this);
+        campaign.run();
+      end
       default: alf_log::fail({"unknown test ", test_name});
     endcase
 
@@ -966,6 +1027,7 @@ class alf_env;
                   mem.reads_total,
                   mem.writes_total
                   ));
+    sb.report_latency();
     alf_log::summary();
   endtask
 endclass

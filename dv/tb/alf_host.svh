@@ -24,6 +24,9 @@ class alf_host;
   longint unsigned next_buffer = 64'h0000_0001_0000_0000;
   int tag_seq;
 
+  // HARQ descriptors follow the HARQ combiner's rules once it is part of the design
+  bit harq_built;
+
   function new(alf_axil_drv axil, alf_axi_mem mem, alf_llr_src src, alf_scoreboard sb,
                alf_cfg_t cfg);
     this.axil = axil;
@@ -162,8 +165,11 @@ class alf_host;
     if (job.read_error) return ALF_ST_BUS_ERROR;
     if (job.op != ALF_OP_DECODE || (job.ctrl_extra & ALF_DESC_CTRL_RSVD_MASK) != 0 ||
         (job.block_extra & ALF_DESC_BLOCK_RSVD_MASK) != 0 || job.word_0c != 0 ||
-        job.max_iter < 1 || job.max_iter > 16 || job.out_addr % 64 != 0 || job.harq_combine ||
-        job.harq_store)
+        job.max_iter < 1 || job.max_iter > 16 || job.out_addr % 64 != 0)
+      return ALF_ST_DESC_INVALID;
+    if (!harq_built && (job.harq_combine || job.harq_store)) return ALF_ST_DESC_INVALID;
+    if ((job.harq_combine && job.harq_src % 64 != 0) || (job.harq_store && job.harq_dst % 64 != 0) ||
+        (job.harq_combine && job.harq_store && job.harq_src == job.harq_dst))
       return ALF_ST_DESC_INVALID;
     foreach (job.tail_word[i]) if (job.tail_word[i] != 0) return ALF_ST_DESC_INVALID;
     k = job.k & 'hFFFF;
@@ -234,11 +240,16 @@ class alf_host;
     job.tx = new[job.tx_len];
     foreach (job.tx[j]) job.tx[j] = 8'(alf_dpi_tx_llr(model, j));
     job.model_status = alf_dpi_run(model);
+    if (harq_built && (job.harq_combine || job.harq_store)) combine_harq(job, model);
     job.iterations = alf_dpi_iterations(model);
-    job.clip_count = alf_dpi_clip_count(model);
+    job.clip_count = alf_dpi_clip_count(model) + job.harq_clip_extra;
+    if (job.clip_count > 65535) job.clip_count = 65535;
     job.nonzero_count = alf_dpi_nonzero_count(model);
     job.hd_bytes = new[job.k / 8];
     for (int i = 0; i < job.k; i++) if (alf_dpi_hd(model, i) != 0) job.hd_bytes[i/8][i%8] = 1'b1;
+    job.info_bytes = new[job.k / 8];
+    for (int i = 0; i < job.k; i++)
+    if (alf_dpi_info_bit(model, i) != 0) job.info_bytes[i/8][i%8] = 1'b1;
     alf_dpi_job_free(model);
 
     case (job.fault)
@@ -255,10 +266,73 @@ class alf_host;
         job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
       end
     endcase
+    if (job.harq_mismatch) begin
+      job.allowed = '0;
+      job.allowed[ALF_ST_HARQ_MISMATCH] = 1'b1;
+    end
     if (job.out_error && decoded_status(job.model_status) && job.allowed[job.model_status]) begin
       job.allowed = '0;
       job.allowed[ALF_ST_BUS_ERROR] = 1'b1;
     end
+  endfunction
+
+  // HARQ buffers of a job: a source with a valid header and stored sums, a poisoned destination
+  function void attach_harq(alf_job job, bit combine, bit store);
+    longint unsigned bytes = 64 + 3 * longint'(job.k);
+    job.harq_combine = combine;
+    job.harq_store   = store;
+    if (combine) begin
+      job.harq_src = alloc_buffer(int'(bytes));
+      mem.fill(job.harq_src, int'(bytes), 8'h00);
+      mem.write_byte(job.harq_src, 8'h01);
+      mem.write_byte(job.harq_src + 4, 8'(job.k));
+      mem.write_byte(job.harq_src + 5, 8'(job.k >> 8));
+      mem.write_byte(job.harq_src + 6, 8'(job.pset & 'hF));
+      mem.write_byte(job.harq_src + 8, 8'($urandom_range(254, 1)));
+      for (longint unsigned i = 64; i < bytes; i++)
+        mem.write_byte(job.harq_src + i, 8'(int'($urandom_range(80)) - 40));
+    end
+    if (store) begin
+      job.harq_dst = alloc_buffer(int'(bytes));
+      mem.fill(job.harq_dst, int'(bytes), 8'h5A);
+    end
+  endfunction
+
+  // Combining of the contract for the HARQ combiner: stored plus new, limited to 127, the
+  // engine gets the sum limited to 31
+  function void combine_harq(alf_job job, chandle model);
+    int stored_count = 0;
+    job.harq_clip_extra = 0;
+    job.harq_mismatch = 1'b0;
+    if (job.harq_combine) begin
+      bit [511:0] header = mem.read_line(job.harq_src);
+      if (!header[0] || header[47:32] != 16'(job.k) || header[51:48] != 4'(job.pset)) begin
+        job.harq_mismatch = 1'b1;
+        return;
+      end
+      stored_count = int'(header[71:64]);
+    end
+    job.harq_sums = new[3 * job.k];
+    for (int i = 0; i < job.k; i++) begin
+      int chan[3];
+      int fresh[3];
+      fresh[0] = alf_dpi_ys(model, i);
+      fresh[1] = alf_dpi_yp1(model, i);
+      fresh[2] = alf_dpi_yp2(model, i);
+      for (int c = 0; c < 3; c++) begin
+        int sum = fresh[c];
+        if (job.harq_combine)
+          sum += int'($signed(mem.read_byte(job.harq_src + 64 + 3 * longint'(i) + longint'(c))));
+        if (sum > 127) sum = 127;
+        if (sum < -127) sum = -127;
+        job.harq_sums[3*i+c] = 8'(sum);
+        chan[c] = sum > 31 ? 31 : (sum < -31 ? -31 : sum);
+        if (job.harq_combine && chan[c] != sum) job.harq_clip_extra++;
+      end
+      alf_dpi_set_chan(model, i, chan[0], chan[1], chan[2]);
+    end
+    if (job.harq_combine) job.model_status = alf_dpi_decode_chan(model);
+    job.harq_count = job.harq_combine ? (stored_count >= 255 ? 255 : stored_count + 1) : 1;
   endfunction
 
   function int room(int q);

@@ -83,6 +83,28 @@ class alf_job;
   int req_id = -1;
   int seen_status = -1;
 
+  // Port observations for the latency and isolation checks
+  longint req_offer_cycle = -1;
+  longint req_ready_count = -1;
+  longint last_beat_cycle = -1;
+  longint end_beat_cycle = -1;
+  longint label_cycle = -1;
+  longint ref_cycle = -1;
+  longint cpl_cycle = -1;
+  int timeout_at_req;
+  int llrs_accepted;
+  int out_id = -1;
+  alf_job prev_req;
+  alf_job prev_in_queue;
+  byte unsigned info_bytes[];
+  string kind_name = "";
+
+  // HARQ expectation
+  bit harq_mismatch;
+  int harq_clip_extra;
+  int harq_count;
+  byte unsigned harq_sums[];
+
   function int unsigned ctrl_word();
     int unsigned word;
     word = (int'(op) & 'hF) | ((pset & 'hF) << ALF_DESC_PSET_SHIFT) |
@@ -152,7 +174,7 @@ function automatic int decode_time(int k, int iters, int lanes);
   if (windows > lanes) windows = lanes;
   if (windows < 1) return 0;
   half_steps = k / (2 * windows);
-  return 2 * iters * (half_steps + 16) + 40;
+  return 2 * iters * (half_steps + HALF_LAT) + BLOCK_OVH;
 endfunction
 
 // Check word of an input request

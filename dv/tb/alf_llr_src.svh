@@ -27,6 +27,10 @@ class alf_llr_src;
 
   int req_ready_pct = 80;
   int valid_pct = 80;
+  int cod_ready_pct = 100;
+  int cod_hold_chance = 0;
+  int cod_hold_max = 2000;
+  longint cod_hold_until;
   int epoch;
   int timeout_cycles = ALF_INPUT_TIMEOUT_RESET;
   int timeout_margin = 64;
@@ -34,6 +38,15 @@ class alf_llr_src;
   int answered;
   int packets_drained;
   int requests_total;
+
+  // Request order and inputs not yet ended, for the latency rule
+  longint req_offer = -1;
+  alf_job last_req_job;
+
+  // Ready cycles of the stream, and the count by which every earlier request has surely ended
+  longint ready_count;
+  longint prev_end_count;
+  alf_job open_inputs[$];
 
   function new(stream_vif_t vif);
     this.vif = vif;
@@ -95,6 +108,10 @@ class alf_llr_src;
           reqs.delete();
           busy = 1'b0;
         end
+        req_offer = -1;
+        last_req_job = null;
+        open_inputs.delete();
+        prev_end_count = ready_count;
         was_reset = 1'b1;
         vif.llr_req_ready <= 1'b0;
         vif.bit_req_ready <= 1'b0;
@@ -102,11 +119,17 @@ class alf_llr_src;
         continue;
       end
       was_reset = 1'b0;
-      if (vif.llr_req_valid && vif.llr_req_ready)
+      if (vif.llr_tready) ready_count++;
+      if (vif.llr_req_valid && req_offer < 0) req_offer = longint'(now_cycle);
+      if (vif.llr_req_valid && vif.llr_req_ready) begin
         accept(vif.llr_req_id, vif.llr_req_check, vif.llr_req_queue, vif.llr_req_tag);
+        req_offer = -1;
+      end
       vif.llr_req_ready <= coin(req_ready_pct);
       vif.bit_req_ready <= 1'b1;
-      vif.cod_tready <= 1'b1;
+      if (cod_hold_chance > 0 && int'($urandom_range(99999)) < cod_hold_chance)
+        cod_hold_until = longint'(now_cycle) + longint'($urandom_range(cod_hold_max, cod_hold_max / 4));
+      vif.cod_tready <= coin(cod_ready_pct) && longint'(now_cycle) >= cod_hold_until;
     end
   endtask
 
@@ -145,6 +168,12 @@ class alf_llr_src;
                       ));
       job.req_cycle = longint'(now_cycle);
       job.req_id = id;
+      job.req_offer_cycle = req_offer;
+      job.timeout_at_req = timeout_cycles;
+      job.prev_req = last_req_job;
+      last_req_job = job;
+      job.req_ready_count = ready_count;
+      open_inputs.push_back(job);
     end
     reqs.push_back(req);
   endfunction
@@ -179,7 +208,7 @@ class alf_llr_src;
   // Send llrs values (the job's LLRs, then random ones), optionally without TLAST
   task send_packet(input int id, input int check, input alf_job job, input int llrs,
                    input bit with_last, input int stall_beat, input int stall_cycles,
-                   output bit ok);
+                   output bit ok, input bit own = 1'b1);
     int beats;
     bit [511:0] data;
     bit [63:0] keep;
@@ -208,29 +237,53 @@ class alf_llr_src;
       end
       send_beat(data, keep, with_last && (b == beats - 1), user, ok);
       if (!ok) return;
+      if (own && job != null) own_beat(job, count, with_last && (b == beats - 1));
     end
   endtask
 
-  // Idle until the request has certainly timed out
-  task wait_timeout(output bit ok);
-    int ready_cycles;
-    ready_cycles = 0;
+  // Input end of the job as seen at the port. Its first beat also ends every earlier request.
+  function void own_beat(alf_job job, int count, bit last);
+    if (job.last_beat_cycle < 0)
+      while (open_inputs.size() > 0 && open_inputs[0] != job) begin
+        if (open_inputs[0].label_cycle < 0) open_inputs[0].label_cycle = longint'(now_cycle);
+        void'(open_inputs.pop_front());
+      end
+    job.last_beat_cycle = longint'(now_cycle);
+    job.llrs_accepted += count;
+    if (job.end_beat_cycle < 0 && (last || job.llrs_accepted > job.tx_len)) begin
+      job.end_beat_cycle = longint'(now_cycle);
+      foreach (open_inputs[i])
+        if (open_inputs[i] == job) begin
+          open_inputs.delete(i);
+          break;
+        end
+    end
+  endfunction
+
+  // Idle until the stream has been ready for the given count
+  task wait_timeout(input longint target, output bit ok);
     ok = 1'b1;
     vif.llr_tvalid <= 1'b0;
-    while (ready_cycles < timeout_cycles + timeout_margin) begin
+    while (ready_count < target) begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         ok = 1'b0;
         return;
       end
-      if (vif.llr_tready) ready_cycles++;
     end
   endtask
 
+  // The timer of a request runs once every earlier request has ended, so a job without a
+  // packet times out one timeout after the later of its request and the end of the one before
   task answer(req_t req, alf_job job);
     bit ok;
     int llrs;
     int beats;
+    longint start_count;
+    longint end_count;
+    start_count = job.req_ready_count >= 0 ? job.req_ready_count : ready_count;
+    if (prev_end_count > start_count) start_count = prev_end_count;
+    end_count = start_count + longint'(timeout_cycles);
     llrs = job.tx_len;
     beats = (llrs + 63) / 64;
     ok = 1'b1;
@@ -250,26 +303,36 @@ class alf_llr_src;
       FAULT_LONG: send_packet(req.id, req.check, job, llrs + job.fault_amount, 1'b1, -1, 0, ok);
       FAULT_MISLABEL: begin
         int wrong_id = req.id ^ 'h80;
-        send_packet(wrong_id, check_word_of(epoch, wrong_id), job, llrs, 1'b1, -1, 0, ok);
+        send_packet(wrong_id, check_word_of(epoch, wrong_id), job, llrs, 1'b1, -1, 0, ok, 1'b0);
         packets_drained++;
       end
       FAULT_BAD_CHECK: begin
-        send_packet(req.id, req.check ^ 'h01, job, llrs, 1'b1, -1, 0, ok);
+        send_packet(req.id, req.check ^ 'h01, job, llrs, 1'b1, -1, 0, ok, 1'b0);
         packets_drained++;
       end
       FAULT_STOP: begin
         send_packet(req.id, req.check, job, (beats / 2 + 1) * 64, 1'b0, -1, 0, ok);
-        if (ok) wait_timeout(ok);
+        end_count = ready_count + longint'(timeout_cycles);
+        if (ok) wait_timeout(end_count + longint'(timeout_margin), ok);
       end
       FAULT_LATE: begin
-        wait_timeout(ok);
+        wait_timeout(end_count + longint'(timeout_margin), ok);
         job.input_end_cycle = longint'(now_cycle);
-        if (ok) send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok);
+        if (ok) send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok, 1'b0);
         packets_drained++;
       end
-      FAULT_UNANSWERED: wait_timeout(ok);
-      FAULT_CUT: send_packet(req.id, req.check, job, (beats / 2) * 64, 1'b0, -1, 0, ok);
+      FAULT_UNANSWERED: wait_timeout(end_count + longint'(timeout_margin), ok);
+      FAULT_CUT: begin
+        send_packet(req.id, req.check, job, (beats / 2) * 64, 1'b0, -1, 0, ok);
+        end_count = ready_count + longint'(timeout_cycles);
+      end
       default: ;
+    endcase
+
+    // A packet with TLAST ends its job, anything else may run to its timeout
+    case (job.fault)
+      FAULT_NONE, FAULT_DELAY, FAULT_STALL, FAULT_SHORT, FAULT_LONG: prev_end_count = ready_count;
+      default: prev_end_count = end_count;
     endcase
     if (job.input_end_cycle < 0 || job.fault != FAULT_LATE)
       job.input_end_cycle = longint'(now_cycle);

@@ -2,6 +2,7 @@
 
 class alf_scoreboard extends alf_mem_monitor;
   alf_axi_mem mem;
+  alf_port_mon port_mon;
   int lanes;
   int engines;
   alf_job expected[ALF_NUM_QUEUES][$];
@@ -31,6 +32,15 @@ class alf_scoreboard extends alf_mem_monitor;
   longint done_cycles[$];
   int latency_slack_min = 1 << 30;
 
+  // Completion latency and isolation
+  alf_job last_added[ALF_NUM_QUEUES];
+  longint cpl_cycles[$];
+  string latency_worst_job = "";
+  int latency_checked;
+  int latency_violations;
+  int isolation_violations;
+  int false_ok;
+
   function new(alf_axi_mem mem, int lanes, int engines);
     this.mem = mem;
     this.lanes = lanes;
@@ -45,6 +55,8 @@ class alf_scoreboard extends alf_mem_monitor;
   endfunction
 
   function void add(alf_job job);
+    job.prev_in_queue = last_added[job.q];
+    last_added[job.q] = job;
     expected[job.q].push_back(job);
   endfunction
 
@@ -58,6 +70,7 @@ class alf_scoreboard extends alf_mem_monitor;
       cq_records_consumed[q] = 0;
       cq_error_slot[q].delete();
       last_dispatch[q] = 0;
+      last_added[q] = null;
       blocks[q] = 0;
       crc_fails[q] = 0;
       clipped[q] = 0;
@@ -102,12 +115,14 @@ class alf_scoreboard extends alf_mem_monitor;
         return;
       end
     end
+    if (!harq_write_allowed(addr, id)) return;
     foreach (expected[q]) begin
       foreach (expected[q][i]) begin
         alf_job job = expected[q][i];
         if (job.buf_bytes > 0 && addr + 64 > job.out_addr && addr < job.out_addr + 64'(job.buf_bytes)) begin
           if (id < 2 || id >= 2 + engines)
             alf_log::fail($sformatf("output of tag 0x%08h written with ID %0d", job.tag, id));
+          isolation_write(job, addr, id);
           for (int b = 0; b < 64; b++) begin
             longint offset;
             if (!strb[b]) continue;
@@ -127,8 +142,55 @@ class alf_scoreboard extends alf_mem_monitor;
         end
       end
     end
+    isolation_violations++;
     alf_log::fail($sformatf(
                   "write by ID %0d to 0x%0h outside every buffer the block may write", id, addr));
+  endfunction
+
+  // An output write needs the job's own input, and one engine writes the whole buffer
+  function void isolation_write(alf_job job, longint unsigned addr, int id);
+    if (job.req_cycle < 0) begin
+      isolation_violations++;
+      alf_log::fail($sformatf(
+                    "output of tag 0x%08h at 0x%0h written before the job issued its request",
+                    job.tag,
+                    addr
+                    ));
+    end
+    if (job.out_id < 0) job.out_id = id;
+    else if (job.out_id != id) begin
+      isolation_violations++;
+      alf_log::fail($sformatf(
+                    "output of tag 0x%08h written with ID %0d and with ID %0d", job.tag, job.out_id, id
+                    ));
+    end
+  endfunction
+
+  // HARQ buffers: a source is never written, a destination only by its own store job. Returns
+  // 0 when the write was judged here.
+  function bit harq_write_allowed(longint unsigned addr, int id);
+    foreach (expected[q])
+    foreach (expected[q][i]) begin
+      alf_job job = expected[q][i];
+      if (job.harq_store && job.check_status < 0 &&
+          in_region(addr, job.harq_dst, 64 + 3 * longint'(job.k)))
+        return 1'b0;
+    end
+    foreach (expected[q])
+    foreach (expected[q][i]) begin
+      alf_job job = expected[q][i];
+      if (job.harq_combine && in_region(addr, job.harq_src, 64 + 3 * longint'(job.k))) begin
+        isolation_violations++;
+        alf_log::fail($sformatf(
+                      "write by ID %0d to 0x%0h inside the HARQ source of tag 0x%08h",
+                      id,
+                      addr,
+                      job.tag
+                      ));
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   virtual function void on_read(longint unsigned addr, int id);
@@ -149,28 +211,133 @@ class alf_scoreboard extends alf_mem_monitor;
     alf_log::fail($sformatf("read of 0x%0h outside the descriptor rings", addr));
   endfunction
 
-  // Reference time and bound for the completion latency rule. Dispatch is not visible at
-  // the ports, so a job that fails before input is timed from the later of its descriptor
-  // read and the dispatch of the job ahead of it in its queue.
-  function longint deadline(alf_job job);
+  // Input end of a job with a request: its TLAST beat or the beat with one LLR too many, the
+  // first beat of a later request's packet, or the end of its timeout, whichever comes first
+  function longint input_ref(alf_job job);
+    longint best = -1;
     longint start;
-    int bound;
-    start = job.input_end_cycle;
-    if (start < 0) begin
-      start = job.fetch_cycle < 0 ? job.submit_cycle : job.fetch_cycle;
-      if (last_dispatch[job.q] > start) start = last_dispatch[job.q];
+    longint timeout_end;
+    if (job.ref_cycle >= 0) return job.ref_cycle;
+    if (job.end_beat_cycle >= 0) best = job.end_beat_cycle;
+    if (job.label_cycle >= 0 && (best < 0 || job.label_cycle < best)) best = job.label_cycle;
+    start = job.req_cycle;
+    if (job.prev_req != null && job.prev_req != job) begin
+      longint previous = input_ref(job.prev_req);
+      if (previous > start) start = previous;
     end
-    if (job.req_cycle >= 0 && job.req_cycle > last_dispatch[job.q])
-      last_dispatch[job.q] = job.req_cycle;
-    else if (job.req_cycle < 0 && start > last_dispatch[job.q]) last_dispatch[job.q] = start;
-    bound = job.check_status < 0 ? job.bound : 0;
-    foreach (retired[job.q][i]) begin
-      alf_job earlier = retired[job.q][i];
-      if (earlier != job && earlier.done_cycle > start && earlier.check_status < 0 &&
-          earlier.bound > bound)
-        bound = earlier.bound;
+    if (job.last_beat_cycle > start) start = job.last_beat_cycle;
+    timeout_end = port_mon.ready_deadline(start, job.timeout_at_req);
+    if (timeout_end >= 0 && (best < 0 || timeout_end < best)) best = timeout_end;
+    if (best >= 0) begin
+      job.ref_cycle = best;
+      job.prev_req  = null;
     end
-    return start + 4000 + bound;
+    return best;
+  endfunction
+
+  // Dispatch of a job without a request: after its descriptor read and after the dispatch of
+  // the job ahead of it in its queue, seen as that job's first request offer
+  function longint dispatch_ref(alf_job job);
+    longint ref_cycle = job.fetch_cycle;
+    alf_job previous = job.prev_in_queue;
+    if (job.ref_cycle >= 0) return job.ref_cycle;
+    if (previous != null) begin
+      longint previous_dispatch;
+      if (previous.req_offer_cycle >= 0) previous_dispatch = previous.req_offer_cycle;
+      else previous_dispatch = dispatch_ref(previous);
+      if (previous_dispatch > ref_cycle) ref_cycle = previous_dispatch;
+    end
+    job.ref_cycle = ref_cycle;
+    job.prev_in_queue = null;
+    return ref_cycle;
+  endfunction
+
+  // A job decoded if it took input and did not fail on it; an output write error comes after
+  // the decode
+  function bit job_decodes(alf_job job, int status);
+    return job.req_cycle >= 0 && (decoded_status(status) || status == ALF_ST_BUS_ERROR);
+  endfunction
+
+  // Completion latency rule of the interface specification, checked at the record write offer
+  function string check_latency(alf_job job, int q, int slot, int status);
+    longint ref_cycle;
+    longint issue;
+    longint unsigned addr;
+    int decode_bound;
+    int held;
+    longint margin;
+    addr = cq_base[q] + 64 * longint'(slot);
+    if (!port_mon.cpl_offer.exists(addr)) return " no record write offer seen for the latency rule;";
+    issue = port_mon.cpl_offer[addr];
+    port_mon.cpl_offer.delete(addr);
+    job.cpl_cycle = issue;
+    cpl_cycles.push_back(issue);
+    if (job.req_cycle >= 0) ref_cycle = input_ref(job);
+    else ref_cycle = dispatch_ref(job);
+    if (job.prev_in_queue != null && job.req_cycle >= 0) job.prev_in_queue = null;
+    if (ref_cycle < 0) return " latency reference point not found;";
+
+    // Decode bounds of the job and of the earlier jobs of its queue still in flight
+    decode_bound = job_decodes(job, status) ? job.bound : 0;
+    foreach (retired[q][i]) begin
+      alf_job earlier = retired[q][i];
+      if (earlier != job && earlier.cpl_cycle > ref_cycle && job_decodes(earlier, earlier.seen_status) &&
+          earlier.bound > decode_bound)
+        decode_bound = earlier.bound;
+    end
+    held = port_mon.held_between(ref_cycle, issue);
+    margin = ref_cycle + 4000 + longint'(decode_bound) + longint'(held) - issue;
+    latency_checked++;
+    if (margin < latency_slack_min) begin
+      latency_slack_min = int'(margin);
+      latency_worst_job = $sformatf(
+          "tag 0x%08h q%0d K %0d status %0d, reference %0d, T_I %0d, H %0d, record offered %0d",
+          job.tag,
+          q,
+          job.k,
+          status,
+          ref_cycle,
+          decode_bound,
+          held,
+          issue
+      );
+    end
+    if (margin < 0) begin
+      latency_violations++;
+      return $sformatf(
+          " record offered %0d cycles after the latency bound (reference %0d, T_I %0d, H %0d);",
+          -margin,
+          ref_cycle,
+          decode_bound,
+          held
+      );
+    end
+    return "";
+  endfunction
+
+  function void report_latency();
+    if (latency_checked == 0) return;
+    alf_log::note($sformatf(
+                  "completion latency: %0d records checked, %0d violations, worst margin %0d cycles (%s)",
+                  latency_checked,
+                  latency_violations,
+                  latency_slack_min,
+                  latency_worst_job
+                  ));
+  endfunction
+
+  // A block reported OK under a 16- or 24-bit CRC must carry the information that was encoded
+  function string check_truth(alf_job job, int status);
+    int bad_bytes = 0;
+    if (status != ALF_ST_OK || !(job.ps.crc_len == 16 || job.ps.crc_len == 24) ||
+        job.info_bytes.size() != job.k / 8)
+      return "";
+    for (int i = 0; i < job.k / 8; i++)
+    if (mem.read_byte(job.out_addr + 64 + longint'(i)) != job.info_bytes[i]) bad_bytes++;
+    if (bad_bytes == 0) return "";
+    false_ok++;
+    return $sformatf(" status OK although %0d decoded bytes differ from the information sent;",
+                     bad_bytes);
   endfunction
 
   // Check one completion record, read from its slot when CQ_PROD moved
@@ -185,7 +352,6 @@ class alf_scoreboard extends alf_mem_monitor;
     int nonzero;
     int k;
     bit decoded;
-    longint limit;
 
     completions++;
     cq_records_consumed[q]++;
@@ -202,9 +368,15 @@ class alf_scoreboard extends alf_mem_monitor;
     if (retired[q].size() > 64) void'(retired[q].pop_front());
 
     if (cq_error_slot[q].exists(slot)) begin
+      string late;
       errors[q]++;
       last_error[q] = ALF_ST_BUS_ERROR;
-      alf_log::pass($sformatf("q%0d slot %0d: record write failed as injected", q, slot));
+      cq_error_slot[q].delete(slot);
+      mem.remove_write_error(cq_base[q] + 64 * longint'(slot));
+      late = check_latency(job, q, slot, job.check_status < 0 ? ALF_ST_BUS_ERROR : job.check_status);
+      if (late == "")
+        alf_log::pass($sformatf("q%0d slot %0d: record write failed as injected", q, slot));
+      else alf_log::fail({job.describe(), ":", late});
       return;
     end
 
@@ -253,21 +425,9 @@ class alf_scoreboard extends alf_mem_monitor;
         };
     end
 
-    limit = deadline(job);
-    if (longint'(now_cycle) > limit)
-      problems = {
-        problems,
-        $sformatf(
-            " status %0d %0d cycles after the latency bound (fetch %0d request %0d input end %0d);",
-            status,
-            longint'(now_cycle) - limit,
-            job.fetch_cycle,
-            job.req_cycle,
-            job.input_end_cycle
-        )
-      };
-    else if (int'(limit - longint'(now_cycle)) < latency_slack_min)
-      latency_slack_min = int'(limit - longint'(now_cycle));
+    problems = {problems, check_latency(job, q, slot, status)};
+    problems = {problems, check_harq(job, status)};
+    if (decoded) problems = {problems, check_truth(job, status)};
 
     // Tally the queue counters
     if (decoded) begin
@@ -285,6 +445,24 @@ class alf_scoreboard extends alf_mem_monitor;
           $sformatf(
           "q%0d slot %0d tag 0x%08h status %0d iter %0d", q, slot, job.tag, status, iterations));
     else alf_log::fail({job.describe(), ":", problems});
+  endfunction
+
+  // Destination HARQ buffer: committed with its sums after a decode, left invalid otherwise
+  function string check_harq(alf_job job, int status);
+    bit [511:0] header;
+    int bad_bytes = 0;
+    if (!job.harq_store || job.check_status >= 0 || job.harq_sums.size() == 0) return "";
+    header = mem.read_line(job.harq_dst);
+    if (!decoded_status(status))
+      return header[0] ? " destination HARQ header valid after a failed job;" : "";
+    if (!header[0] || header[47:32] != 16'(job.k) || header[51:48] != 4'(job.pset) ||
+        header[71:64] != 8'(job.harq_count))
+      return $sformatf(" destination HARQ header 0x%0h, expected K %0d set %0d count %0d;",
+                       header[127:0], job.k, job.pset, job.harq_count);
+    for (int i = 0; i < 3 * job.k; i++)
+    if (mem.read_byte(job.harq_dst + 64 + longint'(i)) != job.harq_sums[i]) bad_bytes++;
+    if (bad_bytes != 0) return $sformatf(" %0d destination HARQ bytes differ;", bad_bytes);
+    return "";
   endfunction
 
   // Header and hard decisions in the output buffer

@@ -1,9 +1,6 @@
-// Top-level testbench classes
+// Top-level testbench package
 
 package alf_tb_pkg;
-  import alf_pkg::*;
-  import alf_regs_pkg::*;
-  import alf_model_dpi_pkg::*;
 
   longint unsigned now_cycle;
 
@@ -13,12 +10,5 @@ package alf_tb_pkg;
   typedef virtual alf_stream_if stream_vif_t;
 
   `include "alf_tb_log.svh"
-  `include "alf_job.svh"
-  `include "alf_axil_drv.svh"
-  `include "alf_axi_mem.svh"
-  `include "alf_llr_src.svh"
-  `include "alf_scoreboard.svh"
-  `include "alf_host.svh"
-  `include "alf_env.svh"
 
 endpackage

@@ -140,9 +140,11 @@ module alf_tb_top;
       .irq           (stream.irq)
   );
 
+  `include "alf_tb_classes.svh"
+
   // Run the selected test
   initial begin
-    alf_tb_pkg::alf_env env;
+    alf_env env;
     // Drive a real falling edge so that asynchronous resets act before the first clock edge
     ctl.rst_n = 1'b1;
     #0.2 ctl.rst_n = 1'b0;
@@ -162,7 +164,12 @@ module alf_tb_top;
   a_quiet_in_reset :
   assert property (@(posedge clk) (!rst_n || 32'(edges_since_reset) < RESET_QUIET_EDGES) |->
                    ports_quiet)
-  else alf_tb_pkg::alf_log::fail_now("a valid or ready output is high in reset");
+  else
+    alf_tb_pkg::alf_log::fail_now($sformatf(
+        "a valid or ready output is high in reset (axil aw %b w %b b %b ar %b r %b, axi aw %b w %b b %b ar %b r %b, llr req %b tready %b, bit req %b tready %b, cod %b)",
+        axil.awready, axil.wready, axil.bvalid, axil.arready, axil.rvalid, axi.awvalid, axi.wvalid,
+        axi.bready, axi.arvalid, axi.rready, stream.llr_req_valid, stream.llr_tready,
+        stream.bit_req_valid, stream.bit_tready, stream.cod_tvalid));
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,6 +7,18 @@ TB_QUICK_TESTS := regs smoke masks k_invalid desc_checks p_not_coprime dr3_crc_p
 	dr1_reorder dr8_slow_bresp priority pset_rewrite reset_traffic bus_error random
 TB_SEED ?= 1
 
+# Seeds of the random initial state for the reset check, beside the one of the quick tests
+TB_INIT_SEEDS := 2 3 4 5 6
+
+TB_SHIP_TESTS := ship_smoke throughput campaign
+TB_SHIP_CAMPAIGN_JOBS ?= 200
+TB_CAMPAIGN_SEEDS := 1 2 3 4
+TB_CAMPAIGN_JOBS ?= 500
+
+# Total the summaries of several runs; a missing summary counts as a failure
+tb_sum = { for dir in $(1); do cat $$dir/summary.txt 2>/dev/null || echo "0 passed, 1 failed"; done; } | \
+	awk '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} END {printf "%d passed, %d failed\n", p, f; exit f > 0}'
+
 TB_SOURCES := dv/model/alf_model_dpi_pkg.sv dv/tb/alf_regs_pkg.sv \
 	dv/tb/alf_ctl_if.sv dv/tb/alf_axil_if.sv dv/tb/alf_axi_if.sv dv/tb/alf_stream_if.sv \
 	dv/tb/alf_tb_pkg.sv dv/tb/alf_tb_top.sv
@@ -16,16 +28,20 @@ TB_C_SOURCES := $(filter-out $(TB_MODEL_MAINS),$(wildcard dv/model/*.c)) dv/tb/a
 TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	dv/lint/waivers.vlt dv/tb/tb_waivers.vlt --x-assign unique --x-initial unique \
 	--top-module alf_tb_top -f rtl/alf.f -Idv/tb -Irtl/common \
-	-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j 4
+	-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(TB_JOBS)
+TB_JOBS ?= 4
 
-.PHONY: tb-build tb-build-ship tb-test tb-ship tb-campaign
+# Shipped build: each SISO lane is verilated and compiled once and reused by all 128 instances
+TB_SHIP_VFLAGS := --hierarchical +define+ALF_TB_SHIP
+
+.PHONY: tb-build tb-build-ship tb-test tb-ship tb-ship-harq tb-campaign
 
 $(TB_BUILD)/small/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f')
 	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/small $(TB_SOURCES) $(TB_C_SOURCES) \
 		> $(TB_BUILD)/build_small.log 2>&1 || (tail -40 $(TB_BUILD)/build_small.log; exit 1)
 
 $(TB_BUILD)/ship/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f')
-	verilator $(TB_VFLAGS) +define+ALF_TB_SHIP --Mdir $(TB_BUILD)/ship $(TB_SOURCES) \
+	verilator $(TB_VFLAGS) $(TB_SHIP_VFLAGS) --Mdir $(TB_BUILD)/ship $(TB_SOURCES) \
 		$(TB_C_SOURCES) > $(TB_BUILD)/build_ship.log 2>&1 || (tail -40 $(TB_BUILD)/build_ship.log; exit 1)
 
 tb-build: | $(TB_BUILD)
@@ -38,11 +54,28 @@ $(TB_BUILD):
 	mkdir -p $@
 
 tb-test: tb-build
-	dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs $(TB_SEED) $(TB_QUICK_TESTS)
+	@status=0; \
+	dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs $(TB_SEED) $(TB_QUICK_TESTS) || status=1; \
+	for init in $(TB_INIT_SEEDS); do \
+	  TB_INIT_SEED=$$init dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_init_$$init \
+	    $(TB_SEED) smoke || status=1; \
+	done; \
+	$(call tb_sum,$(TB_BUILD)/logs $(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) && exit $$status
 
+# Shipped build: smoke, throughput and a short campaign
 tb-ship: tb-build-ship
-	dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top $(TB_BUILD)/logs_ship $(TB_SEED) ship_smoke throughput
+	TB_EXTRA="+jobs=$(TB_SHIP_CAMPAIGN_JOBS)" dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top \
+		$(TB_BUILD)/logs_ship $(TB_SEED) $(TB_SHIP_TESTS)
 
-tb-campaign: tb-build
-	TB_EXTRA="+jobs=2000" dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_campaign \
-		$(TB_SEED) random
+# Throughput with every job combining and storing HARQ, run once the combiner is built
+tb-ship-harq: tb-build-ship
+	dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top $(TB_BUILD)/logs_ship_harq $(TB_SEED) throughput_harq
+
+# Campaign seeds run side by side, each from the same initial state
+tb-campaign: $(addprefix tb-campaign.,$(TB_CAMPAIGN_SEEDS))
+	@$(call tb_sum,$(addprefix $(TB_BUILD)/logs_campaign_,$(TB_CAMPAIGN_SEEDS)))
+
+tb-campaign.%: tb-build
+	@TB_INIT_SEED=1 TB_TIMEOUT=1500 TB_EXTRA="+jobs=$(TB_CAMPAIGN_JOBS)" dv/tb/run_tests.sh \
+		$(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_campaign_$* $* campaign > /dev/null || true
+	@cat $(TB_BUILD)/logs_campaign_$*/summary.txt

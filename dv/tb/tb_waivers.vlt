@@ -16,3 +16,7 @@ lint_off -rule SYNCASYNCNET -file "*dv/tb/alf_tb_top.sv"
 // Interface signals are driven from testbench classes through virtual interfaces
 lint_off -rule UNDRIVEN -file "*dv/tb/alf_*_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/alf_*_if.sv"
+
+// Class members are set and read through class handles, which the net checks do not follow
+lint_off -rule UNDRIVEN -file "*dv/tb/*.svh"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*.svh"

@@ -35,6 +35,7 @@ module alf_siso_lane
     output logic signed [           1:0][EXT_W-1:0] bwd_ext,
     output logic        [           1:0]            bwd_hd
 );
+  /*verilator hier_block*/
 
   import alf_lane_pkg::*;
 

@@ -1,0 +1,311 @@
+// Seeded job campaign
+
+typedef enum int {
+  KIND_DECODE,
+  KIND_SATURATED,
+  KIND_ERASED,
+  KIND_TRUNCATED,
+  KIND_CUT,
+  KIND_OVERLONG,
+  KIND_MISLABEL,
+  KIND_BAD_CHECK,
+  KIND_SKIP,
+  KIND_STOP,
+  KIND_LATE,
+  KIND_UNANSWERED,
+  KIND_STALL,
+  KIND_DESC_INVALID,
+  KIND_K_INVALID,
+  KIND_K_MULT7,
+  KIND_PSET_INVALID,
+  KIND_PSET_REWRITE,
+  KIND_ILV_COLLISION,
+  KIND_READ_ERROR,
+  KIND_OUT_ERROR,
+  KIND_CPL_ERROR,
+  KIND_HARQ_COMBINE,
+  KIND_HARQ_STORE,
+  KIND_HARQ_MISMATCH,
+  KIND_HARQ_BUS_ERROR,
+  KIND_ENCODE,
+  KIND_ENCODE_INPUT,
+  KIND_COUNT
+} job_kind_e;
+
+class alf_campaign;
+  alf_env env;
+  alf_host host;
+  alf_scoreboard sb;
+  int weight[KIND_COUNT];
+  int drawn[KIND_COUNT];
+  int total_weight;
+  int submitted[ALF_NUM_QUEUES];
+  int big_jobs;
+  bit rewriting;
+
+  // Sets 13 to 15 keep one configuration, rewritten through an invalid phase during the run
+  localparam int FIRST_REWRITE_SET = 13;
+
+  function new(alf_env env);
+    this.env  = env;
+    this.host = env.host;
+    this.sb   = env.sb;
+
+    // Job mix. HARQ and encode kinds stay at weight 0 until the HARQ combiner, the encoder and
+    // their model functions are part of the design.
+    weight[KIND_DECODE]         = 300;
+    weight[KIND_SATURATED]      = 30;
+    weight[KIND_ERASED]         = 20;
+    weight[KIND_TRUNCATED]      = 25;
+    weight[KIND_CUT]            = 10;
+    weight[KIND_OVERLONG]       = 25;
+    weight[KIND_MISLABEL]       = 10;
+    weight[KIND_BAD_CHECK]      = 10;
+    weight[KIND_SKIP]           = 10;
+    weight[KIND_STOP]           = 10;
+    weight[KIND_LATE]           = 5;
+    weight[KIND_UNANSWERED]     = 5;
+    weight[KIND_STALL]          = 15;
+    weight[KIND_DESC_INVALID]   = 25;
+    weight[KIND_K_INVALID]      = 10;
+    weight[KIND_K_MULT7]        = 10;
+    weight[KIND_PSET_INVALID]   = 20;
+    weight[KIND_PSET_REWRITE]   = 40;
+    weight[KIND_ILV_COLLISION]  = 10;
+    weight[KIND_READ_ERROR]     = 8;
+    weight[KIND_OUT_ERROR]      = 8;
+    weight[KIND_CPL_ERROR]      = 6;
+    weight[KIND_HARQ_COMBINE]   = 0;
+    weight[KIND_HARQ_STORE]     = 0;
+    weight[KIND_HARQ_MISMATCH]  = 0;
+    weight[KIND_HARQ_BUS_ERROR] = 0;
+    weight[KIND_ENCODE]         = 0;
+    weight[KIND_ENCODE_INPUT]   = 0;
+    total_weight = 0;
+    foreach (weight[i]) total_weight += weight[i];
+  endfunction
+
+  function string kind_name(int index);
+    job_kind_e kind = job_kind_e'(index);
+    return kind.name();
+  endfunction
+
+  function job_kind_e draw_kind();
+    int pick = int'($urandom_range(total_weight - 1));
+    for (int i = 0; i < KIND_COUNT; i++) begin
+      if (pick < weight[i]) return job_kind_e'(i);
+      pick -= weight[i];
+    end
+    return KIND_DECODE;
+  endfunction
+
+  // Mostly small blocks, few at the largest K
+  function int draw_k();
+    int k;
+    int pick = int'($urandom_range(99));
+    if (pick < 2 && big_jobs < env.jobs / 100 + 1) begin
+      big_jobs++;
+      return 8192;
+    end
+    if (pick < 20) return 128;
+    if (pick < 32) return 1024;
+    k = 128 * int'($urandom_range(12, 1));
+    if (k % 7 == 0) k += 128;
+    return k;
+  endfunction
+
+  function alf_job draw_job(job_kind_e kind);
+    alf_job j;
+    int well_formed_sets[$] = '{0, 0, 1, 2, 4, 7, 12};
+    int rate = int'($urandom_range(99)) < 70 ? int'($urandom_range(3)) : int'($urandom_range(7));
+    j = env.job(int'($urandom_range(3)), draw_k(), well_formed_sets[$urandom_range(6)], rate,
+                int'($urandom_range(99)) < 90 ? int'($urandom_range(6, 1)) : 16, 0,
+                int'($urandom_range(700)));
+    j.et = $urandom_range(1);
+    j.llr_scale = int'($urandom_range(40, 4));
+    if ($urandom_range(4) == 0) j.mode = 1;
+    j.kind_name = kind.name();
+    case (kind)
+      KIND_SATURATED: j.mode = int'($urandom_range(5, 3));
+      KIND_ERASED: j.mode = 2;
+      KIND_TRUNCATED: begin
+        j.fault = FAULT_SHORT;
+        j.fault_amount = int'($urandom_range(200, 1));
+      end
+      KIND_CUT: j.fault = FAULT_CUT;
+      KIND_OVERLONG: begin
+        j.fault = FAULT_LONG;
+        j.fault_amount = int'($urandom_range(150, 1));
+      end
+      KIND_MISLABEL: j.fault = FAULT_MISLABEL;
+      KIND_BAD_CHECK: j.fault = FAULT_BAD_CHECK;
+      KIND_SKIP: j.fault = FAULT_SKIP;
+      KIND_STOP: j.fault = FAULT_STOP;
+      KIND_LATE: j.fault = FAULT_LATE;
+      KIND_UNANSWERED: j.fault = FAULT_UNANSWERED;
+      KIND_STALL: begin
+        j.fault = FAULT_STALL;
+        j.fault_amount = int'($urandom_range(400, 1));
+      end
+      KIND_DESC_INVALID:
+      case ($urandom_range(6))
+        0: j.op = $urandom_range(1) ? 0 : int'($urandom_range(15, 3));
+        1: j.ctrl_extra = 32'(1) << $urandom_range(31, 20);
+        2: j.block_extra = 32'(1) << $urandom_range(31, 24);
+        3: j.word_0c = 32'(1) << $urandom_range(31);
+        4: j.tail_word[$urandom_range(5)] = 32'(1) << $urandom_range(31);
+        5: j.max_iter = $urandom_range(1) ? 0 : int'($urandom_range(31, 17));
+        default: j.out_addr = host.alloc_buffer(64 + j.k / 8) + 64'($urandom_range(63, 1));
+      endcase
+      KIND_K_INVALID:
+      case ($urandom_range(2))
+        0: j.k = 128 * int'($urandom_range(64, 1)) + int'($urandom_range(127, 1));
+        1: j.k = int'($urandom_range(127));
+        default: j.k = 8192 + 128 * int'($urandom_range(100, 1));
+      endcase
+      KIND_K_MULT7: j.k = 896 * int'($urandom_range(9, 1));
+      KIND_PSET_INVALID: begin
+        int invalid_sets[$] = '{5, 6, 8, 9, 10, 11};
+        j.pset = invalid_sets[$urandom_range(5)];
+        if (j.pset == 6) j.k = 384 * int'($urandom_range(10, 1));
+        if (j.pset == 10 || j.pset == 11) j.k = 128;
+        if (j.pset == 8) j.rate = int'($urandom_range(2));
+      end
+      KIND_PSET_REWRITE: j.pset = FIRST_REWRITE_SET + int'($urandom_range(2));
+      KIND_ILV_COLLISION: j.pset = 3;
+      KIND_READ_ERROR: j.read_error = 1'b1;
+      KIND_OUT_ERROR: j.out_error = 1'b1;
+      default: ;
+    endcase
+    return j;
+  endfunction
+
+  // Submit one job, with the extra outcomes its kind allows
+  task submit(job_kind_e kind);
+    alf_job j = draw_job(kind);
+    int cpl_slot = submitted[j.q] % host.cq_entries[j.q];
+    longint unsigned slot_addr = host.cq_base[j.q] + 64 * longint'(cpl_slot);
+    drawn[kind]++;
+    if (kind == KIND_CPL_ERROR) begin
+      while (host.room(j.q) <= 0) @(posedge env.ctl.clk);
+      sb.cq_error_slot[j.q][cpl_slot] = 1'b1;
+      env.mem.add_write_error(slot_addr, slot_addr + 64);
+    end
+    host.submit(j);
+    submitted[j.q]++;
+    if (kind == KIND_PSET_REWRITE && j.check_status < 0) j.allowed[ALF_ST_PSET_INVALID] = 1'b1;
+  endtask
+
+  // Clear VALID, scribble over the fields, then restore the set and VALID
+  task rewrite_sets();
+    while (rewriting) begin
+      int set_index = FIRST_REWRITE_SET + int'($urandom_range(2));
+      int unsigned base = alf_ps_reg(set_index, 0);
+      pset_t ps = host.psets[set_index];
+      env.wait_cycles(int'($urandom_range(6000, 500)));
+      if (!rewriting) break;
+      host.wr(base + ALF_PS_CTRL, 0);
+      host.wr(base + ALF_PS_P, $urandom);
+      host.wr(base + alf_ps_s($urandom_range(3)), $urandom);
+      host.wr(base + alf_ps_mask($urandom_range(ALF_NUM_RATES - 1)), $urandom);
+      host.wr(base + ALF_PS_CRC, $urandom);
+      env.wait_cycles(int'($urandom_range(1500, 10)));
+      host.program_pset(set_index, ps);
+    end
+  endtask
+
+  // Backpressure and stream rates change every few thousand cycles
+  task vary_environment();
+    while (rewriting) begin
+      env.mem.set_backpressure(int'($urandom_range(100, 40)));
+      env.src.valid_pct = int'($urandom_range(100, 50));
+      env.src.req_ready_pct = int'($urandom_range(100, 30));
+      env.src.cod_ready_pct = int'($urandom_range(100, 40));
+      env.axil.ready_pct = int'($urandom_range(100, 40));
+      env.wait_cycles(int'($urandom_range(8000, 1000)));
+    end
+  endtask
+
+  // Event counters of the statistics block, low word first
+  task read_counter(int unsigned addr, output longint unsigned value);
+    int unsigned low;
+    int unsigned high;
+    host.rd(addr, low);
+    host.rd(addr + 4, high);
+    value = {high, low};
+  endtask
+
+  task check_statistics();
+    longint unsigned value;
+    int unsigned last;
+    for (int q = 0; q < ALF_NUM_QUEUES; q++) begin
+      int unsigned base = 'h200 + 'h40 * q;
+      read_counter(base + 'h00, value);
+      alf_log::check(value == sb.blocks[q], $sformatf(
+                     "q%0d ST_BLOCKS %0d, expected %0d", q, value, sb.blocks[q]));
+      read_counter(base + 'h08, value);
+      alf_log::check(value == sb.crc_fails[q], $sformatf(
+                     "q%0d ST_CRC_FAIL %0d, expected %0d", q, value, sb.crc_fails[q]));
+      read_counter(base + 'h10, value);
+      alf_log::check(value == sb.clipped[q], $sformatf(
+                     "q%0d ST_CLIPPED %0d, expected %0d", q, value, sb.clipped[q]));
+      read_counter(base + 'h18, value);
+      alf_log::check(value == 0, $sformatf("q%0d ST_ENC_BLOCKS %0d, expected 0", q, value));
+      read_counter(base + 'h20, value);
+      alf_log::check(value == sb.errors[q], $sformatf(
+                     "q%0d ST_DEC_ERRORS %0d, expected %0d", q, value, sb.errors[q]));
+      read_counter(base + 'h28, value);
+      alf_log::check(value == 0, $sformatf("q%0d ST_ENC_ERRORS %0d, expected 0", q, value));
+      host.rd(base + 'h30, last);
+      alf_log::check(last == sb.last_error[q], $sformatf(
+                     "q%0d ST_LAST_ERROR 0x%04h, expected 0x%04h", q, last, sb.last_error[q]));
+    end
+  endtask
+
+  task run();
+    string not_enabled = "";
+    env.bring_up(5, 5);
+    env.check_counters = 1'b0;
+    env.mem.read_latency = 200;
+    env.mem.hold_chance = 3;
+    env.mem.hold_max = 3000;
+    env.src.cod_hold_chance = 3;
+    host.set_timeout(int'($urandom_range(1500, 700)));
+    for (int s = FIRST_REWRITE_SET; s < FIRST_REWRITE_SET + 3; s++) begin
+      pset_t ps = env.make_pset(67, 3, 13, 27, 5, 16, 'h1021, 6);
+      if (s == FIRST_REWRITE_SET + 1) ps = env.make_pset(71, 0, 0, 0, 0, 8, 'h07, 4);
+      if (s == FIRST_REWRITE_SET + 2) ps = env.make_pset(67, 3, 13, 27, 5, 24, 'h864CFB, 5);
+      host.program_pset(s, ps);
+    end
+    foreach (weight[i])
+    if (weight[i] == 0) not_enabled = {not_enabled, " ", kind_name(i)};
+    alf_log::note($sformatf("campaign of %0d jobs, kinds not enabled:%s", env.jobs, not_enabled));
+
+    rewriting = 1'b1;
+    fork
+      rewrite_sets();
+      vary_environment();
+    join_none
+    for (int i = 0; i < env.jobs; i++) begin
+      submit(draw_kind());
+      if ($urandom_range(19) == 0) env.wait_cycles(int'($urandom_range(1500)));
+      if (i % 100 == 99)
+        alf_log::note($sformatf("%0d jobs submitted, %0d completed", i + 1, sb.completions));
+    end
+    env.wait_done();
+    rewriting = 1'b0;
+    env.mem.hold_chance = 0;
+    env.src.cod_hold_chance = 0;
+    env.mem.set_backpressure(100);
+    env.wait_cycles(20000);
+
+    // Outcome of the draw
+    foreach (drawn[i])
+    if (weight[i] > 0) alf_log::note($sformatf("kind %s drawn %0d times", kind_name(i), drawn[i]));
+    for (int status = 0; status < 16; status++)
+    if (sb.status_count[status] > 0)
+      alf_log::note($sformatf("status %0d seen %0d times", status, sb.status_count[status]));
+    host.stop_polling();
+    check_statistics();
+  endtask
+endclass
