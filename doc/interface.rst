@@ -253,7 +253,34 @@ Dispatch is strict priority, queue 0 first, and in ring order within a queue. A 
 Completion latency
 ------------------
 
-Every descriptor completes within 4,000 cycles plus T_I after the last beat of its input, or after its dispatch for a job that fails before input. T_I is the largest decode bound among the job itself and the earlier jobs of its queue still in flight.
+For every descriptor, the write of its completion record is offered within 4,000 + T_I + H cycles after the descriptor's reference point. The offer is the first cycle in which ``m_axi_awvalid`` is high with ID 1 and the address of the record's slot.
+
+T_I is the largest decode bound T(K, I) among the job itself and the earlier jobs of its queue that are still in flight at the reference point, that is, whose record write is offered after it. A job counts with its own bound only if it decodes: it took its whole input and completes with OK, CRC_FAIL or NO_CRC, or with BUS_ERROR from a write of its output. A job that fails its checks or its input, and an encode job, count 0.
+
+H is the number of cycles after the reference point, up to the offer, in which the environment held a transfer that the block offered: ``m_axi_awvalid``, ``m_axi_wvalid`` or ``m_axi_arvalid`` high with its ready low, or ``m_cod_tvalid`` high with ``m_cod_tready`` low. Delays on the read data and write response channels, on the request channels and on the input streams are not counted.
+
+The reference point is the end of the job's input, or its dispatch for a job that issues no input request. Neither is visible at the ports as such, so each is taken from a port event that is no later than the real point, which makes the rule stricter, except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Job
+     - Reference point as seen at the ports
+   * - Issues an input request
+     - The earliest of the candidates below, because the input ends at whichever comes first
+   * - Candidate: packet with TLAST
+     - Handshake of the TLAST beat of its own packet (good input or INPUT_SHORT)
+   * - Candidate: too many LLRs
+     - Handshake of the beat that carries the first LLR beyond the block (INPUT_LONG)
+   * - Candidate: a later packet starts
+     - Handshake of the first beat of a packet that answers a later request (INPUT_LABEL, or the end of a packet cut by a TUSER change)
+   * - Candidate: timeout
+     - The cycle in which ``s_llr_tready`` has been high for INPUT_TIMEOUT cycles after the latest of its request handshake, the reference point of the request before it and the last beat of its own packet
+   * - Issues no request
+     - The later of the last data beat of its descriptor read and the reference point of the descriptor ahead of it in its queue
+
+Records are published in ring order, so a job that issues no request cannot complete before the descriptor ahead of it, and that one may wait on its input for as long as the stream withholds it. Its reference point is therefore never earlier than that descriptor's, which is later than its own dispatch. The same rule applies to the bit stream of encode jobs, with ``s_bit_tready`` in place of ``s_llr_tready``.
 
 AXI4 master
 -----------

@@ -28,8 +28,8 @@ Missed targets
      - Best measured figure and reason
    * - Fixed-point loss at R = 8/9
      - 0.417 dB against 0.2 dB at FER 1e-2 (``make fer``). R = 1/3 meets it at 0.138 dB. The loss comes from the 32-step windows that M = min(32, K/32) gives at K = 1,024: with one window the loss is about 0.05 dB. A model study of a 16-step warm-up before every window, started from the previous iteration's metrics, measured 0.144 dB at R = 8/9 and 0.014 dB at R = 1/3, at a cost of 8 cycles per half-iteration (9.37 Gb/s at the throughput point by the decode-bound formula). The engine does not have the warm-up yet.
-   * - 9 Gb/s decode throughput
-     - Not measured at the top level. The shipped configuration (4 engines of 32 lanes) takes over an hour to build in Verilator, because it generates code for each of the 128 lane instances, so the ``throughput`` test has not run. The engine testbench measures 1,717 cycles per K = 8,192 block at 6 iterations (``make -f dv/unit/engine/engine.mk engine-test-32``), which would give 10.2 Gb/s with four engines if the front end keeps them fed.
+   * - Decode throughput with HARQ combining
+     - Not measured. ``throughput_harq`` (``make -f dv/tb/tb.mk tb-ship-harq``) needs the HARQ combiner, and its descriptors complete with DESC_INVALID until then. It is not part of ``make test``.
 
 Checks that fail or have not run
 --------------------------------
@@ -42,10 +42,12 @@ Checks that fail or have not run
      - Status
    * - State-metric spread proof (``make lane-formal``)
      - Undecided, so failed. The bounded proof of depth 4 on the add-compare-select unit did not finish in 20 minutes with any solver. The same properties hold as concurrent assertions in every lane test, which is simulation, not proof.
-   * - Top-level tests in the shipped configuration (``make tb-ship``)
-     - Not run, for the build time given above.
-   * - Seeded campaign of 2,000 jobs (``make tb-campaign``)
-     - Not run. The quick suite runs a shorter random campaign on a fixed seed.
+   * - Reset from a random initial state (``tb-test``, smoke from initial-state seeds 2 to 6)
+     - Fails. From the random initial state of each of these seeds, the ``a_reset_quiet`` assertion of ``alf_host_regs`` or of ``alf_out_packer`` fails at the first clock edge while ``rst_n`` is low, and the run stops. The testbench's own check of the ports in reset passes in the same runs, so the fault lies in an internal signal that the assertion watches, or in the assertion. Seed 1, on which every other test runs, passes, and the campaigns start from its initial state.
+   * - Statistics registers in the campaign (``tb-campaign``, ``tb-ship``)
+     - Fails. The campaign reads the 64-bit event counters at 0x200 + 0x40*q, which the statistics block does not have yet, so every read returns SLVERR. Every other check of the campaign runs.
+   * - HARQ and encode jobs in the campaign
+     - Not drawn. Their kinds (combine, store, header mismatch, HARQ bus error, encode, encode input fault) have weight 0 in the campaign's weight table until the HARQ combiner and the encoder are built, so HARQ_MISMATCH is never drawn.
    * - Coverage, formal and completion-latency proofs at the top level
      - Not yet set up. They join CI once the encoder and the HARQ combiner run at the top level.
    * - Yosys elaboration of the shipped configuration

@@ -24,6 +24,8 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
      - Programs parameter sets and rings with the constants of the register header, writes descriptors, rings doorbells, and reads each completion record as soon as CQ_PROD moves, then advances CQ_CONS. Consumed slots are refilled with a poison pattern.
    * - Scoreboard
      - Holds the expected jobs per queue in ring order and checks each completion, the output buffer and the latency bound. It also checks every write and read of the block against the buffers the block may touch.
+   * - Port monitor
+     - Keeps, for every cycle, the running count of cycles in which the environment held an AXI4 write address, write data or read address offer or a coded-stream beat, and of cycles with ``s_llr_tready`` high. It also records the first cycle of every completion record write offer. The latency rule is evaluated from these.
 
 The register header is mirrored in an SV package. At the start of every test a small C function compiled with the header returns each constant, and the test fails if one differs from the mirror.
 
@@ -49,7 +51,13 @@ The descriptor checks of the interface specification are computed in the testben
    * - Reads
      - The block reads only descriptor slots that hold a new descriptor, with ID 0.
    * - Latency
-     - A completion arrives within 4,000 cycles plus T_I after the last beat of the job's input (or its descriptor read, for a job that fails before input). T_I covers the job and the earlier jobs of its queue still in flight.
+     - The rule of the interface specification (section "Completion latency"), for every job of every test: the record write is offered within 4,000 + T_I + H cycles of the reference point, each taken from the ports as that section describes. Every test prints its worst margin with the job that set it, and fails on any violation.
+   * - Isolation
+     - An output write lands only in the buffer of a job in flight that has already issued its input request, and all writes to one buffer carry the same AXI ID. A HARQ destination is written only while its store job is in flight, and no HARQ source of a job in flight is ever written.
+   * - No false OK
+     - A block reported OK under a 16- or 24-bit CRC carries exactly the information bits that were encoded.
+   * - Statistics
+     - At the end of the campaign, every 64-bit event counter and ST_LAST_ERROR of every queue equals what the scoreboard counted from the published completions.
    * - Counters
      - Q_BLOCKS, Q_CRC_FAIL, Q_CLIPPED and Q_ERRORS match the completions seen, and DROP_COUNT matches the packets drained where that number is fixed by the test.
    * - Bus rules
@@ -62,7 +70,7 @@ Tests
 
 Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no value in phase 8, which the rule of the algorithm specification (section "Puncturing and transmission order") allows once per period. Rate entry 3 is a second 8/9 entry without an empty phase (data 0xFEFE, parity 0x0101, period 16).
 
-The quick tests run at the small build (one engine of four lanes) on seed 1. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them, ``tb-ship`` runs the two ship-build tests, and ``tb-campaign`` runs the random test with 2,000 jobs.
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq``, which needs the HARQ combiner and is not in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -152,12 +160,21 @@ The quick tests run at the small build (one engine of four lanes) on seed 1. ``m
    * - random
      - 150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere
      - Campaign
+   * - smoke (initial states 2 to 6)
+     - The smoke test from five further random initial states
+     - Reset from any state
    * - ship_smoke
-     - The smoke test and K = 8,192 blocks at the ship build
+     - The smoke test, then twelve blocks of K = 1,024 to 8,192 on all four queues at once. Every engine must write decoded output (seen from the AXI ID of the output writes), and every block is bit-exact against the model
      - Ship build
    * - throughput
-     - Ship build, K = 8,192, R = 8/9 (rate entry 2, the reference masks), 6 iterations, no early termination, 200-cycle read latency, 20 jobs. Reports decoded Gb/s at 533 MHz in steady state and fails below 9 Gb/s
+     - Ship build, 24 jobs of K = 8,192, R = 8/9 (rate entry 2, the reference masks), 6 iterations, no early termination, LLR stream at full rate, 200-cycle read latency and no backpressure. Counts the 16 blocks whose records are offered between the 4th and the 20th record offer, prints Gb/s at 533 MHz and fails below 9 Gb/s. Every block is checked bit-exact
      - DR-10, target
+   * - throughput_harq
+     - As ``throughput``, with every job combining a valid source HARQ buffer and storing a destination buffer. Expected sums, decisions and counts follow the combining rule of the HARQ combiner. Printed beside the plain figure
+     - HARQ throughput
+   * - campaign
+     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. At the end, the statistics registers are compared with the completions. HARQ and encode kinds have weight 0 until those units are built
+     - Campaign, latency, isolation
 
 Cover points
 ------------
@@ -191,7 +208,7 @@ The tests are built so that each of these is reached at least once. The scoreboa
    * - Clip and non-zero counts at saturation
      - dr3_crc_poly (saturated modes)
 
-HARQ combining and the encoder are not built, so their descriptors are only checked for DESC_INVALID, and the bit stream is only checked to accept and drop beats.
+HARQ combining and the encoder are not built, so their descriptors are only checked for DESC_INVALID, and the bit stream is only checked to accept and drop beats. The campaign prints how often each kind was drawn and each status was seen, and the latency check prints its worst margin in every test.
 
 Planned tests
 -------------

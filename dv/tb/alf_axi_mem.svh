@@ -133,6 +133,15 @@ class alf_axi_mem;
     wr_err_hi.push_back(hi);
   endfunction
 
+  function void remove_read_error(longint unsigned lo);
+    foreach (rd_err_lo[i])
+      if (rd_err_lo[i] == lo) begin
+        rd_err_lo.delete(i);
+        rd_err_hi.delete(i);
+        return;
+      end
+  endfunction
+
   function void remove_write_error(longint unsigned lo);
     foreach (wr_err_lo[i])
       if (wr_err_lo[i] == lo) begin

@@ -289,8 +289,6 @@ class alf_host;
       mem.write_byte(job.harq_src + 5, 8'(job.k >> 8));
       mem.write_byte(job.harq_src + 6, 8'(job.pset & 'hF));
       mem.write_byte(job.harq_src + 8, 8'($urandom_range(254, 1)));
-      for (longint unsigned i = 64; i < bytes; i++)
-        mem.write_byte(job.harq_src + i, 8'(int'($urandom_range(80)) - 40));
     end
     if (store) begin
       job.harq_dst = alloc_buffer(int'(bytes));
@@ -319,6 +317,14 @@ class alf_host;
       fresh[0] = alf_dpi_ys(model, i);
       fresh[1] = alf_dpi_yp1(model, i);
       fresh[2] = alf_dpi_yp2(model, i);
+
+      // Fill the source as an earlier transmission of the same block, near the new values
+      if (job.harq_combine)
+        for (int c = 0; c < 3; c++) begin
+          int stored = fresh[c] + int'($urandom_range(16)) - 8;
+          if (fresh[c] == 0) stored = int'($urandom_range(24)) - 12;
+          mem.write_byte(job.harq_src + 64 + 3 * longint'(i) + longint'(c), 8'(stored));
+        end
       for (int c = 0; c < 3; c++) begin
         int sum = fresh[c];
         if (job.harq_combine)

@@ -235,17 +235,19 @@ class alf_scoreboard extends alf_mem_monitor;
     return best;
   endfunction
 
-  // Dispatch of a job without a request: after its descriptor read and after the dispatch of
-  // the job ahead of it in its queue, seen as that job's first request offer
+  // Dispatch of a job without a request: after its descriptor read and no earlier than the
+  // reference point of the job ahead of it in its queue. Records are published in ring order,
+  // so the job cannot complete before that one, which may wait on its input for as long as the
+  // stream lets it.
   function longint dispatch_ref(alf_job job);
     longint ref_cycle = job.fetch_cycle;
     alf_job previous = job.prev_in_queue;
     if (job.ref_cycle >= 0) return job.ref_cycle;
     if (previous != null) begin
-      longint previous_dispatch;
-      if (previous.req_offer_cycle >= 0) previous_dispatch = previous.req_offer_cycle;
-      else previous_dispatch = dispatch_ref(previous);
-      if (previous_dispatch > ref_cycle) ref_cycle = previous_dispatch;
+      longint previous_ref;
+      if (previous.req_cycle >= 0) previous_ref = input_ref(previous);
+      else previous_ref = dispatch_ref(previous);
+      if (previous_ref > ref_cycle) ref_cycle = previous_ref;
     end
     job.ref_cycle = ref_cycle;
     job.prev_in_queue = null;
@@ -364,6 +366,9 @@ class alf_scoreboard extends alf_mem_monitor;
     end
     job = expected[q].pop_front();
     job.done_cycle = longint'(now_cycle);
+
+    // Release the error range of a descriptor slot that the ring will reuse
+    if (job.read_error) mem.remove_read_error(dq_base[q] + 64 * longint'(job.slot));
     retired[q].push_back(job);
     if (retired[q].size() > 64) void'(retired[q].pop_front());
 
@@ -372,6 +377,7 @@ class alf_scoreboard extends alf_mem_monitor;
       errors[q]++;
       last_error[q] = ALF_ST_BUS_ERROR;
       cq_error_slot[q].delete(slot);
+      job.seen_status = ALF_ST_BUS_ERROR;
       mem.remove_write_error(cq_base[q] + 64 * longint'(slot));
       late = check_latency(job, q, slot, job.check_status < 0 ? ALF_ST_BUS_ERROR : job.check_status);
       if (late == "")
