@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The top-level testbench drives ``alf_top`` through its real ports and checks every result against the C reference model. It is written from the interface specification and the port list only. Each test is one simulation run, selected with ``+test=NAME``, and ends with a line of the form ``N passed, N failed``. A check that cannot complete, such as a register access or a completion that never arrives, counts as failed.
+The top-level testbench drives ``alf_top`` through its real ports and checks every result against the C reference model. It is written from the interface specification and the port list only. Each test is one simulation run, selected with ``+test=NAME``, and ends with a line of the form ``N passed, N failed``. A check that cannot complete, such as a register access or a completion that never arrives, counts as failed. Every test also has a cycle watchdog sized to its own length (``+max_cycles=N`` overrides it), which fails the test and ends the run.
 
 Testbench
 ---------

@@ -42,6 +42,7 @@ class alf_campaign;
   int submitted[ALF_NUM_QUEUES];
   int big_jobs;
   bit rewriting;
+  alf_job rewrite_jobs[$];
 
   // Sets 13 to 15 keep one configuration, rewritten through an invalid phase during the run
   localparam int FIRST_REWRITE_SET = 13;
@@ -193,7 +194,10 @@ class alf_campaign;
     end
     host.submit(j);
     submitted[j.q]++;
-    if (kind == KIND_PSET_REWRITE && j.check_status < 0) j.allowed[ALF_ST_PSET_INVALID] = 1'b1;
+    if (kind == KIND_PSET_REWRITE && j.check_status < 0) begin
+      j.allowed[ALF_ST_PSET_INVALID] = 1'b1;
+      rewrite_jobs.push_back(j);
+    end
   endtask
 
   // Clear VALID, scribble over the fields, then restore the set and VALID
@@ -202,14 +206,14 @@ class alf_campaign;
       int set_index = FIRST_REWRITE_SET + int'($urandom_range(2));
       int unsigned base = alf_ps_reg(set_index, 0);
       pset_t ps = host.psets[set_index];
-      env.wait_cycles(int'($urandom_range(6000, 500)));
+      env.wait_cycles(int'($urandom_range(3000, 300)));
       if (!rewriting) break;
       host.wr(base + ALF_PS_CTRL, 0);
       host.wr(base + ALF_PS_P, $urandom);
       host.wr(base + alf_ps_s($urandom_range(3)), $urandom);
       host.wr(base + alf_ps_mask($urandom_range(ALF_NUM_RATES - 1)), $urandom);
       host.wr(base + ALF_PS_CRC, $urandom);
-      env.wait_cycles(int'($urandom_range(1500, 10)));
+      env.wait_cycles(int'($urandom_range(2500, 200)));
       host.program_pset(set_index, ps);
     end
   endtask
@@ -302,6 +306,13 @@ class alf_campaign;
     // Outcome of the draw
     foreach (drawn[i])
     if (weight[i] > 0) alf_log::note($sformatf("kind %s drawn %0d times", kind_name(i), drawn[i]));
+    alf_log::note($sformatf("%0d jobs at K = 8,192", big_jobs));
+    begin
+      int invalid = 0;
+      foreach (rewrite_jobs[i]) if (rewrite_jobs[i].seen_status == ALF_ST_PSET_INVALID) invalid++;
+      alf_log::note($sformatf("%0d of %0d jobs on rewritten sets checked while the set was invalid",
+                              invalid, rewrite_jobs.size()));
+    end
     for (int status = 0; status < 16; status++)
     if (sb.status_count[status] > 0)
       alf_log::note($sformatf("status %0d seen %0d times", status, sb.status_count[status]));

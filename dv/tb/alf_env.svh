@@ -900,6 +900,8 @@ class alf_env;
     longint end_cycle;
     real bits_per_cycle;
     real gbps;
+    int decoded = 0;
+    alf_job sent[$];
     string name = harq ? "decode throughput with HARQ combine and store" : "decode throughput";
     bring_up(5, 5);
     mem.read_latency = 200;
@@ -914,11 +916,13 @@ class alf_env;
       j.et = 1'b0;
       if (harq) host.attach_harq(j, 1'b1, 1'b1);
       host.submit(j);
+      sent.push_back(j);
     end
     wait_done();
-    if (sb.cpl_cycles.size() < last) begin
-      alf_log::fail($sformatf("%s not measured, %0d of %0d completions seen", name,
-                              sb.cpl_cycles.size(), total));
+    foreach (sent[i]) if (decoded_status(sent[i].seen_status)) decoded++;
+    if (sb.cpl_cycles.size() < last || decoded < total) begin
+      alf_log::fail($sformatf("%s not measured, %0d of %0d jobs completed and %0d decoded", name,
+                              sb.cpl_cycles.size(), total, decoded));
       return;
     end
     start_cycle = sb.cpl_cycles[first-1];

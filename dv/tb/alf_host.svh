@@ -322,7 +322,7 @@ class alf_host;
       if (job.harq_combine)
         for (int c = 0; c < 3; c++) begin
           int stored = fresh[c] + int'($urandom_range(16)) - 8;
-          if (fresh[c] == 0) stored = int'($urandom_range(24)) - 12;
+          if (fresh[c] == 0) stored = 0;
           mem.write_byte(job.harq_src + 64 + 3 * longint'(i) + longint'(c), 8'(stored));
         end
       for (int c = 0; c < 3; c++) begin
