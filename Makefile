@@ -58,8 +58,7 @@ top-test: run.tb-test run.tb-ship run.tb-campaign
 run.tb-test run.tb-campaign: tb-build-small
 
 tb-build-small:
-	@mkdir -p $(BUILD)/logs
-	@$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-build > $(BUILD)/logs/tb-build.log 2>&1 || \
+	@mkdir -p $(BUILD)/logs && $(MAKE) --no-print-directory -f dv/tb/tb.mk tb-build > $(BUILD)/logs/tb-build.log 2>&1 || \
 	  { tail -30 $(BUILD)/logs/tb-build.log; echo "test: top-level build FAILED"; exit 1; }
 
 run.%:
