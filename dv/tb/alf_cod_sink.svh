@@ -12,6 +12,11 @@ class alf_cod_sink;
   alf_bit_src bits;
   int last_block = -1;
   int ready_pct = 100;
+
+  // Long holds of the coded stream, in chances per 100,000 cycles
+  int hold_chance;
+  int hold_max = 2000;
+  longint hold_until;
   int beats_total;
   int beats_bad;
 
@@ -140,7 +145,9 @@ class alf_cod_sink;
           continue;
         end
         if (vif.cod_tvalid && vif.cod_tready) check_beat(vif.cod_tdata, vif.cod_tuser, vif.cod_tlast);
-        vif.cod_tready <= coin(ready_pct);
+        if (hold_chance > 0 && int'($urandom_range(99999)) < hold_chance)
+          hold_until = longint'(now_cycle) + longint'($urandom_range(hold_max, hold_max / 4));
+        vif.cod_tready <= coin(ready_pct) && longint'(now_cycle) >= hold_until;
       end
     join_none
   endtask

@@ -162,9 +162,9 @@ class alf_host;
     if (job.read_error) return ALF_ST_BUS_ERROR;
     if (job.op != ALF_OP_DECODE || (job.ctrl_extra & ALF_DESC_CTRL_RSVD_MASK) != 0 ||
         (job.block_extra & ALF_DESC_BLOCK_RSVD_MASK) != 0 || job.word_0c != 0 ||
-        job.max_iter < 1 || job.max_iter > 16 || job.out_addr % 64 != 0 || job.harq_combine ||
-        job.harq_store)
+        job.max_iter < 1 || job.max_iter > 16 || job.out_addr % 64 != 0)
       return ALF_ST_DESC_INVALID;
+    if (job.harq_combine || job.harq_store) return ALF_ST_DESC_INVALID;
     foreach (job.tail_word[i]) if (job.tail_word[i] != 0) return ALF_ST_DESC_INVALID;
     k = job.k & 'hFFFF;
     if (k % 128 != 0 || k < 128 || k > int'(cfg.k_max) || k % 7 == 0) return ALF_ST_K_INVALID;
@@ -239,6 +239,9 @@ class alf_host;
     job.nonzero_count = alf_dpi_nonzero_count(model);
     job.hd_bytes = new[job.k / 8];
     for (int i = 0; i < job.k; i++) if (alf_dpi_hd(model, i) != 0) job.hd_bytes[i/8][i%8] = 1'b1;
+    job.info_bytes = new[job.k / 8];
+    for (int i = 0; i < job.k; i++)
+    if (alf_dpi_info_bit(model, i) != 0) job.info_bytes[i/8][i%8] = 1'b1;
     alf_dpi_job_free(model);
 
     case (job.fault)
