@@ -43,6 +43,7 @@ class alf_campaign;
   int big_jobs;
   bit rewriting;
   alf_job rewrite_jobs[$];
+  longint unsigned harq_buffers[$];
 
   // Sets 13 to 15 keep one configuration, rewritten through an invalid phase during the run
   localparam int FIRST_REWRITE_SET = 13;
@@ -52,8 +53,7 @@ class alf_campaign;
     this.host = env.host;
     this.sb   = env.sb;
 
-    // Job mix. HARQ and encode kinds stay at weight 0 until the HARQ combiner, the encoder and
-    // their model functions are part of the design.
+    // Job mix
     weight[KIND_DECODE]         = 300;
     weight[KIND_SATURATED]      = 30;
     weight[KIND_ERASED]         = 20;
@@ -76,12 +76,12 @@ class alf_campaign;
     weight[KIND_READ_ERROR]     = 8;
     weight[KIND_OUT_ERROR]      = 8;
     weight[KIND_CPL_ERROR]      = 6;
-    weight[KIND_HARQ_COMBINE]   = 0;
-    weight[KIND_HARQ_STORE]     = 0;
-    weight[KIND_HARQ_MISMATCH]  = 0;
-    weight[KIND_HARQ_BUS_ERROR] = 0;
-    weight[KIND_ENCODE]         = 0;
-    weight[KIND_ENCODE_INPUT]   = 0;
+    weight[KIND_HARQ_COMBINE]   = 40;
+    weight[KIND_HARQ_STORE]     = 25;
+    weight[KIND_HARQ_MISMATCH]  = 12;
+    weight[KIND_HARQ_BUS_ERROR] = 8;
+    weight[KIND_ENCODE]         = 60;
+    weight[KIND_ENCODE_INPUT]   = 20;
     total_weight = 0;
     foreach (weight[i]) total_weight += weight[i];
   endfunction
@@ -176,9 +176,79 @@ class alf_campaign;
       KIND_ILV_COLLISION: j.pset = 3;
       KIND_READ_ERROR: j.read_error = 1'b1;
       KIND_OUT_ERROR: j.out_error = 1'b1;
+      KIND_HARQ_COMBINE, KIND_HARQ_STORE, KIND_HARQ_MISMATCH, KIND_HARQ_BUS_ERROR:
+      attach_harq(j, kind);
+      KIND_ENCODE: j.op = ALF_OP_ENCODE;
+      KIND_ENCODE_INPUT: begin
+        fault_e faults[$] = '{FAULT_SHORT, FAULT_LONG, FAULT_MISLABEL, FAULT_BAD_CHECK, FAULT_SKIP,
+                              FAULT_STOP, FAULT_UNANSWERED, FAULT_CUT, FAULT_STALL};
+        j.op = ALF_OP_ENCODE;
+        j.fault = faults[$urandom_range(faults.size() - 1)];
+        j.fault_amount = int'($urandom_range(j.fault == FAULT_STALL ? 400 : 20, 1));
+      end
       default: ;
     endcase
+    if (j.op == ALF_OP_ENCODE) begin
+      j.mode = 0;
+      j.max_iter = 1;
+    end
     return j;
+  endfunction
+
+  // Fresh HARQ buffers for one job. The source holds an earlier transmission with random sums,
+  // or a header that does not match; bus errors fall on the source or the destination.
+  function void attach_harq(alf_job j, job_kind_e kind);
+    longint unsigned src_addr = env.hx.alloc_harq();
+    longint unsigned dst_addr = env.hx.alloc_harq();
+    int beats = (3 * j.k + 63) / 64;
+    bit combine = kind != KIND_HARQ_STORE;
+    bit store = kind == KIND_HARQ_STORE || $urandom_range(3) != 0;
+    j.llr_scale = int'($urandom_range(12, 2));
+    if (combine) begin
+      j.harq_combine = 1'b1;
+      j.harq_src = src_addr;
+      harq_buffers.push_back(src_addr);
+      if (kind == KIND_HARQ_MISMATCH)
+        case ($urandom_range(2))
+          0: env.hx.harq_prefill(src_addr, 0, j.k, j.pset, 1, 0, int'($urandom));
+          1: env.hx.harq_prefill(src_addr, 1, j.k == 128 ? 256 : j.k - 128, j.pset, 1, 0,
+                                 int'($urandom));
+          default: env.hx.harq_prefill(src_addr, 1, j.k, (j.pset + 1) % 16, 1, 0, int'($urandom));
+        endcase
+      else
+        env.hx.harq_prefill(src_addr, 1, j.k, j.pset, int'($urandom_range(255, 1)), 0,
+                            int'($urandom));
+    end
+    if (store) begin
+      j.harq_store = 1'b1;
+      j.harq_dst = dst_addr;
+      harq_buffers.push_back(dst_addr);
+      env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5);
+    end
+    if (kind != KIND_HARQ_BUS_ERROR) return;
+    case (combine ? $urandom_range(2) : 2)
+      0: begin
+        env.mem.add_read_error(src_addr, src_addr + 64);
+        env.hx.hdr_read_error[j.tag] = 1'b1;
+      end
+      1: begin
+        longint unsigned beat = src_addr + 64 * longint'($urandom_range(beats, 1));
+        env.mem.add_read_error(beat, beat + 64);
+        env.hx.harq_bus_error[j.tag] = 1'b1;
+      end
+      default: begin
+        longint unsigned beat;
+        if (!store) begin
+          j.harq_store = 1'b1;
+          j.harq_dst = dst_addr;
+          harq_buffers.push_back(dst_addr);
+          env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5);
+        end
+        beat = dst_addr + 64 * longint'($urandom_range(beats));
+        env.mem.add_write_error(beat, beat + 64);
+        env.hx.harq_bus_error[j.tag] = 1'b1;
+      end
+    endcase
   endfunction
 
   // Submit one job, with the extra outcomes its kind allows
@@ -230,40 +300,9 @@ class alf_campaign;
     end
   endtask
 
-  // Event counters of the statistics block, low word first
-  task read_counter(int unsigned addr, output longint unsigned value);
-    int unsigned low;
-    int unsigned high;
-    host.rd(addr, low);
-    host.rd(addr + 4, high);
-    value = {high, low};
-  endtask
-
+  // Statistics of every queue, the same registers and 64-bit values as the quick tests
   task check_statistics();
-    longint unsigned value;
-    int unsigned last;
-    for (int q = 0; q < ALF_NUM_QUEUES; q++) begin
-      int unsigned base = 'h200 + 'h40 * q;
-      read_counter(base + 'h00, value);
-      alf_log::check(value == sb.blocks[q], $sformatf(
-                     "q%0d ST_BLOCKS %0d, expected %0d", q, value, sb.blocks[q]));
-      read_counter(base + 'h08, value);
-      alf_log::check(value == sb.crc_fails[q], $sformatf(
-                     "q%0d ST_CRC_FAIL %0d, expected %0d", q, value, sb.crc_fails[q]));
-      read_counter(base + 'h10, value);
-      alf_log::check(value == sb.clipped[q], $sformatf(
-                     "q%0d ST_CLIPPED %0d, expected %0d", q, value, sb.clipped[q]));
-      read_counter(base + 'h18, value);
-      alf_log::check(value == 0, $sformatf("q%0d ST_ENC_BLOCKS %0d, expected 0", q, value));
-      read_counter(base + 'h20, value);
-      alf_log::check(value == sb.errors[q], $sformatf(
-                     "q%0d ST_DEC_ERRORS %0d, expected %0d", q, value, sb.errors[q]));
-      read_counter(base + 'h28, value);
-      alf_log::check(value == 0, $sformatf("q%0d ST_ENC_ERRORS %0d, expected 0", q, value));
-      host.rd(base + 'h30, last);
-      alf_log::check(last == sb.last_error[q], $sformatf(
-                     "q%0d ST_LAST_ERROR 0x%04h, expected 0x%04h", q, last, sb.last_error[q]));
-    end
+    for (int q = 0; q < ALF_NUM_QUEUES; q++) host.check_counters(q);
   endtask
 
   task run();
@@ -274,7 +313,7 @@ class alf_campaign;
     env.mem.hold_chance = 3;
     env.mem.hold_max = 3000;
     env.cod.hold_chance = 3;
-    host.set_timeout(int'($urandom_range(1500, 700)));
+    env.set_timeout_all(int'($urandom_range(1500, 700)));
     for (int s = FIRST_REWRITE_SET; s < FIRST_REWRITE_SET + 3; s++) begin
       pset_t ps = env.make_pset(67, 3, 13, 27, 5, 16, 'h1021, 6);
       if (s == FIRST_REWRITE_SET + 1) ps = env.make_pset(71, 0, 0, 0, 0, 8, 'h07, 4);
@@ -316,6 +355,8 @@ class alf_campaign;
     for (int status = 0; status < 16; status++)
     if (sb.status_count[status] > 0)
       alf_log::note($sformatf("status %0d seen %0d times", status, sb.status_count[status]));
+    env.cod.final_check();
+    foreach (harq_buffers[i]) env.hx.check_harq(harq_buffers[i], "campaign HARQ buffer");
     host.stop_polling();
     check_statistics();
   endtask

@@ -15,6 +15,7 @@ class alf_env;
   int drop_expected;
   bit check_drops;
   bit check_counters = 1'b1;
+  longint unsigned drop_count;
 
   function new(ctl_vif_t ctl, axil_vif_t axil_vif, axi_vif_t axi_vif, stream_vif_t stream_vif,
                alf_cfg_t cfg);
@@ -159,9 +160,9 @@ class alf_env;
 
   task expect_drops();
     int unsigned value;
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == src.packets_drained, $sformatf(
-                   "DROP_COUNT %0d, expected %0d", value, src.packets_drained));
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == src.packets_drained, $sformatf(
+                   "DROP_COUNT %0d, expected %0d", drop_count, src.packets_drained));
   endtask
 
   // Tests
@@ -184,7 +185,7 @@ class alf_env;
     alf_log::check(value == ALF_LEAD_TIME_RESET, $sformatf("LEAD_TIME reset %0d", value));
     host.rd(ALF_REG_INPUT_TIMEOUT, value);
     alf_log::check(value == ALF_INPUT_TIMEOUT_RESET, $sformatf("INPUT_TIMEOUT reset %0d", value));
-    for (int unsigned a = ALF_REG_IRQ_STATUS; a <= ALF_REG_DROP_COUNT; a += 4) begin
+    for (int unsigned a = ALF_REG_IRQ_STATUS; a <= ALF_REG_DROP_COUNT_HI; a += 4) begin
       if (a == ALF_REG_LEAD_TIME || a == ALF_REG_INPUT_TIMEOUT) continue;
       host.rd(a, value);
       alf_log::check(value == 0, $sformatf("register 0x%03h reset value 0x%08h", a, value));
@@ -195,6 +196,12 @@ class alf_env;
         expected = (r == ALF_Q_DQ_SIZE || r == ALF_Q_CQ_SIZE) ? 2 : 0;
         alf_log::check(value == expected, $sformatf(
                        "q%0d register 0x%02h reset value 0x%08h", q, r, value));
+      end
+    for (int q = 0; q < ALF_NUM_QUEUES; q++)
+      for (int unsigned r = 0; r < ALF_STAT_STRIDE; r += 4) begin
+        axil.read(alf_stat_reg(q, r), value, resp);
+        alf_log::check(value == 0 && resp == 0, $sformatf(
+                       "q%0d statistics 0x%02h reset value 0x%08h resp %0d", q, r, value, resp));
       end
     for (int n = 0; n < ALF_NUM_PSETS; n += 5) begin
       host.rd(alf_ps_reg(n, ALF_PS_CTRL), value);
@@ -256,15 +263,22 @@ class alf_env;
     host.wr(ALF_REG_IRQ_STATUS, 'hFFFF_FFFF);
     host.rd(ALF_REG_IRQ_STATUS, value);
     alf_log::check(value == 0, $sformatf("IRQ_STATUS after writing ones 0x%08h", value));
-    host.wr(ALF_REG_DROP_COUNT, 'h55);
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == 0, $sformatf("DROP_COUNT after a write 0x%08h", value));
-    host.wr(alf_q_reg(0, ALF_Q_BLOCKS), 'h55);
-    host.rd(alf_q_reg(0, ALF_Q_BLOCKS), value);
-    alf_log::check(value == 0, $sformatf("Q_BLOCKS after a write 0x%08h", value));
+    host.wr(ALF_REG_DROP_COUNT_LO, 'h55);
+    host.wr(ALF_REG_DROP_COUNT_HI, 'h55);
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == 0, $sformatf("DROP_COUNT after a write 0x%016h", drop_count));
+    for (int unsigned r = 0; r < ALF_STAT_STRIDE; r += 4) begin
+      host.wr(alf_stat_reg(0, r), 'h55);
+      axil.read(alf_stat_reg(0, r), value, resp);
+      alf_log::check(value == 0 && resp == 0, $sformatf(
+                     "statistics 0x%02h after a write 0x%08h resp %0d", r, value, resp));
+    end
+    host.wr(alf_q_reg(0, 'h30), 'h55);
+    host.rd(alf_q_reg(0, 'h30), value);
+    alf_log::check(value == 0, $sformatf("reserved queue offset 0x30 after a write 0x%08h", value));
 
     // Addresses outside the map
-    bad_addr = '{'h008, 'h00C, 'h028, 'h0FC, 'h200, 'h800, 'h1020, 'h1800, 'hFFFC};
+    bad_addr = '{'h008, 'h00C, 'h02C, 'h0FC, 'h300, 'h800, 'h1020, 'h1800, 'hFFFC};
     foreach (bad_addr[i]) begin
       axil.read(bad_addr[i], value, resp);
       alf_log::check(resp == 2 && value == 0, $sformatf(
@@ -770,11 +784,11 @@ class alf_env;
     src.epoch  = new_epoch;
     while (src.inject_q.size() > 0 || src.busy) @(posedge ctl.clk);
     wait_cycles(20);
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == stale_count, $sformatf(
-                   "DROP_COUNT %0d after %0d packets of the old epoch", value, stale_count));
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == stale_count, $sformatf(
+                   "DROP_COUNT %0d after %0d packets of the old epoch", drop_count, stale_count));
     src.packets_drained = 0;
-    host.wr(ALF_REG_DROP_COUNT, 0);
+    host.wr(ALF_REG_DROP_COUNT_LO, 0);
     mem.set_backpressure(70);
 
     // Program again and decode
@@ -814,13 +828,18 @@ class alf_env;
     host.submit(job(2, 512));
     host.submit(job(2, 512));
     wait_done();
-    begin
-      int unsigned errors_value;
-      host.rd(alf_q_reg(2, ALF_Q_ERRORS), errors_value);
-      alf_log::check(errors_value == ((1 << 8) | ALF_ST_BUS_ERROR), $sformatf(
-                     "Q_ERRORS 0x%08h after a failed record write", errors_value));
-    end
-    check_counters = 1'b0;
+    alf_log::check(sb.errors[2] == 1 && sb.last_error[2] == ALF_ST_BUS_ERROR, $sformatf(
+                   "q2 expects %0d decode errors, last 0x%04h", sb.errors[2], sb.last_error[2]));
+    host.check_counters(2);
+
+    // Clear by a write to either word
+    host.wr(alf_stat_reg(2, ALF_STAT_DEC_ERRORS + ALF_STAT_HI), 'h1);
+    host.wr(alf_stat_reg(2, ALF_STAT_LAST_ERROR), 'h0);
+    host.wr(alf_stat_reg(0, ALF_STAT_BLOCKS), 'h0);
+    sb.errors[2] = 0;
+    sb.last_error[2] = 0;
+    sb.blocks[0] = 0;
+    for (int q = 0; q < ALF_NUM_QUEUES; q++) host.check_counters(q);
   endtask
 
   // Random mix of well-formed and malformed jobs

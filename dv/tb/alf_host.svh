@@ -321,25 +321,33 @@ class alf_host;
     while (poll_busy) @(posedge axil.vif.clk);
   endtask
 
-  // Compare the queue counters with the completions seen
+  // Read a 64-bit event counter, low word first
+  task read_counter(int unsigned addr, output longint unsigned value);
+    int unsigned low;
+    int unsigned high;
+    rd(addr, low);
+    rd(addr + ALF_STAT_HI, high);
+    value = {high, low};
+  endtask
+
+  task check_counter(int q, int unsigned r, string name, longint unsigned expected);
+    longint unsigned value;
+    read_counter(alf_stat_reg(q, r), value);
+    alf_log::check(value == expected, $sformatf(
+                   "q%0d %s %0d, expected %0d", q, name, value, expected));
+  endtask
+
+  // Compare the statistics with the completions seen
   task check_counters(int q);
     int unsigned value;
-    rd(alf_q_reg(q, ALF_Q_BLOCKS), value);
-    alf_log::check(value == sb.blocks[q], $sformatf(
-                   "q%0d Q_BLOCKS %0d, expected %0d", q, value, sb.blocks[q]));
-    rd(alf_q_reg(q, ALF_Q_CRC_FAIL), value);
-    alf_log::check(value == sb.crc_fails[q], $sformatf(
-                   "q%0d Q_CRC_FAIL %0d, expected %0d", q, value, sb.crc_fails[q]));
-    rd(alf_q_reg(q, ALF_Q_CLIPPED), value);
-    alf_log::check(value == sb.clipped[q], $sformatf(
-                   "q%0d Q_CLIPPED %0d, expected %0d", q, value, sb.clipped[q]));
-    rd(alf_q_reg(q, ALF_Q_ERRORS), value);
-    alf_log::check(value == ((sb.errors[q] << 8) | sb.last_error[q]), $sformatf(
-                   "q%0d Q_ERRORS 0x%08h, expected count %0d status %0d",
-                   q,
-                   value,
-                   sb.errors[q],
-                   sb.last_error[q]
-                   ));
+    check_counter(q, ALF_STAT_BLOCKS, "ST_BLOCKS", sb.blocks[q]);
+    check_counter(q, ALF_STAT_CRC_FAIL, "ST_CRC_FAIL", sb.crc_fails[q]);
+    check_counter(q, ALF_STAT_CLIPPED, "ST_CLIPPED", sb.clipped[q]);
+    check_counter(q, ALF_STAT_ENC_BLOCKS, "ST_ENC_BLOCKS", sb.enc_blocks[q]);
+    check_counter(q, ALF_STAT_DEC_ERRORS, "ST_DEC_ERRORS", sb.errors[q]);
+    check_counter(q, ALF_STAT_ENC_ERRORS, "ST_ENC_ERRORS", sb.enc_errors[q]);
+    rd(alf_stat_reg(q, ALF_STAT_LAST_ERROR), value);
+    alf_log::check(value == sb.last_error[q], $sformatf(
+                   "q%0d ST_LAST_ERROR 0x%04h, expected 0x%04h", q, value, sb.last_error[q]));
   endtask
 endclass

@@ -18,7 +18,8 @@ package alf_regs_pkg;
   localparam int unsigned ALF_REG_LEAD_TIME = 'h018;
   localparam int unsigned ALF_REG_INPUT_TIMEOUT = 'h01C;
   localparam int unsigned ALF_REG_EPOCH = 'h020;
-  localparam int unsigned ALF_REG_DROP_COUNT = 'h024;
+  localparam int unsigned ALF_REG_DROP_COUNT_LO = 'h024;
+  localparam int unsigned ALF_REG_DROP_COUNT_HI = 'h028;
 
   // CONFIG fields
   localparam int unsigned ALF_CONFIG_ENGINES_SHIFT = 0;
@@ -55,10 +56,6 @@ package alf_regs_pkg;
   localparam int unsigned ALF_Q_CQ_CONS = 'h24;
   localparam int unsigned ALF_Q_CTRL = 'h28;
   localparam int unsigned ALF_Q_STATUS = 'h2C;
-  localparam int unsigned ALF_Q_BLOCKS = 'h30;
-  localparam int unsigned ALF_Q_CRC_FAIL = 'h34;
-  localparam int unsigned ALF_Q_CLIPPED = 'h38;
-  localparam int unsigned ALF_Q_ERRORS = 'h3C;
 
   // Queue register fields
   localparam int unsigned ALF_Q_BASE_LO_MASK = 32'hFFFF_FFC0;
@@ -66,10 +63,22 @@ package alf_regs_pkg;
   localparam int unsigned ALF_Q_INDEX_MASK = 32'h0000_FFFF;
   localparam int unsigned ALF_Q_CTRL_ENABLE = 32'h0000_0001;
   localparam int unsigned ALF_Q_STATUS_BUSY = 32'h0000_0001;
-  localparam int unsigned ALF_Q_ERRORS_STATUS_SHIFT = 0;
-  localparam int unsigned ALF_Q_ERRORS_STATUS_MASK = 32'h0000_00FF;
-  localparam int unsigned ALF_Q_ERRORS_COUNT_SHIFT = 8;
-  localparam int unsigned ALF_Q_ERRORS_COUNT_MASK = 32'hFFFF_FF00;
+
+  // Statistics, 64-bit counters read low word first
+  localparam int unsigned ALF_STAT_STRIDE = 'h40;
+  localparam int unsigned ALF_STAT_BLOCKS = 'h00;
+  localparam int unsigned ALF_STAT_CRC_FAIL = 'h08;
+  localparam int unsigned ALF_STAT_CLIPPED = 'h10;
+  localparam int unsigned ALF_STAT_ENC_BLOCKS = 'h18;
+  localparam int unsigned ALF_STAT_DEC_ERRORS = 'h20;
+  localparam int unsigned ALF_STAT_ENC_ERRORS = 'h28;
+  localparam int unsigned ALF_STAT_LAST_ERROR = 'h30;
+  localparam int unsigned ALF_STAT_LO = 'h0;
+  localparam int unsigned ALF_STAT_HI = 'h4;
+  localparam int unsigned ALF_STAT_LAST_ERROR_DEC_SHIFT = 0;
+  localparam int unsigned ALF_STAT_LAST_ERROR_DEC_MASK = 32'h0000_00FF;
+  localparam int unsigned ALF_STAT_LAST_ERROR_ENC_SHIFT = 8;
+  localparam int unsigned ALF_STAT_LAST_ERROR_ENC_MASK = 32'h0000_FF00;
 
   // Parameter set registers
   localparam int unsigned ALF_PS_STRIDE = 'h80;
@@ -185,6 +194,10 @@ package alf_regs_pkg;
     return 'h44 + 8 * r;
   endfunction
 
+  function automatic int unsigned alf_stat_reg(int unsigned q, int unsigned r);
+    return 'h200 + ALF_STAT_STRIDE * q + r;
+  endfunction
+
   function automatic int unsigned alf_irq_cpl(int unsigned q);
     return 32'(1) << (ALF_IRQ_CPL_SHIFT + q);
   endfunction
@@ -229,7 +242,8 @@ package alf_regs_pkg;
     entries.push_back('{"ALF_REG_LEAD_TIME", 0, ALF_REG_LEAD_TIME});
     entries.push_back('{"ALF_REG_INPUT_TIMEOUT", 0, ALF_REG_INPUT_TIMEOUT});
     entries.push_back('{"ALF_REG_EPOCH", 0, ALF_REG_EPOCH});
-    entries.push_back('{"ALF_REG_DROP_COUNT", 0, ALF_REG_DROP_COUNT});
+    entries.push_back('{"ALF_REG_DROP_COUNT_LO", 0, ALF_REG_DROP_COUNT_LO});
+    entries.push_back('{"ALF_REG_DROP_COUNT_HI", 0, ALF_REG_DROP_COUNT_HI});
     entries.push_back('{"ALF_CONFIG_ENGINES_SHIFT", 0, ALF_CONFIG_ENGINES_SHIFT});
     entries.push_back('{"ALF_CONFIG_ENGINES_MASK", 0, ALF_CONFIG_ENGINES_MASK});
     entries.push_back('{"ALF_CONFIG_LANES_SHIFT", 0, ALF_CONFIG_LANES_SHIFT});
@@ -258,19 +272,25 @@ package alf_regs_pkg;
     entries.push_back('{"ALF_Q_CQ_CONS", 0, ALF_Q_CQ_CONS});
     entries.push_back('{"ALF_Q_CTRL", 0, ALF_Q_CTRL});
     entries.push_back('{"ALF_Q_STATUS", 0, ALF_Q_STATUS});
-    entries.push_back('{"ALF_Q_BLOCKS", 0, ALF_Q_BLOCKS});
-    entries.push_back('{"ALF_Q_CRC_FAIL", 0, ALF_Q_CRC_FAIL});
-    entries.push_back('{"ALF_Q_CLIPPED", 0, ALF_Q_CLIPPED});
-    entries.push_back('{"ALF_Q_ERRORS", 0, ALF_Q_ERRORS});
     entries.push_back('{"ALF_Q_BASE_LO_MASK", 0, ALF_Q_BASE_LO_MASK});
     entries.push_back('{"ALF_Q_SIZE_MASK", 0, ALF_Q_SIZE_MASK});
     entries.push_back('{"ALF_Q_INDEX_MASK", 0, ALF_Q_INDEX_MASK});
     entries.push_back('{"ALF_Q_CTRL_ENABLE", 0, ALF_Q_CTRL_ENABLE});
     entries.push_back('{"ALF_Q_STATUS_BUSY", 0, ALF_Q_STATUS_BUSY});
-    entries.push_back('{"ALF_Q_ERRORS_STATUS_SHIFT", 0, ALF_Q_ERRORS_STATUS_SHIFT});
-    entries.push_back('{"ALF_Q_ERRORS_STATUS_MASK", 0, ALF_Q_ERRORS_STATUS_MASK});
-    entries.push_back('{"ALF_Q_ERRORS_COUNT_SHIFT", 0, ALF_Q_ERRORS_COUNT_SHIFT});
-    entries.push_back('{"ALF_Q_ERRORS_COUNT_MASK", 0, ALF_Q_ERRORS_COUNT_MASK});
+    entries.push_back('{"ALF_STAT_STRIDE", 0, ALF_STAT_STRIDE});
+    entries.push_back('{"ALF_STAT_BLOCKS", 0, ALF_STAT_BLOCKS});
+    entries.push_back('{"ALF_STAT_CRC_FAIL", 0, ALF_STAT_CRC_FAIL});
+    entries.push_back('{"ALF_STAT_CLIPPED", 0, ALF_STAT_CLIPPED});
+    entries.push_back('{"ALF_STAT_ENC_BLOCKS", 0, ALF_STAT_ENC_BLOCKS});
+    entries.push_back('{"ALF_STAT_DEC_ERRORS", 0, ALF_STAT_DEC_ERRORS});
+    entries.push_back('{"ALF_STAT_ENC_ERRORS", 0, ALF_STAT_ENC_ERRORS});
+    entries.push_back('{"ALF_STAT_LAST_ERROR", 0, ALF_STAT_LAST_ERROR});
+    entries.push_back('{"ALF_STAT_LO", 0, ALF_STAT_LO});
+    entries.push_back('{"ALF_STAT_HI", 0, ALF_STAT_HI});
+    entries.push_back('{"ALF_STAT_LAST_ERROR_DEC_SHIFT", 0, ALF_STAT_LAST_ERROR_DEC_SHIFT});
+    entries.push_back('{"ALF_STAT_LAST_ERROR_DEC_MASK", 0, ALF_STAT_LAST_ERROR_DEC_MASK});
+    entries.push_back('{"ALF_STAT_LAST_ERROR_ENC_SHIFT", 0, ALF_STAT_LAST_ERROR_ENC_SHIFT});
+    entries.push_back('{"ALF_STAT_LAST_ERROR_ENC_MASK", 0, ALF_STAT_LAST_ERROR_ENC_MASK});
     entries.push_back('{"ALF_PS_STRIDE", 0, ALF_PS_STRIDE});
     entries.push_back('{"ALF_PS_CTRL", 0, ALF_PS_CTRL});
     entries.push_back('{"ALF_PS_P", 0, ALF_PS_P});
@@ -354,6 +374,7 @@ package alf_regs_pkg;
     entries.push_back('{"ALF_AXI_ID_HARQ_WR", 0, ALF_AXI_ID_HARQ_WR});
     for (int unsigned i = 0; i < 4; i++) begin
       entries.push_back('{"ALF_Q_BASE", int'(i), alf_q_reg(i, 0)});
+      entries.push_back('{"ALF_STAT_BASE", int'(i), alf_stat_reg(i, 0)});
       entries.push_back('{"ALF_IRQ_CPL", int'(i), alf_irq_cpl(i)});
       entries.push_back('{"ALF_IRQ_ERR", int'(i), alf_irq_err(i)});
       entries.push_back('{"ALF_AXI_ID_OUT", int'(i), alf_axi_id_out(i)});

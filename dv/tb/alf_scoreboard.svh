@@ -19,10 +19,12 @@ class alf_scoreboard extends alf_mem_monitor;
   bit cq_error_slot[ALF_NUM_QUEUES][int];
 
   // Expected queue counters
-  int unsigned blocks[ALF_NUM_QUEUES];
-  int unsigned crc_fails[ALF_NUM_QUEUES];
-  int unsigned clipped[ALF_NUM_QUEUES];
-  int unsigned errors[ALF_NUM_QUEUES];
+  longint unsigned blocks[ALF_NUM_QUEUES];
+  longint unsigned crc_fails[ALF_NUM_QUEUES];
+  longint unsigned clipped[ALF_NUM_QUEUES];
+  longint unsigned enc_blocks[ALF_NUM_QUEUES];
+  longint unsigned errors[ALF_NUM_QUEUES];
+  longint unsigned enc_errors[ALF_NUM_QUEUES];
   int unsigned last_error[ALF_NUM_QUEUES];
   int unsigned irq_seen;
 
@@ -71,11 +73,7 @@ class alf_scoreboard extends alf_mem_monitor;
       cq_error_slot[q].delete();
       last_dispatch[q] = 0;
       last_added[q] = null;
-      blocks[q] = 0;
-      crc_fails[q] = 0;
-      clipped[q] = 0;
-      errors[q] = 0;
-      last_error[q] = 0;
+      clear_counters(q);
     end
   endfunction
 
@@ -83,8 +81,30 @@ class alf_scoreboard extends alf_mem_monitor;
     blocks[q] = 0;
     crc_fails[q] = 0;
     clipped[q] = 0;
+    enc_blocks[q] = 0;
     errors[q] = 0;
+    enc_errors[q] = 0;
     last_error[q] = 0;
+  endfunction
+
+  // Statistics of one published completion. A descriptor with OP 2 counts as encode, every
+  // other one, including one whose read failed, as decode.
+  function void count_completion(alf_job job, int q, int status, int clip);
+    bit encode = job.op == ALF_OP_ENCODE && !job.read_error;
+    clipped[q] += longint'(clip);
+    if (status < ALF_ST_DESC_INVALID) begin
+      if (encode) enc_blocks[q]++;
+      else begin
+        blocks[q]++;
+        if (status == ALF_ST_CRC_FAIL) crc_fails[q]++;
+      end
+    end else if (encode) begin
+      enc_errors[q]++;
+      last_error[q] = (last_error[q] & 'hFF) | (32'(status & 'hFF) << 8);
+    end else begin
+      errors[q]++;
+      last_error[q] = (last_error[q] & 'hFF00) | 32'(status & 'hFF);
+    end
   endfunction
 
   function bit in_region(longint unsigned addr, longint unsigned base, longint unsigned bytes);
@@ -374,8 +394,7 @@ class alf_scoreboard extends alf_mem_monitor;
 
     if (cq_error_slot[q].exists(slot)) begin
       string late;
-      errors[q]++;
-      last_error[q] = ALF_ST_BUS_ERROR;
+      count_completion(job, q, ALF_ST_BUS_ERROR, 0);
       cq_error_slot[q].delete(slot);
       job.seen_status = ALF_ST_BUS_ERROR;
       mem.remove_write_error(cq_base[q] + 64 * longint'(slot));
@@ -435,14 +454,7 @@ class alf_scoreboard extends alf_mem_monitor;
     if (decoded) problems = {problems, check_truth(job, status)};
 
     // Tally the queue counters
-    if (decoded) begin
-      blocks[q]++;
-      clipped[q] += clip;
-      if (status == ALF_ST_CRC_FAIL) crc_fails[q]++;
-    end else if (status >= ALF_ST_DESC_INVALID) begin
-      errors[q]++;
-      last_error[q] = status;
-    end
+    count_completion(job, q, status, clip);
     done_cycles.push_back(longint'(now_cycle));
 
     if (problems == "")

@@ -26,10 +26,10 @@
   // DROP_COUNT counts drained packets of both streams
   task expect_all_drops();
     int unsigned value;
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == src.packets_drained + bits.packets_drained, $sformatf(
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == src.packets_drained + bits.packets_drained, $sformatf(
                    "DROP_COUNT %0d, expected %0d LLR and %0d bit-stream packets",
-                   value,
+                   drop_count,
                    src.packets_drained,
                    bits.packets_drained
                    ));
@@ -231,10 +231,10 @@
                    "reset in mid-encode after %0d coded beats", cod.beats_total));
     reset_and_touch(drops);
     wait_cycles(50);
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == drops, $sformatf(
-                   "DROP_COUNT %0d after one bit-stream packet without a job", value));
-    host.wr(ALF_REG_DROP_COUNT, 0);
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == drops, $sformatf(
+                   "DROP_COUNT %0d after one bit-stream packet without a job", drop_count));
+    host.wr(ALF_REG_DROP_COUNT_LO, 0);
     src.packets_drained  = 0;
     bits.packets_drained = 0;
 

@@ -339,10 +339,10 @@
     reset_and_touch(drops);
     hx.expect_invalid(b, 4096);
     wait_cycles(50);
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == drops, $sformatf(
-                   "DROP_COUNT %0d after one bit-stream packet without a job", value));
-    host.wr(ALF_REG_DROP_COUNT, 0);
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == drops, $sformatf(
+                   "DROP_COUNT %0d after one bit-stream packet without a job", drop_count));
+    host.wr(ALF_REG_DROP_COUNT_LO, 0);
     src.packets_drained  = 0;
     bits.packets_drained = 0;
     hx.check_harq(a, "source after reset");
