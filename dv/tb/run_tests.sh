@@ -1,16 +1,15 @@
 #!/bin/sh
 # Run testbench tests and total their results
 # usage: run_tests.sh BINARY LOG_DIR SEED TEST...
-# TB_INIT_SEED sets the seed of the random initial state apart from the test's own seed
-binary=$1
-logs=$2
-seed=$3
-shift 3
-mkdir -p "$logs"
-total_pass=0
-total_fail=0
-: > "$logs/summary.txt"
-for test in "$@"; do
+# TB_INIT_SEED sets the seed of the random initial state apart from the test's own seed.
+# TB_PARALLEL tests run side by side (3 unless set), each with its own log.
+
+# Run one test and leave its result line beside its log
+if [ "$1" = "--one" ]; then
+  binary=$2
+  logs=$3
+  seed=$4
+  test=$5
   started=$(date +%s)
   echo "running $test (seed $seed, initial state seed ${TB_INIT_SEED:-$seed})"
   timeout "${TB_TIMEOUT:-900}" "$binary" +verilator+rand+reset+2 +verilator+seed+"${TB_INIT_SEED:-$seed}" \
@@ -18,18 +17,43 @@ for test in "$@"; do
   status=$?
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$logs/$test.log" | tail -1)
   if [ -z "$line" ]; then
-    echo "  $test: no result (exit $status), see $logs/$test.log" | tee -a "$logs/summary.txt"
-    tail -5 "$logs/$test.log" | sed 's/^/    /'
-    total_fail=$((total_fail + 1))
-    continue
+    result="  $test: no result (exit $status), see $logs/$test.log"
+  else
+    failed=${line#*passed, }
+    failed=${failed%% failed}
+    [ "$status" -ne 0 ] && [ "$failed" -eq 0 ] && line="${line%, 0 failed}, 1 failed (exit $status)"
+    result="  $test: $line ($(($(date +%s) - started)) s)"
   fi
-  passed=${line%% passed*}
-  failed=${line#*passed, }
-  failed=${failed%% failed}
-  [ "$status" -ne 0 ] && [ "$failed" -eq 0 ] && failed=1
-  echo "  $test: $line ($(($(date +%s) - started)) s)" | tee -a "$logs/summary.txt"
-  total_pass=$((total_pass + passed))
-  total_fail=$((total_fail + failed))
+  echo "$result" > "$logs/$test.result"
+  echo "$result"
+  [ -z "${line##*passed, 0 failed*}" ] || tail -5 "$logs/$test.log" | sed 's/^/    /'
+  exit 0
+fi
+
+binary=$1
+logs=$2
+seed=$3
+shift 3
+mkdir -p "$logs"
+: > "$logs/summary.txt"
+for test in "$@"; do rm -f "$logs/$test.result"; done
+
+# Start the tests a few at a time
+printf '%s\n' "$@" | xargs -P "${TB_PARALLEL:-3}" -I{} sh "$0" --one "$binary" "$logs" "$seed" {}
+
+# Total in the order given; a test without a result counts as one failure
+total_pass=0
+total_fail=0
+for test in "$@"; do
+  result=$(cat "$logs/$test.result" 2>/dev/null || echo "  $test: no result, see $logs/$test.log")
+  echo "$result" >> "$logs/summary.txt"
+  counts=$(echo "$result" | sed -n 's/^.*: \([0-9]*\) passed, \([0-9]*\) failed.*$/\1 \2/p')
+  if [ -z "$counts" ]; then
+    total_fail=$((total_fail + 1))
+  else
+    total_pass=$((total_pass + ${counts% *}))
+    total_fail=$((total_fail + ${counts#* }))
+  fi
 done
 echo "$total_pass passed, $total_fail failed" | tee -a "$logs/summary.txt"
 [ "$total_fail" -eq 0 ]

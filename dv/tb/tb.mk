@@ -30,11 +30,11 @@ TB_MODEL_MAINS := dv/model/test_model.c dv/model/alf_fer.c
 TB_MODEL_MAINS += dv/model/test_model_enc.c
 TB_C_SOURCES := $(filter-out $(TB_MODEL_MAINS),$(wildcard dv/model/*.c)) dv/tb/alf_regs_dpi.c
 
+TB_JOBS ?= 2
 TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	dv/lint/waivers.vlt dv/tb/tb_waivers.vlt --x-assign unique --x-initial unique \
 	--top-module alf_tb_top -f rtl/alf.f -Idv/tb -Irtl/common \
 	-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(TB_JOBS)
-TB_JOBS ?= 2
 
 # Shipped build: each SISO lane is verilated and compiled once and reused by all 128 instances.
 # With TB_JOBS=2 it takes about 6 minutes (6 minutes of CPU time) on an 8-core machine shared
