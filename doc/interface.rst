@@ -357,7 +357,7 @@ Every beat but the last carries 128 bits. The beats of one block are contiguous,
 Dispatch
 --------
 
-Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 24) + 40 cycles, with W = K/(2M) and I the iteration bound. At K = 8,192 with 32 lanes and I = 6, T = 1,864 cycles. Which eligible engine takes a job is not visible at the ports.
+Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 24) + 40 cycles, with W = K/(2M), M = min(L, K/32) windows for L lanes per engine (CONFIG bits 15:8), and I the iteration bound (MAX_ITER). At K = 8,192 with 32 lanes and I = 6, T = 1,864 cycles. Which eligible engine takes a job is not visible at the ports.
 
 An encode job (OP = 2) leaves its queue in the same strict priority and ring order. It needs no engine, but it waits until the encoder has a free input buffer. A queue whose head waits for an engine, for the encoder or for a HARQ buffer (below) holds back only its own later descriptors, and a lower-priority queue may dispatch in the meantime.
 
@@ -368,11 +368,11 @@ Completion latency
 
 For every descriptor, the write of its completion record is offered within 4,000 + T_I + H cycles after the descriptor's reference point. The offer is the first cycle in which ``m_axi_awvalid`` is high with ID 1 and the address of the record's slot.
 
-T_I is the largest decode bound T(K, I) among the job itself and the earlier jobs of its queue that are still in flight at the reference point, that is, whose record write is offered after it. A job counts with its own bound only if it decodes: it took its whole input and completes with OK, CRC_FAIL or NO_CRC, or with BUS_ERROR from a write of its output. A job that fails its checks or its input, and an encode job, count 0.
+T_I is the largest decode bound T(K, I) among the job itself and the earlier jobs of its queue that are still in flight at the reference point, that is, whose record write is offered after it. A job counts with its own bound only if it decodes: it took its whole input and completes with OK, CRC_FAIL or NO_CRC, or with BUS_ERROR from a write of its output. A job that fails its checks or its input counts 0, and so does every encode job, whose MAX_ITER is ignored.
 
 H is the number of cycles after the reference point, up to the offer, in which the environment held a transfer that the block offered: ``m_axi_awvalid``, ``m_axi_wvalid`` or ``m_axi_arvalid`` high with its ready low, or ``m_cod_tvalid`` high with ``m_cod_tready`` low. Delays on the read data and write response channels, on the request channels and on the input streams are not counted.
 
-The reference point is the end of the job's input, or its dispatch for a job that issues no input request. Neither is visible at the ports as such, so each is taken from a port event that is no later than the real point, which makes the rule stricter, except where the table says otherwise.
+The reference point of a descriptor is the latest of its own event and the end of the input (the last input beat or the input failure) of every earlier descriptor of its queue that is still in flight at its dispatch. Its own event is the end of its input, or its dispatch for a job that issues no input request. Records are published in ring order, so a job cannot complete before an earlier job of its queue, and that one may wait on its input for as long as the stream withholds it. None of these points is visible at the ports as such, so each is taken from a port event that is no later than the real point, which makes the rule stricter.
 
 .. list-table::
    :header-rows: 1
@@ -391,9 +391,11 @@ The reference point is the end of the job's input, or its dispatch for a job tha
    * - Candidate: timeout
      - The cycle in which ``s_llr_tready`` has been high for INPUT_TIMEOUT cycles after the latest of its request handshake, the reference point of the request before it and the last beat of its own packet
    * - Issues no request
-     - The later of the last data beat of its descriptor read and the reference point of the descriptor ahead of it in its queue
+     - The last data beat of its descriptor read
+   * - Earlier jobs of its queue
+     - The reference point of the descriptor ahead of it in its queue, which already covers every earlier one. An earlier job that completed before the dispatch ended its input before it, so taking every earlier job into account never moves the point later than the real one
 
-Records are published in ring order, so a job that issues no request cannot complete before the descriptor ahead of it, and that one may wait on its input for as long as the stream withholds it. Its reference point is therefore never earlier than that descriptor's, which is later than its own dispatch. The same rule applies to the bit stream of encode jobs, with ``s_bit_tready`` in place of ``s_llr_tready``.
+An encode job follows the same rules on the bit stream: ``s_bit_tready`` takes the place of ``s_llr_tready``, and the beat after beat K/64 is the candidate for too many beats.
 
 AXI4 master
 -----------

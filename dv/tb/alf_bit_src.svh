@@ -31,6 +31,10 @@ class alf_bit_src;
   int beats_sent;
   int unsigned req_order[$];
 
+  // Request order and inputs not yet ended, for the latency rule
+  alf_job last_req_job;
+  alf_job open_inputs[$];
+
   function new(stream_vif_t vif);
     this.vif = vif;
   endfunction
@@ -57,6 +61,8 @@ class alf_bit_src;
     reqs.delete();
     inject_q.delete();
     req_order.delete();
+    open_inputs.delete();
+    last_req_job = null;
   endfunction
 
   // Request channel
@@ -111,6 +117,10 @@ class alf_bit_src;
                       ));
       job.req_cycle = longint'(now_cycle);
       job.req_id = id;
+      job.timeout_at_req = timeout_cycles;
+      job.prev_req = last_req_job;
+      last_req_job = job;
+      open_inputs.push_back(job);
     end
     reqs.push_back(req);
   endfunction
@@ -144,7 +154,7 @@ class alf_bit_src;
   // Beats of the job's bits (zero past the block), stalled before stall_beat
   task send_packet(input int id, input int check, input chandle model, input int beats,
                    input bit with_last, input int stall_beat, input int stall_cycles,
-                   output bit ok);
+                   output bit ok, input alf_job owner = null);
     bit [15:0] user;
     bit [63:0] data;
     user = {8'(check), 8'(id)};
@@ -164,8 +174,28 @@ class alf_bit_src;
       end
       send_beat(data, with_last && (b == beats - 1), user, ok);
       if (!ok) return;
+      if (owner != null) own_beat(owner, with_last && (b == beats - 1));
     end
   endtask
+
+  // Input end of the job as seen at the port. Its first beat also ends every earlier request.
+  function void own_beat(alf_job job, bit last);
+    if (job.last_beat_cycle < 0)
+      while (open_inputs.size() > 0 && open_inputs[0] != job) begin
+        if (open_inputs[0].label_cycle < 0) open_inputs[0].label_cycle = longint'(now_cycle);
+        void'(open_inputs.pop_front());
+      end
+    job.last_beat_cycle = longint'(now_cycle);
+    job.llrs_accepted++;
+    if (job.end_beat_cycle < 0 && (last || job.llrs_accepted > job.k / 64)) begin
+      job.end_beat_cycle = longint'(now_cycle);
+      foreach (open_inputs[i])
+        if (open_inputs[i] == job) begin
+          open_inputs.delete(i);
+          break;
+        end
+    end
+  endfunction
 
   // Idle until the request has certainly timed out
   task wait_timeout(output bit ok);
@@ -189,20 +219,20 @@ class alf_bit_src;
     beats = job.k / 64;
     ok = 1'b1;
     case (job.fault)
-      FAULT_NONE: send_packet(req.id, req.check, model, beats, 1'b1, -1, 0, ok);
+      FAULT_NONE: send_packet(req.id, req.check, model, beats, 1'b1, -1, 0, ok, job);
       FAULT_DELAY: begin
         repeat (job.fault_amount) @(posedge vif.clk);
-        send_packet(req.id, req.check, model, beats, 1'b1, -1, 0, ok);
+        send_packet(req.id, req.check, model, beats, 1'b1, -1, 0, ok, job);
       end
       FAULT_STALL:
-      send_packet(req.id, req.check, model, beats, 1'b1, beats / 2, job.fault_amount, ok);
+      send_packet(req.id, req.check, model, beats, 1'b1, beats / 2, job.fault_amount, ok, job);
       FAULT_SKIP: ;
       FAULT_SHORT: begin
         int short_beats = beats - job.fault_amount;
         if (short_beats < 1) short_beats = 1;
-        send_packet(req.id, req.check, model, short_beats, 1'b1, -1, 0, ok);
+        send_packet(req.id, req.check, model, short_beats, 1'b1, -1, 0, ok, job);
       end
-      FAULT_LONG: send_packet(req.id, req.check, model, beats + job.fault_amount, 1'b1, -1, 0, ok);
+      FAULT_LONG: send_packet(req.id, req.check, model, beats + job.fault_amount, 1'b1, -1, 0, ok, job);
       FAULT_MISLABEL: begin
         int wrong_id = req.id ^ 'h80;
         send_packet(wrong_id, check_word_of(epoch, wrong_id), model, beats, 1'b1, -1, 0, ok);
@@ -213,7 +243,7 @@ class alf_bit_src;
         packets_drained++;
       end
       FAULT_STOP: begin
-        send_packet(req.id, req.check, model, beats / 2, 1'b0, -1, 0, ok);
+        send_packet(req.id, req.check, model, beats / 2, 1'b0, -1, 0, ok, job);
         if (ok) wait_timeout(ok);
       end
       FAULT_UNANSWERED: wait_timeout(ok);
@@ -221,8 +251,9 @@ class alf_bit_src;
       // Half the block, then a beat of another ID ends the packet and starts a drained one
       FAULT_CUT: begin
         int other_id = req.id ^ 'h40;
-        send_packet(req.id, req.check, model, beats / 2, 1'b0, -1, 0, ok);
+        send_packet(req.id, req.check, model, beats / 2, 1'b0, -1, 0, ok, job);
         if (ok) send_packet(other_id, check_word_of(epoch, other_id), null, 1, 1'b1, -1, 0, ok);
+        if (ok && job.label_cycle < 0) job.label_cycle = longint'(now_cycle);
         packets_drained++;
       end
       default: ;

@@ -782,11 +782,15 @@ class alf_env;
     alf_log::check(ok, "bit stream beat accepted after reset");
     host.epoch = new_epoch;
     src.epoch  = new_epoch;
+    bits.epoch = new_epoch;
     while (src.inject_q.size() > 0 || src.busy) @(posedge ctl.clk);
     wait_cycles(20);
+
+    // The bit-stream beat has no job either, and the drop counter counts both streams
     host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
-    alf_log::check(drop_count == stale_count, $sformatf(
-                   "DROP_COUNT %0d after %0d packets of the old epoch", drop_count, stale_count));
+    alf_log::check(drop_count == stale_count + 1, $sformatf(
+                   "DROP_COUNT %0d after %0d LLR packets of the old epoch and one bit-stream beat",
+                   drop_count, stale_count));
     src.packets_drained = 0;
     host.wr(ALF_REG_DROP_COUNT_LO, 0);
     mem.set_backpressure(70);

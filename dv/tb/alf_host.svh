@@ -46,7 +46,7 @@ class alf_host;
     if (resp != 0) alf_log::fail($sformatf("read of 0x%04h returned %0d", addr, resp));
   endtask
 
-  task set_epoch(int value);
+  virtual task set_epoch(int value);
     epoch = value & 'hFF;
     src.epoch = epoch;
     wr(ALF_REG_EPOCH, epoch);

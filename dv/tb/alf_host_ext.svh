@@ -24,6 +24,12 @@ class alf_host_ext extends alf_host;
     this.cod  = cod;
   endfunction
 
+  // The bit stream checks the same epoch
+  virtual task set_epoch(int value);
+    super.set_epoch(value);
+    bits.epoch = epoch;
+  endtask
+
   // Descriptor checks with encode and HARQ fields
   virtual function int descriptor_status(alf_job job);
     alf_job plain;
@@ -210,12 +216,17 @@ class alf_host_ext extends alf_host;
                               int'(job.harq_store));
     if (job.harq_combine && hdr_read_error.exists(job.tag)) status = ALF_ST_BUS_ERROR;
 
-    // A failed header check requests no input and writes nothing
+    // A failed header check requests no input and writes no sums. A storing job has written
+    // its destination header invalid all the same, so only that beat may be written.
     if (status != ALF_ST_OK) begin
       job.model_status = status;
       job.check_status = status;
       job.allowed[status] = 1'b1;
       job.buf_bytes = 0;
+      if (job.harq_store) begin
+        sbx.add_dst(job.harq_dst, 0, job.tag);
+        expect_invalid(job.harq_dst, job.k);
+      end
       alf_dpi_harq_buf_free(dst_img);
       alf_dpi_job_free(model);
       return;

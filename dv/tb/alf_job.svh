@@ -90,6 +90,7 @@ class alf_job;
   longint end_beat_cycle = -1;
   longint label_cycle = -1;
   longint ref_cycle = -1;
+  longint queue_ref_cycle = -1;
   longint cpl_cycle = -1;
   int timeout_at_req;
   int llrs_accepted;

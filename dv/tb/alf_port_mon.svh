@@ -8,8 +8,10 @@ class alf_port_mon;
   longint first_cycle = -1;
   int unsigned held_sum[$];
   int unsigned ready_sum[$];
+  int unsigned bit_ready_sum[$];
   int unsigned held_total;
   int unsigned ready_total;
+  int unsigned bit_ready_total;
 
   // First cycle each completion record write was offered, by record address
   longint cpl_offer[longint unsigned];
@@ -33,19 +35,25 @@ class alf_port_mon;
     return int'(held_sum[index_of(stop)] - held_sum[index_of(start)]);
   endfunction
 
-  // Cycle in which the stream has been ready for the given number of cycles after start, or -1
-  function longint ready_deadline(longint start, int cycles);
+  function int unsigned ready_at(int index, bit bit_stream);
+    return bit_stream ? bit_ready_sum[index] : ready_sum[index];
+  endfunction
+
+  // Cycle in which the LLR stream, or the bit stream, has been ready for the given number of
+  // cycles after start, or -1
+  function longint ready_deadline(longint start, int cycles, bit bit_stream = 1'b0);
     int low;
     int high;
     int unsigned target;
-    if (first_cycle < 0 || start - first_cycle >= ready_sum.size()) return -1;
-    target = ready_sum[index_of(start)] + cycles;
-    if (ready_sum[ready_sum.size()-1] < target) return -1;
+    int last = ready_sum.size() - 1;
+    if (first_cycle < 0 || start - first_cycle > last) return -1;
+    target = ready_at(index_of(start), bit_stream) + cycles;
+    if (ready_at(last, bit_stream) < target) return -1;
     low  = index_of(start);
-    high = ready_sum.size() - 1;
+    high = last;
     while (low < high) begin
       int middle = (low + high) / 2;
-      if (ready_sum[middle] >= target) high = middle;
+      if (ready_at(middle, bit_stream) >= target) high = middle;
       else low = middle + 1;
     end
     return first_cycle + longint'(low);
@@ -61,8 +69,10 @@ class alf_port_mon;
                         (axi.arvalid && !axi.arready) || (stream.cod_tvalid && !stream.cod_tready)))
         held_total++;
       if (axi.rst_n && stream.llr_tready) ready_total++;
+      if (axi.rst_n && stream.bit_tready) bit_ready_total++;
       held_sum.push_back(held_total);
       ready_sum.push_back(ready_total);
+      bit_ready_sum.push_back(bit_ready_total);
 
       // Record writes, timed from the first cycle of their address offer
       if (axi.rst_n && axi.awvalid && !aw_waiting && axi.awid == ALF_AXI_ID_CPL)

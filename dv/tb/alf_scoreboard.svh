@@ -246,7 +246,7 @@ class alf_scoreboard extends alf_mem_monitor;
       if (previous > start) start = previous;
     end
     if (job.last_beat_cycle > start) start = job.last_beat_cycle;
-    timeout_end = port_mon.ready_deadline(start, job.timeout_at_req);
+    timeout_end = port_mon.ready_deadline(start, job.timeout_at_req, job.op == ALF_OP_ENCODE);
     if (timeout_end >= 0 && (best < 0 || timeout_end < best)) best = timeout_end;
     if (best >= 0) begin
       job.ref_cycle = best;
@@ -255,29 +255,35 @@ class alf_scoreboard extends alf_mem_monitor;
     return best;
   endfunction
 
-  // Dispatch of a job without a request: after its descriptor read and no earlier than the
-  // reference point of the job ahead of it in its queue. Records are published in ring order,
-  // so the job cannot complete before that one, which may wait on its input for as long as the
-  // stream lets it.
+  // Dispatch of a job without a request, no earlier than the last data beat of its descriptor
   function longint dispatch_ref(alf_job job);
-    longint ref_cycle = job.fetch_cycle;
+    return job.fetch_cycle;
+  endfunction
+
+  // Reference point of the latency rule: the later of the job's own event and the reference
+  // point of the job ahead of it in its queue, which covers the input of every earlier job
+  function longint queue_ref(alf_job job);
+    longint own;
     alf_job previous = job.prev_in_queue;
-    if (job.ref_cycle >= 0) return job.ref_cycle;
+    if (job.queue_ref_cycle >= 0) return job.queue_ref_cycle;
+    if (job.req_cycle >= 0) own = input_ref(job);
+    else own = dispatch_ref(job);
+    if (own < 0) return -1;
     if (previous != null) begin
-      longint previous_ref;
-      if (previous.req_cycle >= 0) previous_ref = input_ref(previous);
-      else previous_ref = dispatch_ref(previous);
-      if (previous_ref > ref_cycle) ref_cycle = previous_ref;
+      longint previous_ref = queue_ref(previous);
+      if (previous_ref < 0) return -1;
+      if (previous_ref > own) own = previous_ref;
     end
-    job.ref_cycle = ref_cycle;
+    job.queue_ref_cycle = own;
     job.prev_in_queue = null;
-    return ref_cycle;
+    return own;
   endfunction
 
   // A job decoded if it took input and did not fail on it; an output write error comes after
-  // the decode
+  // the decode. An encode job has bound 0.
   function bit job_decodes(alf_job job, int status);
-    return job.req_cycle >= 0 && (decoded_status(status) || status == ALF_ST_BUS_ERROR);
+    return job.op == ALF_OP_DECODE && job.req_cycle >= 0 &&
+        (decoded_status(status) || status == ALF_ST_BUS_ERROR);
   endfunction
 
   // Completion latency rule of the interface specification, checked at the record write offer
@@ -294,9 +300,7 @@ class alf_scoreboard extends alf_mem_monitor;
     port_mon.cpl_offer.delete(addr);
     job.cpl_cycle = issue;
     cpl_cycles.push_back(issue);
-    if (job.req_cycle >= 0) ref_cycle = input_ref(job);
-    else ref_cycle = dispatch_ref(job);
-    if (job.prev_in_queue != null && job.req_cycle >= 0) job.prev_in_queue = null;
+    ref_cycle = queue_ref(job);
     if (ref_cycle < 0) return " latency reference point not found;";
 
     // Decode bounds of the job and of the earlier jobs of its queue still in flight
