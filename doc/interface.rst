@@ -372,7 +372,7 @@ T_I is the largest decode bound T(K, I) among the job itself and the earlier job
 
 H is the number of cycles after the reference point, up to the offer, in which the environment held a transfer that the block offered: ``m_axi_awvalid``, ``m_axi_wvalid`` or ``m_axi_arvalid`` high with its ready low, or ``m_cod_tvalid`` high with ``m_cod_tready`` low. Delays on the read data and write response channels, on the request channels and on the input streams are not counted.
 
-The reference point of a descriptor is the latest of its own event and the end of the input (the last input beat or the input failure) of every earlier descriptor of its queue that is still in flight at its dispatch. Its own event is the end of its input, or its dispatch for a job that issues no input request. Records are published in ring order, so a job cannot complete before an earlier job of its queue, and that one may wait on its input for as long as the stream withholds it. None of these points is visible at the ports as such, so each is taken from a port event that is no later than the real point, which makes the rule stricter.
+The reference point of a descriptor is the latest of its own event and the end of the input (the last input beat or the input failure) of every earlier descriptor of its queue that is still in flight at its dispatch. Its own event is the end of its input, or its dispatch for a job that issues no input request. Records are published in ring order, so a job cannot complete before an earlier job of its queue, and that one may wait on its input for as long as the stream withholds it. None of these points is visible at the ports as such, so each is taken from a port event that is no later than the real point, which makes the rule stricter, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -392,6 +392,8 @@ The reference point of a descriptor is the latest of its own event and the end o
      - The cycle in which ``s_llr_tready`` has been high for INPUT_TIMEOUT cycles after the latest of its request handshake, the reference point of the request before it and the last beat of its own packet
    * - Issues no request
      - The last data beat of its descriptor read
+   * - Fails its HARQ header check (HARQ_MISMATCH, or BUS_ERROR on the header read or the invalidating header write)
+     - The first offer of its header read (ID 8 at HARQ_SRC) or of its invalidating header write (ID 9 at HARQ_DST), whichever comes first. The job waits for an engine like every decode job, so its descriptor read can lie long before its dispatch, and it issues these accesses right after dispatch. This point is later than the dispatch by the block's own few cycles of dispatch latency
    * - Earlier jobs of its queue
      - The reference point of the descriptor ahead of it in its queue, which already covers every earlier one. An earlier job that completed before the dispatch ended its input before it, so taking every earlier job into account never moves the point later than the real one
 

@@ -223,6 +223,7 @@ class alf_host_ext extends alf_host;
       job.check_status = status;
       job.allowed[status] = 1'b1;
       job.buf_bytes = 0;
+      job.harq_header_fail = 1'b1;
       if (job.harq_store) begin
         sbx.add_dst(job.harq_dst, 0, job.tag);
         expect_invalid(job.harq_dst, job.k);

@@ -91,6 +91,7 @@ class alf_job;
   longint label_cycle = -1;
   longint ref_cycle = -1;
   longint queue_ref_cycle = -1;
+  bit harq_header_fail;
   longint cpl_cycle = -1;
   int timeout_at_req;
   int llrs_accepted;

@@ -16,6 +16,10 @@ class alf_port_mon;
   // First cycle each completion record write was offered, by record address
   longint cpl_offer[longint unsigned];
   bit aw_waiting;
+  bit ar_waiting;
+
+  // First cycles of the HARQ header read and write offers, by buffer address
+  longint header_offer[longint unsigned][$];
 
   function new(axi_vif_t axi, stream_vif_t stream);
     this.axi = axi;
@@ -59,6 +63,18 @@ class alf_port_mon;
     return first_cycle + longint'(low);
   endfunction
 
+  // Take the first offer at a buffer address from the given cycle on, or -1
+  function longint claim_header_offer(longint unsigned addr, longint from);
+    if (!header_offer.exists(addr)) return -1;
+    foreach (header_offer[addr][i])
+      if (header_offer[addr][i] >= from) begin
+        longint cycle = header_offer[addr][i];
+        header_offer[addr].delete(i);
+        return cycle;
+      end
+    return -1;
+  endfunction
+
   task run();
     forever begin
       @(posedge axi.clk);
@@ -78,7 +94,13 @@ class alf_port_mon;
       if (axi.rst_n && axi.awvalid && !aw_waiting && axi.awid == ALF_AXI_ID_CPL)
         for (int beat = 0; beat <= int'(axi.awlen); beat++)
           cpl_offer[axi.awaddr + 64 * longint'(beat)] = longint'(now_cycle);
+      if (axi.rst_n && axi.awvalid && !aw_waiting && axi.awid == ALF_AXI_ID_HARQ_WR &&
+          axi.awaddr % 64 == 0)
+        header_offer[axi.awaddr].push_back(longint'(now_cycle));
+      if (axi.rst_n && axi.arvalid && !ar_waiting && axi.arid == ALF_AXI_ID_HARQ_RD)
+        header_offer[axi.araddr].push_back(longint'(now_cycle));
       aw_waiting = axi.rst_n && axi.awvalid && !axi.awready;
+      ar_waiting = axi.rst_n && axi.arvalid && !axi.arready;
     end
   endtask
 endclass

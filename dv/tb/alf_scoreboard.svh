@@ -255,9 +255,20 @@ class alf_scoreboard extends alf_mem_monitor;
     return best;
   endfunction
 
-  // Dispatch of a job without a request, no earlier than the last data beat of its descriptor
+  // Dispatch of a job without a request: the last data beat of its descriptor read, or for a
+  // job that fails its HARQ header check the first header access it offers, which it issues at
+  // dispatch. A decode job may wait long for an engine after its descriptor read.
   function longint dispatch_ref(alf_job job);
-    return job.fetch_cycle;
+    longint first = -1;
+    if (job.harq_header_fail && job.fetch_cycle >= 0) begin
+      longint src_offer = -1;
+      longint dst_offer = -1;
+      if (job.harq_combine) src_offer = port_mon.claim_header_offer(job.harq_src, job.fetch_cycle);
+      if (job.harq_store) dst_offer = port_mon.claim_header_offer(job.harq_dst, job.fetch_cycle);
+      first = src_offer;
+      if (dst_offer >= 0 && (first < 0 || dst_offer < first)) first = dst_offer;
+    end
+    return first >= 0 ? first : job.fetch_cycle;
   endfunction
 
   // Reference point of the latency rule: the later of the job's own event and the reference
@@ -331,7 +342,8 @@ class alf_scoreboard extends alf_mem_monitor;
     if (margin < 0) begin
       latency_violations++;
       return $sformatf(
-          " record offered %0d cycles after the latency bound (reference %0d, T_I %0d, H %0d);",
+          " status %0d record offered %0d cycles after the latency bound (reference %0d, T_I %0d, H %0d);",
+          status,
           -margin,
           ref_cycle,
           decode_bound,
