@@ -22,10 +22,6 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
-   * - 9 Gb/s decode throughput
-     - Not measured at the top level. The shipped configuration (4 engines of 32 lanes) takes over an hour to build in Verilator, because it generates code for each of the 128 lane instances, so the ``throughput`` test has not run. The engine testbench measures 1,813 cycles per K = 8,192 block at 6 iterations (``make -f dv/unit/engine/engine.mk engine-test-32``), which would give 9.63 Gb/s with four engines if the front end keeps them fed.
-   * - Decode throughput with HARQ combining
-     - Not measured. ``throughput_harq`` (``make -f dv/tb/tb.mk tb-ship-harq``) needs the HARQ combiner, and its descriptors complete with DESC_INVALID until then. It is not part of ``make test``.
 
 Checks that fail or have not run
 --------------------------------
@@ -38,20 +34,14 @@ Checks that fail or have not run
      - Status
    * - State-metric spread proof (``make lane-formal``)
      - Undecided, so failed. The bounded proof of depth 4 on the add-compare-select unit did not finish in 20 minutes with any solver. The same properties hold as concurrent assertions in every lane test, which is simulation, not proof.
-   * - Encoder and HARQ top-level tests (``enc_*`` and ``harq_*`` in ``make tb-test``)
-     - Fail until the encoder, the HARQ combiner and their dispatch are built, because the block still rejects their descriptors with DESC_INVALID. ``desc_checks`` fails for the same reason, since its encode and HARQ descriptors are now valid.
-   * - Top-level tests in the shipped configuration (``make tb-ship``)
-     - Not run, for the build time given above.
-   * - Seeded campaign of 2,000 jobs (``make tb-campaign``)
-     - Not run. The quick suite runs a shorter random campaign on a fixed seed.
+   * - Decode throughput with HARQ combining on every job (``tb-ship-harq``)
+     - 8.21 Gb/s at K = 8,192, R = 8/9, 6 iterations, with every job combining and storing (``throughput_harq``, ``make -f dv/tb/tb.mk tb-ship-harq``), against 9.63 Gb/s without HARQ (``throughput``). The requirements give the 9 Gb/s target without HARQ, and the test checks the HARQ figure against the same 9 Gb/s, so it fails. A job takes 532 cycles against the 466 that four engines need at this point, which matches the combining rate of the HARQ unit (see Weaknesses found).
    * - Reset from a random initial state (``tb-test``, smoke from initial-state seeds 2 to 6)
-     - Fails. From the random initial state of each of these seeds, the ``a_reset_quiet`` assertion of ``alf_host_regs`` or of ``alf_out_packer`` fails at the first clock edge while ``rst_n`` is low, and the run stops. The testbench's own check of the ports in reset passes in the same runs, so the fault lies in an internal signal that the assertion watches, or in the assertion. Seed 1, on which every other test runs, passes, and the campaigns start from its initial state.
-   * - Statistics registers in the campaign (``tb-campaign``, ``tb-ship``)
-     - Fails. The campaign reads the 64-bit event counters at 0x200 + 0x40*q, which the statistics block does not have yet, so every read returns SLVERR. Every other check of the campaign runs.
-   * - HARQ and encode jobs in the campaign
-     - Not drawn. Their kinds (combine, store, header mismatch, HARQ bus error, encode, encode input fault) have weight 0 in the campaign's weight table until the HARQ combiner and the encoder are built, so HARQ_MISMATCH is never drawn.
+     - Fails. From the random initial state of each of these seeds, the ``a_reset_quiet`` assertion of ``alf_harq_hdr`` (seeds 2, 3, 4 and 6) or of ``alf_harq_rd`` (seed 5) fails at the first clock edge while ``rst_n`` is low, and the run stops. The testbench's own check of the ports in reset passes in the same runs, so the fault lies in an internal signal that the assertion watches, or in the assertion. Seed 1, on which every other test runs, passes, and the campaigns start from its initial state.
+   * - Completion latency of a collision found after dispatch
+     - The testbench times a job that issues no request from its descriptor read, except a job that fails its HARQ header check. If the block finds ILV_COLLISION of a decode job only after it has waited for an engine, a low-priority queue kept waiting by busier queues would fail this stricter check although its real dispatch meets the bound. No campaign has shown it yet.
    * - Coverage, formal and completion-latency proofs at the top level
-     - Not yet set up. They join CI once the encoder and the HARQ combiner run at the top level.
+     - Not yet set up. The encoder and the HARQ combiner now run at the top level.
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Synthesis and timing

@@ -31,7 +31,7 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - HARQ buffer checks
      - Keep the expected image of every HARQ buffer (header and sums) from the model, in submission order, and compare memory with it after each job. They also check that HARQ buffers are read with ID 8 and written with ID 9 (the committing header also with an output ID), and that the first write to a destination is an all-zero header.
    * - Port monitor
-     - Keeps, for every cycle, the running count of cycles in which the environment held an AXI4 write address, write data or read address offer or a coded-stream beat, and of cycles with ``s_llr_tready`` high. It also records the first cycle of every completion record write offer. The latency rule is evaluated from these.
+     - Keeps, for every cycle, the running count of cycles in which the environment held an AXI4 write address, write data or read address offer or a coded-stream beat, and of cycles with ``s_llr_tready`` high and with ``s_bit_tready`` high. It also records the first cycle of every completion record write offer and of every HARQ read (ID 8) and write (ID 9) offer. The latency rule is evaluated from these.
 
 The register header is mirrored in an SV package. At the start of every test a small C function compiled with the header returns each constant, and the test fails if one differs from the mirror.
 
@@ -67,7 +67,7 @@ The descriptor checks of the interface specification are computed in the testben
    * - Statistics
      - At the end of the campaign, every 64-bit event counter and ST_LAST_ERROR of every queue equals what the scoreboard counted from the published completions.
    * - Counters
-     - Q_BLOCKS, Q_CRC_FAIL, Q_CLIPPED and Q_ERRORS match the completions seen, and DROP_COUNT matches the packets drained where that number is fixed by the test.
+     - At the end of every test, each 64-bit statistics counter of every queue (read low word first) and ST_LAST_ERROR match the completions seen, decode and encode apart, and DROP_COUNT matches the packets drained on both streams where that number is fixed by the test.
    * - Bus rules
      - Bursts are INCR of 64-byte beats, at most 16 beats, never across a 4 KB boundary (DR-9), with the fixed AW attributes. WLAST marks the last beat. Handshake signals of the block hold until accepted.
    * - Reset
@@ -82,7 +82,7 @@ Tests
 
 Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no value in phase 8, which the rule of the algorithm specification (section "Puncturing and transmission order") allows once per period. Rate entry 3 is a second 8/9 entry without an empty phase (data 0xFEFE, parity 0x0101, period 16).
 
-The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq``, which needs the HARQ combiner and is not in ``make test``.
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` at the shipped configuration and is not in ``make test``. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
 .. list-table::
    :header-rows: 1
@@ -92,7 +92,7 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - What it does
      - Covers
    * - regs
-     - Reset values, field widths, reserved bits, byte strobes, read-only and clear-on-write registers, SLVERR outside the map, a read and a write of one register together
+     - Reset values (statistics included), field widths, reserved bits, byte strobes, read-only and clear-on-write registers (both words of each 64-bit counter), SLVERR outside the map, a read and a write of one register together
      - Register map
    * - smoke
      - One decode with early termination, one without CRC, one failed descriptor, with the interrupt raised and cleared
@@ -167,7 +167,7 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - Reset with jobs in flight and requests unanswered, then a register write and read, a bit-stream beat and old-epoch packets from the first cycle after reset, then normal traffic
      - SR-5, reset
    * - bus_error
-     - An error on a descriptor read, on an output write and on a completion record write
+     - An error on a descriptor read, on an output write and on a completion record write (counted as a decode error with BUS_ERROR), then clears of a counter by its high word and of ST_LAST_ERROR
      - BUS_ERROR
    * - random
      - 150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere
@@ -251,7 +251,7 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - As ``throughput``, with every job combining a valid source HARQ buffer and storing a destination buffer. Expected sums, decisions and counts follow the combining rule of the HARQ combiner. Printed beside the plain figure
      - HARQ throughput
    * - campaign
-     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. At the end, the statistics registers are compared with the completions. HARQ and encode kinds have weight 0 until those units are built
+     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
 
 Cover points
