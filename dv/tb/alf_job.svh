@@ -92,6 +92,7 @@ class alf_job;
   longint ref_cycle = -1;
   longint queue_ref_cycle = -1;
   bit harq_header_fail;
+  bit cpl_write_error;
   longint cpl_cycle = -1;
   int timeout_at_req;
   int llrs_accepted;

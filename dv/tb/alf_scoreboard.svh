@@ -293,8 +293,11 @@ class alf_scoreboard extends alf_mem_monitor;
   // A job decoded if it took input and did not fail on it; an output write error comes after
   // the decode. An encode job has bound 0.
   function bit job_decodes(alf_job job, int status);
-    return job.op == ALF_OP_DECODE && job.req_cycle >= 0 &&
-        (decoded_status(status) || status == ALF_ST_BUS_ERROR);
+    if (job.op != ALF_OP_DECODE || job.req_cycle < 0) return 1'b0;
+    if (decoded_status(status)) return 1'b1;
+    if (status != ALF_ST_BUS_ERROR || !decoded_status(job.model_status)) return 1'b0;
+    if (job.cpl_write_error) return job.allowed[job.model_status];
+    return job.out_error && job.allowed[ALF_ST_BUS_ERROR];
   endfunction
 
   // Completion latency rule of the interface specification, checked at the record write offer
@@ -413,6 +416,7 @@ class alf_scoreboard extends alf_mem_monitor;
       count_completion(job, q, ALF_ST_BUS_ERROR, 0);
       cq_error_slot[q].delete(slot);
       job.seen_status = ALF_ST_BUS_ERROR;
+      job.cpl_write_error = 1'b1;
       mem.remove_write_error(cq_base[q] + 64 * longint'(slot));
       late = check_latency(job, q, slot, job.check_status < 0 ? ALF_ST_BUS_ERROR : job.check_status);
       if (late == "")
