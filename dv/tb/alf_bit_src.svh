@@ -175,8 +175,16 @@ class alf_bit_src;
       send_beat(data, with_last && (b == beats - 1), user, ok);
       if (!ok) return;
       if (owner != null) own_beat(owner, with_last && (b == beats - 1));
+      else foreign_beat();
     end
   endtask
+
+  // A beat of another TUSER cuts the packet under way of the oldest open input
+  function void foreign_beat();
+    if (open_inputs.size() > 0 && open_inputs[0].last_beat_cycle >= 0 &&
+        open_inputs[0].label_cycle < 0)
+      open_inputs[0].label_cycle = longint'(now_cycle);
+  endfunction
 
   // Input end of the job as seen at the port. Its first beat also ends every earlier request.
   function void own_beat(alf_job job, bit last);
@@ -253,7 +261,6 @@ class alf_bit_src;
         int other_id = req.id ^ 'h40;
         send_packet(req.id, req.check, model, beats / 2, 1'b0, -1, 0, ok, job);
         if (ok) send_packet(other_id, check_word_of(epoch, other_id), null, 1, 1'b1, -1, 0, ok);
-        if (ok && job.label_cycle < 0) job.label_cycle = longint'(now_cycle);
         packets_drained++;
       end
       default: ;

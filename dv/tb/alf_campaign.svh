@@ -225,6 +225,13 @@ class alf_campaign;
       harq_buffers.push_back(dst_addr);
       env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5);
     end
+
+    // Some combining and storing jobs also fail in their input, in mid write-back
+    if ((kind == KIND_HARQ_COMBINE || kind == KIND_HARQ_STORE) && $urandom_range(5) == 0) begin
+      fault_e faults[$] = '{FAULT_SHORT, FAULT_CUT, FAULT_LONG, FAULT_STOP, FAULT_MISLABEL};
+      j.fault = faults[$urandom_range(faults.size() - 1)];
+      j.fault_amount = int'($urandom_range(3 * j.k / 4, 1));
+    end
     if (kind != KIND_HARQ_BUS_ERROR) return;
     case (combine ? $urandom_range(2) : 2)
       0: begin

@@ -78,7 +78,13 @@ class alf_host_ext extends alf_host;
     job.allowed = '0;
     case (job.fault)
       FAULT_NONE, FAULT_DELAY, FAULT_STALL: job.allowed[job.model_status] = 1'b1;
-      FAULT_SHORT, FAULT_CUT: job.allowed[ALF_ST_INPUT_SHORT] = 1'b1;
+      FAULT_SHORT: job.allowed[ALF_ST_INPUT_SHORT] = 1'b1;
+
+      // A cut LLR packet ends with the next packet's TUSER or, without one, times out
+      FAULT_CUT: begin
+        job.allowed[ALF_ST_INPUT_SHORT] = 1'b1;
+        if (job.op == ALF_OP_DECODE) job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+      end
       FAULT_LONG: job.allowed[ALF_ST_INPUT_LONG] = 1'b1;
       FAULT_STOP, FAULT_LATE, FAULT_UNANSWERED: job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
       default: begin

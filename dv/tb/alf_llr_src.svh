@@ -230,8 +230,16 @@ class alf_llr_src;
       send_beat(data, keep, with_last && (b == beats - 1), user, ok);
       if (!ok) return;
       if (own && job != null) own_beat(job, count, with_last && (b == beats - 1));
+      else foreign_beat();
     end
   endtask
+
+  // A beat of another TUSER cuts the packet under way of the oldest open input
+  function void foreign_beat();
+    if (open_inputs.size() > 0 && open_inputs[0].last_beat_cycle >= 0 &&
+        open_inputs[0].label_cycle < 0)
+      open_inputs[0].label_cycle = longint'(now_cycle);
+  endfunction
 
   // Input end of the job as seen at the port. Its first beat also ends every earlier request.
   function void own_beat(alf_job job, int count, bit last);

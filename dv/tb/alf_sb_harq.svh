@@ -5,6 +5,7 @@ class alf_sb_harq extends alf_scoreboard;
     longint unsigned base;
     longint unsigned bytes;
     bit armed;
+    int users;
   } region_t;
 
   region_t dst_regions[$];
@@ -27,6 +28,7 @@ class alf_sb_harq extends alf_scoreboard;
     r.base  = base;
     r.bytes = 64 + longint'(3 * k + 63) / 64 * 64;
     r.armed = 1'b1;
+    r.users = 1;
     foreach (dst_regions[i]) begin
       if (dst_regions[i].base == base) begin
         dst_regions[i] = r;
@@ -38,10 +40,28 @@ class alf_sb_harq extends alf_scoreboard;
 
   function void add_src(longint unsigned base, int k);
     region_t r;
+    foreach (src_regions[i])
+      if (src_regions[i].base == base) begin
+        src_regions[i].users++;
+        return;
+      end
     r.base  = base;
     r.bytes = 64 + longint'(3 * k + 63) / 64 * 64;
     r.armed = 1'b0;
+    r.users = 1;
     src_regions.push_back(r);
+  endfunction
+
+  // A buffer whose last job has completed is no longer read or written. The record comes
+  // after every HARQ access of its job, so a later access belongs to no job.
+  virtual function void job_retired(alf_job job);
+    if (job.harq_combine)
+      foreach (src_regions[i])
+        if (src_regions[i].base == job.harq_src && src_regions[i].users > 0)
+          src_regions[i].users--;
+    if (job.harq_store && armed_tag.exists(job.harq_dst) && armed_tag[job.harq_dst] == job.tag)
+      foreach (dst_regions[i])
+        if (dst_regions[i].base == job.harq_dst) dst_regions[i].users = 0;
   endfunction
 
   function void forget_regions();
@@ -58,6 +78,13 @@ class alf_sb_harq extends alf_scoreboard;
         if (id != ALF_AXI_ID_HARQ_WR && !(packer && addr == dst_regions[i].base))
           alf_log::fail($sformatf("HARQ buffer 0x%0h written at 0x%0h with ID %0d",
                                   dst_regions[i].base, addr, id));
+        if (dst_regions[i].users == 0)
+          alf_log::fail($sformatf(
+                        "HARQ buffer 0x%0h written at 0x%0h with ID %0d after its job completed",
+                        dst_regions[i].base,
+                        addr,
+                        id
+                        ));
         if (dst_regions[i].armed && strb != '0) begin
           if (addr != dst_regions[i].base || data != '0 || strb != '1)
             alf_log::fail($sformatf(
@@ -80,6 +107,9 @@ class alf_sb_harq extends alf_scoreboard;
         harq_reads++;
         if (id != ALF_AXI_ID_HARQ_RD)
           alf_log::fail($sformatf("HARQ buffer 0x%0h read with ID %0d", src_regions[i].base, id));
+        if (src_regions[i].users == 0)
+          alf_log::fail($sformatf("HARQ source 0x%0h read at 0x%0h after its jobs completed",
+                                  src_regions[i].base, addr));
         return;
       end
     end

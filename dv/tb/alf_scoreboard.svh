@@ -107,6 +107,10 @@ class alf_scoreboard extends alf_mem_monitor;
     end
   endfunction
 
+  // Called when the record of a job has been read
+  virtual function void job_retired(alf_job job);
+  endfunction
+
   function bit in_region(longint unsigned addr, longint unsigned base, longint unsigned bytes);
     return addr >= base && addr < base + bytes;
   endfunction
@@ -410,6 +414,7 @@ class alf_scoreboard extends alf_mem_monitor;
     if (job.read_error) mem.remove_read_error(dq_base[q] + 64 * longint'(job.slot));
     retired[q].push_back(job);
     if (retired[q].size() > 64) void'(retired[q].pop_front());
+    job_retired(job);
 
     if (cq_error_slot[q].exists(slot)) begin
       string late;
