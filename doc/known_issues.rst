@@ -36,6 +36,8 @@ Checks that fail or have not run
      - Undecided, so failed. The bounded proof of depth 4 on the add-compare-select unit did not finish in 20 minutes with any solver. The same properties hold as concurrent assertions in every lane test, which is simulation, not proof.
    * - Decode throughput with HARQ combining on every job (``tb-ship-harq``)
      - 8.21 Gb/s at K = 8,192, R = 8/9, 6 iterations, with every job combining and storing (``throughput_harq``, ``make -f dv/tb/tb.mk tb-ship-harq``), against 9.63 Gb/s without HARQ (``throughput``). The requirements give the 9 Gb/s target without HARQ, and the test checks the HARQ figure against the same 9 Gb/s, so it fails. A job takes 532 cycles against the 466 that four engines need at this point, which matches the combining rate of the HARQ unit (see Weaknesses found).
+   * - HARQ accesses after an input failure (``harq_dr4`` in ``tb-test``, ``tb-campaign`` seeds 2 and 3)
+     - Fails. When a combining or storing job fails in its input, its completion is published while destination writes (ID 9) and source reads (ID 8) of that job are still issued or returned. In ``harq_dr4`` nine destination beats of a truncated retransmission land after its record, and in the campaign source beats of INPUT_SHORT jobs return up to 60 cycles after theirs. The HARQ combiner must report such a failure only once every source read and destination write response of the job has returned.
    * - Reset from a random initial state (``tb-test``, smoke from initial-state seeds 2 to 6)
      - Fails. From the random initial state of each of these seeds, the ``a_reset_quiet`` assertion of ``alf_harq_hdr`` (seeds 2, 3, 4 and 6) or of ``alf_harq_rd`` (seed 5) fails at the first clock edge while ``rst_n`` is low, and the run stops. The testbench's own check of the ports in reset passes in the same runs, so the fault lies in an internal signal that the assertion watches, or in the assertion. Seed 1, on which every other test runs, passes, and the campaigns start from its initial state.
    * - Completion latency of a collision found after dispatch

@@ -61,7 +61,7 @@ The descriptor checks of the interface specification are computed in the testben
    * - Latency
      - The rule of the interface specification (section "Completion latency"), for every job of every test: the record write is offered within 4,000 + T_I + H cycles of the reference point, each taken from the ports as that section describes. Every test prints its worst margin with the job that set it, and fails on any violation.
    * - Isolation
-     - An output write lands only in the buffer of a job in flight that has already issued its input request, and all writes to one buffer carry the same AXI ID. A HARQ destination is written only while its store job is in flight, and no HARQ source of a job in flight is ever written.
+     - An output write lands only in the buffer of a job in flight that has already issued its input request, and all writes to one buffer carry the same AXI ID. A HARQ destination is written only while its store job is in flight, and no HARQ source of a job in flight is ever written. No HARQ buffer is read or written once the record of its last job has been read, so every access of a job, a read beat returning included, comes before its completion.
    * - No false OK
      - A block reported OK under a 16- or 24-bit CRC carries exactly the information bits that were encoded.
    * - Statistics
