@@ -63,10 +63,12 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants` (
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9 | at most 0.2 dB | 0.141 dB | `make fer` |
 | Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
-| Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | not measured | `make tb-ship` (not run) |
+| Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | 9.63 Gb/s (16 blocks in 7,256 cycles) | `make tb-ship` |
+| Decoded throughput as above, every job combining and storing HARQ | reported beside the 9 Gb/s figure | 8.21 Gb/s (16 blocks in 8,507 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` |
+| Completion latency, 2,000 campaign jobs | within 4,000 + T_I + H cycles | no violation, smallest margin 1,863 cycles | `make tb-campaign` |
 | HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 414 cycles per job, 0.93 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
 | Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s (at most 364 cycles per block) | 257 cycles per block, 17.0 Gb/s, encoder alone | `make -f dv/unit/enc/enc.mk enc-test` |
 
-The Known issues document in `doc/` lists every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes). The engine and lane testbenches also cover 32 lanes.
+The Known issues document in `doc/` lists every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes), except those of `make tb-ship`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes.
 
 A table of 30 deliberate one-line test bugs (`dv/mutants/mutants.tsv`) is run with `make mutants`: 29 are caught by their tests, and one is waived as equivalent with its reason in `dv/mutants/waived.tsv`.
