@@ -121,6 +121,19 @@
     cod.final_check();
   endtask
 
+  // Coded lengths that fill whole 128-bit beats, with and without backpressure
+  task test_enc_full_beats();
+    int sizes[2] = '{8192, 1024};
+    bring_up();
+    for (int pass = 0; pass < 2; pass++) begin
+      cod.ready_pct = pass == 0 ? 100 : 40;
+      foreach (sizes[n])
+        for (int rate = 0; rate < 3; rate++) host.submit(enc_job((n * 3 + rate) % 4, sizes[n], 0, rate));
+      wait_done();
+    end
+    finish_enc();
+  endtask
+
   task test_enc_stall();
     bring_up();
     set_timeout_all(800);
@@ -262,6 +275,7 @@
     found = 1'b1;
     case (test_name)
       "enc_mixed": test_enc_mixed();
+      "enc_full_beats": test_enc_full_beats();
       "enc_closed_loop": test_enc_closed_loop();
       "enc_stall": test_enc_stall();
       "enc_tuser_change": test_enc_tuser_change();
