@@ -175,6 +175,9 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - enc_mixed
      - 16 encode jobs interleaved with 8 decode jobs on all four queues, K from 128 to 2,048, all four rate entries, including P = 9, S = [3, 13, 27, 5] at K = 128
      - Encoder, C5
+   * - enc_full_beats
+     - Encode jobs at K = 8,192 and 1,024 at the three reference rates, whose coded lengths fill whole 128-bit beats, first with TREADY always high and then at 40%. Every block must end with exactly one TLAST beat
+     - Encoder, C5
    * - enc_closed_loop
      - At R = 1/3, 2/3 and 8/9, an encode job, then a decode job whose packet is the same coded bits through the model channel at high Es/N0. The decoded bits must equal the encoder's input
      - Encoder
@@ -253,6 +256,37 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - campaign
      - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
+
+Last results
+------------
+
+These are the results of the targets as last run on the merged design, one after another on the shared 8-core machine, with Verilator at two build jobs. Build times depend on the load of the machine, and the longer of two runs is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Target
+     - Result
+     - Wall time
+   * - ``tb-build`` (reduced build)
+     - Builds
+     - 2 to 3.5 minutes
+   * - ``tb-test``
+     - Every quick test passes except ``harq_dr4`` (HARQ writes after an input failure) and the smoke runs from initial-state seeds 2 to 6 (reset assertion in the HARQ combiner), see Known issues
+     - 25 to 65 seconds, three tests at a time
+   * - ``tb-campaign``
+     - 2,000 jobs on seeds 1 to 4 with every job kind drawn. Seeds 1 and 4 pass, seeds 2 and 3 fail only on HARQ source reads after an input failure. No latency violation, smallest margin 1,863 cycles
+     - 35 seconds to 2.5 minutes, four seeds side by side
+   * - ``tb-build-ship`` (shipped build)
+     - Builds
+     - 4 to 7.5 minutes
+   * - ``tb-ship``
+     - ``ship_smoke``, ``throughput`` (9.63 Gb/s) and a campaign of 200 jobs pass
+     - 35 seconds
+   * - ``tb-ship-harq``
+     - ``throughput_harq`` prints 8.21 Gb/s and fails its 9 Gb/s check
+     - 18 seconds
 
 Cover points
 ------------
