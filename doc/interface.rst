@@ -386,8 +386,8 @@ The reference point of a descriptor is the latest of its own event and the end o
      - Handshake of the TLAST beat of its own packet (good input or INPUT_SHORT)
    * - Candidate: too many LLRs
      - Handshake of the beat that carries the first LLR beyond the block (INPUT_LONG)
-   * - Candidate: a later packet starts
-     - Handshake of the first beat of a packet that answers a later request (INPUT_LABEL, or the end of a packet cut by a TUSER change)
+   * - Candidate: another packet starts
+     - Handshake of the first beat of a packet that answers a later request (INPUT_LABEL), or of any beat with another TUSER once its own packet has started (a packet cut by a TUSER change)
    * - Candidate: timeout
      - The cycle in which ``s_llr_tready`` has been high for INPUT_TIMEOUT cycles after the latest of its request handshake, the reference point of the request before it and the last beat of its own packet
    * - Issues no request
