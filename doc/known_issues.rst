@@ -22,8 +22,6 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
-   * - 9 Gb/s decode throughput
-     - Not measured at the top level. The shipped configuration (4 engines of 32 lanes) takes over an hour to build in Verilator, because it generates code for each of the 128 lane instances, so the ``throughput`` test has not run. The engine testbench measures 1,813 cycles per K = 8,192 block at 6 iterations (``make -f dv/unit/engine/engine.mk engine-test-32``), which would give 9.63 Gb/s with four engines if the front end keeps them fed.
    * - Setup timing at 533 MHz
      - Rate recovery misses by 179 ps on its synthesized netlist, on a path from its input ports (``make synth``). The proposed pipelining is in the Synthesis and timing document, section Failing paths.
 
@@ -38,14 +36,16 @@ Checks that fail or have not run
      - Status
    * - State-metric spread proof (``make lane-formal``)
      - Undecided, so failed. The bounded proof of depth 4 on the add-compare-select unit did not finish in 20 minutes with any solver. The same properties hold as concurrent assertions in every lane test, which is simulation, not proof.
-   * - Encoder and HARQ top-level tests (``enc_*`` and ``harq_*`` in ``make tb-test``)
-     - Not run since the encoder and the HARQ combiner were connected at the top level, so neither these tests nor ``desc_checks``, whose encode and HARQ descriptors are now valid, have passed on the design.
-   * - Top-level tests in the shipped configuration (``make tb-ship``)
-     - Not run, for the build time given above.
-   * - Seeded campaign of 2,000 jobs (``make tb-campaign``)
-     - Not run. The quick suite runs a shorter random campaign on a fixed seed.
+   * - Decode throughput with HARQ combining on every job (``tb-ship-harq``)
+     - 8.21 Gb/s at K = 8,192, R = 8/9, 6 iterations, with every job combining and storing (``throughput_harq``, ``make -f dv/tb/tb.mk tb-ship-harq``), against 9.63 Gb/s without HARQ (``throughput``). The requirements give the 9 Gb/s target without HARQ, and the test checks the HARQ figure against the same 9 Gb/s, so it fails. A job takes 532 cycles against the 466 that four engines need at this point, which matches the combining rate of the HARQ unit (see Weaknesses found).
+   * - HARQ accesses after an input failure (``harq_dr4`` in ``tb-test``, ``tb-campaign`` seeds 2 and 3)
+     - Fails. When a combining or storing job fails in its input, its completion is published while destination writes (ID 9) and source reads (ID 8) of that job are still issued or returned. In ``harq_dr4`` nine destination beats of a truncated retransmission land after its record, and in the campaign source beats of INPUT_SHORT jobs return up to 60 cycles after theirs. The HARQ combiner must report such a failure only once every source read and destination write response of the job has returned.
+   * - Reset from a random initial state (``tb-test``, smoke from initial-state seeds 2 to 6)
+     - Fails. From the random initial state of each of these seeds, the ``a_reset_quiet`` assertion of ``alf_harq_hdr`` (seeds 2, 3, 4 and 6) or of ``alf_harq_rd`` (seed 5) fails at the first clock edge while ``rst_n`` is low, and the run stops. The testbench's own check of the ports in reset passes in the same runs, so the fault lies in an internal signal that the assertion watches, or in the assertion. Seed 1, on which every other test runs, passes, and the campaigns start from its initial state.
+   * - Completion latency of a collision found after dispatch
+     - The testbench times a job that issues no request from its descriptor read, except a job that fails its HARQ header check. If the block finds ILV_COLLISION of a decode job only after it has waited for an engine, a low-priority queue kept waiting by busier queues would fail this stricter check although its real dispatch meets the bound. No campaign has shown it yet.
    * - Coverage, formal and completion-latency proofs at the top level
-     - Not yet set up. They join CI once the encoder and the HARQ combiner run at the top level.
+     - Not yet set up. The encoder and the HARQ combiner now run at the top level.
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Synthesis and timing

@@ -8,12 +8,14 @@ class alf_env;
   alf_llr_src src;
   alf_scoreboard sb;
   alf_host host;
+  alf_port_mon port_mon;
   string test_name = "smoke";
   int seed = 1;
   int jobs = 150;
   int drop_expected;
   bit check_drops;
   bit check_counters = 1'b1;
+  longint unsigned drop_count;
 
   function new(ctl_vif_t ctl, axil_vif_t axil_vif, axi_vif_t axi_vif, stream_vif_t stream_vif,
                alf_cfg_t cfg);
@@ -28,6 +30,8 @@ class alf_env;
     sb = sbx;
     hx = new(axil, mem, src, sbx, cfg, bits, cod);
     host = hx;
+    port_mon = new(axi_vif, stream_vif);
+    sb.port_mon = port_mon;
   endfunction
 
   task wait_cycles(int n);
@@ -156,9 +160,9 @@ class alf_env;
 
   task expect_drops();
     int unsigned value;
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == src.packets_drained, $sformatf(
-                   "DROP_COUNT %0d, expected %0d", value, src.packets_drained));
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == src.packets_drained, $sformatf(
+                   "DROP_COUNT %0d, expected %0d", drop_count, src.packets_drained));
   endtask
 
   // Tests
@@ -181,7 +185,7 @@ class alf_env;
     alf_log::check(value == ALF_LEAD_TIME_RESET, $sformatf("LEAD_TIME reset %0d", value));
     host.rd(ALF_REG_INPUT_TIMEOUT, value);
     alf_log::check(value == ALF_INPUT_TIMEOUT_RESET, $sformatf("INPUT_TIMEOUT reset %0d", value));
-    for (int unsigned a = ALF_REG_IRQ_STATUS; a <= ALF_REG_DROP_COUNT; a += 4) begin
+    for (int unsigned a = ALF_REG_IRQ_STATUS; a <= ALF_REG_DROP_COUNT_HI; a += 4) begin
       if (a == ALF_REG_LEAD_TIME || a == ALF_REG_INPUT_TIMEOUT) continue;
       host.rd(a, value);
       alf_log::check(value == 0, $sformatf("register 0x%03h reset value 0x%08h", a, value));
@@ -192,6 +196,12 @@ class alf_env;
         expected = (r == ALF_Q_DQ_SIZE || r == ALF_Q_CQ_SIZE) ? 2 : 0;
         alf_log::check(value == expected, $sformatf(
                        "q%0d register 0x%02h reset value 0x%08h", q, r, value));
+      end
+    for (int q = 0; q < ALF_NUM_QUEUES; q++)
+      for (int unsigned r = 0; r < ALF_STAT_STRIDE; r += 4) begin
+        axil.read(alf_stat_reg(q, r), value, resp);
+        alf_log::check(value == 0 && resp == 0, $sformatf(
+                       "q%0d statistics 0x%02h reset value 0x%08h resp %0d", q, r, value, resp));
       end
     for (int n = 0; n < ALF_NUM_PSETS; n += 5) begin
       host.rd(alf_ps_reg(n, ALF_PS_CTRL), value);
@@ -253,15 +263,22 @@ class alf_env;
     host.wr(ALF_REG_IRQ_STATUS, 'hFFFF_FFFF);
     host.rd(ALF_REG_IRQ_STATUS, value);
     alf_log::check(value == 0, $sformatf("IRQ_STATUS after writing ones 0x%08h", value));
-    host.wr(ALF_REG_DROP_COUNT, 'h55);
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == 0, $sformatf("DROP_COUNT after a write 0x%08h", value));
-    host.wr(alf_q_reg(0, ALF_Q_BLOCKS), 'h55);
-    host.rd(alf_q_reg(0, ALF_Q_BLOCKS), value);
-    alf_log::check(value == 0, $sformatf("Q_BLOCKS after a write 0x%08h", value));
+    host.wr(ALF_REG_DROP_COUNT_LO, 'h55);
+    host.wr(ALF_REG_DROP_COUNT_HI, 'h55);
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == 0, $sformatf("DROP_COUNT after a write 0x%016h", drop_count));
+    for (int unsigned r = 0; r < ALF_STAT_STRIDE; r += 4) begin
+      host.wr(alf_stat_reg(0, r), 'h55);
+      axil.read(alf_stat_reg(0, r), value, resp);
+      alf_log::check(value == 0 && resp == 0, $sformatf(
+                     "statistics 0x%02h after a write 0x%08h resp %0d", r, value, resp));
+    end
+    host.wr(alf_q_reg(0, 'h30), 'h55);
+    host.rd(alf_q_reg(0, 'h30), value);
+    alf_log::check(value == 0, $sformatf("reserved queue offset 0x30 after a write 0x%08h", value));
 
     // Addresses outside the map
-    bad_addr = '{'h008, 'h00C, 'h028, 'h0FC, 'h200, 'h800, 'h1020, 'h1800, 'hFFFC};
+    bad_addr = '{'h008, 'h00C, 'h02C, 'h0FC, 'h300, 'h800, 'h1020, 'h1800, 'hFFFC};
     foreach (bad_addr[i]) begin
       axil.read(bad_addr[i], value, resp);
       alf_log::check(resp == 2 && value == 0, $sformatf(
@@ -328,12 +345,34 @@ class alf_env;
   endtask
 
   task test_ship_smoke();
+    alf_job jobs_sent[$];
+    bit [15:0] engines_seen;
+    bit [3:0] queues_seen;
     test_smoke();
     host.submit(job(1, 8192, 0, 3, 6, 0, 900));
     host.submit(job(2, 8192, 0, 0, 4, 0, 0));
     host.submit(job(3, 1024, 7, 1, 8, 0, 400));
     host.submit(job(0, 256, 0, 0, 2, 1));
     wait_done();
+
+    // Enough long blocks at once that every engine takes some
+    for (int i = 0; i < 12; i++) begin
+      alf_job j = job(i % 4, i < 8 ? 8192 : 1024 * (i - 7), i % 3 == 2 ? 4 : 0, i % 4, 4, 0,
+                      300 + 50 * i);
+      jobs_sent.push_back(j);
+      host.submit(j);
+    end
+    wait_done();
+    engines_seen = '0;
+    queues_seen  = '0;
+    foreach (jobs_sent[i])
+    if (jobs_sent[i].out_id >= 2 && decoded_status(jobs_sent[i].seen_status)) begin
+      engines_seen[jobs_sent[i].out_id-2] = 1'b1;
+      queues_seen[jobs_sent[i].q] = 1'b1;
+    end
+    alf_log::check(engines_seen == 16'((1 << cfg.num_engines) - 1) && queues_seen == 4'hF,
+                   $sformatf("decoded blocks on engines 0x%04h and queues 0x%h", engines_seen,
+                             queues_seen));
   endtask
 
   task test_masks();
@@ -743,13 +782,17 @@ class alf_env;
     alf_log::check(ok, "bit stream beat accepted after reset");
     host.epoch = new_epoch;
     src.epoch  = new_epoch;
+    bits.epoch = new_epoch;
     while (src.inject_q.size() > 0 || src.busy) @(posedge ctl.clk);
     wait_cycles(20);
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == stale_count, $sformatf(
-                   "DROP_COUNT %0d after %0d packets of the old epoch", value, stale_count));
+
+    // The bit-stream beat has no job either, and the drop counter counts both streams
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == stale_count + 1, $sformatf(
+                   "DROP_COUNT %0d after %0d LLR packets of the old epoch and one bit-stream beat",
+                   drop_count, stale_count));
     src.packets_drained = 0;
-    host.wr(ALF_REG_DROP_COUNT, 0);
+    host.wr(ALF_REG_DROP_COUNT_LO, 0);
     mem.set_backpressure(70);
 
     // Program again and decode
@@ -789,13 +832,18 @@ class alf_env;
     host.submit(job(2, 512));
     host.submit(job(2, 512));
     wait_done();
-    begin
-      int unsigned errors_value;
-      host.rd(alf_q_reg(2, ALF_Q_ERRORS), errors_value);
-      alf_log::check(errors_value == ((1 << 8) | ALF_ST_BUS_ERROR), $sformatf(
-                     "Q_ERRORS 0x%08h after a failed record write", errors_value));
-    end
-    check_counters = 1'b0;
+    alf_log::check(sb.errors[2] == 1 && sb.last_error[2] == ALF_ST_BUS_ERROR, $sformatf(
+                   "q2 expects %0d decode errors, last 0x%04h", sb.errors[2], sb.last_error[2]));
+    host.check_counters(2);
+
+    // Clear by a write to either word
+    host.wr(alf_stat_reg(2, ALF_STAT_DEC_ERRORS + ALF_STAT_HI), 'h1);
+    host.wr(alf_stat_reg(2, ALF_STAT_LAST_ERROR), 'h0);
+    host.wr(alf_stat_reg(0, ALF_STAT_BLOCKS), 'h0);
+    sb.errors[2] = 0;
+    sb.last_error[2] = 0;
+    sb.blocks[0] = 0;
+    for (int q = 0; q < ALF_NUM_QUEUES; q++) host.check_counters(q);
   endtask
 
   // Random mix of well-formed and malformed jobs
@@ -870,36 +918,76 @@ class alf_env;
                   ));
   endtask
 
-  task test_throughput();
-    int total = 20;
-    int skip = 4;
+  // Full-rate K = 8,192 blocks at R = 8/9 behind a 200-cycle memory, timed by record offers
+  task test_throughput(bit harq = 1'b0);
+    int total = 24;
+    int first = 4;
+    int last = 20;
     longint start_cycle;
     longint end_cycle;
     real bits_per_cycle;
     real gbps;
+    int decoded = 0;
+    alf_job sent[$];
+    string name = harq ? "decode throughput with HARQ combine and store" : "decode throughput";
     bring_up(5, 5);
     mem.read_latency = 200;
     mem.set_backpressure(100);
+    mem.b_delay_min = 0;
+    mem.b_delay_max = 0;
     src.valid_pct = 100;
     src.req_ready_pct = 100;
     for (int i = 0; i < total; i++) begin
-      alf_job j = job(0, 8192, 0, 2, 6, 1);
+      alf_job j = job(0, 8192, 0, 2, 6, 0, 900);
       j.et = 1'b0;
+
+      // Combine with an all-zero earlier transmission, so every job still decodes
+      if (harq) begin
+        j.harq_combine = 1'b1;
+        j.harq_src = hx.alloc_harq();
+        hx.harq_prefill(j.harq_src, 1, 8192, 0, 1, 0);
+        j.harq_store = 1'b1;
+        j.harq_dst = hx.alloc_harq();
+      end
       host.submit(j);
+      sent.push_back(j);
     end
     wait_done();
-    if (sb.done_cycles.size() < total) begin
-      alf_log::fail("throughput not measured, completions missing");
+    foreach (sent[i]) if (decoded_status(sent[i].seen_status)) decoded++;
+    if (sb.cpl_cycles.size() < last || decoded < total) begin
+      alf_log::fail($sformatf("%s not measured, %0d of %0d jobs completed and %0d decoded", name,
+                              sb.cpl_cycles.size(), total, decoded));
       return;
     end
-    start_cycle = sb.done_cycles[skip-1];
-    end_cycle = sb.done_cycles[total-1];
-    bits_per_cycle = real'((total - skip) * 8192) / real'(end_cycle - start_cycle);
+    start_cycle = sb.cpl_cycles[first-1];
+    end_cycle = sb.cpl_cycles[last-1];
+    bits_per_cycle = real'((last - first) * 8192) / real'(end_cycle - start_cycle);
     gbps = bits_per_cycle * 0.533;
-    alf_log::note(
-        $sformatf(
-        "throughput %.2f bits per cycle, %.2f Gb/s at 533 MHz (target 9)", bits_per_cycle, gbps));
-    alf_log::check(gbps >= 9.0, $sformatf("decode throughput %.2f Gb/s against 9 Gb/s", gbps));
+    alf_log::note($sformatf(
+                  "%s: %0d blocks in %0d cycles, %.2f bits per cycle, %.2f Gb/s at 533 MHz (target 9)",
+                  name, last - first, end_cycle - start_cycle, bits_per_cycle, gbps));
+    alf_log::check(gbps >= 9.0, $sformatf("%s %.2f Gb/s against 9 Gb/s", name, gbps));
+  endtask
+
+  // Cycle limit of each test, from its own length
+  function longint watchdog_cycles();
+    case (test_name)
+      "campaign", "random": return 300_000 + longint'(jobs) * 6_000;
+      "throughput", "throughput_harq": return 400_000;
+      "ship_smoke": return 600_000;
+      default: return 400_000;
+    endcase
+  endfunction
+
+  task watchdog();
+    longint limit = watchdog_cycles();
+    void'($value$plusargs("max_cycles=%d", limit));
+    while (longint'(now_cycle) < limit) wait_cycles(1000);
+    alf_log::fail($sformatf("watchdog: test %s still running after %0d cycles, %0d jobs pending",
+                            test_name, limit, sb.pending()));
+    sb.report_latency();
+    alf_log::summary();
+    $finish;
   endtask
 
 `include "alf_tests_enc.svh"
@@ -923,10 +1011,12 @@ class alf_env;
     axil.idle();
     fork
       mem.run();
+      port_mon.run();
       src.run();
       bits.run();
       cod.run();
       host.poll_loop();
+      watchdog();
     join_none
     wait_cycles(3);
     case (test_name)
@@ -960,6 +1050,11 @@ class alf_env;
       "bus_error": test_bus_error();
       "random": test_random();
       "throughput": test_throughput();
+      "throughput_harq": test_throughput(1'b1);
+      "campaign": begin
+        alf_campaign campaign = new(this);
+        campaign.run();
+      end
       default: begin
         bit found;
         run_codec_test(found);
@@ -979,6 +1074,7 @@ class alf_env;
                   mem.reads_total,
                   mem.writes_total
                   ));
+    sb.report_latency();
     alf_log::summary();
   endtask
 endclass

@@ -83,6 +83,25 @@ class alf_job;
   int req_id = -1;
   int seen_status = -1;
 
+  // Port observations for the latency and isolation checks
+  longint req_offer_cycle = -1;
+  longint req_ready_count = -1;
+  longint last_beat_cycle = -1;
+  longint end_beat_cycle = -1;
+  longint label_cycle = -1;
+  longint ref_cycle = -1;
+  longint queue_ref_cycle = -1;
+  bit harq_header_fail;
+  bit cpl_write_error;
+  longint cpl_cycle = -1;
+  int timeout_at_req;
+  int llrs_accepted;
+  int out_id = -1;
+  alf_job prev_req;
+  alf_job prev_in_queue;
+  byte unsigned info_bytes[];
+  string kind_name = "";
+
   function int unsigned ctrl_word();
     int unsigned word;
     word = (int'(op) & 'hF) | ((pset & 'hF) << ALF_DESC_PSET_SHIFT) |

@@ -2,6 +2,7 @@
 
 class alf_scoreboard extends alf_mem_monitor;
   alf_axi_mem mem;
+  alf_port_mon port_mon;
   int lanes;
   int engines;
   alf_job expected[ALF_NUM_QUEUES][$];
@@ -18,10 +19,12 @@ class alf_scoreboard extends alf_mem_monitor;
   bit cq_error_slot[ALF_NUM_QUEUES][int];
 
   // Expected queue counters
-  int unsigned blocks[ALF_NUM_QUEUES];
-  int unsigned crc_fails[ALF_NUM_QUEUES];
-  int unsigned clipped[ALF_NUM_QUEUES];
-  int unsigned errors[ALF_NUM_QUEUES];
+  longint unsigned blocks[ALF_NUM_QUEUES];
+  longint unsigned crc_fails[ALF_NUM_QUEUES];
+  longint unsigned clipped[ALF_NUM_QUEUES];
+  longint unsigned enc_blocks[ALF_NUM_QUEUES];
+  longint unsigned errors[ALF_NUM_QUEUES];
+  longint unsigned enc_errors[ALF_NUM_QUEUES];
   int unsigned last_error[ALF_NUM_QUEUES];
   int unsigned irq_seen;
 
@@ -30,6 +33,15 @@ class alf_scoreboard extends alf_mem_monitor;
   int status_count[16];
   longint done_cycles[$];
   int latency_slack_min = 1 << 30;
+
+  // Completion latency and isolation
+  alf_job last_added[ALF_NUM_QUEUES];
+  longint cpl_cycles[$];
+  string latency_worst_job = "";
+  int latency_checked;
+  int latency_violations;
+  int isolation_violations;
+  int false_ok;
 
   function new(alf_axi_mem mem, int lanes, int engines);
     this.mem = mem;
@@ -45,6 +57,8 @@ class alf_scoreboard extends alf_mem_monitor;
   endfunction
 
   function void add(alf_job job);
+    job.prev_in_queue = last_added[job.q];
+    last_added[job.q] = job;
     expected[job.q].push_back(job);
   endfunction
 
@@ -58,11 +72,8 @@ class alf_scoreboard extends alf_mem_monitor;
       cq_records_consumed[q] = 0;
       cq_error_slot[q].delete();
       last_dispatch[q] = 0;
-      blocks[q] = 0;
-      crc_fails[q] = 0;
-      clipped[q] = 0;
-      errors[q] = 0;
-      last_error[q] = 0;
+      last_added[q] = null;
+      clear_counters(q);
     end
   endfunction
 
@@ -70,8 +81,34 @@ class alf_scoreboard extends alf_mem_monitor;
     blocks[q] = 0;
     crc_fails[q] = 0;
     clipped[q] = 0;
+    enc_blocks[q] = 0;
     errors[q] = 0;
+    enc_errors[q] = 0;
     last_error[q] = 0;
+  endfunction
+
+  // Statistics of one published completion. A descriptor with OP 2 counts as encode, every
+  // other one, including one whose read failed, as decode.
+  function void count_completion(alf_job job, int q, int status, int clip);
+    bit encode = job.op == ALF_OP_ENCODE && !job.read_error;
+    clipped[q] += longint'(clip);
+    if (status < ALF_ST_DESC_INVALID) begin
+      if (encode) enc_blocks[q]++;
+      else begin
+        blocks[q]++;
+        if (status == ALF_ST_CRC_FAIL) crc_fails[q]++;
+      end
+    end else if (encode) begin
+      enc_errors[q]++;
+      last_error[q] = (last_error[q] & 'hFF) | (32'(status & 'hFF) << 8);
+    end else begin
+      errors[q]++;
+      last_error[q] = (last_error[q] & 'hFF00) | 32'(status & 'hFF);
+    end
+  endfunction
+
+  // Called when the record of a job has been read
+  virtual function void job_retired(alf_job job);
   endfunction
 
   function bit in_region(longint unsigned addr, longint unsigned base, longint unsigned bytes);
@@ -102,12 +139,14 @@ class alf_scoreboard extends alf_mem_monitor;
         return;
       end
     end
+    if (!harq_write_allowed(addr, id)) return;
     foreach (expected[q]) begin
       foreach (expected[q][i]) begin
         alf_job job = expected[q][i];
         if (job.buf_bytes > 0 && addr + 64 > job.out_addr && addr < job.out_addr + 64'(job.buf_bytes)) begin
           if (id < 2 || id >= 2 + engines)
             alf_log::fail($sformatf("output of tag 0x%08h written with ID %0d", job.tag, id));
+          isolation_write(job, addr, id);
           for (int b = 0; b < 64; b++) begin
             longint offset;
             if (!strb[b]) continue;
@@ -127,8 +166,55 @@ class alf_scoreboard extends alf_mem_monitor;
         end
       end
     end
+    isolation_violations++;
     alf_log::fail($sformatf(
                   "write by ID %0d to 0x%0h outside every buffer the block may write", id, addr));
+  endfunction
+
+  // An output write needs the job's own input, and one engine writes the whole buffer
+  function void isolation_write(alf_job job, longint unsigned addr, int id);
+    if (job.req_cycle < 0) begin
+      isolation_violations++;
+      alf_log::fail($sformatf(
+                    "output of tag 0x%08h at 0x%0h written before the job issued its request",
+                    job.tag,
+                    addr
+                    ));
+    end
+    if (job.out_id < 0) job.out_id = id;
+    else if (job.out_id != id) begin
+      isolation_violations++;
+      alf_log::fail($sformatf(
+                    "output of tag 0x%08h written with ID %0d and with ID %0d", job.tag, job.out_id, id
+                    ));
+    end
+  endfunction
+
+  // HARQ buffers: a source is never written, a destination only by its own store job. Returns
+  // 0 when the write was judged here.
+  function bit harq_write_allowed(longint unsigned addr, int id);
+    foreach (expected[q])
+    foreach (expected[q][i]) begin
+      alf_job job = expected[q][i];
+      if (job.harq_store && job.check_status < 0 &&
+          in_region(addr, job.harq_dst, 64 + 3 * longint'(job.k)))
+        return 1'b0;
+    end
+    foreach (expected[q])
+    foreach (expected[q][i]) begin
+      alf_job job = expected[q][i];
+      if (job.harq_combine && in_region(addr, job.harq_src, 64 + 3 * longint'(job.k))) begin
+        isolation_violations++;
+        alf_log::fail($sformatf(
+                      "write by ID %0d to 0x%0h inside the HARQ source of tag 0x%08h",
+                      id,
+                      addr,
+                      job.tag
+                      ));
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   virtual function void on_read(longint unsigned addr, int id);
@@ -149,28 +235,154 @@ class alf_scoreboard extends alf_mem_monitor;
     alf_log::fail($sformatf("read of 0x%0h outside the descriptor rings", addr));
   endfunction
 
-  // Reference time and bound for the completion latency rule. Dispatch is not visible at
-  // the ports, so a job that fails before input is timed from the later of its descriptor
-  // read and the dispatch of the job ahead of it in its queue.
-  function longint deadline(alf_job job);
+  // Input end of a job with a request: its TLAST beat or the beat with one LLR too many, the
+  // first beat of a later request's packet, or the end of its timeout, whichever comes first
+  function longint input_ref(alf_job job);
+    longint best = -1;
     longint start;
-    int bound;
-    start = job.input_end_cycle;
-    if (start < 0) begin
-      start = job.fetch_cycle < 0 ? job.submit_cycle : job.fetch_cycle;
-      if (last_dispatch[job.q] > start) start = last_dispatch[job.q];
+    longint timeout_end;
+    if (job.ref_cycle >= 0) return job.ref_cycle;
+    if (job.end_beat_cycle >= 0) best = job.end_beat_cycle;
+    if (job.label_cycle >= 0 && (best < 0 || job.label_cycle < best)) best = job.label_cycle;
+    start = job.req_cycle;
+    if (job.prev_req != null && job.prev_req != job) begin
+      longint previous = input_ref(job.prev_req);
+      if (previous > start) start = previous;
     end
-    if (job.req_cycle >= 0 && job.req_cycle > last_dispatch[job.q])
-      last_dispatch[job.q] = job.req_cycle;
-    else if (job.req_cycle < 0 && start > last_dispatch[job.q]) last_dispatch[job.q] = start;
-    bound = job.check_status < 0 ? job.bound : 0;
-    foreach (retired[job.q][i]) begin
-      alf_job earlier = retired[job.q][i];
-      if (earlier != job && earlier.done_cycle > start && earlier.check_status < 0 &&
-          earlier.bound > bound)
-        bound = earlier.bound;
+    if (job.last_beat_cycle > start) start = job.last_beat_cycle;
+    timeout_end = port_mon.ready_deadline(start, job.timeout_at_req, job.op == ALF_OP_ENCODE);
+    if (timeout_end >= 0 && (best < 0 || timeout_end < best)) best = timeout_end;
+    if (best >= 0) begin
+      job.ref_cycle = best;
+      job.prev_req  = null;
     end
-    return start + 4000 + bound;
+    return best;
+  endfunction
+
+  // Dispatch of a job without a request: the last data beat of its descriptor read, or for a
+  // job that fails its HARQ header check the first header access it offers, which it issues at
+  // dispatch. A decode job may wait long for an engine after its descriptor read.
+  function longint dispatch_ref(alf_job job);
+    longint first = -1;
+    if (job.harq_header_fail && job.fetch_cycle >= 0) begin
+      longint src_offer = -1;
+      longint dst_offer = -1;
+      if (job.harq_combine) src_offer = port_mon.claim_header_offer(job.harq_src, job.fetch_cycle);
+      if (job.harq_store) dst_offer = port_mon.claim_header_offer(job.harq_dst, job.fetch_cycle);
+      first = src_offer;
+      if (dst_offer >= 0 && (first < 0 || dst_offer < first)) first = dst_offer;
+    end
+    return first >= 0 ? first : job.fetch_cycle;
+  endfunction
+
+  // Reference point of the latency rule: the later of the job's own event and the reference
+  // point of the job ahead of it in its queue, which covers the input of every earlier job
+  function longint queue_ref(alf_job job);
+    longint own;
+    alf_job previous = job.prev_in_queue;
+    if (job.queue_ref_cycle >= 0) return job.queue_ref_cycle;
+    if (job.req_cycle >= 0) own = input_ref(job);
+    else own = dispatch_ref(job);
+    if (own < 0) return -1;
+    if (previous != null) begin
+      longint previous_ref = queue_ref(previous);
+      if (previous_ref < 0) return -1;
+      if (previous_ref > own) own = previous_ref;
+    end
+    job.queue_ref_cycle = own;
+    job.prev_in_queue = null;
+    return own;
+  endfunction
+
+  // A job decoded if it took input and did not fail on it; an output write error comes after
+  // the decode. An encode job has bound 0.
+  function bit job_decodes(alf_job job, int status);
+    if (job.op != ALF_OP_DECODE || job.req_cycle < 0) return 1'b0;
+    if (decoded_status(status)) return 1'b1;
+    if (status != ALF_ST_BUS_ERROR || !decoded_status(job.model_status)) return 1'b0;
+    if (job.cpl_write_error) return job.allowed[job.model_status];
+    return job.out_error && job.allowed[ALF_ST_BUS_ERROR];
+  endfunction
+
+  // Completion latency rule of the interface specification, checked at the record write offer
+  function string check_latency(alf_job job, int q, int slot, int status);
+    longint ref_cycle;
+    longint issue;
+    longint unsigned addr;
+    int decode_bound;
+    int held;
+    longint margin;
+    addr = cq_base[q] + 64 * longint'(slot);
+    if (!port_mon.cpl_offer.exists(addr)) return " no record write offer seen for the latency rule;";
+    issue = port_mon.cpl_offer[addr];
+    port_mon.cpl_offer.delete(addr);
+    job.cpl_cycle = issue;
+    cpl_cycles.push_back(issue);
+    ref_cycle = queue_ref(job);
+    if (ref_cycle < 0) return " latency reference point not found;";
+
+    // Decode bounds of the job and of the earlier jobs of its queue still in flight
+    decode_bound = job_decodes(job, status) ? job.bound : 0;
+    foreach (retired[q][i]) begin
+      alf_job earlier = retired[q][i];
+      if (earlier != job && earlier.cpl_cycle > ref_cycle && job_decodes(earlier, earlier.seen_status) &&
+          earlier.bound > decode_bound)
+        decode_bound = earlier.bound;
+    end
+    held = port_mon.held_between(ref_cycle, issue);
+    margin = ref_cycle + 4000 + longint'(decode_bound) + longint'(held) - issue;
+    latency_checked++;
+    if (margin < latency_slack_min) begin
+      latency_slack_min = int'(margin);
+      latency_worst_job = $sformatf(
+          "tag 0x%08h q%0d K %0d status %0d, reference %0d, T_I %0d, H %0d, record offered %0d",
+          job.tag,
+          q,
+          job.k,
+          status,
+          ref_cycle,
+          decode_bound,
+          held,
+          issue
+      );
+    end
+    if (margin < 0) begin
+      latency_violations++;
+      return $sformatf(
+          " status %0d record offered %0d cycles after the latency bound (reference %0d, T_I %0d, H %0d);",
+          status,
+          -margin,
+          ref_cycle,
+          decode_bound,
+          held
+      );
+    end
+    return "";
+  endfunction
+
+  function void report_latency();
+    if (latency_checked == 0) return;
+    alf_log::note($sformatf(
+                  "completion latency: %0d records checked, %0d violations, worst margin %0d cycles (%s)",
+                  latency_checked,
+                  latency_violations,
+                  latency_slack_min,
+                  latency_worst_job
+                  ));
+  endfunction
+
+  // A block reported OK under a 16- or 24-bit CRC must carry the information that was encoded
+  function string check_truth(alf_job job, int status);
+    int bad_bytes = 0;
+    if (status != ALF_ST_OK || !(job.ps.crc_len == 16 || job.ps.crc_len == 24) ||
+        job.info_bytes.size() != job.k / 8)
+      return "";
+    for (int i = 0; i < job.k / 8; i++)
+    if (mem.read_byte(job.out_addr + 64 + longint'(i)) != job.info_bytes[i]) bad_bytes++;
+    if (bad_bytes == 0) return "";
+    false_ok++;
+    return $sformatf(" status OK although %0d decoded bytes differ from the information sent;",
+                     bad_bytes);
   endfunction
 
   // Check one completion record, read from its slot when CQ_PROD moved
@@ -185,7 +397,6 @@ class alf_scoreboard extends alf_mem_monitor;
     int nonzero;
     int k;
     bit decoded;
-    longint limit;
 
     completions++;
     cq_records_consumed[q]++;
@@ -198,13 +409,24 @@ class alf_scoreboard extends alf_mem_monitor;
     end
     job = expected[q].pop_front();
     job.done_cycle = longint'(now_cycle);
+
+    // Release the error range of a descriptor slot that the ring will reuse
+    if (job.read_error) mem.remove_read_error(dq_base[q] + 64 * longint'(job.slot));
     retired[q].push_back(job);
     if (retired[q].size() > 64) void'(retired[q].pop_front());
+    job_retired(job);
 
     if (cq_error_slot[q].exists(slot)) begin
-      errors[q]++;
-      last_error[q] = ALF_ST_BUS_ERROR;
-      alf_log::pass($sformatf("q%0d slot %0d: record write failed as injected", q, slot));
+      string late;
+      count_completion(job, q, ALF_ST_BUS_ERROR, 0);
+      cq_error_slot[q].delete(slot);
+      job.seen_status = ALF_ST_BUS_ERROR;
+      job.cpl_write_error = 1'b1;
+      mem.remove_write_error(cq_base[q] + 64 * longint'(slot));
+      late = check_latency(job, q, slot, job.check_status < 0 ? ALF_ST_BUS_ERROR : job.check_status);
+      if (late == "")
+        alf_log::pass($sformatf("q%0d slot %0d: record write failed as injected", q, slot));
+      else alf_log::fail({job.describe(), ":", late});
       return;
     end
 
@@ -253,31 +475,11 @@ class alf_scoreboard extends alf_mem_monitor;
         };
     end
 
-    limit = deadline(job);
-    if (longint'(now_cycle) > limit)
-      problems = {
-        problems,
-        $sformatf(
-            " status %0d %0d cycles after the latency bound (fetch %0d request %0d input end %0d);",
-            status,
-            longint'(now_cycle) - limit,
-            job.fetch_cycle,
-            job.req_cycle,
-            job.input_end_cycle
-        )
-      };
-    else if (int'(limit - longint'(now_cycle)) < latency_slack_min)
-      latency_slack_min = int'(limit - longint'(now_cycle));
+    problems = {problems, check_latency(job, q, slot, status)};
+    if (decoded) problems = {problems, check_truth(job, status)};
 
     // Tally the queue counters
-    if (decoded) begin
-      blocks[q]++;
-      clipped[q] += clip;
-      if (status == ALF_ST_CRC_FAIL) crc_fails[q]++;
-    end else if (status >= ALF_ST_DESC_INVALID) begin
-      errors[q]++;
-      last_error[q] = status;
-    end
+    count_completion(job, q, status, clip);
     done_cycles.push_back(longint'(now_cycle));
 
     if (problems == "")

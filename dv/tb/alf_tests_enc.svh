@@ -26,10 +26,10 @@
   // DROP_COUNT counts drained packets of both streams
   task expect_all_drops();
     int unsigned value;
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == src.packets_drained + bits.packets_drained, $sformatf(
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == src.packets_drained + bits.packets_drained, $sformatf(
                    "DROP_COUNT %0d, expected %0d LLR and %0d bit-stream packets",
-                   value,
+                   drop_count,
                    src.packets_drained,
                    bits.packets_drained
                    ));
@@ -121,6 +121,19 @@
                      ));
     end
     cod.final_check();
+  endtask
+
+  // Coded lengths that fill whole 128-bit beats, with and without backpressure
+  task test_enc_full_beats();
+    int sizes[2] = '{8192, 1024};
+    bring_up();
+    for (int pass = 0; pass < 2; pass++) begin
+      cod.ready_pct = pass == 0 ? 100 : 40;
+      foreach (sizes[n])
+        for (int rate = 0; rate < 3; rate++) host.submit(enc_job((n * 3 + rate) % 4, sizes[n], 0, rate));
+      wait_done();
+    end
+    finish_enc();
   endtask
 
   task test_enc_stall();
@@ -233,10 +246,10 @@
                    "reset in mid-encode after %0d coded beats", cod.beats_total));
     reset_and_touch(drops);
     wait_cycles(50);
-    host.rd(ALF_REG_DROP_COUNT, value);
-    alf_log::check(value == drops, $sformatf(
-                   "DROP_COUNT %0d after one bit-stream packet without a job", value));
-    host.wr(ALF_REG_DROP_COUNT, 0);
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == drops, $sformatf(
+                   "DROP_COUNT %0d after one bit-stream packet without a job", drop_count));
+    host.wr(ALF_REG_DROP_COUNT_LO, 0);
     src.packets_drained  = 0;
     bits.packets_drained = 0;
 
@@ -264,6 +277,7 @@
     found = 1'b1;
     case (test_name)
       "enc_mixed": test_enc_mixed();
+      "enc_full_beats": test_enc_full_beats();
       "enc_closed_loop": test_enc_closed_loop();
       "enc_stall": test_enc_stall();
       "enc_tuser_change": test_enc_tuser_change();
