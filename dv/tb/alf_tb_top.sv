@@ -160,10 +160,19 @@ module alf_tb_top;
                          stream.llr_req_valid || stream.llr_tready || stream.bit_req_valid ||
                          stream.bit_tready || stream.cod_tvalid);
 
+  // Skip the first clock edge in reset. A flop whose random initial value already equals its
+  // reset value sees no reset edge in simulation, so the units behind the reset synchronizer
+  // take their reset values only at that clock edge, which the level-sensitive silicon never shows.
+  logic reset_clocked;
+  initial reset_clocked = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_clocked <= 1'b1;
+  end
+
 `ifndef SYNTHESIS
   a_quiet_in_reset :
-  assert property (@(posedge clk) (!rst_n || 32'(edges_since_reset) < RESET_QUIET_EDGES) |->
-                   ports_quiet)
+  assert property (@(posedge clk) reset_clocked &&
+                   (!rst_n || 32'(edges_since_reset) < RESET_QUIET_EDGES) |-> ports_quiet)
   else
     alf_tb_pkg::alf_log::fail_now($sformatf(
         "a valid or ready output is high in reset (axil aw %b w %b b %b ar %b r %b, axi aw %b w %b b %b ar %b r %b, llr req %b tready %b, bit req %b tready %b, cod %b)",
