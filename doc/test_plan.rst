@@ -208,6 +208,9 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - enc_collision
      - Encode jobs with P = 9, S = [3, 13, 27, 6] (ILV_COLLISION, no bit request, no coded beat) between good ones
      - DR-5
+   * - enc_throughput
+     - Ten encode jobs of K = 8,192 back to back on one ring at R = 1/3 (rate entry 0), then ten at R = 8/9 (rate entry 2), with bit requests answered at once, bit-stream packets without gaps and TREADY of the coded stream always high. Times the TLAST beats of the blocks after the first two of each rate, prints Gb/s at 533 MHz per rate and fails below 12 Gb/s. Every coded beat is checked bit-exact
+     - Encoder throughput, DR-7, target
    * - harq_chase
      - Four R = 8/9 transmissions of one block at K = 1,024 and two R = 2/3 ones at K = 512, on alternating buffers, with the decoded bits and the stored sums checked after each
      - HARQ, C2

@@ -26,6 +26,9 @@ class alf_bit_src;
   int timeout_cycles = ALF_INPUT_TIMEOUT_RESET;
   int timeout_margin = 64;
   bit hold;
+
+  // Start a waiting packet in the cycle after the previous one ends
+  bit back_to_back;
   int packets_drained;
   int requests_total;
   int beats_sent;
@@ -270,9 +273,11 @@ class alf_bit_src;
 
   // Stream channel, answers in request order
   task stream_loop();
+    bit chain = 1'b0;
     forever begin
       bit ok;
-      @(posedge vif.clk);
+      if (!(chain && back_to_back && !hold && reqs.size() > 0)) @(posedge vif.clk);
+      chain = 1'b0;
       if (!vif.rst_n) continue;
       if (inject_q.size() > 0) begin
         inject_t pkt = inject_q.pop_front();
@@ -286,6 +291,7 @@ class alf_bit_src;
         if (plans.exists(req.tag)) begin
           alf_job job = plans[req.tag];
           answer(req, job, models[req.tag]);
+          chain = 1'b1;
           alf_log::note($sformatf(
                         "bit request ID %0d (tag 0x%08h, queue %0d) answered, K %0d, %s",
                         req.id,

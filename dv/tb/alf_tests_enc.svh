@@ -272,6 +272,59 @@
     finish_enc();
   endtask
 
+  // Steady-state encode rate at K = 8,192 with a full-rate bit stream and no coded backpressure
+  task test_enc_throughput();
+    int rates[2] = '{0, 2};
+    string names[2] = '{"1/3", "8/9"};
+    int blocks = 10;
+    bring_up(5, 5);
+    bits.valid_pct = 100;
+    bits.req_ready_pct = 100;
+    bits.back_to_back = 1'b1;
+    cod.ready_pct = 100;
+    cod.hold_chance = 0;
+    foreach (rates[r]) begin
+      alf_job sent[$];
+      int finished;
+      longint gap;
+      longint widest;
+      real cycles_per_block;
+      real gbps;
+
+      // Submit the whole batch on one ring
+      for (int i = 0; i < blocks; i++) begin
+        alf_job j = enc_job(0, 8192, 0, rates[r]);
+        host.submit(j);
+        sent.push_back(j);
+      end
+      wait_done();
+      finished = 0;
+      foreach (sent[i])
+      if (sent[i].seen_status == ALF_ST_OK && cod.last_beat_cycle.exists(sent[i].tag)) finished++;
+      if (finished < blocks) begin
+        alf_log::fail($sformatf("encode throughput at R = %s not measured, %0d of %0d blocks sent",
+                                names[r], finished, blocks));
+        continue;
+      end
+
+      // Time the blocks after the first two by their TLAST beats
+      widest = 0;
+      for (int i = 2; i < blocks; i++) begin
+        gap = cod.last_beat_cycle[sent[i].tag] - cod.last_beat_cycle[sent[i-1].tag];
+        if (gap > widest) widest = gap;
+      end
+      cycles_per_block = real'(cod.last_beat_cycle[sent[blocks-1].tag] -
+                               cod.last_beat_cycle[sent[1].tag]) / real'(blocks - 2);
+      gbps = 8192.0 / cycles_per_block * 0.533;
+      alf_log::note($sformatf(
+                    "encode throughput at R = %s: %.1f cycles per block (largest %0d) over %0d blocks, %.2f Gb/s at 533 MHz (target 12)",
+                    names[r], cycles_per_block, widest, blocks - 2, gbps));
+      alf_log::check(gbps >= 12.0, $sformatf(
+                     "encode throughput at R = %s %.2f Gb/s against 12 Gb/s", names[r], gbps));
+    end
+    finish_enc();
+  endtask
+
   // Names of the encoder and HARQ tests
   task run_codec_test(output bit found);
     found = 1'b1;
@@ -288,6 +341,7 @@
       "enc_backpressure": test_enc_backpressure();
       "enc_reset": test_enc_reset();
       "enc_collision": test_enc_collision();
+      "enc_throughput": test_enc_throughput();
       "harq_chase": test_harq_chase();
       "harq_ir": test_harq_ir();
       "harq_saturation": test_harq_saturation();

@@ -6,7 +6,7 @@ TB_QUICK_TESTS := regs smoke masks k_invalid desc_checks p_not_coprime dr3_crc_p
 	input_bad_check input_skip input_late input_unknown input_unanswered lead_time \
 	dr1_reorder dr8_slow_bresp priority pset_rewrite reset_traffic bus_error random
 TB_QUICK_TESTS += enc_mixed enc_full_beats enc_closed_loop enc_stall enc_tuser_change enc_mislabel enc_unknown \
-	enc_short enc_long enc_backpressure enc_reset enc_collision harq_chase harq_ir harq_saturation \
+	enc_short enc_long enc_backpressure enc_reset enc_collision enc_throughput harq_chase harq_ir harq_saturation \
 	harq_mismatch harq_dr4 harq_dr5 harq_back_to_back harq_order harq_bus_error harq_backpressure \
 	harq_reset
 TB_SEED ?= 1
