@@ -12,6 +12,8 @@ Features not yet built
 
    * - Item
      - Reason and effect
+   * - None
+     - Every unit of the requirements is built and runs at the top level.
 
 Missed targets
 --------------
@@ -23,7 +25,7 @@ Missed targets
    * - Target
      - Best measured figure and reason
    * - Setup timing at 533 MHz
-     - Rate recovery misses by 179 ps on its synthesized netlist, on a path from its input ports (``make synth``). The proposed pipelining is in the Synthesis and timing document, section Failing paths.
+     - Rate recovery missed by 179 ps on its synthesized netlist, on a path from its input ports through the length check of a last beat to the stream ready (``make synth``). The matcher has since been restructured so that the length count and the timeout compare no longer feed the ready and the table pointers, but it has not been synthesized again, and the remaining path from TUSER through the request match to the ready is estimated at about 25 levels. The channel loader, which missed by 525 ps, now meets timing after placement with +48 ps.
 
 Checks that fail or have not run
 --------------------------------
@@ -37,11 +39,7 @@ Checks that fail or have not run
    * - State-metric spread proof (``make lane-formal``)
      - Undecided, so failed. The bounded proof of depth 4 on the add-compare-select unit did not finish in 20 minutes with any solver. The same properties hold as concurrent assertions in every lane test, which is simulation, not proof.
    * - Decode throughput with HARQ combining on every job (``tb-ship-harq``)
-     - 8.21 Gb/s at K = 8,192, R = 8/9, 6 iterations, with every job combining and storing (``throughput_harq``, ``make -f dv/tb/tb.mk tb-ship-harq``), against 9.63 Gb/s without HARQ (``throughput``). The requirements give the 9 Gb/s target without HARQ, and the test checks the HARQ figure against the same 9 Gb/s, so it fails. A job takes 532 cycles against the 466 that four engines need at this point, which matches the combining rate of the HARQ unit (see Weaknesses found).
-   * - HARQ accesses after an input failure (``harq_dr4`` in ``tb-test``, ``tb-campaign`` seeds 2 and 3)
-     - Fails. When a combining or storing job fails in its input, its completion is published while destination writes (ID 9) and source reads (ID 8) of that job are still issued or returned. In ``harq_dr4`` nine destination beats of a truncated retransmission land after its record, and in the campaign source beats of INPUT_SHORT jobs return up to 60 cycles after theirs. The HARQ combiner must report such a failure only once every source read and destination write response of the job has returned.
-   * - Reset from a random initial state (``tb-test``, smoke from initial-state seeds 2 to 6)
-     - Fails. From the random initial state of each of these seeds, the ``a_reset_quiet`` assertion of ``alf_harq_hdr`` (seeds 2, 3, 4 and 6) or of ``alf_harq_rd`` (seed 5) fails at the first clock edge while ``rst_n`` is low, and the run stops. The testbench's own check of the ports in reset passes in the same runs, so the fault lies in an internal signal that the assertion watches, or in the assertion. Seed 1, on which every other test runs, passes, and the campaigns start from its initial state.
+     - Fails its own 9 Gb/s check and is not part of ``make test``: 8.21 Gb/s at K = 8,192, R = 8/9, 6 iterations, with every job combining and storing (``throughput_harq``, ``make -f dv/tb/tb.mk tb-ship-harq``), against 9.63 Gb/s without HARQ (``throughput``). The requirements give the 9 Gb/s target without HARQ and ask for the combining figure beside it. A job takes 532 cycles against the 466 that four engines need at this point, which matches the combining rate of the HARQ unit (see Weaknesses found).
    * - Completion latency of a collision found after dispatch
      - The testbench times a job that issues no request from its descriptor read, except a job that fails its HARQ header check. If the block finds ILV_COLLISION of a decode job only after it has waited for an engine, a low-priority queue kept waiting by busier queues would fail this stricter check although its real dispatch meets the bound. No campaign has shown it yet.
    * - Coverage, formal and completion-latency proofs at the top level
@@ -53,7 +51,7 @@ Checks that fail or have not run
    * - Mutant M35 of the mutant table (``make mutants``)
      - Survives ``enc-test``. The fault lets the encoder's request table take a job when all four of its entries are in use. Every job in the table also holds one of the three input buffers, and a buffer is freed only after its entry, so the table should never hold more than three jobs and the fault should never take effect. The row is waived in the waiver list on this argument, which has not been checked with eqy or a proof, so the waiver does not yet meet the project's rule for equivalent mutants.
    * - Encoder timing
-     - Not synthesized. The paths most at risk at 533 MHz are the packing stage (a 96-bit shift by up to 127 places into a 256-bit accumulator, in one cycle), the interleaved read (three-way table select, then a 32-to-1 bank select for each step) and the row computation of the 32 banks.
+     - The encoder and the HARQ combiner have not been through ``make synth``. The paths of the encoder most at risk at 533 MHz are the packing stage (a 96-bit shift by up to 127 places into a 256-bit accumulator, in one cycle), the interleaved read (three-way table select, then a 32-to-1 bank select for each step) and the row computation of the 32 banks.
 
 Weaknesses found
 ----------------
@@ -65,11 +63,11 @@ Weaknesses found
    * - Item
      - Detail
    * - Lane area
-     - One lane is 37,614 cells after a flat synthesis, about 4.8 million cells for 128 lanes, and the two LLR units are 56 % of it. The Synthesis and timing document, section Lane area, gives the breakdown and four cuts that keep every output bit.
+     - One lane is 37,614 cells after a flat synthesis and 42,509 with its submodules kept, about 4.8 million cells for 128 lanes, and the two LLR units are 56 % of it. None of the cuts has been applied. The Synthesis and timing document, section Lane area, gives the breakdown and four cuts that keep every output bit.
    * - RAM macro read data
      - The macro mapping of the RAM wrappers has not been simulated. A macro's read data is only defined in the cycle after a read, while the behavioral array holds it, and the users have not been checked for reading it later.
    * - Decode bound under output backpressure
-     - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. This has not been tested with heavy backpressure.
+     - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. The campaign holds the AXI write channels for long stretches and found no violation of the completion-latency bound, in which those held cycles count as H, but no test bounds the start delay itself.
    * - HARQ combining rate
      - A combining and storing job at K = 8,192 takes 414 cycles against the 384 of its source beats (0.93 beats per cycle, ``make -f dv/unit/harq/harq.mk harq-test``). The end mark of each job waits until its last 16 sums are written and their response has returned, and the next job's groups wait behind it. Requesting the last burst ahead of its data would shorten this, but would let a stalled input hold the shared write data channel.
    * - HARQ source of a failed job
@@ -80,3 +78,7 @@ Weaknesses found
      - The output packer takes no new result from its engine between the output of a storing job and the hand-over of its committing header write, which is one write round trip per storing job.
    * - Encoder intake
      - ``job_ready`` also needs room in the encoder's eight-entry completion table, because jobs report in intake order. Eight jobs that fail (ILV_COLLISION or an input status) behind a block held by coded-stream backpressure therefore hold intake low while a buffer is free, until that block's last beat is accepted.
+   * - Stream timeouts of the two matchers
+     - Both streams count INPUT_TIMEOUT ready cycles without a beat, and a beat in the last of them is taken. The bit stream fails the job in that cycle with ``s_bit_tready`` still high, while the LLR stream lowers ``s_llr_tready`` for one cycle after it and fails the job there. Which jobs pass or time out is the same, and both behaviours meet the interface specification. The bit-stream matcher is a sibling of the LLR-stream matcher rather than the same module, so a fix in one must be carried to the other.
+   * - Scheduler hazard tests
+     - The unit-test cases for the registered HARQ hazard flag also pass on the design before its fix, because dispatch never fires in the cycle after a dispatch. They guard the fix against a later change of that timing, and the dispatch assertion checks every dispatched head against the table.
