@@ -7,7 +7,7 @@ mkdir -p build/mutants
 if [ $# -gt 0 ]; then ids=("$@"); else mapfile -t ids < <(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' dv/mutants/mutants.tsv); fi
 waived=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' dv/mutants/waived.tsv 2>/dev/null)
 
-printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} sh -c 'dv/mutants/run_one.sh {} > build/mutants/{}.result 2>&1; echo "$?" > build/mutants/{}.status; tail -1 build/mutants/{}.result'
+printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} sh -c 'dv/mutants/run_one.sh {} > build/mutants/{}.result 2>&1; echo "$?" > build/mutants/{}.status; tail -1 build/mutants/{}.result'
 
 # Summarize: a kill passes, a survivor fails unless it is waived with a reason
 killed=0

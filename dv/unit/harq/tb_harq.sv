@@ -968,6 +968,19 @@ module tb_harq;
     end
     u_mem.b_latency_min = 0;
 
+    // Header failures back to back while the report port is mostly held, so that a header
+    // report meets a full report register
+    rep_pct = 5;
+    for (int n = 0; n < 6; n++) begin
+      queue_job(make_job(128, 1'b1, 1'b0, (n % 2 == 0) ? HDR_BAD_K : HDR_INVALID, RR_GOOD, 1'b0,
+                         1'b0));
+      queue_job(make_job(128, 1'b1, 1'b1, HDR_BAD_PSET, RR_GOOD, 1'b0, 1'b0));
+    end
+    queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0));
+    queue_job(make_job(128, 1'b1, 1'b0, HDR_INVALID, RR_GOOD, 1'b0, 1'b0));
+    run_phase("header reports under a held report port");
+    rep_pct = 100;
+
     // Random jobs with backpressure everywhere
     ready_pct = 70;
     latency_max = 30;
