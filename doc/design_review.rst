@@ -49,7 +49,7 @@ First review
      - Encoder pass 2 needs a natural and an interleaved read of one bank in one cycle.
      - major
      - Encoder input banks with two read ports or a second copy.
-     - Encoder unit test (``make -f dv/unit/enc/enc.mk enc-test``), its reference interleaver and throughput phases.
+     - Encoder unit test (``make -f dv/unit/enc/enc.mk enc-test``), its reference interleaver and throughput phases, and the top-level test ``enc_throughput`` (257 cycles per K = 8,192 block at R = 1/3 and 8/9).
    * - DR-8
      - The producer index moves when the completion write is issued, so the host reads a stale record.
      - major
