@@ -528,7 +528,7 @@ module tb_engine;
   end
 
   // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int WATCHDOG_CYCLES = 200_000;
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
