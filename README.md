@@ -51,6 +51,8 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants`. 
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances, and builds in about 6 minutes (`make -f dv/tb/tb.mk tb-build-ship`).
 
+On an eight-core machine, `.ci/run` on a clean clone took 24 minutes: lint 2, test 5 and mutants 17, with elab beside them. Most of the mutant time went to two engine mutants that hang until the engine testbench's cycle watchdog fires. That watchdog has since been cut from 2,000,000 to 200,000 cycles (about six times the test's own run), which brings each of them under 2 minutes.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped and the reduced configuration |
