@@ -25,7 +25,7 @@ mk.harq-test := dv/unit/harq/harq.mk
 mk.enc-test := dv/unit/enc/enc.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
+.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants formal clean
 
 all: ci
 
@@ -86,6 +86,10 @@ $(PASS_THROUGH):
 
 mutants:
 	dv/mutants/run.sh
+
+# Unit proofs under dv/formal, two at a time, each one decided unbounded or failed
+formal:
+	dv/formal/run.sh
 
 # Unit synthesis and timing after global placement, largest units first, two flow runs at a time
 SYNTH_UNITS ?= lane engine loader sched rate_rec axi packer host stats bank_net_read bank_net_write \
