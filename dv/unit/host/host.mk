@@ -4,6 +4,8 @@ HOST_BUILD ?= build/hostaxi/host
 HOST_SEEDS ?= 1 2
 HOST_SRCS = dv/unit/axi/waivers.vlt $(shell sed 's/^-f //' rtl/common/common.f) \
   $(shell cat rtl/host/host.f) dv/unit/host/tb_host.sv
+# Port properties of the unit proof, bound into the register file
+HOST_SRCS += dv/formal/host_regs/alf_host_regs_props.sv dv/formal/host_regs/alf_host_regs_bind.sv
 
 .PHONY: host-test host-build
 
