@@ -3,6 +3,10 @@
 SCHED_BUILD ?= build/sched
 SCHED_SEED ?= 1
 SCHED_FILES := -f rtl/common/common.f -f rtl/sched/sched.f
+# Properties of the unit proofs, bound into the completion unit and the scheduler
+SCHED_PROPS := dv/formal/sched_cpl/alf_sched_cpl_props.sv dv/formal/sched_cpl/alf_sched_cpl_bind.sv \
+	dv/formal/sched_progress/alf_sched_progress_props.sv dv/formal/sched_progress/alf_sched_progress_bind.sv
+SCHED_FILES += $(SCHED_PROPS)
 SCHED_VFLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
 	dv/unit/sched/sched_lint.vlt
 # The testbench is not held to the lint rules; sched-lint covers the RTL
@@ -36,3 +40,5 @@ sched-test: $(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched
 		test "$$(cat $(SCHED_BUILD)/$$config.status)" = 0 || exit 1; \
 		grep -q "^[0-9]* passed, 0 failed$$" $(SCHED_BUILD)/$$config.log || exit 1; \
 	done
+
+$(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched: $(SCHED_PROPS)
