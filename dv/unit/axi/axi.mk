@@ -4,6 +4,8 @@ AXI_BUILD ?= build/hostaxi/axi
 AXI_SEEDS ?= 1 2 3
 AXI_SRCS = dv/unit/axi/waivers.vlt $(shell sed 's/^-f //' rtl/common/common.f) \
   $(shell cat rtl/axi/axi.f) dv/unit/axi/axi_mem_model.sv dv/unit/axi/tb_axi.sv
+# Port properties of the unit proof, bound into the master
+AXI_SRCS += dv/formal/axi_master/alf_axi_master_props.sv dv/formal/axi_master/alf_axi_master_bind.sv
 
 .PHONY: axi-test axi-build
 
