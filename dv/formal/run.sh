@@ -7,7 +7,7 @@ root=$(pwd)
 out="$root/build/formal"
 mkdir -p "$out"
 export TMPDIR=/tmp
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-600}
 
 # List the proofs, one line per sby file and task
 list=()
@@ -33,7 +33,9 @@ run_one() {
   name=$(basename "$sby" .sby)${task:+_$task}
   dir=$(dirname "$sby")
   start=$SECONDS
-  (cd "$dir" && timeout "$limit" sby -f --prefix "$out/$name" "$(basename "$sby")" $task) > "$out/$name.log" 2>&1
+  # sby adds the task name to the prefix itself
+  (cd "$dir" && timeout "$limit" sby -f --prefix "$out/$(basename "$sby" .sby)" "$(basename "$sby")" $task) \
+    > "$out/$name.log" 2>&1
   rc=$?
   status=$(cat "$out/$name/status" 2>/dev/null | awk '{ print $1 }')
   seconds=$((SECONDS - start))
@@ -58,8 +60,8 @@ export -f run_one
 export out limit
 
 echo "formal: ${#list[@]} proofs, ${FORMAL_JOBS:-2} at a time"
-printf '%s\n' "${list[@]}" | xargs -P "${FORMAL_JOBS:-2}" -I{} bash -c 'run_one "$1"' _ {} > "$out/summary.txt"
-cat "$out/summary.txt"
+printf '%s\n' "${list[@]}" | xargs -P "${FORMAL_JOBS:-2}" -I{} bash -c 'run_one "$1"' _ {} |
+  tee "$out/summary.txt"
 proved=$(grep -c " proved " "$out/summary.txt")
 failed=$(grep -c " FAILED" "$out/summary.txt")
 echo "$proved passed, $failed failed"

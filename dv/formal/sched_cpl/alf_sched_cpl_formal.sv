@@ -3,7 +3,9 @@
 module alf_sched_cpl_formal
   import alf_pkg::*;
   import alf_sched_pkg::*;
-(
+#(
+    parameter bit CHECK_RING = 1'b1
+) (
     input logic                                               clk,
     input logic                                               rst_n,
     input logic              [NUM_QUEUES-1:0][AXI_ADDR_W-1:0] cq_base,
@@ -97,8 +99,8 @@ module alf_sched_cpl_formal
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       mask[q] = ring_mask(cq_log2[q]);
-      if (!rst_n) assume (cq_cons[q] == '0);
-      if (init_done && rst_n) begin
+      if (CHECK_RING && !rst_n) assume (cq_cons[q] == '0);
+      if (CHECK_RING && init_done && rst_n) begin
         assume (cq_log2[q] == last_log2[q]);
         assume (((cq_cons[q] - last_cons[q]) & mask[q]) <= ((last_prod[q] - last_cons[q]) & mask[q]));
       end
@@ -144,11 +146,15 @@ module alf_sched_cpl_formal
     if (rst_n && wr_rsp_valid) assume (writes_open != '0);
   end
 
-  a_writes_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(writes_open) + 32'(wr_req_valid) == 32'(u_dut.record_count));
+  always_comb begin
+    if (rst_n) begin
+      a_writes_open : assert (32'(writes_open) + 32'(wr_req_valid) == 32'(u_dut.record_count));
+    end
+  end
 
-  alf_sched_cpl_props u_props (
+  alf_sched_cpl_props #(
+      .CHECK_RING(CHECK_RING)
+  ) u_props (
       .clk            (clk),
       .rst_n          (rst_n),
       .cq_cons        (cq_cons),

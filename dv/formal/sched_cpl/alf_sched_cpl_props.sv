@@ -1,11 +1,21 @@
 // Completion unit properties
 
+// The proof checks each property on the present state, which takes one step less of induction
+// than the concurrent form that simulation runs
+`ifdef FORMAL
+`define ALF_CPL_CHECK(label, expr) always_comb if (rst_n) label : assert (expr);
+`else
+`define ALF_CPL_CHECK(label, expr) \
+  label : assert property (@(posedge clk) disable iff (!rst_n) (expr));
+`endif
+
 module alf_sched_cpl_props
   import alf_pkg::*;
   import alf_sched_pkg::*;
 #(
     // The record queue depth must be a power of two for the pointer sums below
     parameter int RECORDS = 8,
+    parameter bit CHECK_RING = 1'b1,
     localparam int INFLIGHT_W = ROB_W + 1,
     localparam int RECORD_PTR_W = $clog2(RECORDS),
     localparam int RECORD_CNT_W = $clog2(RECORDS + 1)
@@ -124,61 +134,58 @@ module alf_sched_cpl_props
       ring_consistent[q] = (used <= (RING_IDX_W + 1)'(cq_mask[q])) &&
           (!room[q] || alloc_last_queue[q] || (used < (RING_IDX_W + 1)'(cq_mask[q]))) &&
           ((cq_prod[q] & ~cq_mask[q]) == '0) &&
-          (cq_write_idx[q] == ((cq_prod[q] + RING_IDX_W'(sent_count[q])) & cq_mask[q])) &&
-          (!room[q] || alloc_last_queue[q] || (inflight[q] < INFLIGHT_W'(ROB_DEPTH)));
+          (cq_write_idx[q] == ((cq_prod[q] + RING_IDX_W'(sent_count[q])) & cq_mask[q]));
     end
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     // Properties
-    a_one_completion :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(cpl_event_valid && cpl_event.qid == QUEUE_W'(q)) || (pending[q] != '0));
-    a_pending_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) pending[q] <= INFLIGHT_W'(ROB_DEPTH));
-    a_alloc_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(alloc_valid && alloc_queue == QUEUE_W'(q)) || (rob_tail[q] == alloc_seq[q] &&
-        !entry_in_use[{QUEUE_W'(q), rob_tail[q]}] && inflight[q] < INFLIGHT_W'(ROB_DEPTH)));
-    a_issue_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(pick && pick_queue == QUEUE_W'(q)) || (pick_entry == {QUEUE_W'(q), issue_seq[q]} &&
-        entry_in_use[pick_entry] && entry_done[pick_entry]));
-    a_release_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(response && record_head.qid == QUEUE_W'(q)) || (record_head.rob_idx == release_seq[q] &&
-        entry_sent[{QUEUE_W'(q), release_seq[q]}]));
-    a_slot_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(pick && pick_queue == QUEUE_W'(q)) ||
-        (((cq_write_idx[q] - cq_cons[q]) & cq_mask[q]) < cq_mask[q]));
+    `ALF_CPL_CHECK(a_one_completion,
+                   !(cpl_event_valid && cpl_event.qid == QUEUE_W'(q)) || (pending[q] != '0))
+    `ALF_CPL_CHECK(a_pending_bound, pending[q] <= INFLIGHT_W'(ROB_DEPTH))
+    `ALF_CPL_CHECK(a_alloc_in_order,
+                   !(alloc_valid && alloc_queue == QUEUE_W'(q)) || (rob_tail[q] == alloc_seq[q] &&
+                   !entry_in_use[{QUEUE_W'(q), rob_tail[q]}] &&
+                   inflight[q] < INFLIGHT_W'(ROB_DEPTH)))
+    `ALF_CPL_CHECK(a_issue_in_order,
+                   !(pick && pick_queue == QUEUE_W'(q)) ||
+                   (pick_entry == {QUEUE_W'(q), issue_seq[q]} && entry_in_use[pick_entry] &&
+                   entry_done[pick_entry]))
+    `ALF_CPL_CHECK(a_release_in_order,
+                   !(response && record_head.qid == QUEUE_W'(q)) ||
+                   (record_head.rob_idx == release_seq[q] &&
+                   entry_sent[{QUEUE_W'(q), release_seq[q]}]))
 
     // Invariants that make the properties inductive
-    a_pointers :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        inflight[q] <= INFLIGHT_W'(ROB_DEPTH) && rob_tail[q] == alloc_seq[q] &&
-        issue_ptr[q] == issue_seq[q] && release_ptr[q] == release_seq[q] &&
-        rob_tail[q] - release_ptr[q] == ROB_W'(inflight[q]) &&
-        pending[q] == inflight[q] + INFLIGHT_W'(cpl_event_valid && cpl_event.qid == QUEUE_W'(q)) &&
-        INFLIGHT_W'(sent_count[q]) <= inflight[q] &&
-        32'(sent_count[q]) == 32'(queued[q]) + 32'(write_valid && write_queue == QUEUE_W'(q)));
-    a_ring :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_consistent[q]);
+    `ALF_CPL_CHECK(a_pointers,
+                   inflight[q] <= INFLIGHT_W'(ROB_DEPTH) && rob_tail[q] == alloc_seq[q] &&
+                   issue_ptr[q] == issue_seq[q] && release_ptr[q] == release_seq[q] &&
+                   rob_tail[q] - release_ptr[q] == ROB_W'(inflight[q]) &&
+                   pending[q] == inflight[q] +
+                   INFLIGHT_W'(cpl_event_valid && cpl_event.qid == QUEUE_W'(q)) &&
+                   INFLIGHT_W'(sent_count[q]) <= inflight[q] &&
+                   (!room[q] || alloc_last_queue[q] || inflight[q] < INFLIGHT_W'(ROB_DEPTH)) &&
+                   32'(sent_count[q]) ==
+                   32'(queued[q]) + 32'(write_valid && write_queue == QUEUE_W'(q)))
+
+    // Completion ring slots, proved apart from the ordering
+    if (CHECK_RING) begin : g_ring
+      `ALF_CPL_CHECK(a_slot_free,
+                     !(pick && pick_queue == QUEUE_W'(q)) ||
+                     (((cq_write_idx[q] - cq_cons[q]) & cq_mask[q]) < cq_mask[q]))
+      `ALF_CPL_CHECK(a_ring, ring_consistent[q])
+    end
   end
 
-  a_entries :
-  assert property (@(posedge clk) disable iff (!rst_n) &entry_consistent);
-  a_records :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      &record_in_order && 32'(record_count) + 32'(write_valid) <= RECORDS &&
-      record_wr_ptr == record_rd_ptr + RECORD_PTR_W'(record_count));
-  a_write_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !write_valid || (write_rob == release_ptr[write_queue] + ROB_W'(queued[write_queue]) &&
-      !wr_req_valid && !wr_dat_valid));
-  a_alloc_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(alloc_valid && alloc_last) && alloc_last == (alloc_last_queue != '0) &&
-      (alloc_last_queue & (alloc_last_queue - 1'b1)) == '0);
+  `ALF_CPL_CHECK(a_entries, &entry_consistent)
+  `ALF_CPL_CHECK(
+      a_records,
+      &record_in_order && 32'(record_count) + 32'(write_valid) <= RECORDS && record_wr_ptr == record_rd_ptr + RECORD_PTR_W'(record_count))
+  `ALF_CPL_CHECK(
+      a_write_stage,
+      !write_valid || (write_rob == release_ptr[write_queue] + ROB_W'(queued[write_queue]) && !wr_req_valid && !wr_dat_valid))
+  `ALF_CPL_CHECK(
+      a_alloc_spacing,
+      !(alloc_valid && alloc_last) && alloc_last == (alloc_last_queue != '0) && (alloc_last_queue & (alloc_last_queue - 1'b1)) == '0)
 
 endmodule
