@@ -389,6 +389,54 @@ The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-tes
 
 Its timeout sweep runs at INPUT_TIMEOUT = 1, 2 and 4 with K of 128 or 256 and no other traffic. The first beat of each job comes d cycles after the request's handshake, with d from INPUT_TIMEOUT - 1 (at least 1) to INPUT_TIMEOUT + 2. A job must be good for d up to INPUT_TIMEOUT and fail with INPUT_TIMEOUT above it, and its late packet must be drained.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof under ``dv/formal``, two at a time, and prints one line per proof. A proof passes only when it is decided unbounded in prove mode. A failed or undecided proof, a time-out (600 s by default, ``FORMAL_TIMEOUT``) or a missing status fails the target. Each proof directory holds the proof file, a harness that drives the unit from free inputs under the stated assumptions, and a property module. The property module is also bound into the unit's own testbench, so the same properties run as concurrent assertions in ``axi-test``, ``host-test`` and ``sched-test``. Strengthening invariants that reach into the unit are kept in the harness or the property module, and no RTL file carries a proof assertion.
+
+Every proof starts in reset and lets reset return at any time. Interfaces are constrained only as the microarchitecture specification states: a sender holds valid and its payload until ready, and memory answers only requests that are in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 22 18
+
+   * - Proof
+     - Properties
+     - Size and assumptions
+     - Engine
+   * - ``sched_cpl``, task ``order``
+     - Every reservation takes the free reorder entry at the tail of its queue. Records are picked in reservation order per queue, only for reported entries, and released in the same order. A completion event is published only for a queue with a reserved job, and never more than 16 per queue are pending, so each accepted descriptor gets exactly one event.
+     - Shipped size (four queues of 16 entries, eight records). Reports name a reserved entry that is not yet done, reservations come with room and never in two cycles in a row, and write responses follow accepted record writes. Ring indices are left free.
+     - smtbmc bitwuzla, induction depth 1
+   * - ``sched_cpl``, task ``slots``
+     - A record is never written to a completion slot that software has not consumed, and the ring occupancy plus the reserved jobs never exceed the ring.
+     - As above, with the ring size held and CQ_CONS moving only over written records. The invariants of ``order`` are assumed, because that task proves them.
+     - smtbmc bitwuzla, induction depth 1
+   * - ``sched_progress``
+     - A completion-queue head that is ready is picked within 11 cycles, counted over cycles in which the write request, write data and record queue do not stall. 11 is three queues ahead of it in the round robin at three cycles per record write (pick, request register, handshake), plus two cycles for a write already under way. A report offered on any port is taken within 7 cycles (the round robin over NUM_REP + 1 = 8 sources). Both bounds are tight: a bound one lower fails.
+     - Shipped size, NUM_REP = 7, completion unit and report arbiter with free inputs
+     - smtbmc yices, induction depth 2
+   * - ``axi_master``, task ``ports``
+     - AWVALID, WVALID and ARVALID are held with a stable payload until ready. Every burst has at most 16 beats, is 64-byte aligned and stays in one 4 KB page. Each read client has at most 16 bursts in flight at the port.
+     - Two read and two write clients. Requests are aligned with 1 to 256 beats. R and B beats carry the ID of a burst in flight, and B follows the last W beat of its burst.
+     - smtbmc yices, induction depth 2
+   * - ``axi_master``, task ``write_order``
+     - Write data leaves in the order of the write addresses: every W beat follows an AW, each burst has AWLEN + 1 beats with WLAST on the last, its beats come from the client that owns its ID, and every client's beats leave in the order the client gave them.
+     - As above. Client data carries the client index and a beat count (six bits, modulo 64). One burst, picked freely, is followed from its address to its last beat.
+     - smtbmc yices, induction depth 2
+   * - ``host_regs``
+     - BVALID and RVALID are held with a stable response until ready. Each write response follows exactly one address and one data handshake, and each read response one address handshake. A complete request is answered within one cycle.
+     - Reduced configuration, free register traffic and events
+     - smtbmc yices, induction depth 2
+
+The following are not covered by these proofs:
+
+* the completion record contents, which come from the entry and result RAMs, and the record address, which are checked by ``sched-test`` and the top-level scoreboard;
+* read data routing, error responses and the response order of write requests in the AXI master, and backpressure on R and B;
+* the register contents and the address decode of the host registers;
+* a scheduler head that waits because the write channel or the record queue stalls, and the dispatch, fetch and check stages of the scheduler;
+* any size other than the one stated, except where the size is the shipped one.
+
 Planned tests
 -------------
 
