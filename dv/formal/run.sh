@@ -39,8 +39,9 @@ run_one() {
   rc=$?
   status=$(cat "$out/$name/status" 2>/dev/null | awk '{ print $1 }')
   seconds=$((SECONDS - start))
-  engine=$(sed -n '/^\[engines\]/,/^\[/p' "$sby" | grep -v '^\[' | grep -v '^$' |
-    sed -n "s/^${task:+$task: }//p" | grep -v ':' | head -1)
+  engines=$(sed -n '/^\[engines\]/,/^\[/p' "$sby" | grep -v '^\[' | grep -v '^$')
+  engine=$(printf '%s\n' "$engines" | sed -n "s/^$task: //p" | head -1)
+  [ -n "$engine" ] || engine=$(printf '%s\n' "$engines" | grep -Ev '^[a-z_]+: ' | head -1)
   if [ "$rc" = 124 ]; then
     echo "formal: $name FAILED, undecided after ${limit} s"
     return 1
