@@ -89,7 +89,7 @@ mutants:
 
 # Unit synthesis and timing after global placement, largest units first, two flow runs at a time
 SYNTH_UNITS ?= lane engine loader sched rate_rec axi packer host stats bank_net_read bank_net_write \
-	agen crc
+	agen crc enc harq
 
 synth:
 	syn/synth.sh $(SYNTH_UNITS)
