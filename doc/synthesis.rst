@@ -162,6 +162,13 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=packer``
+   * - Encoder
+     - ``alf_encoder``
+     - 199,463
+     - +205
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=enc``
 
 The lane row comes from an earlier run of the same configuration with the timing-driven placement passes switched on, read after global placement. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
@@ -261,6 +268,30 @@ Rate recovery has negative slack. Its fix is proposed here and left to its owner
      - Take every beat through the existing holding register, and count the kept LLRs of a last beat when it is captured, so the classification starts from flip-flops. Compare the running total with the planned length in the next cycle, and derive ``ready_q`` from the holding register's occupancy, so the stream keeps one beat per cycle.
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
+
+The encoder meets timing after placement without change. Its worst path (+205 ps, 24 levels) starts a block in pass 2, from the read pointer of the pass-2 queue through the three-way select of the job context and the circulation table to ``init1``. The paths that were expected to be at risk all have more margin at the same step:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Path
+     - Endpoint
+     - Slack (ps)
+   * - Row of every bank (three-way table select, add and reduce modulo K/32)
+     - ``u_pass2/u_read/read_addr``
+     - +259
+   * - Bank select of every step (buffer select, then 32-to-1)
+     - ``u_pass2/u_read/bits``
+     - +744
+   * - Packing (96-bit shift by up to 127 places into the accumulator), into the output queue
+     - ``u_pass2/u_out_fifo`` slots
+     - +560
+   * - Packing, into the accumulator
+     - ``u_pass2/acc``
+     - +899
+
+Of its 199,463 cells, 135,135 (68 %) are the interleaved copies of the three input buffers. Each copy is 32 banks of 256 bits, below the 4,096-bit macro threshold, so they are built from flip-flops. The 16-entry output queue takes another 14,666 cells. The encoder's area is 28,233 um\ :sup:`2`, with its three natural-copy macros.
 
 The other units have positive slack at the step given in the table. The scheduler is the closest, at +26 ps after placement, on the read of its descriptor RAM (from ``u_fetch`` ``head_slot`` through the 16-entry read multiplexer of the flip-flop array to ``rdata``, 26 levels). A register-file macro for that RAM, or a read address registered one cycle earlier, would give it margin. The worst paths of every unit are in the ten-path summary of its timing report.
 
