@@ -25,7 +25,7 @@ mk.harq-test := dv/unit/harq/harq.mk
 mk.enc-test := dv/unit/enc/enc.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
+.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
 
 all: ci
 
@@ -93,6 +93,10 @@ SYNTH_UNITS ?= lane engine loader sched rate_rec axi packer host stats bank_net_
 
 synth:
 	syn/synth.sh $(SYNTH_UNITS)
+
+# Top synthesis with the engines as boxes, and timing of the paths between units on its netlist
+synth-top:
+	syn/top/synth_top.sh
 
 clean:
 	rm -rf $(BUILD)
