@@ -295,6 +295,22 @@ Of its 199,463 cells, 135,135 (68 %) are the interleaved copies of the three inp
 
 The other units have positive slack at the step given in the table. The scheduler is the closest, at +26 ps after placement, on the read of its descriptor RAM (from ``u_fetch`` ``head_slot`` through the 16-entry read multiplexer of the flip-flop array to ``rdata``, 26 levels). A register-file macro for that RAM, or a read address registered one cycle earlier, would give it margin. The worst paths of every unit are in the ten-path summary of its timing report.
 
+Timing between units
+--------------------
+
+Each unit run times its own paths against a 20 % input and output delay, so no path from one unit to another is timed there. ``make synth-top`` synthesizes the shipped top (``alf_top``) once with the stock flow and times the paths between its units on the synthesized netlist with OpenSTA, at the slow corner and without wire load. The top is not placed, because the encoder alone (199,463 cells) took 43 minutes from synthesis through global placement on two cores, and the top holds several times as many cells. Its configuration ``syn/top/config.mk`` and constraint file ``syn/top/constraint.sdc`` follow the unit runs: one clock of 1,876 ps on ``clk``, 20 % of the period as the maximum and 0 as the minimum delay on every data port, and false paths from ``rst_n`` and through the ``rst_n`` pin of every unit, because the reset trees are only built after placement. The run builds in ``build/synth/top``, and its report is ``reports/asap7/alf_top/base/alf_top_timing.rpt`` there. The target fails if synthesis or the report does not finish, or if a path between units has negative slack.
+
+Two units are replaced by register boxes. A box has the unit's ports, registers every input and drives every output from a register.
+
+* The four engines (``syn/top/alf_engine_box.sv``), so no lane is instantiated. One engine is 475,539 cells with its lanes as boxes, so the top with four of them would be at least 2.6 million cells, by the sizes of the unit runs. At the encoder's rate of 199,463 cells in 14 minutes, that is about three hours of synthesis.
+* The HARQ combiner (``syn/top/alf_harq_box.sv``). Its source buffer is a one-read one-write RAM of 256 words of 512 bits, and the RAM wrapper's macro mapping stops elaboration for any such array deeper than 128 words.
+
+A path into a box ends at its input registers and a path out of a box starts at its output registers. The logic of a boxed unit next to its ports is timed only by the unit's own run.
+
+Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins. A path counts as a path between units when it starts at a register of one unit and ends in another, and the report lists the worst such path of every pair of units.
+
+The top run has not been run, so no path between units has been timed and this section gives no figure. Its parts were checked separately: slang elaborates the top with both boxes and the macro mapping, and the timing script was run on the encoder's synthesized netlist, with the encoder's submodules standing in for units.
+
 What was not run
 ----------------
 
@@ -303,5 +319,6 @@ The following was not run or did not finish:
 * Placement of the engine and rate recovery. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes, and rate recovery was stopped after synthesis to leave room for the smaller units. Both were timed on their synthesized netlists only, which leaves out wire delay.
 * Timing at the fast corner, hold timing, clock tree synthesis, routing and a full layout (``make pnr``).
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
+* The top run (``make synth-top``), and with it every path between two units.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
 * Simulation of the netlists, with or without the macros.
