@@ -307,7 +307,7 @@ Two units are replaced by register boxes. A box has the unit's ports, registers 
 
 A path into a box ends at its input registers and a path out of a box starts at its output registers. The logic of a boxed unit next to its ports is timed only by the unit's own run.
 
-Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins. A path counts as a path between units when it starts at a register of one unit and ends in another, and the report lists the worst such path of every pair of units.
+Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins, and again through its output pins. A path counts as a path between units when it starts in one unit and ends in another, and the report lists the worst such path of every pair of units. Paths from and to the ports of the top are left out, because the unit runs time them.
 
 The top run has not been run, so no path between units has been timed and this section gives no figure. Its parts were checked separately: slang elaborates the top with both boxes and the macro mapping, and the timing script was run on the encoder's synthesized netlist, with the encoder's submodules standing in for units.
 

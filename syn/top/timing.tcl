@@ -7,7 +7,7 @@ read_verilog $::env(ALF_NETLIST)
 link_design $::env(ALF_TOP)
 read_sdc $::env(ALF_SDC)
 
-# Name the unit of a pin by its instance at the top level, or the top for a port or glue cell
+# Name the unit of a pin by its top-level instance, or the top for a port or a top-level cell
 proc unit_of { pin } {
   if { [regexp {^((g_\w+\[[0-9]+\]\.)?u_\w+)} [get_full_name $pin] -> unit] } {
     return $unit
@@ -36,25 +36,27 @@ foreach cell [get_cells *] {
 }
 puts "timing: [llength $units] units at the top level"
 
-# Keep the worst setup path of every pair of units, from the paths into each unit
+# Keep the worst setup path of every pair of units, from the paths into and out of each unit
 set worst [dict create]
 foreach cell $units {
   set unit [get_full_name $cell]
-  set inputs [get_pins -of_objects $cell -filter "direction == input"]
-  puts "timing: paths into $unit"
-  foreach path_end [find_timing_paths -through $inputs -path_delay max -group_path_count 200 \
-                      -endpoint_path_count 1 -sort_by_slack] {
-    set from [unit_of [get_property $path_end startpoint]]
-    set to [unit_of [get_property $path_end endpoint]]
-    if { $from == $to || $from == "top" } {
-      continue
-    }
-    set pair "$from -> $to"
-    set slack [get_property $path_end slack]
-    if { ![dict exists $worst $pair] || $slack < [lindex [dict get $worst $pair] 0] } {
-      dict set worst $pair [list $slack [path_levels $path_end] \
-        [get_full_name [get_property $path_end startpoint]] \
-        [get_full_name [get_property $path_end endpoint]]]
+  foreach direction {input output} {
+    set pins [get_pins -of_objects $cell -filter "direction == $direction"]
+    puts "timing: paths through the $direction pins of $unit"
+    foreach path_end [find_timing_paths -through $pins -path_delay max -group_path_count 200 \
+                        -endpoint_path_count 1 -sort_by_slack] {
+      set from [unit_of [get_property $path_end startpoint]]
+      set to [unit_of [get_property $path_end endpoint]]
+      if { $from == $to || $from == "top" || $to == "top" } {
+        continue
+      }
+      set pair "$from -> $to"
+      set slack [get_property $path_end slack]
+      if { ![dict exists $worst $pair] || $slack < [lindex [dict get $worst $pair] 0] } {
+        dict set worst $pair [list $slack [path_levels $path_end] \
+          [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]]]
+      }
     }
   }
 }
