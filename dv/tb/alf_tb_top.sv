@@ -160,6 +160,104 @@ module alf_tb_top;
                          stream.llr_req_valid || stream.llr_tready || stream.bit_req_valid ||
                          stream.bit_tready || stream.cod_tvalid);
 
+  // Fold every output that reset must define into one signature per run. Runs from other
+  // random initial states must end on the same value, or an output depends on a flop that
+  // reset leaves unset. Payloads count only while their valid is high.
+  localparam logic [63:0] SIGNATURE_MULT = 64'h9E37_79B9_7F4A_7C15;
+  logic [63:0] port_signature;
+  logic [63:0] port_step;
+
+  function automatic logic [63:0] fold_port(input logic [1023:0] value, input logic valid,
+                                            input int rotate);
+    logic [63:0] folded;
+    folded = '0;
+    for (int i = 0; i < 16; i++) folded ^= value[64*i+:64];
+    if (!valid) folded = '0;
+    return (folded << rotate) | (folded >> (64 - rotate));
+  endfunction
+
+  always_comb begin
+    port_step = fold_port(
+      1024'({
+        axil.awready,
+        axil.wready,
+        axil.bvalid,
+        axil.arready,
+        axil.rvalid,
+        axi.awvalid,
+        axi.wvalid,
+        axi.bready,
+        axi.arvalid,
+        axi.rready,
+        stream.llr_req_valid,
+        stream.llr_tready,
+        stream.bit_req_valid,
+        stream.bit_tready,
+        stream.cod_tvalid,
+        stream.irq
+      }),
+      1'b1,
+      0
+    );
+    port_step ^= fold_port(1024'(axil.bresp), axil.bvalid, 3);
+    port_step ^= fold_port(1024'({axil.rresp, axil.rdata}), axil.rvalid, 7);
+    port_step ^= fold_port(
+        1024'({
+          axi.awid,
+          axi.awaddr,
+          axi.awlen,
+          axi.awsize,
+          axi.awburst,
+          axi.awlock,
+          axi.awcache,
+          axi.awprot,
+          axi.awqos
+        }),
+        axi.awvalid,
+        11
+    );
+    port_step ^= fold_port(
+        1024'({
+          axi.arid,
+          axi.araddr,
+          axi.arlen,
+          axi.arsize,
+          axi.arburst,
+          axi.arlock,
+          axi.arcache,
+          axi.arprot,
+          axi.arqos
+        }),
+        axi.arvalid,
+        13
+    );
+    port_step ^= fold_port(1024'({axi.wlast, axi.wstrb, axi.wdata}), axi.wvalid, 17);
+    port_step ^= fold_port(
+        1024'({
+          stream.llr_req_id, stream.llr_req_check, stream.llr_req_queue, stream.llr_req_tag
+        }),
+        stream.llr_req_valid,
+        19
+    );
+    port_step ^= fold_port(
+        1024'({
+          stream.bit_req_id, stream.bit_req_check, stream.bit_req_queue, stream.bit_req_tag
+        }),
+        stream.bit_req_valid,
+        23
+    );
+    port_step ^= fold_port(
+        1024'({stream.cod_tlast, stream.cod_tuser, stream.cod_tdata}), stream.cod_tvalid, 29
+    );
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_signature <= '0;
+    else port_signature <= (port_signature ^ port_step) * SIGNATURE_MULT;
+  end
+
+  final $display("port signature %016h", port_signature);
+
   // Skip the first clock edge in reset. A flop whose random initial value already equals its
   // reset value sees no reset edge in simulation, so the units behind the reset synchronizer
   // take their reset values only at that clock edge, which the level-sensitive silicon never shows.
@@ -175,10 +273,23 @@ module alf_tb_top;
                    (!rst_n || 32'(edges_since_reset) < RESET_QUIET_EDGES) |-> ports_quiet)
   else
     alf_tb_pkg::alf_log::fail_now($sformatf(
-        "a valid or ready output is high in reset (axil aw %b w %b b %b ar %b r %b, axi aw %b w %b b %b ar %b r %b, llr req %b tready %b, bit req %b tready %b, cod %b)",
-        axil.awready, axil.wready, axil.bvalid, axil.arready, axil.rvalid, axi.awvalid, axi.wvalid,
-        axi.bready, axi.arvalid, axi.rready, stream.llr_req_valid, stream.llr_tready,
-        stream.bit_req_valid, stream.bit_tready, stream.cod_tvalid));
+                                  "a valid or ready output is high in reset (axil aw %b w %b b %b ar %b r %b, axi aw %b w %b b %b ar %b r %b, llr req %b tready %b, bit req %b tready %b, cod %b)",
+                                  axil.awready,
+                                  axil.wready,
+                                  axil.bvalid,
+                                  axil.arready,
+                                  axil.rvalid,
+                                  axi.awvalid,
+                                  axi.wvalid,
+                                  axi.bready,
+                                  axi.arvalid,
+                                  axi.rready,
+                                  stream.llr_req_valid,
+                                  stream.llr_tready,
+                                  stream.bit_req_valid,
+                                  stream.bit_tready,
+                                  stream.cod_tvalid
+                                  ));
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -67,6 +67,15 @@ tb-test: tb-build
 	  TB_INIT_SEED=$$init dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_init_$$init \
 	    $(TB_SEED) smoke || status=1; \
 	done; \
+	signatures=$$(grep -h '^port signature' $(TB_BUILD)/logs/smoke.log \
+	  $(addsuffix /smoke.log,$(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) 2>/dev/null); \
+	if [ "$$(echo "$$signatures" | grep -c .)" -ne $(words 1 $(TB_INIT_SEEDS)) ] || \
+	   [ "$$(echo "$$signatures" | sort -u | grep -c .)" -ne 1 ]; then \
+	  echo "reset check: smoke left different output signatures from its initial states"; \
+	  echo "$$signatures"; status=1; \
+	else \
+	  echo "reset check: smoke left one output signature from $(words 1 $(TB_INIT_SEEDS)) initial states"; \
+	fi; \
 	$(call tb_sum,$(TB_BUILD)/logs $(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) && exit $$status
 
 # Shipped build: smoke, throughput and a short campaign
