@@ -25,7 +25,7 @@ mk.harq-test := dv/unit/harq/harq.mk
 mk.enc-test := dv/unit/enc/enc.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
+.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants pnr clean
 
 all: ci
 
@@ -93,6 +93,12 @@ SYNTH_UNITS ?= lane engine loader sched rate_rec axi packer host stats bank_net_
 
 synth:
 	syn/synth.sh $(SYNTH_UNITS)
+
+# Unit layout through detailed route and the final report, one unit at a time
+PNR_UNITS ?= lane
+
+pnr:
+	syn/pnr/pnr.sh $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,18 @@
+# Layout runs on ASAP7, one unit per run, selected by UNIT
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../unit/config.mk
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export WORK_HOME = $(PNR_ROOT)/build/pnr/$(UNIT)
+
+# Restore the passes that the placement-level timing runs leave out
+export GPL_TIMING_DRIVEN = 1
+export GPL_ROUTABILITY_DRIVEN = 1
+export SKIP_REPORT_METRICS = 0
+
+# Over-fix hold by 20 ps at the fast corner to leave room for the router's detours
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT = 100
+
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/report.tcl
