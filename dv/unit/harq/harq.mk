@@ -4,6 +4,8 @@ HARQ_BUILD ?= build/harq/harq
 HARQ_SEEDS ?= 1 2
 HARQ_SRCS = dv/unit/axi/waivers.vlt $(shell sed 's/^-f //' rtl/common/common.f) \
   $(shell cat rtl/axi/axi.f rtl/harq/harq.f) dv/unit/axi/axi_mem_model.sv dv/unit/harq/tb_harq.sv
+# Write path properties of the unit proof, bound into the write stage
+HARQ_SRCS += dv/formal/harq_wr/alf_harq_wr_props.sv dv/formal/harq_wr/alf_harq_wr_bind.sv
 HARQ_C = $(abspath dv/model/alf_model_harq.c dv/unit/harq/tb_harq_dpi.c)
 
 .PHONY: harq-test harq-build
