@@ -392,7 +392,7 @@ Its timeout sweep runs at INPUT_TIMEOUT = 1, 2 and 4 with K of 128 or 256 and no
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys proof under ``dv/formal``, two at a time, and prints one line per proof. A proof passes only when it is decided unbounded in prove mode. A failed or undecided proof, a time-out (600 s by default, ``FORMAL_TIMEOUT``) or a missing status fails the target. Each proof directory holds the proof file, a harness that drives the unit from free inputs under the stated assumptions, and a property module. The property module is also bound into the unit's own testbench, so the same properties run as concurrent assertions in ``axi-test``, ``host-test``, ``sched-test`` and ``harq-test``. The two data checks of ``write_order`` run only in the proof, because the data of the AXI unit test carries no client tag. Strengthening invariants that reach into the unit are kept in the harness or the property module, and no RTL file carries a proof assertion.
+``make formal`` runs every SymbiYosys proof under ``dv/formal``, two at a time, and prints one line per proof. A proof passes only when it is decided unbounded in prove mode. A failed or undecided proof, a time-out (600 s by default, ``FORMAL_TIMEOUT``) or a missing status fails the target. Each proof directory holds the proof file, a harness that drives the unit from free inputs under the stated assumptions, and a property module. The property module is also bound into the unit's own testbench, so the same properties run as concurrent assertions in ``axi-test``, ``host-test``, ``sched-test``, ``harq-test``, ``rate-rec-test`` and ``enc-test``. The two data checks of ``write_order`` run only in the proof, because the data of the AXI unit test carries no client tag. Strengthening invariants that reach into the unit are kept in the harness or the property module, and no RTL file carries a proof assertion.
 
 On the shared eight-core machine under load, ``make formal`` took 6 minutes with its default two jobs. The longest proof is the ``order`` task of ``sched_cpl``, at 80 to 300 seconds depending on the load.
 
@@ -430,6 +430,10 @@ Every proof starts in reset and lets reset return at any time. Interfaces are co
      - A header write is one beat at the address its request gave. Every sum write has 1 to 16 beats and lies inside the sums pushed for its job, from the job's sum address to that address plus 64 bytes times the sums pushed since the job started, so a job writes nothing outside its destination buffer, and never its source buffer while the two buffers are apart. ``pending`` is high while any sum write is loaded or waits for its response, and every sum response belongs to a loaded sum write. The end mark of a storing job waits for ``pending`` to fall, so it leaves, and the output packer writes the valid header, only after every data response of the job.
      - The HARQ write path alone, shipped widths, at most 384 sums per job. The combine stage holds the sum address for a job, pushes only with room, and starts a job only when the buffer is idle and no sum write is pending. Write responses follow accepted requests.
      - smtbmc yices, induction depth 2
+   * - ``stream_match``, tasks ``bit`` and ``llr``
+     - While a request is outstanding and the downstream takes items, the matcher moves the packet of its oldest request (a beat of it is taken, or the request retires) at least once in every INPUT_TIMEOUT + 1 cycles for the LLR stream and every INPUT_TIMEOUT cycles for the bit stream. Both bounds are tight: one cycle less fails. The LLR stream needs the extra cycle because it lowers ``s_llr_tready`` at the limit and fails the job in the next cycle.
+     - Shipped sizes of both matchers (16 LLR and 4 bit-stream table entries), INPUT_TIMEOUT from 1 to 6 and held, any stream traffic, bit-stream jobs of at least one beat. For the LLR stream, job and report room are held and ``run`` is free, and a cycle with ``run`` low restarts the count.
+     - abc pdr
    * - ``host_regs``
      - BVALID and RVALID are held with a stable response until ready. Each write response follows exactly one address and one data handshake, and each read response one address handshake. A complete request is answered within one cycle.
      - Reduced configuration, free register traffic and events
@@ -442,7 +446,7 @@ The following are not covered by these proofs:
 * the register contents and the address decode of the host registers;
 * a scheduler head that waits because the write channel or the record queue stalls, and the dispatch, fetch and check stages of the scheduler;
 * the valid header write itself, which the output packer issues after the end mark, and the header and source reads of the HARQ combiner;
-* bounded progress of the two stream matchers (``alf_rr_match`` and ``alf_enc_match``), which has no proof yet;
+* the stream matchers' item contents, lengths and statuses, which ``rate-rec-test`` and ``enc-test`` check against the model, and progress while the LLR matcher's job or report output is held;
 * the bound on the encoder's request table, which rests on the ownership of the encoder's input buffers across its passes and has no proof yet;
 * any size other than the one stated, except where the size is the shipped one.
 
