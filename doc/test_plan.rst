@@ -394,7 +394,7 @@ Formal proofs
 
 ``make formal`` runs every SymbiYosys proof under ``dv/formal``, two at a time, and prints one line per proof. A proof passes only when it is decided unbounded in prove mode. A failed or undecided proof, a time-out (600 s by default, ``FORMAL_TIMEOUT``) or a missing status fails the target. Each proof directory holds the proof file, a harness that drives the unit from free inputs under the stated assumptions, and a property module. The property module is also bound into the unit's own testbench, so the same properties run as concurrent assertions in ``axi-test``, ``host-test``, ``sched-test``, ``harq-test``, ``rate-rec-test`` and ``enc-test``. The two data checks of ``write_order`` run only in the proof, because the data of the AXI unit test carries no client tag. Strengthening invariants that reach into the unit are kept in the harness or the property module, and no RTL file carries a proof assertion.
 
-On the shared eight-core machine under load, ``make formal`` took 6 minutes with its default two jobs. The longest proof is the ``order`` task of ``sched_cpl``, at 80 to 300 seconds depending on the load.
+On the shared eight-core machine, ``make formal`` took between 95 seconds and 6 minutes with its default two jobs, depending on the load. The longest proof is the ``order`` task of ``sched_cpl``, at 70 to 300 seconds.
 
 Every proof starts in reset and lets reset return at any time. Interfaces are constrained only as the microarchitecture specification states: a sender holds valid and its payload until ready, and memory answers only requests that are in flight.
 
