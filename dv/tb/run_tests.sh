@@ -3,6 +3,7 @@
 # usage: run_tests.sh BINARY LOG_DIR SEED TEST...
 # TB_INIT_SEED sets the seed of the random initial state apart from the test's own seed.
 # TB_PARALLEL tests run side by side (3 unless set), each with its own log.
+# TB_COV_DIR receives the coverage data of each run, named by its log folder and test.
 
 # Run one test and leave its result line beside its log
 if [ "$1" = "--one" ]; then
@@ -12,8 +13,13 @@ if [ "$1" = "--one" ]; then
   test=$5
   started=$(date +%s)
   echo "running $test (seed $seed, initial state seed ${TB_INIT_SEED:-$seed})"
+  coverage=""
+  if [ -n "$TB_COV_DIR" ]; then
+    mkdir -p "$TB_COV_DIR"
+    coverage="+verilator+coverage+file+$TB_COV_DIR/$(basename "$logs")-$test.dat"
+  fi
   timeout "${TB_TIMEOUT:-900}" "$binary" +verilator+rand+reset+2 +verilator+seed+"${TB_INIT_SEED:-$seed}" \
-    +test="$test" +seed="$seed" $TB_EXTRA > "$logs/$test.log" 2>&1
+    +test="$test" +seed="$seed" $coverage $TB_EXTRA > "$logs/$test.log" 2>&1
   status=$?
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$logs/$test.log" | tail -1)
   if [ -z "$line" ]; then

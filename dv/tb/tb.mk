@@ -1,5 +1,7 @@
 # Top-level testbench build and runs
 
+include dv/coverage/coverage.mk
+
 TB_BUILD ?= build/tb
 TB_QUICK_TESTS := regs smoke masks k_invalid desc_checks p_not_coprime dr3_crc_poly dr6_et \
 	ilv_collision input_short input_stall input_long input_tuser_change input_mislabel \
@@ -31,7 +33,7 @@ TB_MODEL_MAINS += dv/model/test_model_enc.c
 TB_C_SOURCES := $(filter-out $(TB_MODEL_MAINS),$(wildcard dv/model/*.c)) dv/tb/alf_regs_dpi.c
 
 TB_JOBS ?= 2
-TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+TB_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	dv/lint/waivers.vlt dv/tb/tb_waivers.vlt --x-assign unique --x-initial unique \
 	--top-module alf_tb_top -f rtl/alf.f -Idv/tb -Irtl/common \
 	-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(TB_JOBS)
@@ -62,6 +64,7 @@ $(TB_BUILD):
 
 tb-test: tb-build
 	@status=0; \
+	export TB_COV_DIR=$(COV_DIR)/tb-test; \
 	dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs $(TB_SEED) $(TB_QUICK_TESTS) || status=1; \
 	for init in $(TB_INIT_SEEDS); do \
 	  TB_INIT_SEED=$$init dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_init_$$init \
@@ -71,7 +74,7 @@ tb-test: tb-build
 
 # Shipped build: smoke, throughput and a short campaign
 tb-ship: tb-build-ship
-	TB_EXTRA="+jobs=$(TB_SHIP_CAMPAIGN_JOBS)" dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top \
+	TB_COV_DIR=$(COV_DIR)/tb-ship TB_EXTRA="+jobs=$(TB_SHIP_CAMPAIGN_JOBS)" dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top \
 		$(TB_BUILD)/logs_ship $(TB_SEED) $(TB_SHIP_TESTS)
 
 # Throughput with every job combining and storing HARQ, run once the combiner is built
@@ -83,6 +86,6 @@ tb-campaign: $(addprefix tb-campaign.,$(TB_CAMPAIGN_SEEDS))
 	@$(call tb_sum,$(addprefix $(TB_BUILD)/logs_campaign_,$(TB_CAMPAIGN_SEEDS)))
 
 tb-campaign.%: tb-build
-	@TB_INIT_SEED=1 TB_TIMEOUT=1500 TB_EXTRA="+jobs=$(TB_CAMPAIGN_JOBS)" dv/tb/run_tests.sh \
+	@TB_COV_DIR=$(COV_DIR)/tb-campaign TB_INIT_SEED=1 TB_TIMEOUT=1500 TB_EXTRA="+jobs=$(TB_CAMPAIGN_JOBS)" dv/tb/run_tests.sh \
 		$(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_campaign_$* $* campaign > /dev/null || true
 	@cat $(TB_BUILD)/logs_campaign_$*/summary.txt

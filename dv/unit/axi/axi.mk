@@ -1,5 +1,7 @@
 # AXI master unit test
 
+include dv/coverage/coverage.mk
+
 AXI_BUILD ?= build/hostaxi/axi
 AXI_SEEDS ?= 1 2 3
 AXI_SRCS = dv/unit/axi/waivers.vlt $(shell sed 's/^-f //' rtl/common/common.f) \
@@ -12,15 +14,17 @@ axi-build: $(AXI_BUILD)/Vtb_axi
 $(AXI_BUILD)/Vtb_axi: $(AXI_SRCS)
 	@echo "Building AXI master testbench"
 	@mkdir -p $(AXI_BUILD)
-	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	verilator --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --build-jobs 2 -CFLAGS -O1 --top-module tb_axi -Mdir $(AXI_BUILD) -o Vtb_axi $(AXI_SRCS) > $(AXI_BUILD).build.log 2>&1 \
 	  || (cat $(AXI_BUILD).build.log; exit 1)
 
 axi-test: $(AXI_BUILD)/Vtb_axi
 	@total_pass=0; total_fail=0; \
+	mkdir -p $(COV_DIR)/axi-test; \
 	for seed in $(AXI_SEEDS); do \
 	  echo "Running AXI master test, seed $$seed"; \
 	  $(AXI_BUILD)/Vtb_axi +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call cov_file,axi-test,seed$$seed) \
 	    > $(AXI_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|phase|^[0-9]+ reads' $(AXI_BUILD).seed$$seed.log | head -40; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(AXI_BUILD).seed$$seed.log | tail -1); \

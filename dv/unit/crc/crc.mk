@@ -1,5 +1,7 @@
 # Parallel CRC unit test
 
+
+include dv/coverage/coverage.mk
 SHELL := /bin/bash
 CRC_BUILD ?= build/ilv/crc
 CRC_SEED ?= 1
@@ -19,11 +21,13 @@ crc-lint:
 $(CRC_BUILD)/Valf_crc_tb: $(CRC_RTL) $(CRC_TB) dv/unit/crc/crc.mk
 	@mkdir -p $(CRC_BUILD)
 	@echo "crc: building the testbench"
-	verilator $(CRC_VFLAGS) --Mdir $(CRC_BUILD) --top-module alf_crc_tb $(CRC_RTL) $(CRC_TB) \
+	verilator $(CRC_VFLAGS) $(COV_VFLAGS) --Mdir $(CRC_BUILD) --top-module alf_crc_tb $(CRC_RTL) $(CRC_TB) \
 	  -o Valf_crc_tb > $(CRC_BUILD)/build.log 2>&1 || { tail -40 $(CRC_BUILD)/build.log; exit 1; }
 
 crc-test: $(CRC_BUILD)/Valf_crc_tb
 	@echo "crc: running with seed $(CRC_SEED)"
+	@mkdir -p $(COV_DIR)/crc-test
 	$(CRC_BUILD)/Valf_crc_tb +verilator+seed+$(CRC_SEED) +verilator+rand+reset+2 +seed=$(CRC_SEED) \
+	  $(call cov_file,crc-test,seed$(CRC_SEED)) \
 	  | tee $(CRC_BUILD)/run.log
 	@grep -q "^[0-9]* passed, 0 failed$$" $(CRC_BUILD)/run.log

@@ -1,5 +1,7 @@
 # Encoder unit test
 
+
+include dv/coverage/coverage.mk
 SHELL := /bin/bash
 ENC_BUILD ?= build/enc
 ENC_SEEDS ?= 1 2
@@ -22,15 +24,17 @@ enc-lint:
 $(ENC_BUILD)/Vtb_enc: $(ENC_RTL) $(ENC_TB) $(ENC_C) dv/unit/enc/enc.mk
 	@mkdir -p $(ENC_BUILD)
 	@echo "enc: building the testbench"
-	verilator $(ENC_VFLAGS) --Mdir $(ENC_BUILD) --top-module tb_enc \
+	verilator $(ENC_VFLAGS) $(COV_VFLAGS) --Mdir $(ENC_BUILD) --top-module tb_enc \
 	  $(ENC_RTL) $(ENC_TB) $(abspath $(ENC_C)) -o Vtb_enc \
 	  > $(ENC_BUILD)/build.log 2>&1 || { tail -40 $(ENC_BUILD)/build.log; exit 1; }
 
 enc-test: $(ENC_BUILD)/Vtb_enc
 	@set -e; total_pass=0; total_fail=0; \
+	mkdir -p $(COV_DIR)/enc-test; \
 	for seed in $(ENC_SEEDS); do \
 	  echo "enc: running seed $$seed"; \
 	  $(ENC_BUILD)/Vtb_enc +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call cov_file,enc-test,seed$$seed) \
 	    | tee $(ENC_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENC_BUILD)/seed$$seed.log | tail -1); \
 	  if [ -z "$$line" ]; then echo "seed $$seed did not finish"; total_fail=$$((total_fail + 1)); continue; fi; \

@@ -1,5 +1,7 @@
 # Decoder engine unit test, run from the repository root
 
+include dv/coverage/coverage.mk
+
 ENGINE_BUILD := build/engine
 ENGINE_TB := dv/unit/engine/tb_engine.sv
 ENGINE_RTL_F := rtl/common/common.f rtl/lane/lane.f rtl/ilv/ilv.f rtl/engine/engine.f
@@ -15,16 +17,20 @@ ENGINE_SEED ?= 1
 
 # Four lanes by default, the shipped 32 lanes as a separate target because its build is slower
 engine-test: $(ENGINE_BUILD)/l4/Vtb_engine
-	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet | tee $(ENGINE_BUILD)/l4/test.log
+	@mkdir -p $(COV_DIR)/engine-test
+	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet \
+	  $(call cov_file,engine-test,seed$(ENGINE_SEED)) | tee $(ENGINE_BUILD)/l4/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l4/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
 engine-test-32: $(ENGINE_BUILD)/l32/Vtb_engine
-	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet | tee $(ENGINE_BUILD)/l32/test.log
+	@mkdir -p $(COV_DIR)/engine-test-32
+	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet \
+	  $(call cov_file,engine-test-32,seed$(ENGINE_SEED)) | tee $(ENGINE_BUILD)/l32/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l32/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
 	mkdir -p $(ENGINE_BUILD)/l$*
-	verilator $(ENGINE_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
+	verilator $(ENGINE_VFLAGS) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
 	  -j 2 $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
 
 engine-lint:

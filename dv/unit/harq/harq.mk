@@ -1,5 +1,7 @@
 # HARQ combiner unit test
 
+include dv/coverage/coverage.mk
+
 HARQ_BUILD ?= build/harq/harq
 HARQ_SEEDS ?= 1 2
 HARQ_SRCS = dv/unit/axi/waivers.vlt $(shell sed 's/^-f //' rtl/common/common.f) \
@@ -13,16 +15,18 @@ harq-build: $(HARQ_BUILD)/Vtb_harq
 $(HARQ_BUILD)/Vtb_harq: $(HARQ_SRCS) $(HARQ_C) dv/model/alf_model.h dv/unit/harq/harq.mk
 	@echo "Building HARQ combiner testbench"
 	@mkdir -p $(HARQ_BUILD)
-	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	verilator --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --build-jobs 2 -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) --top-module tb_harq -Mdir $(HARQ_BUILD) \
 	  -o Vtb_harq $(HARQ_SRCS) $(HARQ_C) \
 	  > $(HARQ_BUILD).build.log 2>&1 || (cat $(HARQ_BUILD).build.log; exit 1)
 
 harq-test: $(HARQ_BUILD)/Vtb_harq
 	@total_pass=0; total_fail=0; \
+	mkdir -p $(COV_DIR)/harq-test; \
 	for seed in $(HARQ_SEEDS); do \
 	  echo "Running HARQ combiner test, seed $$seed"; \
 	  $(HARQ_BUILD)/Vtb_harq +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call cov_file,harq-test,seed$$seed) \
 	    > $(HARQ_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|phase|throughput|in flight' $(HARQ_BUILD).seed$$seed.log | head -40; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(HARQ_BUILD).seed$$seed.log | tail -1); \

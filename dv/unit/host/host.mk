@@ -1,5 +1,7 @@
 # Host register and statistics unit test
 
+include dv/coverage/coverage.mk
+
 HOST_BUILD ?= build/hostaxi/host
 HOST_SEEDS ?= 1 2
 HOST_SRCS = dv/unit/axi/waivers.vlt $(shell sed 's/^-f //' rtl/common/common.f) \
@@ -12,15 +14,17 @@ host-build: $(HOST_BUILD)/Vtb_host
 $(HOST_BUILD)/Vtb_host: $(HOST_SRCS)
 	@echo "Building host register testbench"
 	@mkdir -p $(HOST_BUILD)
-	verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	verilator --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --build-jobs 2 -CFLAGS -O1 --top-module tb_host -Mdir $(HOST_BUILD) -o Vtb_host $(HOST_SRCS) \
 	  > $(HOST_BUILD).build.log 2>&1 || (cat $(HOST_BUILD).build.log; exit 1)
 
 host-test: $(HOST_BUILD)/Vtb_host
 	@total_pass=0; total_fail=0; \
+	mkdir -p $(COV_DIR)/host-test; \
 	for seed in $(HOST_SEEDS); do \
 	  echo "Running host register test, seed $$seed"; \
 	  $(HOST_BUILD)/Vtb_host +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call cov_file,host-test,seed$$seed) \
 	    > $(HOST_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|^\[' $(HOST_BUILD).seed$$seed.log | head -40; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(HOST_BUILD).seed$$seed.log | tail -1); \

@@ -1,5 +1,7 @@
 # Interleaver address generator and bank network: unit test and timing run
 
+
+include dv/coverage/coverage.mk
 SHELL := /bin/bash
 ILV_BUILD ?= build/ilv
 ILV_SEED ?= 1
@@ -26,13 +28,15 @@ ilv-lint:
 $(ILV_BUILD)/sim/Valf_ilv_tb: $(ILV_RTL) $(ILV_TB) $(ILV_C) dv/unit/ilv/ilv.mk
 	@mkdir -p $(ILV_BUILD)/sim
 	@echo "ilv: building the testbench"
-	verilator $(ILV_VFLAGS) --Mdir $(ILV_BUILD)/sim --top-module alf_ilv_tb \
+	verilator $(ILV_VFLAGS) $(COV_VFLAGS) --Mdir $(ILV_BUILD)/sim --top-module alf_ilv_tb \
 	  $(ILV_RTL) $(ILV_TB) $(abspath $(ILV_C)) -o Valf_ilv_tb > $(ILV_BUILD)/sim/build.log 2>&1 \
 	  || { tail -40 $(ILV_BUILD)/sim/build.log; exit 1; }
 
 ilv-test: $(ILV_BUILD)/sim/Valf_ilv_tb
 	@echo "ilv: running with seed $(ILV_SEED)"
+	@mkdir -p $(COV_DIR)/ilv-test
 	$(ILV_BUILD)/sim/Valf_ilv_tb +verilator+seed+$(ILV_SEED) +verilator+rand+reset+2 +seed=$(ILV_SEED) \
+	  $(call cov_file,ilv-test,seed$(ILV_SEED)) \
 	  | tee $(ILV_BUILD)/sim/run.log
 	@grep -q "^[0-9]* passed, 0 failed$$" $(ILV_BUILD)/sim/run.log
 

@@ -1,6 +1,8 @@
 # SISO lane: unit test, lint, spread proof and timing run
 # Run from the repository root.
 
+include dv/coverage/coverage.mk
+
 LANE_BUILD := build/lane
 LANE_RTL := rtl/common/alf_pkg.sv $(shell cat rtl/lane/lane.f)
 LANE_MODEL := $(wildcard dv/model/*.c)
@@ -24,12 +26,14 @@ $(LANE_BUILD)/model/libalfmodel.a: $(LANE_MODEL) dv/model/alf_model.h
 
 $(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)/model/libalfmodel.a
 	@mkdir -p $(LANE_BUILD)/sim
-	verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+	verilator --binary $(COV_VFLAGS) --timing --assert -Wall --x-assign unique --x-initial unique \
 	  -j 4 --Mdir $(LANE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
 	  $(LANE_VLT) $(LANE_RTL) $(LANE_TB) $(CURDIR)/$(LANE_BUILD)/model/libalfmodel.a -LDFLAGS -lm
 
 lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
-	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED)
+	@mkdir -p $(COV_DIR)/lane-test
+	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED) \
+	  $(call cov_file,lane-test,seed$(LANE_SEED))
 
 lane-formal:
 	@mkdir -p $(LANE_BUILD)/formal

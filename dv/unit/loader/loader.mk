@@ -1,5 +1,7 @@
 # Channel loader unit test
 
+
+include dv/coverage/coverage.mk
 SHELL := /bin/bash
 LOADER_BUILD ?= build/front/loader
 LOADER_SEEDS ?= 1 2
@@ -14,15 +16,17 @@ LOADER_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique -
 $(LOADER_BUILD)/Vtb_loader: $(LOADER_RTL) dv/unit/loader/tb_loader.sv dv/unit/loader/loader.mk
 	@mkdir -p $(LOADER_BUILD)
 	@echo "loader: building the testbench"
-	verilator $(LOADER_VFLAGS) --Mdir $(LOADER_BUILD) --top-module tb_loader \
+	verilator $(LOADER_VFLAGS) $(COV_VFLAGS) --Mdir $(LOADER_BUILD) --top-module tb_loader \
 	  $(LOADER_RTL) dv/unit/loader/tb_loader.sv -o Vtb_loader \
 	  > $(LOADER_BUILD)/build.log 2>&1 || { tail -40 $(LOADER_BUILD)/build.log; exit 1; }
 
 loader-test: $(LOADER_BUILD)/Vtb_loader
 	@set -e; total_pass=0; total_fail=0; \
+	mkdir -p $(COV_DIR)/loader-test; \
 	for seed in $(LOADER_SEEDS); do \
 	  echo "loader: running seed $$seed"; \
 	  $(LOADER_BUILD)/Vtb_loader +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call cov_file,loader-test,seed$$seed) \
 	    | tee $(LOADER_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LOADER_BUILD)/seed$$seed.log | tail -1); \
 	  if [ -z "$$line" ]; then echo "seed $$seed did not finish"; total_fail=$$((total_fail + 1)); continue; fi; \

@@ -1,5 +1,7 @@
 # Rate recovery unit test
 
+
+include dv/coverage/coverage.mk
 SHELL := /bin/bash
 RATE_REC_BUILD ?= build/front/rate_rec
 RATE_REC_SEEDS ?= 1 2
@@ -23,15 +25,17 @@ rate-rec-lint:
 $(RATE_REC_BUILD)/Vtb_rate_rec: $(RATE_REC_RTL) $(RATE_REC_TB) $(RATE_REC_C) dv/unit/rate_rec/rate_rec.mk
 	@mkdir -p $(RATE_REC_BUILD)
 	@echo "rate-rec: building the testbench"
-	verilator $(RATE_REC_VFLAGS) --Mdir $(RATE_REC_BUILD) --top-module tb_rate_rec \
+	verilator $(RATE_REC_VFLAGS) $(COV_VFLAGS) --Mdir $(RATE_REC_BUILD) --top-module tb_rate_rec \
 	  $(RATE_REC_RTL) $(RATE_REC_TB) $(abspath $(RATE_REC_C)) -o Vtb_rate_rec \
 	  > $(RATE_REC_BUILD)/build.log 2>&1 || { tail -40 $(RATE_REC_BUILD)/build.log; exit 1; }
 
 rate-rec-test: $(RATE_REC_BUILD)/Vtb_rate_rec
 	@set -e; total_pass=0; total_fail=0; \
+	mkdir -p $(COV_DIR)/rate-rec-test; \
 	for seed in $(RATE_REC_SEEDS); do \
 	  echo "rate-rec: running seed $$seed"; \
 	  $(RATE_REC_BUILD)/Vtb_rate_rec +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call cov_file,rate-rec-test,seed$$seed) \
 	    | tee $(RATE_REC_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(RATE_REC_BUILD)/seed$$seed.log | tail -1); \
 	  if [ -z "$$line" ]; then echo "seed $$seed did not finish"; total_fail=$$((total_fail + 1)); continue; fi; \

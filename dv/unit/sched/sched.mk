@@ -1,5 +1,7 @@
 # Scheduler unit test, run from the repository root
 
+include dv/coverage/coverage.mk
+
 SCHED_BUILD ?= build/sched
 SCHED_SEED ?= 1
 SCHED_FILES := -f rtl/common/common.f -f rtl/sched/sched.f
@@ -18,20 +20,22 @@ sched-lint:
 
 $(SCHED_BUILD)/ship/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
 	@mkdir -p $(SCHED_BUILD)/ship
-	verilator --binary $(SCHED_TBFLAGS) -j 2 --output-split 4000 \
+	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 --output-split 4000 \
 		--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(SCHED_BUILD)/ship \
 		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=0
 
 $(SCHED_BUILD)/small/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
 	@mkdir -p $(SCHED_BUILD)/small
-	verilator --binary $(SCHED_TBFLAGS) -j 2 --output-split 4000 \
+	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 --output-split 4000 \
 		--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(SCHED_BUILD)/small \
 		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=1
 
 sched-test: $(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched
+	@mkdir -p $(COV_DIR)/sched-test
 	@for config in ship small; do \
 		echo "sched-test: $$config configuration"; \
-		( $(SCHED_BUILD)/$$config/Vtb_sched +seed=$(SCHED_SEED) +verilator+rand+reset+2; \
+		( $(SCHED_BUILD)/$$config/Vtb_sched +seed=$(SCHED_SEED) +verilator+rand+reset+2 \
+		  $(call cov_file,sched-test,$$config); \
 		  echo $$? > $(SCHED_BUILD)/$$config.status ) | tee $(SCHED_BUILD)/$$config.log; \
 		test "$$(cat $(SCHED_BUILD)/$$config.status)" = 0 || exit 1; \
 		grep -q "^[0-9]* passed, 0 failed$$" $(SCHED_BUILD)/$$config.log || exit 1; \
