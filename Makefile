@@ -5,6 +5,9 @@ BUILD ?= build
 export TMPDIR ?= /tmp
 
 RTL_F := rtl/alf.f
+
+include dv/coverage/coverage.mk
+
 LINT_WAIVERS := dv/lint/waivers.vlt
 
 # Unit tests: target name and the Makefile fragment that holds it
@@ -25,7 +28,7 @@ mk.harq-test := dv/unit/harq/harq.mk
 mk.enc-test := dv/unit/enc/enc.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
+.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
 
 all: ci
 
@@ -86,6 +89,21 @@ $(PASS_THROUGH):
 
 mutants:
 	dv/mutants/run.sh
+
+# Merge what the test runs left, run a test first where its data is missing, and report
+COV_TESTS := $(filter-out model-test,$(UNIT_TESTS)) tb-test tb-campaign tb-ship
+
+coverage:
+	@for test in $(COV_TESTS); do \
+	  ls $(COV_DIR)/$$test/*.dat > /dev/null 2>&1 && continue; \
+	  echo "coverage: no data of $$test, running it"; \
+	  $(MAKE) --no-print-directory run.$$test || true; \
+	  ls $(COV_DIR)/$$test/*.dat > /dev/null 2>&1 || { echo "coverage: $$test left no data"; exit 1; }; \
+	done
+	@echo "coverage: merging $$(ls $(COV_DIR)/*/*.dat | wc -l) data files"
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/*/*.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
+	python3 dv/coverage/report.py $(COV_DIR)/merged.dat dv/coverage/exclusions.tsv $(COV_DIR)/missed.txt
 
 # Unit synthesis and timing after global placement, largest units first, two flow runs at a time
 SYNTH_UNITS ?= lane engine loader sched rate_rec axi packer host stats bank_net_read bank_net_write \
