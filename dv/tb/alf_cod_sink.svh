@@ -118,7 +118,8 @@ class alf_cod_sink;
       alf_job job = plans[tag];
       int beats = alf_dpi_enc_beats(models[tag]);
       if (job.seen_status < 0) continue;
-      if (job.seen_status == ALF_ST_OK) begin
+      // A record write error comes after the coded beats of the block
+      if (job.seen_status == ALF_ST_OK || job.cpl_write_error) begin
         alf_log::check(received[tag] == beats, $sformatf(
                        "encode tag 0x%08h sent %0d of %0d coded beats", tag, received[tag], beats));
         if (last_beat_cycle.exists(tag))
