@@ -57,6 +57,7 @@ class alf_bit_src;
     pkt.check = check_word_of(epoch, id);
     pkt.beats = beats;
     inject_q.push_back(pkt);
+    alf_tb_cov::get().unknown_packet(1);
   endfunction
 
   // Forget every request after a reset of the block

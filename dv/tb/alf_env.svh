@@ -32,6 +32,7 @@ class alf_env;
     host = hx;
     port_mon = new(axi_vif, stream_vif);
     sb.port_mon = port_mon;
+    alf_tb_cov::get().attach(axi_vif, stream_vif, axil_vif, sb);
   endfunction
 
   task wait_cycles(int n);
@@ -42,6 +43,7 @@ class alf_env;
   task reset_dut(int cycles = 8);
     host.stop_polling();
     @(negedge ctl.clk);
+    alf_tb_cov::get().reset_asserted();
     ctl.rst_n <= 1'b0;
     repeat (cycles) @(posedge ctl.clk);
     sb.abandon_all();
@@ -992,6 +994,7 @@ class alf_env;
 
 `include "alf_tests_enc.svh"
 `include "alf_tests_harq.svh"
+`include "alf_tests_cov.svh"
 
   // Test selection
   task run();
@@ -1012,6 +1015,7 @@ class alf_env;
     fork
       mem.run();
       port_mon.run();
+      alf_tb_cov::get().run();
       src.run();
       bits.run();
       cod.run();
@@ -1058,6 +1062,7 @@ class alf_env;
       default: begin
         bit found;
         run_codec_test(found);
+        if (!found) run_cov_test(found);
         if (!found) alf_log::fail({"unknown test ", test_name});
       end
     endcase

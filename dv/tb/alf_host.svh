@@ -86,12 +86,14 @@ class alf_host;
       ps.parity_mask[r] &= 'hFFFF;
     end
     psets[n] = ps;
+    alf_tb_cov::get().pset_written(n, ps.valid);
   endtask
 
   task invalidate_pset(int n);
     int unsigned base = alf_ps_reg(n, 0);
     wr(base + ALF_PS_CTRL, 0);
     psets[n].valid = 1'b0;
+    alf_tb_cov::get().pset_written(n, 1'b0);
   endtask
 
   function longint unsigned ring_base(int q, bit completion);

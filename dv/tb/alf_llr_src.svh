@@ -89,6 +89,7 @@ class alf_llr_src;
     pkt.check = check_word_of(epoch, id);
     pkt.llrs = llrs;
     inject_q.push_back(pkt);
+    alf_tb_cov::get().unknown_packet(0);
   endfunction
 
   // Request channel

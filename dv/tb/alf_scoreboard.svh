@@ -91,6 +91,7 @@ class alf_scoreboard extends alf_mem_monitor;
   // other one, including one whose read failed, as decode.
   function void count_completion(alf_job job, int q, int status, int clip);
     bit encode = job.op == ALF_OP_ENCODE && !job.read_error;
+    alf_tb_cov::get().completion(job, q, status);
     clipped[q] += longint'(clip);
     if (status < ALF_ST_DESC_INVALID) begin
       if (encode) enc_blocks[q]++;

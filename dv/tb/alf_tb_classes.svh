@@ -8,6 +8,7 @@ import alf_model_dpi_pkg::*;
 import alf_tb_pkg::*;
 
 `include "alf_job.svh"
+typedef class alf_tb_cov;
 `include "alf_axil_drv.svh"
 `include "alf_axi_mem.svh"
 `include "alf_port_mon.svh"
@@ -21,3 +22,4 @@ import alf_tb_pkg::*;
 typedef class alf_campaign;
 `include "alf_env.svh"
 `include "alf_campaign.svh"
+`include "alf_tb_cov.svh"
