@@ -90,13 +90,17 @@ $(PASS_THROUGH):
 mutants:
 	dv/mutants/run.sh
 
-# Merge what the test runs left, run a test first where its data is missing, and report
-COV_TESTS := $(filter-out model-test,$(UNIT_TESTS)) tb-test tb-campaign tb-ship
+# Merge what the test runs left and report. A target whose data is missing or older than a
+# source is run again first, because its line numbers and bins may have moved.
+COV_TESTS := $(filter-out model-test,$(UNIT_TESTS)) tb-test tb-campaign
 
 coverage:
-	@for test in $(COV_TESTS); do \
-	  ls $(COV_DIR)/$$test/*.dat > /dev/null 2>&1 && continue; \
-	  echo "coverage: no data of $$test, running it"; \
+	@newest=$$(ls -t $$(find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h') | head -1); \
+	for test in $(COV_TESTS); do \
+	  if ls $(COV_DIR)/$$test/*.dat > /dev/null 2>&1 && \
+	    ! find $(COV_DIR)/$$test -name '*.dat' ! -newer $$newest | grep -q .; then continue; fi; \
+	  echo "coverage: data of $$test missing or older than $$newest, running it"; \
+	  rm -rf $(COV_DIR)/$$test; \
 	  $(MAKE) --no-print-directory run.$$test || true; \
 	  ls $(COV_DIR)/$$test/*.dat > /dev/null 2>&1 || { echo "coverage: $$test left no data"; exit 1; }; \
 	done

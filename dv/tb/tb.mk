@@ -40,6 +40,7 @@ TB_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --timesca
 	-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(TB_JOBS)
 
 # Shipped build: each SISO lane is verilated and compiled once and reused by all 128 instances.
+# It is built without coverage counters, which cost the reduced build 2.6 times its compile time.
 # With TB_JOBS=2 it takes about 6 minutes (6 minutes of CPU time) on an 8-core machine shared
 # with other builds, measured with the tb-build-ship target.
 TB_SHIP_VFLAGS := --hierarchical +define+ALF_TB_SHIP
@@ -51,7 +52,7 @@ $(TB_BUILD)/small/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES)
 		> $(TB_BUILD)/build_small.log 2>&1 || (tail -40 $(TB_BUILD)/build_small.log; exit 1)
 
 $(TB_BUILD)/ship/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f')
-	verilator $(TB_VFLAGS) $(TB_SHIP_VFLAGS) --Mdir $(TB_BUILD)/ship $(TB_SOURCES) \
+	verilator $(filter-out $(COV_VFLAGS),$(TB_VFLAGS)) $(TB_SHIP_VFLAGS) --Mdir $(TB_BUILD)/ship $(TB_SOURCES) \
 		$(TB_C_SOURCES) > $(TB_BUILD)/build_ship.log 2>&1 || (tail -40 $(TB_BUILD)/build_ship.log; exit 1)
 
 tb-build: | $(TB_BUILD)
@@ -75,7 +76,7 @@ tb-test: tb-build
 
 # Shipped build: smoke, throughput and a short campaign
 tb-ship: tb-build-ship
-	TB_COV_DIR=$(COV_DIR)/tb-ship TB_EXTRA="+jobs=$(TB_SHIP_CAMPAIGN_JOBS)" dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top \
+	TB_EXTRA="+jobs=$(TB_SHIP_CAMPAIGN_JOBS)" dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top \
 		$(TB_BUILD)/logs_ship $(TB_SEED) $(TB_SHIP_TESTS)
 
 # Throughput with every job combining and storing HARQ, run once the combiner is built
