@@ -31,6 +31,14 @@
       wait_done();
     end
 
+    // Fine steps around the threshold of rate 1/3, where blocks converge late
+    for (int snr = -30; snr <= 30; snr += 3) begin
+      j = job((snr + 30) / 3 & 3, 1024, 0, 0, 16, 0, snr);
+      j.et = 1'b1;
+      host.submit(j);
+    end
+    wait_done();
+
     // A block that runs to a bound of one iteration
     j = job(0, 512, 0, 0, 1, 0, 300);
     j.et = 1'b1;
