@@ -244,6 +244,18 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - harq_reset
      - Reset in mid-combine, a register access and a bit-stream beat from the first cycle after reset, an invalid destination and an intact source, then the same combine again
      - Reset, DR-4
+   * - cov_sweep
+     - Decode jobs without early termination at K = 128, 256, 1,152 and 4,224, rate entries 0, 1, 2, 3 and 5, and MAX_ITER of 1, 2 and 5, one K at a time
+     - Cover points
+   * - cov_early_stop
+     - Three rounds of eleven K = 1,024 decode jobs with early termination and MAX_ITER = 16, at Es/N0 from -0.4 to 1.7 dB, then 21 more at R = 1/3 from -0.3 to 0.3 dB in steps of 0.03 dB, so blocks stop at different iterations, then a block with MAX_ITER = 1
+     - Cover points
+   * - cov_reset_busy
+     - A mixed load of encode and decode jobs, reset 20, 150, 600, 1,500 and 3,000 cycles after submission with a register access in flight, then a reset while output writes wait for their responses, each followed by the first-cycle accesses of the reset tests, then normal traffic
+     - Reset, cover points
+   * - cov_harq_kinds
+     - For combining, storing and combining-and-storing jobs, one job at a time ending with each status (OK, CRC_FAIL, NO_CRC, every check, every input failure, ILV_COLLISION, BUS_ERROR, and HARQ_MISMATCH for the combining kinds). Also a set invalidated and restored while a job that does not name it is queued, an encode descriptor with HARQ_STORE set, and a record write error on an encode job
+     - HARQ, cover points
    * - smoke (initial states 2 to 6)
      - The smoke test from five further random initial states
      - Reset from any state
@@ -322,6 +334,132 @@ The tests are built so that each of these is reached at least once. The scoreboa
      - dr6_et, random
    * - Clip and non-zero counts at saturation
      - dr3_crc_poly (saturated modes)
+
+Coverage
+--------
+
+Every testbench of ``make test`` is built with Verilator's line and covergroup counters (``--coverage-line --coverage-user``, set once in ``dv/coverage/coverage.mk``), so the test builds are the coverage builds. Each run writes its counts to ``build/coverage/TARGET/RUN.dat``. ``make coverage`` first runs every test target whose data is missing or older than the newest source under ``rtl/`` and ``dv/``, then merges every data file with ``verilator_coverage``, writes annotated sources to ``build/coverage/annotated`` and runs ``dv/coverage/report.py`` on the merged file. The report lists every file under ``rtl/`` and every point not reached in ``build/coverage/missed.txt``. It fails if a file is below the target, if a covergroup bin is not hit, if a data file or a line of it cannot be read, and on any exclusion that is wrong.
+
+Code coverage
+~~~~~~~~~~~~~
+
+A line is a source line of a statement block that Verilator marks, and it is reached when any block that holds it has run. A branch is one arm of an ``if``, of a ``case`` or of the conditional operator. Counts are summed over instances, configurations and testbenches. The target is at least 90 % of lines and 90 % of branches in every RTL file, after exclusions.
+
+The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. The paths that only four engines of 32 lanes reach, such as an engine waiting for its CRC check between half-iterations, are therefore not covered by ``make coverage``. ``make -f dv/unit/engine/engine.mk engine-test-32`` is instrumented, and its data is merged when present, so you must run it again after a change.
+
+Verilator places points only in code that some build elaborates. A generate branch that no build selects (the RAM macro mapping of the wrappers, for example) has no points and does not count against its file, so the figures say nothing about it. Expression and toggle coverage are not collected.
+
+Exclusions
+~~~~~~~~~~
+
+A line or branch that no test reaches gets a test or a row in ``dv/coverage/exclusions.tsv``. A row gives the file (or the covergroup), the line or a range of lines (or the bin), the kind and the reason. The kind is ``line``, ``branch`` for every arm on the line, ``branch:ARM`` for one arm (``if``, ``else``, ``case``, ``cond_then`` or ``cond_else``), ``bin`` or ``file``. Only these reasons are accepted:
+
+- unreachable by design, with the assertion or the section of the specification that says so;
+- a defensive path that no legal stimulus reaches, such as the default arm of a fully decoded state;
+- code that never runs in simulation, such as a constant function evaluated during elaboration;
+- a file in which Verilator places no point (a package, or a module of continuous assignments).
+
+A row whose point is reached fails the report, and so does a row that matches no point, so the list follows the RTL. Line numbers move when a file is edited, and the rows of that file must then be checked again.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sampled from the scoreboard when a completion is published, from the host model when a parameter set is written, at every reset, and once per cycle from the ports between clock edges. Verilator's ``get_coverage()`` returns 0 and it ignores ``binsof``, so every cross is a plain cross, and the report reads the bins from the data file. A bin that cannot be hit by the specification is listed in the exclusion list with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``cg_status``
+     - Queue 0 to 3 crossed with status 0 to 12
+     - Every published completion
+   * - ``cg_kind``
+     - Job kind (decode, combine, store, combine and store, encode) crossed with status 0 to 12
+     - Every published completion whose descriptor was read
+   * - ``cg_decode``
+     - K class (128, 256 to 1,024, 1,152 to 4,096, 4,224 to 8,192) crossed with rate entry (0, 1, 2, 3, 4 to 7) and iterations used (1, 2 to 4, 5 to 16)
+     - Every decoded completion (OK, CRC_FAIL, NO_CRC)
+   * - ``cg_early_stop``
+     - Iteration at which early termination stopped (2, 3, 4 to 6, 7 to 15), and stopped against ran to MAX_ITER
+     - Every decoded completion with ET set
+   * - ``cg_llr_fault``, ``cg_bit_fault``
+     - Every input fault of the LLR source and of the bit-stream source, and none
+     - Every completion of a job that passed its descriptor checks
+   * - ``cg_unknown_packet``
+     - A packet with an unknown ID on the LLR stream and on the bit stream
+     - Every such packet the sources send
+   * - ``cg_axi_read``
+     - Requester (descriptor reads, HARQ reads) crossed with AR held, read data gap inside a burst and error response
+     - Every cycle
+   * - ``cg_axi_write``
+     - Requester (completion records, output writes, HARQ writes) crossed with AW held, W held and error response
+     - Every cycle
+   * - ``cg_stream``
+     - LLR and bit request held, LLR and bit beat held by the block, gap inside an LLR or bit packet, coded beat held
+     - Every cycle
+   * - ``cg_pset_write``
+     - Rewrite or invalidation of a set, crossed with whether a queued job names it
+     - Every parameter-set write while jobs are queued
+   * - ``cg_reset``
+     - Scheduler, rate recovery, HARQ combiner, engine, output packer, encoder and register port busy as reset is asserted
+     - Every reset
+
+Last coverage results
+~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` on the merged design, over the data of the unit tests, ``tb-test`` and ``tb-campaign``, fails. Every RTL file meets both targets except the two below, and 296 of the 303 covergroup bins are hit, 6 are excluded and 1 is not hit. The other files reach 100 % of lines, and the lowest branch figures among them are 90.5 % (``alf_sched_gcd``), 92.3 % (``alf_rr_depunct``) and 93.3 % (``alf_hd_store``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Item
+     - Lines
+     - Branches
+     - Not reached
+   * - ``alf_engine_ctrl``
+     - 98.3 %
+     - 88.9 %
+     - The wait for a CRC check that is still busy at the end of a half-iteration, which only 32 lanes reach, and both arms of ``windows_of_k``, whose counters stay at 0 although the function is called on every block
+   * - ``alf_sched_engines``
+     - 100 %
+     - 88.9 %
+     - A finished or started block that belongs to the second job assigned to an engine
+   * - ``cg_early_stop``, 7 to 15
+     - not applicable
+     - not applicable
+     - No block in ``cov_early_stop`` or the campaign stopped early after more than 4 iterations
+
+Cost of the counters
+~~~~~~~~~~~~~~~~~~~~
+
+The figures below were taken on the shared 8-core machine under a load of 15 to 35, so they are rough.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - With counters
+     - Without
+   * - Reduced top-level build (``tb-build``), CPU time
+     - 456 s
+     - 175 s
+   * - Top-level quick tests (``tb-test``), run time summed over the tests
+     - 218 s
+     - 128 s
+   * - Unit testbench builds of ``make test``, wall time one after another
+     - 1,944 s
+     - 1,642 s
+   * - Unit test runs of ``make test``, wall time
+     - 87 s
+     - 80 s
+   * - ``make coverage`` on the data of ``make test`` (merge, annotation, report)
+     - 7 s
+     - not applicable
 
 Encoder unit test
 -----------------
