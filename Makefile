@@ -92,7 +92,9 @@ mutants:
 
 # Merge what the test runs left and report. A target whose data is missing or older than a
 # source is run again first, because its line numbers and bins may have moved.
-COV_TESTS := $(filter-out model-test,$(UNIT_TESTS)) tb-test tb-campaign
+# The 32-lane engine test is not part of make test; it stands in for the uninstrumented shipped build.
+COV_TESTS := $(filter-out model-test,$(UNIT_TESTS)) engine-test-32 tb-test tb-campaign
+mk.engine-test-32 := dv/unit/engine/engine.mk
 
 coverage:
 	@newest=$$(ls -t $$(find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h') | head -1); \

@@ -345,7 +345,7 @@ Code coverage
 
 A line is a source line of a statement block that Verilator marks, and it is reached when any block that holds it has run. A branch is one arm of an ``if``, of a ``case`` or of the conditional operator. Counts are summed over instances, configurations and testbenches. The target is at least 90 % of lines and 90 % of branches in every RTL file, after exclusions.
 
-The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. The paths that only four engines of 32 lanes reach, such as an engine waiting for its CRC check between half-iterations, are therefore not covered by ``make coverage``. ``make -f dv/unit/engine/engine.mk engine-test-32`` is instrumented, and its data is merged when present, so you must run it again after a change.
+The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. In its place ``make coverage`` also runs the 32-lane engine test (``make -f dv/unit/engine/engine.mk engine-test-32``), which is not part of ``make test``. Paths that only four engines of 32 lanes reach at the top level are not covered.
 
 Verilator places points only in code that some build elaborates. A generate branch that no build selects (the RAM macro mapping of the wrappers, for example) has no points and does not count against its file, so the figures say nothing about it. Expression and toggle coverage are not collected.
 
@@ -410,7 +410,7 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
 Last coverage results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` on the merged design, over the data of the unit tests, ``tb-test`` and ``tb-campaign``, fails. Every RTL file meets both targets except the two below, and 296 of the 303 covergroup bins are hit, 6 are excluded and 1 is not hit. The other files reach 100 % of lines, and the lowest branch figures among them are 90.5 % (``alf_sched_gcd``), 92.3 % (``alf_rr_depunct``) and 93.3 % (``alf_hd_store``).
+``make coverage`` on the merged design, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, fails. Every RTL file meets both targets except the two below, and 296 of the 303 covergroup bins are hit, 6 are excluded and 1 is not hit. The other files reach 100 % of lines, and the lowest branch figures among them are 92.3 % (``alf_rr_depunct``), 96.7 % (``alf_hd_store``) and 97.0 % (``alf_host_pset``).
 
 .. list-table::
    :header-rows: 1
@@ -423,7 +423,7 @@ Last coverage results
    * - ``alf_engine_ctrl``
      - 98.3 %
      - 88.9 %
-     - The wait for a CRC check that is still busy at the end of a half-iteration, which only 32 lanes reach, and both arms of ``windows_of_k``, whose counters stay at 0 although the function is called on every block
+     - The wait for a CRC check that is still busy at the end of a half-iteration, which neither the 4-lane nor the 32-lane engine test reaches, and both arms of ``windows_of_k``, whose counters stay at 0 although the function is called on every block
    * - ``alf_sched_engines``
      - 100 %
      - 88.9 %
