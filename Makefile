@@ -5,6 +5,9 @@ BUILD ?= build
 export TMPDIR ?= /tmp
 
 RTL_F := rtl/alf.f
+
+include dv/coverage/coverage.mk
+
 LINT_WAIVERS := dv/lint/waivers.vlt
 
 # Unit tests: target name and the Makefile fragment that holds it
@@ -25,7 +28,7 @@ mk.harq-test := dv/unit/harq/harq.mk
 mk.enc-test := dv/unit/enc/enc.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants pnr formal clean
+.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants pnr formal clean
 
 all: ci
 
@@ -90,6 +93,27 @@ mutants:
 # Unit proofs under dv/formal, two at a time, each one decided unbounded or failed
 formal:
 	dv/formal/run.sh
+
+# Merge what the test runs left and report. A target whose data is missing or older than a
+# source is run again first, because its line numbers and bins may have moved.
+# The 32-lane engine test is not part of make test; it stands in for the uninstrumented shipped build.
+COV_TESTS := $(filter-out model-test,$(UNIT_TESTS)) engine-test-32 tb-test tb-campaign
+mk.engine-test-32 := dv/unit/engine/engine.mk
+
+coverage:
+	@newest=$$(ls -t $$(find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h') | head -1); \
+	for test in $(COV_TESTS); do \
+	  if ls $(COV_DIR)/$$test/*.dat > /dev/null 2>&1 && \
+	    ! find $(COV_DIR)/$$test -name '*.dat' ! -newer $$newest | grep -q .; then continue; fi; \
+	  echo "coverage: data of $$test missing or older than $$newest, running it"; \
+	  rm -rf $(COV_DIR)/$$test; \
+	  $(MAKE) --no-print-directory run.$$test || true; \
+	  ls $(COV_DIR)/$$test/*.dat > /dev/null 2>&1 || { echo "coverage: $$test left no data"; exit 1; }; \
+	done
+	@echo "coverage: merging $$(ls $(COV_DIR)/*/*.dat | wc -l) data files"
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/*/*.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
+	python3 dv/coverage/report.py $(COV_DIR)/merged.dat dv/coverage/exclusions.tsv $(COV_DIR)/missed.txt
 
 # Unit synthesis and timing after global placement, largest units first, two flow runs at a time
 SYNTH_UNITS ?= lane engine loader sched rate_rec axi packer host stats bank_net_read bank_net_write \

@@ -1,5 +1,7 @@
 # Top-level testbench build and runs
 
+include dv/coverage/coverage.mk
+
 TB_BUILD ?= build/tb
 TB_QUICK_TESTS := regs smoke masks k_invalid desc_checks p_not_coprime dr3_crc_poly dr6_et \
 	ilv_collision input_short input_stall input_long input_tuser_change input_mislabel \
@@ -9,6 +11,7 @@ TB_QUICK_TESTS += enc_mixed enc_full_beats enc_closed_loop enc_stall enc_tuser_c
 	enc_short enc_long enc_backpressure enc_reset enc_collision enc_throughput harq_chase harq_ir harq_saturation \
 	harq_mismatch harq_dr4 harq_dr5 harq_back_to_back harq_order harq_bus_error harq_backpressure \
 	harq_reset
+TB_QUICK_TESTS += cov_sweep cov_early_stop cov_reset_busy cov_harq_kinds cov_regs_checks
 TB_SEED ?= 1
 
 # Seeds of the random initial state for the reset check, beside the one of the quick tests
@@ -31,12 +34,13 @@ TB_MODEL_MAINS += dv/model/test_model_enc.c
 TB_C_SOURCES := $(filter-out $(TB_MODEL_MAINS),$(wildcard dv/model/*.c)) dv/tb/alf_regs_dpi.c
 
 TB_JOBS ?= 2
-TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+TB_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	dv/lint/waivers.vlt dv/tb/tb_waivers.vlt --x-assign unique --x-initial unique \
 	--top-module alf_tb_top -f rtl/alf.f -Idv/tb -Irtl/common \
 	-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(TB_JOBS)
 
 # Shipped build: each SISO lane is verilated and compiled once and reused by all 128 instances.
+# It is built without coverage counters, which cost the reduced build 2.6 times its compile time.
 # With TB_JOBS=2 it takes about 6 minutes (6 minutes of CPU time) on an 8-core machine shared
 # with other builds, measured with the tb-build-ship target.
 TB_SHIP_VFLAGS := --hierarchical +define+ALF_TB_SHIP
@@ -48,7 +52,7 @@ $(TB_BUILD)/small/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES)
 		> $(TB_BUILD)/build_small.log 2>&1 || (tail -40 $(TB_BUILD)/build_small.log; exit 1)
 
 $(TB_BUILD)/ship/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f')
-	verilator $(TB_VFLAGS) $(TB_SHIP_VFLAGS) --Mdir $(TB_BUILD)/ship $(TB_SOURCES) \
+	verilator $(filter-out $(COV_VFLAGS),$(TB_VFLAGS)) $(TB_SHIP_VFLAGS) --Mdir $(TB_BUILD)/ship $(TB_SOURCES) \
 		$(TB_C_SOURCES) > $(TB_BUILD)/build_ship.log 2>&1 || (tail -40 $(TB_BUILD)/build_ship.log; exit 1)
 
 tb-build: | $(TB_BUILD)
@@ -62,6 +66,7 @@ $(TB_BUILD):
 
 tb-test: tb-build
 	@status=0; \
+	export TB_COV_DIR=$(COV_DIR)/tb-test; \
 	dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs $(TB_SEED) $(TB_QUICK_TESTS) || status=1; \
 	for init in $(TB_INIT_SEEDS); do \
 	  TB_INIT_SEED=$$init dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_init_$$init \
@@ -92,6 +97,6 @@ tb-campaign: $(addprefix tb-campaign.,$(TB_CAMPAIGN_SEEDS))
 	@$(call tb_sum,$(addprefix $(TB_BUILD)/logs_campaign_,$(TB_CAMPAIGN_SEEDS)))
 
 tb-campaign.%: tb-build
-	@TB_INIT_SEED=1 TB_TIMEOUT=1500 TB_EXTRA="+jobs=$(TB_CAMPAIGN_JOBS)" dv/tb/run_tests.sh \
+	@TB_COV_DIR=$(COV_DIR)/tb-campaign TB_INIT_SEED=1 TB_TIMEOUT=1500 TB_EXTRA="+jobs=$(TB_CAMPAIGN_JOBS)" dv/tb/run_tests.sh \
 		$(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_campaign_$* $* campaign > /dev/null || true
 	@cat $(TB_BUILD)/logs_campaign_$*/summary.txt
