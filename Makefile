@@ -113,7 +113,8 @@ coverage:
 	@echo "coverage: merging $$(ls $(COV_DIR)/*/*.dat | wc -l) data files"
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/*/*.dat
 	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
-	python3 dv/coverage/report.py $(COV_DIR)/merged.dat dv/coverage/exclusions.tsv $(COV_DIR)/missed.txt
+	python3 dv/coverage/report.py $(COV_DIR)/merged.dat dv/coverage/exclusions.tsv $(COV_DIR)/missed.txt \
+	  dv/coverage/known_gaps.tsv
 
 # Unit synthesis and timing after global placement, largest units first, two flow runs at a time
 SYNTH_UNITS ?= lane engine loader sched rate_rec axi packer host stats bank_net_read bank_net_write \

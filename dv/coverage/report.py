@@ -46,9 +46,24 @@ def read_exclusions(path):
     return rows
 
 
-def main(merged, exclusions_path, missed_path):
+def read_known(path):
+    rows = {}
+    with open(path, encoding="utf-8") as table:
+        for number, text in enumerate(table, 1):
+            if number == 1 or not text.strip():
+                continue
+            cells = text.rstrip("\n").split("\t")
+            if len(cells) != 3 or cells[1] not in ("file", "bin") or not cells[2]:
+                fail(f"{path}:{number}: want file or covergroup bin, kind and reason")
+            rows[(cells[0], cells[1])] = number
+    return rows
+
+
+def main(merged, exclusions_path, missed_path, known_path):
     points = read_points(merged)
     exclusions = read_exclusions(exclusions_path)
+    known = read_known(known_path)
+    known_used = set()
     used = set()
     missed = []
     failed = False
@@ -84,6 +99,7 @@ def main(merged, exclusions_path, missed_path):
             continue
         totals = {"line": [0, 0], "branch": [0, 0]}
         excluded = 0
+        reached_excluded = False
         result = "pass"
         for (kind, line, _column, arm), count in sorted(files[name].items(),
                                                        key=lambda item: int(item[0][1])):
@@ -94,6 +110,7 @@ def main(merged, exclusions_path, missed_path):
                 excluded += 1
                 if count:
                     print(f"{name}:{line}: excluded {kind} was reached")
+                    reached_excluded = True
                     result = "FAIL"
                 continue
             totals[kind][1] += 1
@@ -108,6 +125,10 @@ def main(merged, exclusions_path, missed_path):
             shown.append(f"{hit}/{total} {percent:5.1f}%")
             if percent < TARGET:
                 result = "FAIL"
+        # A shortfall listed in the known issues is shown, and does not fail the report
+        if result == "FAIL" and not reached_excluded and (name, "file") in known:
+            known_used.add(known[(name, "file")])
+            result = "known gap"
         failed |= result == "FAIL"
         print(f"{name:44} {shown[0]:>16} {shown[1]:>16}  {excluded:8}  {result}")
 
@@ -131,6 +152,9 @@ def main(merged, exclusions_path, missed_path):
                 failed = True
         elif count:
             bins_hit += 1
+        elif (name, "bin") in known:
+            known_used.add(known[(name, "bin")])
+            missed.append(f"{name}: bin not hit, listed as a known gap")
         else:
             missed.append(f"{name}: bin not hit")
             failed = True
@@ -138,6 +162,9 @@ def main(merged, exclusions_path, missed_path):
 
     for number in sorted(set(exclusions.values()) - used):
         print(f"{exclusions_path}:{number}: exclusion matches no point")
+        failed = True
+    for number in sorted(set(known.values()) - known_used):
+        print(f"{known_path}:{number}: known gap is closed or matches nothing, remove it")
         failed = True
     with open(missed_path, "w", encoding="utf-8") as listing:
         listing.write("\n".join(missed) + "\n")
@@ -147,6 +174,6 @@ def main(merged, exclusions_path, missed_path):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 4:
-        fail("usage: report.py MERGED_DATA EXCLUSIONS MISSED_LIST")
+    if len(sys.argv) != 5:
+        fail("usage: report.py MERGED_DATA EXCLUSIONS MISSED_LIST KNOWN_GAPS")
     sys.exit(main(*sys.argv[1:]))
