@@ -32,7 +32,7 @@ mk.tb-test := dv/tb/tb.mk
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test coverage formal mutants
 
 # Verilator and slang on the shipped and the reduced configuration
 lint:
