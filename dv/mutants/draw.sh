@@ -8,9 +8,10 @@ seed=${2:?seed}
 only=${3:-.}
 table=dv/mutants/mutants.tsv
 
-# Units whose logic is mostly control, and the test that exercises each unit
-control_re='^rtl/(sched|host|axi|out)/|^rtl/front/alf_rate_rec|^rtl/front/alf_rr_|^rtl/engine/alf_engine_ctrl'
-control_re+='|^rtl/harq/alf_harq(_hdr|_rd|_wr)?\.sv|^rtl/enc/alf_enc(oder|_match)\.sv'
+# A line is control logic when it names a state, handshake, counter or pointer
+control_re='state|valid|ready|fire|grant|credit|count|_ptr|ptr_|head|tail|pending|outstanding|busy|done'
+control_re+='|start|last|left|load|pop|push|full|empty|stall|hold|wait|phase|issue|accept|timeout|age'
+
 test_for() {
   case "$1" in
     rtl/lane/*) echo "dv/unit/lane/lane.mk:lane-test" ;;
@@ -29,7 +30,7 @@ test_for() {
   esac
 }
 
-# List logic lines outside assertion blocks and declarations
+# List logic lines outside assertion blocks, declarations and reset branches
 candidates() {
   for f in $(grep -hv '^-f' rtl/*/*.f | grep -v alf_pkg.sv | sort -u); do
     awk -v file="$f" '
@@ -37,6 +38,7 @@ candidates() {
       skip && /`endif/ { skip = 0; next }
       skip { next }
       /^[[:space:]]*(\/\/|input|output|logic|localparam|parameter|typedef|import|module|endmodule|function|endfunction|for |\.)/ { next }
+      /rst_n/ { next }
       NF > 0 { print file ":" FNR }' "$f"
   done
 }
@@ -61,29 +63,61 @@ if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is a one-line fault applied to a copy of the design, never to the product" > "$table"
   printf 'id\tfile\tline\told text\tnew text\ttest\n' >> "$table"
 fi
+
 # Number new rows after the highest id, as rows whose line is gone leave the table
 next_id() {
   awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table"
 }
-next=$(next_id)
-all=$(candidates | grep -E "^($only)" || true)
-half=$((count / 2))
 
-# Draw each class from its own shuffled list
+# Tag each candidate line of the chosen files as control or data path
+classify() {
+  local file line text
+  while IFS=: read -r file line; do
+    [ -n "$file" ] || continue
+    text=$(sed -n "${line}p" "$file")
+    if grep -Eqi "$control_re" <<< "$text"; then
+      echo "control:$file:$line"
+    else
+      echo "data:$file:$line"
+    fi
+  done
+}
+
+# Take up to WANT lines that mutate and are not in the table yet
 draw_class() {
   local want=$1 got=0 file line text new
   while IFS=: read -r file line; do
     [ "$got" -lt "$want" ] || break
+    [ -n "$file" ] || continue
     grep -q "	$file	$line	" "$table" && continue
     text=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
     if new=$(mutate "$text"); then
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$text" "$new" "$(test_for "$file")" >> "$table"
+      echo "draw: M$next $file:$line"
       next=$((next + 1))
       got=$((got + 1))
     fi
   done
+  echo "$got"
 }
-grep -E "$control_re" <<< "$all" | shuf --random-source=<(yes "$seed") | draw_class "$half" || true
+
+# Draw half of the rows from control lines and the rest from data-path lines
+tagged=$(candidates | grep -E "^($only)" | classify || true)
+control=$(sed -n 's/^control://p' <<< "$tagged" | shuf --random-source=<(yes "$seed"))
+data=$(sed -n 's/^data://p' <<< "$tagged" | shuf --random-source=<(yes "$seed"))
+half=$(((count + 1) / 2))
+before=$(($(wc -l < "$table") - 2))
+
 next=$(next_id)
-grep -vE "$control_re" <<< "$all" | shuf --random-source=<(yes "$seed") | draw_class $((count - half)) || true
-echo "draw: table has $(($(wc -l < "$table") - 2)) rows"
+draw_class "$half" <<< "$control" | grep -v '^[0-9]*$' || true
+next=$(next_id)
+drawn=$(($(wc -l < "$table") - 2 - before))
+draw_class $((count - drawn)) <<< "$data" | grep -v '^[0-9]*$' || true
+
+# Fill up from the control lines when the data path runs short
+next=$(next_id)
+drawn=$(($(wc -l < "$table") - 2 - before))
+if [ "$drawn" -lt "$count" ]; then
+  draw_class $((count - drawn)) <<< "$control" | grep -v '^[0-9]*$' || true
+fi
+echo "draw: $(($(wc -l < "$table") - 2 - before)) rows added, table has $(($(wc -l < "$table") - 2)) rows"
