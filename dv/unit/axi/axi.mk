@@ -20,7 +20,7 @@ axi-test: $(AXI_BUILD)/Vtb_axi
 	@total_pass=0; total_fail=0; \
 	for seed in $(AXI_SEEDS); do \
 	  echo "Running AXI master test, seed $$seed"; \
-	  $(AXI_BUILD)/Vtb_axi +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(AXI_BUILD)/Vtb_axi +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    > $(AXI_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|phase|^[0-9]+ reads' $(AXI_BUILD).seed$$seed.log | head -40; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(AXI_BUILD).seed$$seed.log | tail -1); \

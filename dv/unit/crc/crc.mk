@@ -24,6 +24,6 @@ $(CRC_BUILD)/Valf_crc_tb: $(CRC_RTL) $(CRC_TB) dv/unit/crc/crc.mk
 
 crc-test: $(CRC_BUILD)/Valf_crc_tb
 	@echo "crc: running with seed $(CRC_SEED)"
-	$(CRC_BUILD)/Valf_crc_tb +verilator+seed+$(CRC_SEED) +verilator+rand+reset+2 +seed=$(CRC_SEED) \
+	$(CRC_BUILD)/Valf_crc_tb +verilator+seed+$(CRC_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +seed=$(CRC_SEED) \
 	  | tee $(CRC_BUILD)/run.log
 	@grep -q "^[0-9]* passed, 0 failed$$" $(CRC_BUILD)/run.log

@@ -30,7 +30,7 @@ enc-test: $(ENC_BUILD)/Vtb_enc
 	@set -e; total_pass=0; total_fail=0; \
 	for seed in $(ENC_SEEDS); do \
 	  echo "enc: running seed $$seed"; \
-	  $(ENC_BUILD)/Vtb_enc +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(ENC_BUILD)/Vtb_enc +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    | tee $(ENC_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENC_BUILD)/seed$$seed.log | tail -1); \
 	  if [ -z "$$line" ]; then echo "seed $$seed did not finish"; total_fail=$$((total_fail + 1)); continue; fi; \

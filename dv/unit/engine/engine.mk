@@ -15,11 +15,11 @@ ENGINE_SEED ?= 1
 
 # Four lanes by default, the shipped 32 lanes as a separate target because its build is slower
 engine-test: $(ENGINE_BUILD)/l4/Vtb_engine
-	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet | tee $(ENGINE_BUILD)/l4/test.log
+	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +verilator+quiet | tee $(ENGINE_BUILD)/l4/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l4/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
 engine-test-32: $(ENGINE_BUILD)/l32/Vtb_engine
-	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet | tee $(ENGINE_BUILD)/l32/test.log
+	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +verilator+quiet | tee $(ENGINE_BUILD)/l32/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l32/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv

@@ -22,7 +22,7 @@ harq-test: $(HARQ_BUILD)/Vtb_harq
 	@total_pass=0; total_fail=0; \
 	for seed in $(HARQ_SEEDS); do \
 	  echo "Running HARQ combiner test, seed $$seed"; \
-	  $(HARQ_BUILD)/Vtb_harq +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(HARQ_BUILD)/Vtb_harq +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    > $(HARQ_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|phase|throughput|in flight' $(HARQ_BUILD).seed$$seed.log | head -40; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(HARQ_BUILD).seed$$seed.log | tail -1); \

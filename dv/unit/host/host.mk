@@ -20,7 +20,7 @@ host-test: $(HOST_BUILD)/Vtb_host
 	@total_pass=0; total_fail=0; \
 	for seed in $(HOST_SEEDS); do \
 	  echo "Running host register test, seed $$seed"; \
-	  $(HOST_BUILD)/Vtb_host +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(HOST_BUILD)/Vtb_host +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    > $(HOST_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|^\[' $(HOST_BUILD).seed$$seed.log | head -40; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(HOST_BUILD).seed$$seed.log | tail -1); \

@@ -933,12 +933,26 @@ module tb_host;
   end
 
   // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
-  localparam int WATCHDOG_CYCLES = 20_000_000;
+  localparam int WATCHDOG_CYCLES = 1_200_000;
+  int watchdog_count;
   initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    for (watchdog_count = 0; watchdog_count < WATCHDOG_CYCLES; watchdog_count++) @(posedge clk);
     $display("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
     $display("0 passed, 1 failed");
     $finish;
+  end
+
+  // Report the run length against the watchdog
+  final $display("run length: %0d cycles of %0d allowed", watchdog_count, WATCHDOG_CYCLES);
+
+  // Stop at the first failed check on +stop_on_fail, which the mutant run passes
+  initial begin
+    if ($test$plusargs("stop_on_fail")) begin
+      wait (failed != 0);
+      $display("stopped at the first failed check");
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
   end
 
 endmodule

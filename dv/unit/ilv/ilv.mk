@@ -32,7 +32,7 @@ $(ILV_BUILD)/sim/Valf_ilv_tb: $(ILV_RTL) $(ILV_TB) $(ILV_C) dv/unit/ilv/ilv.mk
 
 ilv-test: $(ILV_BUILD)/sim/Valf_ilv_tb
 	@echo "ilv: running with seed $(ILV_SEED)"
-	$(ILV_BUILD)/sim/Valf_ilv_tb +verilator+seed+$(ILV_SEED) +verilator+rand+reset+2 +seed=$(ILV_SEED) \
+	$(ILV_BUILD)/sim/Valf_ilv_tb +verilator+seed+$(ILV_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +seed=$(ILV_SEED) \
 	  | tee $(ILV_BUILD)/sim/run.log
 	@grep -q "^[0-9]* passed, 0 failed$$" $(ILV_BUILD)/sim/run.log
 

@@ -29,7 +29,7 @@ $(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)
 	  $(LANE_VLT) $(LANE_RTL) $(LANE_TB) $(CURDIR)/$(LANE_BUILD)/model/libalfmodel.a -LDFLAGS -lm
 
 lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
-	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED)
+	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +seed=$(LANE_SEED)
 
 lane-formal:
 	@mkdir -p $(LANE_BUILD)/formal

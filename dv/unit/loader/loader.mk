@@ -22,7 +22,7 @@ loader-test: $(LOADER_BUILD)/Vtb_loader
 	@set -e; total_pass=0; total_fail=0; \
 	for seed in $(LOADER_SEEDS); do \
 	  echo "loader: running seed $$seed"; \
-	  $(LOADER_BUILD)/Vtb_loader +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(LOADER_BUILD)/Vtb_loader +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    | tee $(LOADER_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LOADER_BUILD)/seed$$seed.log | tail -1); \
 	  if [ -z "$$line" ]; then echo "seed $$seed did not finish"; total_fail=$$((total_fail + 1)); continue; fi; \

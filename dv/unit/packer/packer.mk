@@ -20,7 +20,7 @@ packer-test: $(PACKER_BUILD)/Vtb_packer
 	@total_pass=0; total_fail=0; \
 	for seed in $(PACKER_SEEDS); do \
 	  echo "Running output packer test, seed $$seed"; \
-	  $(PACKER_BUILD)/Vtb_packer +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(PACKER_BUILD)/Vtb_packer +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    > $(PACKER_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|done' $(PACKER_BUILD).seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PACKER_BUILD).seed$$seed.log | tail -1); \

@@ -31,7 +31,7 @@ rate-rec-test: $(RATE_REC_BUILD)/Vtb_rate_rec
 	@set -e; total_pass=0; total_fail=0; \
 	for seed in $(RATE_REC_SEEDS); do \
 	  echo "rate-rec: running seed $$seed"; \
-	  $(RATE_REC_BUILD)/Vtb_rate_rec +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(RATE_REC_BUILD)/Vtb_rate_rec +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    | tee $(RATE_REC_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(RATE_REC_BUILD)/seed$$seed.log | tail -1); \
 	  if [ -z "$$line" ]; then echo "seed $$seed did not finish"; total_fail=$$((total_fail + 1)); continue; fi; \

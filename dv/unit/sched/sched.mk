@@ -31,7 +31,7 @@ $(SCHED_BUILD)/small/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.
 sched-test: $(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched
 	@for config in ship small; do \
 		echo "sched-test: $$config configuration"; \
-		( $(SCHED_BUILD)/$$config/Vtb_sched +seed=$(SCHED_SEED) +verilator+rand+reset+2; \
+		( $(SCHED_BUILD)/$$config/Vtb_sched +seed=$(SCHED_SEED) +verilator+rand+reset+2 $(SIM_ARGS); \
 		  echo $$? > $(SCHED_BUILD)/$$config.status ) | tee $(SCHED_BUILD)/$$config.log; \
 		test "$$(cat $(SCHED_BUILD)/$$config.status)" = 0 || exit 1; \
 		grep -q "^[0-9]* passed, 0 failed$$" $(SCHED_BUILD)/$$config.log || exit 1; \
