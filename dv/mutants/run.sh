@@ -6,8 +6,25 @@ cd "$(dirname "$0")/../.."
 mkdir -p build/mutants
 if [ $# -gt 0 ]; then ids=("$@"); else mapfile -t ids < <(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' dv/mutants/mutants.tsv); fi
 waived=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' dv/mutants/waived.tsv 2>/dev/null)
+echo "mutants: running ${#ids[@]} on ${MUTANT_JOBS:-$(nproc)} jobs"
+start=$SECONDS
 
-printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} sh -c 'dv/mutants/run_one.sh {} > build/mutants/{}.result 2>&1; echo "$?" > build/mutants/{}.status; tail -1 build/mutants/{}.result'
+# Run the longest tests first, so that the last jobs to start are short
+order() {
+  local id test rank
+  for id in "$@"; do
+    test=$(awk -F'\t' -v id="$id" '$1 == id { print $6 }' dv/mutants/mutants.tsv)
+    case "$test" in
+      *engine-test | *harq-test | *sched-test) rank=1 ;;
+      *lane-test | *enc-test | *rate-rec-test | *host-test) rank=2 ;;
+      *) rank=3 ;;
+    esac
+    echo "$rank $id"
+  done | sort -s -k1,1n | cut -d' ' -f2
+}
+
+order "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} sh -c \
+  'dv/mutants/run_one.sh {} > build/mutants/{}.result 2>&1; echo "$?" > build/mutants/{}.status; tail -1 build/mutants/{}.result'
 
 # Summarize: a kill passes, a survivor fails unless it is waived with a reason
 killed=0
@@ -16,12 +33,13 @@ for id in "${ids[@]}"; do
   status=$(cat "build/mutants/$id.status")
   if [ "$status" = 0 ]; then
     killed=$((killed + 1))
+    rm -rf "build/mutants/$id"
   elif printf '%s\n' "$waived" | grep -qx "$id"; then
     echo "mutant $id: waived"
   else
     failed=$((failed + 1))
   fi
 done
-echo "mutants: $killed killed of ${#ids[@]}"
+echo "mutants: $killed killed of ${#ids[@]} in $((SECONDS - start)) s"
 echo "$killed passed, $failed failed"
 [ "$failed" -eq 0 ]
