@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults and append them to the mutant table
-# Usage: dv/mutants/draw.sh COUNT SEED [PATH_REGEX]; PATH_REGEX limits the draw to matching files
+# Usage: dv/mutants/draw.sh COUNT SEED [PATH_REGEX [CONTROL]]
+# PATH_REGEX limits the draw to matching files, CONTROL sets how many rows come from control lines
+# (half of COUNT by default)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:?count}
 seed=${2:?seed}
 only=${3:-.}
+control_rows=${4:-$(((count + 1) / 2))}
 table=dv/mutants/mutants.tsv
 
 # A line is control logic when it names a state, handshake, counter or pointer
@@ -17,6 +20,7 @@ test_for() {
     rtl/lane/*) echo "dv/unit/lane/lane.mk:lane-test" ;;
     rtl/ilv/*) echo "dv/unit/ilv/ilv.mk:ilv-test" ;;
     rtl/common/alf_crc_par.sv) echo "dv/unit/crc/crc.mk:crc-test" ;;
+    rtl/common/alf_stream_match.sv) echo "dv/unit/rate_rec/rate_rec.mk:rate-rec-test" ;;
     rtl/engine/*) echo "dv/unit/engine/engine.mk:engine-test" ;;
     rtl/front/alf_rate_rec* | rtl/front/alf_rr_*) echo "dv/unit/rate_rec/rate_rec.mk:rate-rec-test" ;;
     rtl/axi/*) echo "dv/unit/axi/axi.mk:axi-test" ;;
@@ -38,7 +42,14 @@ candidates() {
       skip && /`endif/ { skip = 0; next }
       skip { next }
       /^[[:space:]]*(\/\/|input|output|logic|localparam|parameter|typedef|import|module|endmodule|function|endfunction|for |\.)/ { next }
-      /rst_n/ { next }
+      in_reset {
+        n = split($0, word, /[^A-Za-z0-9_]+/)
+        opened = 0; closed = 0
+        for (i = 1; i <= n; i++) { if (word[i] == "begin") opened++; if (word[i] == "end") closed++ }
+        if ($1 ~ /^end/ && in_reset == 1) { in_reset = 0 }
+        else { in_reset += opened - closed; next }
+      }
+      /rst_n/ { if ($0 ~ /if \(!rst_n\).*begin/) in_reset = 1; next }
       NF > 0 { print file ":" FNR }' "$f"
   done
 }
@@ -101,15 +112,14 @@ draw_class() {
   echo "$got"
 }
 
-# Draw half of the rows from control lines and the rest from data-path lines
+# Draw the control rows first and the rest from data-path lines
 tagged=$(candidates | grep -E "^($only)" | classify || true)
 control=$(sed -n 's/^control://p' <<< "$tagged" | shuf --random-source=<(yes "$seed"))
 data=$(sed -n 's/^data://p' <<< "$tagged" | shuf --random-source=<(yes "$seed"))
-half=$(((count + 1) / 2))
 before=$(($(wc -l < "$table") - 2))
 
 next=$(next_id)
-draw_class "$half" <<< "$control" | grep -v '^[0-9]*$' || true
+draw_class "$control_rows" <<< "$control" | grep -v '^[0-9]*$' || true
 next=$(next_id)
 drawn=$(($(wc -l < "$table") - 2 - before))
 draw_class $((count - drawn)) <<< "$data" | grep -v '^[0-9]*$' || true
