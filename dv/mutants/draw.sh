@@ -75,9 +75,10 @@ if [ ! -f "$table" ]; then
   printf 'id\tfile\tline\told text\tnew text\ttest\n' >> "$table"
 fi
 
-# Number new rows after the highest id, as rows whose line is gone leave the table
+# Number new rows after the highest id of the table and of the rows that left it
 next_id() {
-  awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table"
+  awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' \
+    "$table" $(ls dv/mutants/dropped.tsv 2> /dev/null)
 }
 
 # Tag each candidate line of the chosen files as control or data path
