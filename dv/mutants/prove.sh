@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Prove a mutant equivalent to the design with eqy, once for each parameter set of its proof
-# Usage: dv/mutants/prove.sh ID; the proof is dv/mutants/equiv/ID.eqy with its sets in ID.params
+# Usage: dv/mutants/prove.sh ID; the proof is dv/mutants/equiv/ID.eqy with its sets in ID.params,
+# one line of parameters each, or "default" for the parameter defaults
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 id=${1:?id}
@@ -17,6 +18,7 @@ while read -r params; do
   [ -n "$params" ] || continue
   set_number=$((set_number + 1))
   echo "prove $id: set $set_number ($params)"
+  [ "$params" = default ] && params=
   sed -e "s|@ROOT@|$root|g" -e "s|@GATE@|$root/$work/gate|g" -e "s|@PARAMS@|$params|g" "$proof" \
     > "$work/set$set_number.eqy"
   if (cd "$work" && TMPDIR=/tmp timeout 1800 eqy -f -j 2 "set$set_number.eqy" > "set$set_number.log" 2>&1) &&
