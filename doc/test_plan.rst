@@ -389,6 +389,268 @@ The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-tes
 
 Its timeout sweep runs at INPUT_TIMEOUT = 1, 2 and 4 with K of 128 or 256 and no other traffic. The first beat of each job comes d cycles after the request's handshake, with d from INPUT_TIMEOUT - 1 (at least 1) to INPUT_TIMEOUT + 2. A job must be good for d up to INPUT_TIMEOUT and fail with INPUT_TIMEOUT above it, and its late packet must be drained.
 
+Mutants
+-------
+
+The mutant run measures whether the unit tests notice a fault in the RTL. Each row of the mutant table (``dv/mutants/mutants.tsv``) is a deliberate one-line test bug: a file and line, the old and the new text of that line, and the ``make test`` target that must catch it. ``make mutants`` copies the sources once per row, applies the fault to the copy and runs that target there. The product sources are never changed.
+
+A mutant is killed when its test reports a failed check, a concurrent assertion fires or the testbench's cycle watchdog expires. It survives when the test passes. A build error or the wall-clock limit of 1,800 seconds gives no verdict, which fails the run like a survivor.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``dv/mutants/draw.sh COUNT SEED [PATH_REGEX]`` appends COUNT rows drawn from the files that match PATH_REGEX. It lists the logic lines of every file in the RTL file lists, leaving out declarations, comments, reset branches and the assertion blocks. A line that names a state, a handshake, a counter or a pointer counts as control logic, and every other line as data path. Both lists are shuffled with SEED. By default half of the rows are taken from the control lines and the rest from the data-path lines (a fourth argument sets the number of control rows), and a short list is made up from the control lines. The fault of a line is the first operator of this fixed list that the line holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Old text
+     - New text
+   * - ``==``, ``!=``
+     - ``!=``, ``==``
+   * - ``&&``, ``||``
+     - ``||``, ``&&``
+   * - ``>=``, ``<``, ``>``
+     - ``>``, ``<=``, ``>=``
+   * - ``+``, ``-``
+     - ``-``, ``+``
+   * - ``1'b1``, ``1'b0``
+     - ``1'b0``, ``1'b1``
+   * - ``&``, ``|``
+     - ``|``, ``&``
+   * - ``!``, ``~``
+     - removed
+
+The table follows these rules:
+
+- New rows are committed to the table before any of them is run.
+- Later draws only add rows, numbered after the highest ID.
+- A row leaves the table only when its fault does not build or its line is gone. It moves to ``dv/mutants/dropped.tsv`` with its reason, and its ID is never used again. A row whose line has moved is applied at the one line that still holds its old text.
+- Every row names a target of ``make test``, normally the unit test of the file it changes.
+- A survivor gets a new check in its unit's testbench. The design is never weakened so that a fault is caught.
+- A survivor that cannot change any output is proven equivalent with eqy by ``dv/mutants/prove.sh ID`` and waived in ``dv/mutants/waived.tsv`` with its proof. At most two rows are waived.
+
+Cost of a run
+~~~~~~~~~~~~~
+
+Most of the time of one mutant goes into building its testbench, so the mutant run builds and stops differently from ``make test``. It checks nothing less:
+
+- The C++ of each testbench is compiled at ``-O0`` (``dv/mutants/cxx_light.sh``), which Verilator places in front of every compile.
+- The Verilator runtime objects of the first complete build of a test are kept and linked into every later build of that test.
+- Only the Makefile, ``rtl/``, ``dv/`` and ``sw/`` are copied.
+- The testbench gets ``+stop_on_fail`` and ends at its first failed check, and the run is stopped at the first verdict, so later seeds and configurations are not run once the mutant is killed.
+- Every unit testbench has a cycle watchdog of about four times the length of its longest seed, so a hung mutant is killed early. Each run prints its length against the watchdog (``run length: N cycles of M allowed``). When a test grows past a quarter of its watchdog, the watchdog is raised with it.
+- The mutants of the longest tests are started first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Unit test
+     - Longest run (cycles)
+     - Watchdog (cycles)
+     - Ratio
+   * - ``axi-test``
+     - 76,529
+     - 300,000
+     - 3.9
+   * - ``crc-test``
+     - 17,106
+     - 70,000
+     - 4.1
+   * - ``enc-test``
+     - 22,703
+     - 100,000
+     - 4.4
+   * - ``engine-test``
+     - 32,564
+     - 100,000
+     - 3.1
+   * - ``harq-test``
+     - 33,457
+     - 130,000
+     - 3.9
+   * - ``host-test``
+     - 294,934
+     - 1,200,000
+     - 4.1
+   * - ``ilv-test``
+     - 19,481
+     - 80,000
+     - 4.1
+   * - ``lane-test``
+     - 25,243
+     - 100,000
+     - 4.0
+   * - ``loader-test``
+     - 5,134
+     - 20,000
+     - 3.9
+   * - ``packer-test``
+     - 28,191
+     - 120,000
+     - 4.3
+   * - ``rate-rec-test``
+     - 12,108
+     - 50,000
+     - 4.1
+   * - ``sched-test``, shipped configuration
+     - 169,149
+     - 700,000
+     - 4.1
+   * - ``sched-test``, reduced configuration
+     - 491,789
+     - 2,000,000
+     - 4.1
+
+The table below gives wall-clock and CPU time (user and system, with every child process) of single mutants before and after these changes. They ran one at a time beside two to four build jobs of other tests on the shared 8-core machine, so the wall-clock times vary with its load and the CPU times are the better comparison. The ``engine-test`` mutant hangs the engine and ends on the watchdog. The runtime objects of each test were already kept from an earlier mutant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 30 30
+
+   * - Row
+     - Test
+     - Before (wall, CPU)
+     - After (wall, CPU)
+   * - M20
+     - ``crc-test``
+     - 19.8 s, 34.9 s
+     - 20.0 s, 15.6 s
+   * - M03
+     - ``host-test``
+     - 68.2 s, 116.4 s
+     - 48.1 s, 36.1 s
+   * - M21
+     - ``loader-test``
+     - 55.3 s, 57.5 s
+     - 33.1 s, 25.6 s
+   * - M09
+     - ``axi-test``
+     - 27.6 s, 48.8 s
+     - 35.7 s, 27.9 s
+   * - M28
+     - ``ilv-test``
+     - 60.8 s, 47.8 s
+     - 41.3 s, 32.5 s
+   * - M16
+     - ``engine-test``
+     - 148.5 s, 136.3 s
+     - 101.6 s, 78.7 s
+   * - All six
+     - Six unit tests
+     - 380 s, 442 s
+     - 300 s, 216 s
+
+Results
+~~~~~~~
+
+``MUTANT_JOBS=3 make mutants`` on the first 49 rows of the table took 18 minutes 50 seconds of wall-clock time and 41.9 minutes of CPU time (user and system, with every child process). It ran on the shared 8-core machine beside the jobs of other engineers, with a load average of about 30, and started without kept runtime objects, as a clean clone does. The 17 rows drawn next (M54 to M70) took 6 minutes 45 seconds and 14.6 minutes of CPU time with ``MUTANT_JOBS=3`` and kept runtime objects. Together that is about 56 minutes of CPU time, or 52 seconds per row, for 66 runs. On two cores with ``MUTANT_JOBS=2`` you should therefore expect about 30 minutes for the whole table. A full run of the table as it now stands has not been made.
+
+Every row is killed except those below. M64 and the first M71 left the table because their faults do not build, and ``dv/mutants/dropped.tsv`` keeps them with that reason. M72 was drawn in their place and is killed by ``lane-test`` (34 seconds).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Row
+     - Verdict
+     - Reason
+   * - M35
+     - Survives, waived
+     - The encoder's request table should never hold a fourth job. This is argued and not proven.
+   * - M48
+     - Survives
+     - The fault loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO. It changes a read only after 2^32 drained packets, which no unit test reaches.
+   * - M49
+     - Survives, waived
+     - Proven equivalent with eqy at 4 and 32 lanes in both directions, inside the input ranges that the bank network asserts.
+   * - M53
+     - Survives
+     - The fault sets the reset value of the loader map's done flag. The flag is read only while a full buffer waits, and a buffer fills only after its map has started, which clears the flag. This is argued and not proven.
+   * - M56
+     - Survives
+     - The fault changes the multiple-of-7 check only for K of 32,768 and above, which fails as K_INVALID for its size anyway. Its eqy run (``dv/mutants/prove.sh M56``) proved 1,210 of the 1,706 partitions, among them the one that holds the changed check, and was stopped after 17 minutes, so the row is not proven.
+   * - M62
+     - Survives
+     - The fault clamps a sum equal to the negative limit to the same value. Its eqy run (``dv/mutants/prove.sh M62``) proved 2,451 partitions without a failure but had not reached the sums that hold the changed line when it was stopped after 18 minutes, so the row is not proven.
+   * - M66
+     - Survives
+     - The fault leaves the puncturing phase at the period instead of 0. The keep masks are repeated with the period, so both phases select the same bits, and the next phase is the same. This is argued and not proven.
+   * - M69
+     - Survives
+     - The fault stops zeroing lane M of a rotated channel row, which belongs to no window. This is argued and not proven.
+
+No survivor has a new test. Except for M48, none of them is expected to change an output that a test sees, and each fails the run until it is proven and waived. Only two rows may be waived, and both places are taken.
+
+The table below counts the rows of each unit and how many of them change a control line, as the draw classifies lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 46
+
+   * - Unit
+     - Rows
+     - Control
+     - IDs
+   * - Host registers
+     - 4
+     - 2
+     - M07, M08, M12, M51
+   * - Statistics
+     - 5
+     - 2
+     - M03, M45, M46, M47, M48
+   * - Scheduler
+     - 4
+     - 1
+     - M06, M54, M55, M56
+   * - AXI master
+     - 5
+     - 5
+     - M09, M11, M14, M15, M52
+   * - Rate recovery and stream matcher
+     - 6
+     - 3
+     - M01, M35, M57, M58, M59, M60
+   * - HARQ combiner
+     - 6
+     - 4
+     - M31, M32, M33, M34, M61, M62
+   * - Channel loader
+     - 5
+     - 5
+     - M21, M22, M23, M30, M53
+   * - Engine controller and memories
+     - 9
+     - 6
+     - M04, M05, M16, M18, M24, M26, M27, M69, M70
+   * - Interleaver and bank network
+     - 5
+     - 3
+     - M17, M28, M29, M49, M50
+   * - Lane
+     - 4
+     - 2
+     - M19, M63, M65, M72
+   * - CRC
+     - 4
+     - 3
+     - M20, M42, M43, M44
+   * - Output packer
+     - 4
+     - 2
+     - M38, M39, M40, M41
+   * - Encoder
+     - 5
+     - 3
+     - M36, M37, M66, M67, M68
+   * - All units
+     - 66
+     - 41
+     -
+
 Planned tests
 -------------
 
