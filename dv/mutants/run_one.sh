@@ -24,10 +24,12 @@ if [ -d "$runtime" ]; then
   reuse=(VK_GLOBAL_OBJS= "LOADLIBES=$(echo "$runtime"/*.o)")
 fi
 
-# Build with light C++ optimization and stop the testbench at its first failed check
+# Build with light C++ optimization and without coverage counters, and stop the testbench at its
+# first failed check
 start=$SECONDS
 (cd "$copy" && exec setsid make --no-print-directory -f "$mk" "$target" \
-  OBJCACHE="$root/dv/mutants/cxx_light.sh" SIM_ARGS=+stop_on_fail "${reuse[@]}" > mutant.log 2>&1) &
+  OBJCACHE="$root/dv/mutants/cxx_light.sh" COV_VFLAGS= SIM_ARGS=+stop_on_fail "${reuse[@]}" \
+  > mutant.log 2>&1) &
 pid=$!
 
 # Only a test verdict kills: a failed check, a fired assertion or the cycle watchdog.
