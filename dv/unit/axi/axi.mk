@@ -25,7 +25,7 @@ axi-test: $(AXI_BUILD)/Vtb_axi
 	mkdir -p $(COV_DIR)/axi-test; \
 	for seed in $(AXI_SEEDS); do \
 	  echo "Running AXI master test, seed $$seed"; \
-	  $(AXI_BUILD)/Vtb_axi +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(AXI_BUILD)/Vtb_axi +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    $(call cov_file,axi-test,seed$$seed) \
 	    > $(AXI_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|phase|^[0-9]+ reads' $(AXI_BUILD).seed$$seed.log | head -40; \

@@ -35,7 +35,7 @@ enc-test: $(ENC_BUILD)/Vtb_enc
 	mkdir -p $(COV_DIR)/enc-test; \
 	for seed in $(ENC_SEEDS); do \
 	  echo "enc: running seed $$seed"; \
-	  $(ENC_BUILD)/Vtb_enc +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(ENC_BUILD)/Vtb_enc +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    $(call cov_file,enc-test,seed$$seed) \
 	    | tee $(ENC_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENC_BUILD)/seed$$seed.log | tail -1); \

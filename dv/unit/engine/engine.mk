@@ -18,13 +18,13 @@ ENGINE_SEED ?= 1
 # Four lanes by default, the shipped 32 lanes as a separate target because its build is slower
 engine-test: $(ENGINE_BUILD)/l4/Vtb_engine
 	@mkdir -p $(COV_DIR)/engine-test
-	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet \
+	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +verilator+quiet \
 	  $(call cov_file,engine-test,seed$(ENGINE_SEED)) | tee $(ENGINE_BUILD)/l4/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l4/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
 engine-test-32: $(ENGINE_BUILD)/l32/Vtb_engine
 	@mkdir -p $(COV_DIR)/engine-test-32
-	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 +verilator+quiet \
+	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +verilator+quiet \
 	  $(call cov_file,engine-test-32,seed$(ENGINE_SEED)) | tee $(ENGINE_BUILD)/l32/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l32/test.log | tail -n 1 | grep -q ' 0 failed$$'
 

@@ -27,7 +27,7 @@ harq-test: $(HARQ_BUILD)/Vtb_harq
 	mkdir -p $(COV_DIR)/harq-test; \
 	for seed in $(HARQ_SEEDS); do \
 	  echo "Running HARQ combiner test, seed $$seed"; \
-	  $(HARQ_BUILD)/Vtb_harq +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(HARQ_BUILD)/Vtb_harq +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    $(call cov_file,harq-test,seed$$seed) \
 	    > $(HARQ_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|phase|throughput|in flight' $(HARQ_BUILD).seed$$seed.log | head -40; \

@@ -25,7 +25,7 @@ host-test: $(HOST_BUILD)/Vtb_host
 	mkdir -p $(COV_DIR)/host-test; \
 	for seed in $(HOST_SEEDS); do \
 	  echo "Running host register test, seed $$seed"; \
-	  $(HOST_BUILD)/Vtb_host +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(HOST_BUILD)/Vtb_host +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    $(call cov_file,host-test,seed$$seed) \
 	    > $(HOST_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|^\[' $(HOST_BUILD).seed$$seed.log | head -40; \

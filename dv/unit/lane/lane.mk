@@ -32,7 +32,7 @@ $(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)
 
 lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
 	@mkdir -p $(COV_DIR)/lane-test
-	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED) \
+	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +seed=$(LANE_SEED) \
 	  $(call cov_file,lane-test,seed$(LANE_SEED))
 
 lane-formal:

@@ -25,7 +25,7 @@ loader-test: $(LOADER_BUILD)/Vtb_loader
 	mkdir -p $(COV_DIR)/loader-test; \
 	for seed in $(LOADER_SEEDS); do \
 	  echo "loader: running seed $$seed"; \
-	  $(LOADER_BUILD)/Vtb_loader +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(LOADER_BUILD)/Vtb_loader +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    $(call cov_file,loader-test,seed$$seed) \
 	    | tee $(LOADER_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LOADER_BUILD)/seed$$seed.log | tail -1); \

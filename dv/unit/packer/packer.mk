@@ -23,7 +23,7 @@ packer-test: $(PACKER_BUILD)/Vtb_packer
 	mkdir -p $(COV_DIR)/packer-test; \
 	for seed in $(PACKER_SEEDS); do \
 	  echo "Running output packer test, seed $$seed"; \
-	  $(PACKER_BUILD)/Vtb_packer +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(PACKER_BUILD)/Vtb_packer +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    $(call cov_file,packer-test,seed$$seed) \
 	    > $(PACKER_BUILD).seed$$seed.log 2>&1; \
 	  grep -E 'FAIL|Error|done' $(PACKER_BUILD).seed$$seed.log; \

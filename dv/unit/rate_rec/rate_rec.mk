@@ -36,7 +36,7 @@ rate-rec-test: $(RATE_REC_BUILD)/Vtb_rate_rec
 	mkdir -p $(COV_DIR)/rate-rec-test; \
 	for seed in $(RATE_REC_SEEDS); do \
 	  echo "rate-rec: running seed $$seed"; \
-	  $(RATE_REC_BUILD)/Vtb_rate_rec +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  $(RATE_REC_BUILD)/Vtb_rate_rec +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(SIM_ARGS) \
 	    $(call cov_file,rate-rec-test,seed$$seed) \
 	    | tee $(RATE_REC_BUILD)/seed$$seed.log; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(RATE_REC_BUILD)/seed$$seed.log | tail -1); \

@@ -38,7 +38,7 @@ sched-test: $(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched
 	@mkdir -p $(COV_DIR)/sched-test
 	@for config in ship small; do \
 		echo "sched-test: $$config configuration"; \
-		( $(SCHED_BUILD)/$$config/Vtb_sched +seed=$(SCHED_SEED) +verilator+rand+reset+2 \
+		( $(SCHED_BUILD)/$$config/Vtb_sched +seed=$(SCHED_SEED) +verilator+rand+reset+2 $(SIM_ARGS) \
 		  $(call cov_file,sched-test,$$config); \
 		  echo $$? > $(SCHED_BUILD)/$$config.status ) | tee $(SCHED_BUILD)/$$config.log; \
 		test "$$(cat $(SCHED_BUILD)/$$config.status)" = 0 || exit 1; \
