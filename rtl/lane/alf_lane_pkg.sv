@@ -47,6 +47,15 @@ package alf_lane_pkg;
     return u ^ s2 ^ s3 ^ s1 ^ s3;
   endfunction
 
+  // One-step metric of the branch labelled {u, p}
+  function automatic logic [BM_W-1:0] step_metric(logic [BM_W-1:0] sum, logic signed [LU_W-1:0] lu,
+                                                  logic signed [CH_W-1:0] lp, int u, int p);
+    if (u == 0 && p == 0) return sum;
+    if (u == 0) return BM_W'(lu);
+    if (p == 0) return BM_W'(lp);
+    return '0;
+  endfunction
+
   // Path index 4*s + 2*u0 + u1 names the two steps taken from state s
   function automatic int path_origin(int path);
     return path >> 2;
@@ -86,12 +95,6 @@ package alf_lane_pkg;
       end
     end
     return found;
-  endfunction
-
-  // Path of the given rank among those with input bit `bit_index` equal to `value`
-  function automatic int path_in_group(int bit_index, int value, int rank);
-    if (bit_index == 0) return 4 * (rank >> 1) + 2 * value + (rank & 1);
-    return 2 * rank + value;
   endfunction
 
 endpackage

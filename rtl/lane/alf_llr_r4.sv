@@ -11,6 +11,7 @@ module alf_llr_r4
     input  logic                                    in_valid,
     input  logic        [NUM_STATES-1:0][ SM_W-1:0] alpha,
     input  logic        [NUM_STATES-1:0][ SM_W-1:0] beta,
+    input  logic        [           1:0][ BM_W-1:0] sum,
     input  logic signed [           1:0][ LU_W-1:0] lu,
     input  logic signed [           1:0][ CH_W-1:0] lp,
     input  logic        [    SIDE_W-1:0]            side_in,
@@ -25,20 +26,19 @@ module alf_llr_r4
   logic [LATENCY-1:0] valid_pipe;
   logic [LATENCY-1:0][SIDE_W-1:0] side_pipe;
 
-  logic [NUM_BRANCHES-1:0][BM_W-1:0] branch_now;
-  logic [NUM_BRANCHES-1:0][BM_W-1:0] branch_q;
+  logic [1:0][BM_W-1:0] sum_q;
+  logic signed [1:0][LU_W-1:0] lu_q;
+  logic signed [1:0][CH_W-1:0] lp_q;
   logic [NUM_STATES-1:0][SM_W-1:0] alpha_rel;
   logic [NUM_STATES-1:0][SM_W-1:0] beta_rel;
-  logic [NUM_PATHS-1:0][PATH_W-1:0] path_metric;
+  logic [1:0][NUM_STATES-1:0][1:0][BM_W-1:0] step_branch;
+  logic [NUM_STATES-1:0][1:0][PATH_W-1:0] head;
+  logic [NUM_STATES-1:0][1:0][PATH_W-1:0] tail;
+  logic [NUM_STATES-1:0][PATH_W-1:0] best_head;
+  logic [NUM_STATES-1:0][PATH_W-1:0] best_tail;
+  logic [1:0][1:0][NUM_STATES-1:0][PATH_W-1:0] group_sum;
   logic [1:0][1:0][TREE_STAGE-1:0][PATH_W-1:0] partial_best;
   logic [1:0][1:0][PATH_W-1:0] group_best;
-
-  // Recompute the branch metrics
-  alf_branch_r4 u_branch (
-      .lu    (lu),
-      .lp    (lp),
-      .branch(branch_now)
-  );
 
   // Take both vectors relative to state 0
   always_ff @(posedge clk) begin
@@ -46,35 +46,62 @@ module alf_llr_r4
       alpha_rel[state] <= alpha[state] - alpha[0];
       beta_rel[state]  <= beta[state] - beta[0];
     end
-    branch_q <= branch_now;
+    sum_q <= sum;
+    lu_q  <= lu;
+    lp_q  <= lp;
   end
 
-  // Add the metrics of every path
-  always_ff @(posedge clk) begin
-    for (int path = 0; path < NUM_PATHS; path++) begin
-      path_metric[path] <= PATH_W'($signed(alpha_rel[path_origin(path)])) + PATH_W
-          '($signed(beta_rel[path_end(path)])) + PATH_W'($signed(branch_q[path_branch(path)]));
+  // Look up the one-step metric of every state and bit value
+  always_comb begin
+    for (int state = 0; state < NUM_STATES; state++) begin
+      for (int u = 0; u < 2; u++) begin
+        for (int step = 0; step < 2; step++) begin
+          step_branch[step][state][u] =
+              step_metric(sum_q[step], lu_q[step], lp_q[step], u, trellis_parity(state, u));
+        end
+      end
     end
   end
 
-  // Reduce each group of 16 paths to 4
+  // Add the first step to every origin and the second step to every end
+  always_ff @(posedge clk) begin
+    for (int state = 0; state < NUM_STATES; state++) begin
+      for (int u = 0; u < 2; u++) begin
+        head[state][u] <= widen(alpha_rel[state]) + widen(SM_W'($signed(step_branch[0][state][u])));
+        tail[state][u] <= widen(
+            beta_rel[trellis_next(state, u)]
+        ) + widen(
+            SM_W'($signed(step_branch[1][state][u]))
+        );
+      end
+    end
+  end
+
+  // Join the two steps at every middle state. The first bit takes the best tail behind each head
+  // and the second bit the best head in front of each tail, so every path is still counted.
+  always_comb begin
+    for (int state = 0; state < NUM_STATES; state++) begin
+      best_head[state] = '0;
+      best_tail[state] = max2(tail[state][0], tail[state][1]);
+    end
+    for (int state = 0; state < NUM_STATES; state++) begin
+      best_head[trellis_next(state, 0)] = max2(head[state][0], head[state^1][1]);
+    end
+    for (int value = 0; value < 2; value++) begin
+      for (int state = 0; state < NUM_STATES; state++) begin
+        group_sum[0][value][state] = head[state][value] + best_tail[trellis_next(state, value)];
+        group_sum[1][value][state] = best_head[state] + tail[state][value];
+      end
+    end
+  end
+
+  // Reduce each group of 8 sums to 4
   always_ff @(posedge clk) begin
     for (int bit_index = 0; bit_index < 2; bit_index++) begin
       for (int value = 0; value < 2; value++) begin
         for (int quad = 0; quad < TREE_STAGE; quad++) begin
-          partial_best[bit_index][value][quad] <= max4(
-              path_metric[path_in_group(
-                  bit_index, value, 4*quad
-              )],
-              path_metric[path_in_group(
-                  bit_index, value, 4*quad+1
-              )],
-              path_metric[path_in_group(
-                  bit_index, value, 4*quad+2
-              )],
-              path_metric[path_in_group(
-                  bit_index, value, 4*quad+3)]
-          );
+          partial_best[bit_index][value][quad] <=
+              max2(group_sum[bit_index][value][2*quad], group_sum[bit_index][value][2*quad+1]);
         end
       end
     end
@@ -114,6 +141,10 @@ module alf_llr_r4
 
   assign out_valid = valid_pipe[LATENCY-1];
   assign side_out  = side_pipe[LATENCY-1];
+
+  function automatic logic [PATH_W-1:0] widen(logic signed [SM_W-1:0] value);
+    return PATH_W'(value);
+  endfunction
 
   function automatic logic [PATH_W-1:0] max2(logic [PATH_W-1:0] first, logic [PATH_W-1:0] second);
     return ($signed(first) >= $signed(second)) ? first : second;

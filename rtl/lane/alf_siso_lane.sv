@@ -64,6 +64,8 @@ module alf_siso_lane
   logic signed [1:0][CH_W-1:0] bwd_lp_q;
   logic signed [1:0][CH_W-1:0] fwd_ls_q;
   logic signed [1:0][CH_W-1:0] bwd_ls_q;
+  logic [1:0][BM_W-1:0] fwd_sum;
+  logic [1:0][BM_W-1:0] bwd_sum;
 
   // Recursions
   logic [NUM_STATES-1:0][SM_W-1:0] fwd_start;
@@ -164,6 +166,14 @@ module alf_siso_lane
     bwd_metric <= bwd_valid_q ? bwd_start : bwd_state;
   end
 
+  // Add the unit and parity values of every trellis step
+  always_comb begin
+    for (int step = 0; step < 2; step++) begin
+      fwd_sum[step] = BM_W'($signed(fwd_lu_q[step])) + BM_W'($signed(fwd_lp_q[step]));
+      bwd_sum[step] = BM_W'($signed(bwd_lu_q[step])) + BM_W'($signed(bwd_lp_q[step]));
+    end
+  end
+
   // Combine own and peer metrics
   alf_llr_r4 #(
       .SIDE_W(SIDE_W)
@@ -173,6 +183,7 @@ module alf_siso_lane
       .in_valid (fwd_emit_q),
       .alpha    (fwd_start),
       .beta     (fwd_peer_q),
+      .sum      (fwd_sum),
       .lu       (fwd_lu_q),
       .lp       (fwd_lp_q),
       .side_in  ({fwd_lu_q, fwd_ls_q}),
@@ -189,6 +200,7 @@ module alf_siso_lane
       .in_valid (bwd_emit_q),
       .alpha    (bwd_peer_q),
       .beta     (bwd_start),
+      .sum      (bwd_sum),
       .lu       (bwd_lu_q),
       .lp       (bwd_lp_q),
       .side_in  ({bwd_lu_q, bwd_ls_q}),

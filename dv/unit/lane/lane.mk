@@ -7,6 +7,7 @@ LANE_MODEL := $(wildcard dv/model/*.c)
 LANE_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/lane/alf_lane_tb.sv
 LANE_VLT := dv/unit/lane/lane_waivers.vlt
 LANE_SEED ?= 1
+LANE_JOBS ?= 3
 FLOW_HOME ?= /opt/orfs/flow
 
 .PHONY: lane-test lane-lint lane-formal synth-lane place-lane
@@ -25,7 +26,7 @@ $(LANE_BUILD)/model/libalfmodel.a: $(LANE_MODEL) dv/model/alf_model.h
 $(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)/model/libalfmodel.a
 	@mkdir -p $(LANE_BUILD)/sim
 	verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-	  -j 4 --Mdir $(LANE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
+	  -j $(LANE_JOBS) --Mdir $(LANE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
 	  $(LANE_VLT) $(LANE_RTL) $(LANE_TB) $(CURDIR)/$(LANE_BUILD)/model/libalfmodel.a -LDFLAGS -lm
 
 lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
