@@ -8,11 +8,10 @@ module alf_acs_r4
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
-    input  logic                              step_valid,
-    input  logic                              step_first,
+    input  logic                              load,
     input  logic [  NUM_STATES-1:0][SM_W-1:0] init,
+    input  logic                              step_valid,
     input  logic [NUM_BRANCHES-1:0][BM_W-1:0] branch,
-    output logic [  NUM_STATES-1:0][SM_W-1:0] metric_in,
     output logic [  NUM_STATES-1:0][SM_W-1:0] metric
 );
 
@@ -24,16 +23,13 @@ module alf_acs_r4
   logic [NUM_STATES-1:0][NUM_CANDIDATES-1:0] winner;
   logic [NUM_STATES-1:0][SM_W-1:0] metric_next;
 
-  // Pick the start vector
-  assign metric_in = step_first ? init : metric;
-
   // Add branch metrics to the source metrics
   for (genvar state = 0; state < NUM_STATES; state++) begin : g_state
     for (genvar rank = 0; rank < NUM_CANDIDATES; rank++) begin : g_candidate
       localparam int Path = BACKWARD ? NUM_CANDIDATES * state + rank : path_into(state, rank);
       localparam int Source = BACKWARD ? path_end(Path) : path_origin(Path);
       localparam int Branch = path_branch(Path);
-      assign candidate[state][rank] = metric_in[Source] + SM_W'($signed(branch[Branch]));
+      assign candidate[state][rank] = metric[Source] + SM_W'($signed(branch[Branch]));
     end
   end
 
@@ -66,8 +62,11 @@ module alf_acs_r4
     end
   end
 
+  // Load a window start ahead of its first step. A load in the cycle of a step ends the previous
+  // recursion without its last metric, which the lane never shows.
   always_ff @(posedge clk) begin
-    if (step_valid) metric <= metric_next;
+    if (load) metric <= init;
+    else if (step_valid) metric <= metric_next;
   end
 
 `ifndef SYNTHESIS
@@ -90,15 +89,23 @@ module alf_acs_r4
     return bounded;
   endfunction
 
-  // Count steps since the last first step, saturating at two
-  logic [1:0] steps_taken;
+  typedef enum logic [1:0] {
+    METRIC_UNKNOWN,
+    METRIC_START,
+    METRIC_FIRST,
+    METRIC_SETTLED
+  } metric_phase_e;
+
+  // Track what the metric register holds
+  metric_phase_e phase;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) steps_taken <= 2'd0;
-    else if (step_valid && step_first) steps_taken <= 2'd1;
-    else if (step_valid && steps_taken != 2'd0) steps_taken <= 2'd2;
+    if (!rst_n) phase <= METRIC_UNKNOWN;
+    else if (load) phase <= METRIC_START;
+    else if (step_valid && phase == METRIC_START) phase <= METRIC_FIRST;
+    else if (step_valid && phase == METRIC_FIRST) phase <= METRIC_SETTLED;
   end
 
-  // Check the comparison preconditions
+  // Check the comparison preconditions and the metric bounds
   logic winners_onehot;
   logic candidates_close;
   logic init_settled;
@@ -120,8 +127,9 @@ module alf_acs_r4
       end
     end
     init_settled = spread_within(init, SM_W'(SPREAD_SETTLED));
-    metric_first_bound = steps_taken == 2'd0 || spread_within(metric, SM_W'(SPREAD_FIRST));
-    metric_settled_bound = steps_taken != 2'd2 || spread_within(metric, SM_W'(SPREAD_SETTLED));
+    metric_first_bound = phase != METRIC_FIRST || spread_within(metric, SM_W'(SPREAD_FIRST));
+    metric_settled_bound = (phase != METRIC_START && phase != METRIC_SETTLED) ||
+        spread_within(metric, SM_W'(SPREAD_SETTLED));
   end
 
   a_winner_onehot :
@@ -129,7 +137,7 @@ module alf_acs_r4
   a_candidates_close :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> candidates_close);
   a_init_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid && step_first |-> init_settled);
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> init_settled);
   a_metric_first_bound :
   assert property (@(posedge clk) disable iff (!rst_n) metric_first_bound);
   a_metric_settled_bound :

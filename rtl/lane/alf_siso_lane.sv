@@ -42,11 +42,11 @@ module alf_siso_lane
   localparam int SIDE_W = 2 * LU_W + 2 * CH_W;
 
   // Step controls
+  logic fwd_load;
   logic fwd_valid_q;
-  logic fwd_first_q;
   logic fwd_emit_q;
+  logic bwd_load;
   logic bwd_valid_q;
-  logic bwd_first_q;
   logic bwd_emit_q;
 
   // Step data
@@ -54,8 +54,6 @@ module alf_siso_lane
   logic [NUM_BRANCHES-1:0][BM_W-1:0] bwd_branch;
   logic [NUM_BRANCHES-1:0][BM_W-1:0] fwd_branch_q;
   logic [NUM_BRANCHES-1:0][BM_W-1:0] bwd_branch_q;
-  logic [NUM_STATES-1:0][SM_W-1:0] fwd_init_q;
-  logic [NUM_STATES-1:0][SM_W-1:0] bwd_init_q;
   logic [NUM_STATES-1:0][SM_W-1:0] fwd_peer_q;
   logic [NUM_STATES-1:0][SM_W-1:0] bwd_peer_q;
   logic signed [1:0][LU_W-1:0] fwd_lu_q;
@@ -68,8 +66,6 @@ module alf_siso_lane
   logic [1:0][BM_W-1:0] bwd_sum;
 
   // Recursions
-  logic [NUM_STATES-1:0][SM_W-1:0] fwd_start;
-  logic [NUM_STATES-1:0][SM_W-1:0] bwd_start;
   logic [NUM_STATES-1:0][SM_W-1:0] fwd_state;
   logic [NUM_STATES-1:0][SM_W-1:0] bwd_state;
 
@@ -98,17 +94,13 @@ module alf_siso_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_valid_q <= 1'b0;
-      fwd_first_q <= 1'b0;
       fwd_emit_q  <= 1'b0;
       bwd_valid_q <= 1'b0;
-      bwd_first_q <= 1'b0;
       bwd_emit_q  <= 1'b0;
     end else begin
       fwd_valid_q <= fwd_valid;
-      fwd_first_q <= fwd_valid && fwd_first;
       fwd_emit_q  <= fwd_valid && fwd_emit;
       bwd_valid_q <= bwd_valid;
-      bwd_first_q <= bwd_valid && bwd_first;
       bwd_emit_q  <= bwd_valid && bwd_emit;
     end
   end
@@ -121,7 +113,6 @@ module alf_siso_lane
       fwd_lp_q <= fwd_lp;
       fwd_ls_q <= fwd_ls;
     end
-    if (fwd_valid && fwd_first) fwd_init_q <= fwd_init;
     if (fwd_valid && fwd_emit) fwd_peer_q <= fwd_peer;
     if (bwd_valid) begin
       bwd_branch_q <= bwd_branch;
@@ -129,21 +120,22 @@ module alf_siso_lane
       bwd_lp_q <= bwd_lp;
       bwd_ls_q <= bwd_ls;
     end
-    if (bwd_valid && bwd_first) bwd_init_q <= bwd_init;
     if (bwd_valid && bwd_emit) bwd_peer_q <= bwd_peer;
   end
 
-  // Forward and backward recursions
+  // Forward and backward recursions, loaded with the start vector as its first step comes in
+  assign fwd_load = fwd_valid && fwd_first;
+  assign bwd_load = bwd_valid && bwd_first;
+
   alf_acs_r4 #(
       .BACKWARD(1'b0)
   ) u_fwd_acs (
       .clk       (clk),
       .rst_n     (rst_n),
+      .load      (fwd_load),
+      .init      (fwd_init),
       .step_valid(fwd_valid_q),
-      .step_first(fwd_first_q),
-      .init      (fwd_init_q),
       .branch    (fwd_branch_q),
-      .metric_in (fwd_start),
       .metric    (fwd_state)
   );
 
@@ -152,18 +144,17 @@ module alf_siso_lane
   ) u_bwd_acs (
       .clk       (clk),
       .rst_n     (rst_n),
+      .load      (bwd_load),
+      .init      (bwd_init),
       .step_valid(bwd_valid_q),
-      .step_first(bwd_first_q),
-      .init      (bwd_init_q),
       .branch    (bwd_branch_q),
-      .metric_in (bwd_start),
       .metric    (bwd_state)
   );
 
   // Show each step's start vector, then hold the last result
   always_ff @(posedge clk) begin
-    fwd_metric <= fwd_valid_q ? fwd_start : fwd_state;
-    bwd_metric <= bwd_valid_q ? bwd_start : bwd_state;
+    fwd_metric <= fwd_state;
+    bwd_metric <= bwd_state;
   end
 
   // Add the unit and parity values of every trellis step
@@ -181,7 +172,7 @@ module alf_siso_lane
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fwd_emit_q),
-      .alpha    (fwd_start),
+      .alpha    (fwd_state),
       .beta     (fwd_peer_q),
       .sum      (fwd_sum),
       .lu       (fwd_lu_q),
@@ -199,7 +190,7 @@ module alf_siso_lane
       .rst_n    (rst_n),
       .in_valid (bwd_emit_q),
       .alpha    (bwd_peer_q),
-      .beta     (bwd_start),
+      .beta     (bwd_state),
       .sum      (bwd_sum),
       .lu       (bwd_lu_q),
       .lp       (bwd_lp_q),
