@@ -50,10 +50,12 @@ module alf_siso_lane
   logic bwd_emit_q;
 
   // Step data
+  logic [1:0][BM_W-1:0] fwd_sum;
+  logic [1:0][BM_W-1:0] bwd_sum;
+  logic [1:0][BM_W-1:0] fwd_sum_q;
+  logic [1:0][BM_W-1:0] bwd_sum_q;
   logic [NUM_BRANCHES-1:0][BM_W-1:0] fwd_branch;
   logic [NUM_BRANCHES-1:0][BM_W-1:0] bwd_branch;
-  logic [NUM_BRANCHES-1:0][BM_W-1:0] fwd_branch_q;
-  logic [NUM_BRANCHES-1:0][BM_W-1:0] bwd_branch_q;
   logic [NUM_STATES-1:0][SM_W-1:0] fwd_peer_q;
   logic [NUM_STATES-1:0][SM_W-1:0] bwd_peer_q;
   logic signed [1:0][LU_W-1:0] fwd_lu_q;
@@ -62,8 +64,6 @@ module alf_siso_lane
   logic signed [1:0][CH_W-1:0] bwd_lp_q;
   logic signed [1:0][CH_W-1:0] fwd_ls_q;
   logic signed [1:0][CH_W-1:0] bwd_ls_q;
-  logic [1:0][BM_W-1:0] fwd_sum;
-  logic [1:0][BM_W-1:0] bwd_sum;
 
   // Recursions
   logic [NUM_STATES-1:0][SM_W-1:0] fwd_state;
@@ -77,18 +77,13 @@ module alf_siso_lane
   logic [SIDE_W-1:0] fwd_side;
   logic [SIDE_W-1:0] bwd_side;
 
-  // Branch metrics of both recursions
-  alf_branch_r4 u_fwd_branch (
-      .lu    (fwd_lu),
-      .lp    (fwd_lp),
-      .branch(fwd_branch)
-  );
-
-  alf_branch_r4 u_bwd_branch (
-      .lu    (bwd_lu),
-      .lp    (bwd_lp),
-      .branch(bwd_branch)
-  );
+  // Add the unit and parity values of every trellis step
+  always_comb begin
+    for (int step = 0; step < 2; step++) begin
+      fwd_sum[step] = BM_W'($signed(fwd_lu[step])) + BM_W'($signed(fwd_lp[step]));
+      bwd_sum[step] = BM_W'($signed(bwd_lu[step])) + BM_W'($signed(bwd_lp[step]));
+    end
+  end
 
   // Register step controls
   always_ff @(posedge clk or negedge rst_n) begin
@@ -108,20 +103,35 @@ module alf_siso_lane
   // Register step data
   always_ff @(posedge clk) begin
     if (fwd_valid) begin
-      fwd_branch_q <= fwd_branch;
-      fwd_lu_q <= fwd_lu;
-      fwd_lp_q <= fwd_lp;
-      fwd_ls_q <= fwd_ls;
+      fwd_sum_q <= fwd_sum;
+      fwd_lu_q  <= fwd_lu;
+      fwd_lp_q  <= fwd_lp;
+      fwd_ls_q  <= fwd_ls;
     end
     if (fwd_valid && fwd_emit) fwd_peer_q <= fwd_peer;
     if (bwd_valid) begin
-      bwd_branch_q <= bwd_branch;
-      bwd_lu_q <= bwd_lu;
-      bwd_lp_q <= bwd_lp;
-      bwd_ls_q <= bwd_ls;
+      bwd_sum_q <= bwd_sum;
+      bwd_lu_q  <= bwd_lu;
+      bwd_lp_q  <= bwd_lp;
+      bwd_ls_q  <= bwd_ls;
     end
     if (bwd_valid && bwd_emit) bwd_peer_q <= bwd_peer;
   end
+
+  // Branch metrics of both recursions
+  alf_branch_r4 u_fwd_branch (
+      .sum   (fwd_sum_q),
+      .lu    (fwd_lu_q),
+      .lp    (fwd_lp_q),
+      .branch(fwd_branch)
+  );
+
+  alf_branch_r4 u_bwd_branch (
+      .sum   (bwd_sum_q),
+      .lu    (bwd_lu_q),
+      .lp    (bwd_lp_q),
+      .branch(bwd_branch)
+  );
 
   // Forward and backward recursions, loaded with the start vector as its first step comes in
   assign fwd_load = fwd_valid && fwd_first;
@@ -135,7 +145,7 @@ module alf_siso_lane
       .load      (fwd_load),
       .init      (fwd_init),
       .step_valid(fwd_valid_q),
-      .branch    (fwd_branch_q),
+      .branch    (fwd_branch),
       .metric    (fwd_state)
   );
 
@@ -147,7 +157,7 @@ module alf_siso_lane
       .load      (bwd_load),
       .init      (bwd_init),
       .step_valid(bwd_valid_q),
-      .branch    (bwd_branch_q),
+      .branch    (bwd_branch),
       .metric    (bwd_state)
   );
 
@@ -155,14 +165,6 @@ module alf_siso_lane
   always_ff @(posedge clk) begin
     fwd_metric <= fwd_state;
     bwd_metric <= bwd_state;
-  end
-
-  // Add the unit and parity values of every trellis step
-  always_comb begin
-    for (int step = 0; step < 2; step++) begin
-      fwd_sum[step] = BM_W'($signed(fwd_lu_q[step])) + BM_W'($signed(fwd_lp_q[step]));
-      bwd_sum[step] = BM_W'($signed(bwd_lu_q[step])) + BM_W'($signed(bwd_lp_q[step]));
-    end
   end
 
   // Combine own and peer metrics
@@ -174,7 +176,7 @@ module alf_siso_lane
       .in_valid (fwd_emit_q),
       .alpha    (fwd_state),
       .beta     (fwd_peer_q),
-      .sum      (fwd_sum),
+      .sum      (fwd_sum_q),
       .lu       (fwd_lu_q),
       .lp       (fwd_lp_q),
       .side_in  ({fwd_lu_q, fwd_ls_q}),
@@ -191,7 +193,7 @@ module alf_siso_lane
       .in_valid (bwd_emit_q),
       .alpha    (bwd_peer_q),
       .beta     (bwd_state),
-      .sum      (bwd_sum),
+      .sum      (bwd_sum_q),
       .lu       (bwd_lu_q),
       .lp       (bwd_lp_q),
       .side_in  ({bwd_lu_q, bwd_ls_q}),
