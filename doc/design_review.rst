@@ -69,7 +69,7 @@ First review
      - All-saturated inputs push the radix-4 candidate spread beyond a 10-bit modulo range.
      - minor
      - The state-metric width follows from the spread bound (12 bits, see the algorithm specification).
-     - Lane proof ``lane-formal`` (undecided, see the known issues), the lane test with saturated opposite-sign inputs, and the spread assertions of the lane.
+     - Unbounded proof that one radix-4 step keeps the metrics of both add-compare-select units inside the spread bound, for any inputs in range (``make lane-formal``, see the microarchitecture specification, section "Spread proof"), the lane test with saturated opposite-sign inputs, and the spread assertions of the lane.
 
 Second review
 -------------

@@ -144,6 +144,45 @@ The lane promises:
 
 The metrics are 12-bit modulo values. The engine only stores them and hands them back.
 
+Inside the lane, the input register holds lu, lp and ls of both trellis steps and the sums lu + lp, and the 16 branch metrics of a recursion are formed behind it. Each add-compare-select unit loads the start vector into its metric register in the cycle in which the first step of a recursion enters the lane. Its metric register therefore always holds the input metric of the step in progress, which feeds the candidate adders, the LLR unit and, one register later, ``fwd_metric`` or ``bwd_metric``. A first step that enters while the unit still takes the last step of the previous recursion overwrites that step's result, which the lane never shows. Each LLR unit takes both vectors relative to state 0, adds the first trellis step to every origin state and the second to every end state, and joins the two halves at the middle states. Each bit value then has eight sums, which are reduced to one in three maximum stages. The LLR latency stays at five cycles.
+
+Spread proof
+^^^^^^^^^^^^
+
+The spread bound of the algorithm specification is proved for both add-compare-select units, unbounded, with ``make lane-formal`` (SymbiYosys, ``dv/formal/acs_spread/acs_spread.sby``). The proof uses a bound per state pair. Two states at trellis distance d differ by at most 189 (d + 2), which gives 567, 756 or 945. The trellis distance is the least solution of d(x, x) = 0 and d(x, y) = 1 + max over the sources s of y of min over the sources r of x of d(r, s), where the sources are the predecessors for the forward recursion and the successors for the backward recursion. It depends on x XOR y only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - x XOR y
+     - Forward d
+     - Backward d
+   * - 1
+     - 3
+     - 1
+   * - 2
+     - 2
+     - 2
+   * - 3
+     - 3
+     - 2
+   * - 4
+     - 1
+     - 3
+   * - 5
+     - 3
+     - 3
+   * - 6
+     - 2
+     - 3
+   * - 7
+     - 3
+     - 3
+
+A settled start vector (spread at most 567, asserted on every load by ``a_init_settled``) meets every pair bound. If the metric register meets them before a step, it meets them after the step, for any lu within 158 and lp within 31 in magnitude, which includes all-saturated inputs of opposite sign. The pair bounds imply a spread of at most 945, and the four candidates of every state then lie within 1,323 of each other, below half the modulo range, so every comparison by subtraction is correct.
+
+The proof has 16 tasks, one per recursion and group of state pairs (from state g to states g + 1 to g + 3, and to g + 4 for g below 4, modulo 8). Each task proves the pairs of its group after a step and assumes every pair bound one cycle earlier, as the other tasks prove it. Together they form an induction over every pair, and each task is itself decided by k-induction (``prove`` mode). The 16 tasks took 21 minutes of processor time in all, from about half a minute to two minutes each, and ``make lane-formal`` runs them one after another. The same pair bounds are checked in every simulation of the lane by the assertion ``a_metric_pair_bound``, beside the spread assertions for the first and later steps.
+
 Interleaver address generator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

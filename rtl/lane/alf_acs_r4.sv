@@ -96,6 +96,8 @@ module alf_acs_r4
     METRIC_SETTLED
   } metric_phase_e;
 
+  localparam distance_t DISTANCE = trellis_distance(BACKWARD);
+
   // Track what the metric register holds
   metric_phase_e phase;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,6 +113,8 @@ module alf_acs_r4
   logic init_settled;
   logic metric_first_bound;
   logic metric_settled_bound;
+  logic metric_pair_bound;
+  logic [SM_W-1:0] pair_offset;
   always_comb begin
     winners_onehot   = 1'b1;
     candidates_close = 1'b1;
@@ -130,6 +134,24 @@ module alf_acs_r4
     metric_first_bound = phase != METRIC_FIRST || spread_within(metric, SM_W'(SPREAD_FIRST));
     metric_settled_bound = (phase != METRIC_START && phase != METRIC_SETTLED) ||
         spread_within(metric, SM_W'(SPREAD_SETTLED));
+    metric_pair_bound = 1'b1;
+    for (int first = 0; first < NUM_STATES; first++) begin
+      for (int second = 0; second < NUM_STATES; second++) begin
+        pair_offset = metric[second] - metric[first];
+        if (int'($signed(
+                pair_offset
+            )) > pair_spread(
+                DISTANCE, first, second
+            ) || int'($signed(
+                pair_offset
+            )) < -pair_spread(
+                DISTANCE, first, second
+            )) begin
+          metric_pair_bound = 1'b0;
+        end
+      end
+    end
+    if (phase == METRIC_UNKNOWN) metric_pair_bound = 1'b1;
   end
 
   a_winner_onehot :
@@ -142,6 +164,8 @@ module alf_acs_r4
   assert property (@(posedge clk) disable iff (!rst_n) metric_first_bound);
   a_metric_settled_bound :
   assert property (@(posedge clk) disable iff (!rst_n) metric_settled_bound);
+  a_metric_pair_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) metric_pair_bound);
 `endif
 `endif
 

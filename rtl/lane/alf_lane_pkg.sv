@@ -24,6 +24,11 @@ package alf_lane_pkg;
   localparam int SPREAD_SETTLED = 567;
   localparam int SPREAD_FIRST = 945;
   localparam int CANDIDATE_GAP = 1323;
+  localparam int STEP_SPREAD = LU_MAX + CH_MAX;
+
+  // Trellis distance of every state pair, up to three steps
+  localparam int DISTANCE_W = 2;
+  typedef logic [NUM_STATES-1:0][NUM_STATES-1:0][DISTANCE_W-1:0] distance_t;
 
   function automatic int trellis_next(int state, int u);
     int s1;
@@ -95,6 +100,60 @@ package alf_lane_pkg;
       end
     end
     return found;
+  endfunction
+
+  // Trellis distance d(x, y) bounds the metric difference of states x and y by
+  // STEP_SPREAD * (d + 2) in every vector a recursion reaches from a settled start. It is the least
+  // fixed point of d(x, y) = 1 + max over the sources s of y of min over the sources r of x of
+  // d(r, s), where the sources are the predecessors forward and the successors backward.
+  function automatic distance_t trellis_distance(bit backward);
+    int source[2*NUM_STATES];
+    int found;
+    int nearest;
+    int farthest;
+    distance_t distance;
+    distance_t previous;
+
+    // List the two sources of every state
+    for (int state = 0; state < NUM_STATES; state++) begin
+      found = 0;
+      for (int other = 0; other < NUM_STATES; other++) begin
+        for (int u = 0; u < 2; u++) begin
+          if (backward ? trellis_next(state, u) == other : trellis_next(other, u) == state) begin
+            source[2*state+found] = other;
+            found++;
+          end
+        end
+      end
+    end
+
+    // Iterate from zero to the fixed point
+    distance = '0;
+    for (int round = 0; round < NUM_STATES; round++) begin
+      previous = distance;
+      for (int first = 0; first < NUM_STATES; first++) begin
+        for (int second = 0; second < NUM_STATES; second++) begin
+          farthest = 0;
+          for (int own = 0; own < 2; own++) begin
+            nearest = 3;
+            for (int other = 0; other < 2; other++) begin
+              if (int'(previous[source[2*first+other]][source[2*second+own]]) < nearest) begin
+                nearest = int'(previous[source[2*first+other]][source[2*second+own]]);
+              end
+            end
+            if (nearest > farthest) farthest = nearest;
+          end
+          distance[first][second] = first == second ? '0 : DISTANCE_W'(farthest + 1);
+        end
+      end
+    end
+    return distance;
+  endfunction
+
+  // Metric difference bound of a state pair
+  function automatic int pair_spread(distance_t distance, int first, int second);
+    if (first == second) return 0;
+    return STEP_SPREAD * (int'(distance[first][second]) + 2);
   endfunction
 
 endpackage

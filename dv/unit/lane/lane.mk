@@ -32,9 +32,10 @@ $(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)
 lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
 	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED)
 
+# Unbounded spread proof of both add-compare-select units, 16 tasks run one after another
 lane-formal:
 	@mkdir -p $(LANE_BUILD)/formal
-	TMPDIR=/tmp sby -f -j 8 --prefix $(LANE_BUILD)/formal/acs dv/unit/lane/formal/alf_acs_r4.sby
+	TMPDIR=/tmp sby -f -j 1 --prefix $(LANE_BUILD)/formal/acs_spread dv/formal/acs_spread/acs_spread.sby
 
 synth-lane:
 	@mkdir -p $(LANE_BUILD)/flow
