@@ -143,10 +143,10 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=bank_net_write``
    * - SISO lane
      - ``alf_siso_lane``
-     - 42,509
-     - +410
+     - 35,427
+     - +450
      - slow (WC)
-     - global placement, timing-driven (``3_3_place_gp``)
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=lane``
    * - CRC
      - ``alf_crc_par``
@@ -163,14 +163,51 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=packer``
 
-The lane row comes from an earlier run of the same configuration with the timing-driven placement passes switched on, read after global placement. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
+The lane row is the lane with the area cuts of section Lane area applied. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
 The sizes of three units stand out. Rate recovery is 211,370 cells, the hard-decision store and the boundary store of each engine are above 100,000 cells, and the scheduler is 109,824 cells, of which 69,747 are its four one-read one-write RAMs of 4,096 bits or less, built from flip-flops. Mapping those four RAMs onto the register-file macros would remove most of that.
 
 Lane area
 ---------
 
-The lane is 42,509 cells in this run (``make synth SYNTH_UNITS=lane``). An earlier flat run of the same lane gave 37,614 cells, and the difference is optimization across the kept submodule boundaries. The table gives each submodule's share.
+Before the cuts below, the lane was 42,509 cells and 5,604 um\ :sup:`2` with its submodules kept, with 3,752 flip-flops and +421 ps of setup slack after placement (``make synth SYNTH_UNITS=lane``). An earlier flat run of the same lane gave 37,614 cells, and the difference is optimization across the kept submodule boundaries. The two LLR units were 56 % of the cells. Three cuts that keep every output bit and every latency of the lane have been applied, one after the other. The table gives the lane after each of them, synthesized with ``make synth SYNTH_UNITS=lane`` from the design at that step. The intermediate steps were synthesized only, not placed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Flip-flops
+     - Worst setup slack (ps)
+   * - Before the cuts
+     - 42,509
+     - 5,604
+     - 3,752
+     - +421 (``3_4_place_resized``)
+   * - Factored LLR maxima
+     - 36,748
+     - 4,977
+     - 3,562
+     - not placed
+   * - Window start in the metric register
+     - 36,032
+     - 4,872
+     - 3,368
+     - not placed
+   * - One-step metrics in the lane register (as shipped)
+     - 35,427
+     - 4,769
+     - 3,194
+     - +450 (``3_4_place_resized``)
+
+The cuts are:
+
+* Factored LLR maxima. Each LLR unit registers the one-step metrics of the two trellis steps (lu + lp, lu and lp) instead of the 16 branch metrics. It then forms 16 head sums, alpha relative to state 0 plus the first step's metric, for every origin state and bit value, and 16 tail sums, the second step's metric plus beta relative to state 0, for every middle state and bit value. In the next stage it takes the best head into each middle state and the best tail out of it, forms the eight sums of each bit value and reduces them in pairs. The last two stages are unchanged. Every maximum is the same integer as before, because the sums stay inside 13 bits under the relative-metric bound that the unit asserts.
+* Window start in the metric register. Each add-compare-select unit loads the start vector into its metric register as the first step enters the lane, and adds straight from that register. The lane no longer keeps a copy of the start vectors, and ``fwd_metric`` and ``bwd_metric`` follow the metric register alone. The recursion loop loses the start multiplexer in front of the adders and gains one in front of the register.
+* One-step metrics in the lane register. The lane registers the two sums lu + lp beside the lu and lp it already holds, and forms the 16 branch metrics of each recursion behind the register. This puts one 10-bit adder in front of the candidate adders, outside the recursion loop.
+
+The lane as shipped splits as follows.
 
 .. list-table::
    :header-rows: 1
@@ -181,64 +218,44 @@ The lane is 42,509 cells in this run (``make synth SYNTH_UNITS=lane``). An earli
      - Area (um\ :sup:`2`)
      - Share of cells
    * - LLR unit, forward (``u_fwd_llr``)
-     - 12,096
-     - 1,188
-     - 1,615
-     - 28 %
+     - 9,664
+     - 1,093
+     - 1,346
+     - 27 %
    * - LLR unit, backward (``u_bwd_llr``)
-     - 11,928
-     - 1,188
-     - 1,597
-     - 28 %
+     - 9,664
+     - 1,093
+     - 1,346
+     - 27 %
    * - ACS, forward (``u_fwd_acs``)
-     - 5,964
+     - 5,524
      - 96
-     - 707
-     - 14 %
+     - 663
+     - 16 %
    * - ACS, backward (``u_bwd_acs``)
-     - 5,806
+     - 5,446
      - 96
-     - 686
-     - 14 %
+     - 652
+     - 15 %
    * - Extrinsic stage, both (``u_fwd_ext``, ``u_bwd_ext``)
      - 2,810
      - 304
      - 382
-     - 7 %
+     - 8 %
    * - Branch units and pipeline registers (lane level)
-     - 3,905
-     - 880
-     - 618
-     - 9 %
+     - 2,319
+     - 512
+     - 380
+     - 7 %
    * - Total
-     - 42,509
-     - 3,752
-     - 5,604
+     - 35,427
+     - 3,194
+     - 4,769
      - 100 %
 
-Each LLR unit recomputes the 16 two-step branch metrics, forms all 32 path metrics as three-input sums and reduces each group of 16 with a tree of 15 maximum operations. Its flip-flops are the path-metric stage (416), the partial maxima (208), the relative state metrics (192), the recomputed branch metrics (160) and the side data of five stages (150). The two branch units at lane level are about 320 cells each, so the lane-level registers (branch metrics, start and peer vectors, channel values and output metrics) take most of that row.
+Against the lane before the cuts, the shipped lane has 7,082 fewer cells (17 %), 836 fewer um\ :sup:`2` (15 %) and 558 fewer flip-flops, which is about 0.9 million cells less for 128 lanes. Its worst setup path now runs from the registered sum lu + lp through the branch adder into the backward metric register.
 
-The cuts below change no output bit of the lane. They were not applied, because the lane belongs to other work in progress.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 55 20
-
-   * - Cut
-     - Change
-     - Saving per lane
-   * - Factored LLR maxima
-     - In ``alf_llr_r4``, register the six nonzero one-step metrics of the two steps (``lu + lp``, ``lu`` and ``lp`` per step) instead of the 16 branch metrics. In the next stage, form the 16 head sums F(s, u0) = alpha_rel(s) + one-step metric of (u0, p0) and the 16 tail sums G(m, u1) = one-step metric of (u1, p1) + beta_rel(next(m, u1)) in place of the 32 path metrics. In the stage after, take the best head into each middle state and the best tail out of it, form the eight sums per bit value (F(s, v) + best tail of next(s, v) for the first bit, best head of m + G(m, v) for the second) and reduce them in pairs. The last two stages then reduce four to one and subtract, so the latency stays five. Every maximum is the same integer as before, because the path metrics stay inside 13 bits under the relative-metric bound that the unit already asserts.
-     - 2,690 cells in a plain Yosys and ABC mapping to the same library (7,752 to 6,407 cells per unit), 16 adders, 16 maximum operations and 100 flip-flops per unit. The factored unit matched the present one on 200,000 random steps with saturated and widest-spread inputs.
-   * - Window start in the metric register
-     - In ``alf_acs_r4``, load ``init`` into the ``metric`` register in the cycle of a valid first step (taking ``fwd_valid && fwd_first`` and ``fwd_init`` before the lane's input register) and take ``metric_in`` straight from ``metric``. Remove ``fwd_init_q`` and ``bwd_init_q`` in the lane, and drive ``fwd_metric`` and ``bwd_metric`` from the registered metric alone. The overwritten metric is never observed, because the next cycle is a valid first step, which shows the start vector.
-     - 192 flip-flops and two 96-bit multiplexers; the recursion loop loses one multiplexer before the adders and gains one before the register.
-   * - One-step metrics in the lane register
-     - Register the six one-step metrics (60 bits) per recursion instead of the 16 branch metrics (160 bits), and form the branch sums behind the register. This adds one 10-bit adder in front of the candidate adders, outside the recursion loop.
-     - 200 flip-flops, if the lane keeps its timing margin.
-   * - Tournament compare in the ACS
-     - Compare the four candidates of a state in two pairs and then the two winners (three comparisons) instead of all six pairs. The selected value is the same, because the candidates of a state lie within half the modulo range (asserted), so the modulo order is a total order.
-     - 48 comparators, about 1,400 cells, but one more compare and select inside the recursion loop (about 250 ps at the slow corner). Only with the timing margin shown by the lane run.
+A fourth cut, a tournament compare in the add-compare-select units, is not applied. It compares the four candidates of a state in two pairs and then the two winners, three comparisons instead of six, and selects the same value, because the candidates lie within half the modulo range. It puts one more compare and select into the recursion loop, so it may only go in with positive setup slack after placement.
 
 Failing paths
 -------------
