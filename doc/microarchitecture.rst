@@ -181,7 +181,7 @@ The spread bound of the algorithm specification is proved for both add-compare-s
 
 A settled start vector (spread at most 567, asserted on every load by ``a_init_settled``) meets every pair bound. If the metric register meets them before a step, it meets them after the step, for any lu within 158 and lp within 31 in magnitude, which includes all-saturated inputs of opposite sign. The pair bounds imply a spread of at most 945, and the four candidates of every state then lie within 1,323 of each other, below half the modulo range, so every comparison by subtraction is correct.
 
-The proof has 16 tasks, one per recursion and group of state pairs (from state g to states g + 1 to g + 3, and to g + 4 for g below 4, modulo 8). Each task proves the pairs of its group after a step and assumes every pair bound one cycle earlier, as the other tasks prove it. Together they form an induction over every pair, and each task is itself decided by k-induction (``prove`` mode). The 16 tasks took 21 minutes of processor time in all, from about half a minute to two minutes each, and ``make lane-formal`` runs them one after another. The same pair bounds are checked in every simulation of the lane by the assertion ``a_metric_pair_bound``, beside the spread assertions for the first and later steps. The proof bounds the metrics only. That each unit selects the largest candidate is checked against the reference model by the lane test.
+The proof has 16 tasks, one per recursion and group of state pairs (from state g to states g + 1 to g + 3, and to g + 4 for g below 4, modulo 8). Each task proves the pairs of its group after a step and assumes every pair bound one cycle earlier, as the other tasks prove it. Together they form an induction over every pair, and each task is itself decided by k-induction (``prove`` mode). The 16 tasks took 8 minutes of processor time in all, from under 10 seconds to about one minute each, and ``make lane-formal`` runs them one after another. The same pair bounds are checked in every simulation of the lane by the assertion ``a_metric_pair_bound``, beside the spread assertions for the first and later steps. The proof bounds the metrics only. That each unit selects the largest candidate is checked against the reference model by the lane test.
 
 Interleaver address generator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

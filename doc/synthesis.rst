@@ -143,8 +143,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=bank_net_write``
    * - SISO lane
      - ``alf_siso_lane``
-     - 35,427
-     - +450
+     - 33,341
+     - +104
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=lane``
@@ -170,7 +170,7 @@ The sizes of three units stand out. Rate recovery is 211,370 cells, the hard-dec
 Lane area
 ---------
 
-Before the cuts below, the lane was 42,509 cells and 5,604 um\ :sup:`2` with its submodules kept, with 3,752 flip-flops and +421 ps of setup slack after placement (``make synth SYNTH_UNITS=lane``). An earlier flat run of the same lane gave 37,614 cells, and the difference is optimization across the kept submodule boundaries. The two LLR units were 56 % of the cells. Three cuts that keep every output bit and every latency of the lane have been applied, one after the other. The table gives the lane after each of them, synthesized with ``make synth SYNTH_UNITS=lane`` from the design at that step. The intermediate steps were synthesized only, not placed.
+Before the cuts below, the lane was 42,509 cells and 5,604 um\ :sup:`2` with its submodules kept, with 3,752 flip-flops and +421 ps of setup slack after placement (``make synth SYNTH_UNITS=lane``). An earlier flat run of the same lane gave 37,614 cells, and the difference is optimization across the kept submodule boundaries. The two LLR units were 56 % of the cells. Four cuts that keep every output bit and every latency of the lane have been applied, one after the other. The table gives the lane after each of them, synthesized with ``make synth SYNTH_UNITS=lane`` from the design at that step. The first two steps were synthesized only, not placed.
 
 .. list-table::
    :header-rows: 1
@@ -195,17 +195,23 @@ Before the cuts below, the lane was 42,509 cells and 5,604 um\ :sup:`2` with its
      - 4,872
      - 3,368
      - not placed
-   * - One-step metrics in the lane register (as shipped)
+   * - One-step metrics in the lane register
      - 35,427
      - 4,769
      - 3,194
      - +450 (``3_4_place_resized``)
+   * - Tournament compare (as shipped)
+     - 33,341
+     - 4,528
+     - 3,194
+     - +104 (``3_4_place_resized``)
 
 The cuts are:
 
 * Factored LLR maxima. Each LLR unit registers the one-step metrics of the two trellis steps (lu + lp, lu and lp) instead of the 16 branch metrics. It then forms 16 head sums, alpha relative to state 0 plus the first step's metric, for every origin state and bit value, and 16 tail sums, the second step's metric plus beta relative to state 0, for every middle state and bit value. In the next stage it takes the best head into each middle state and the best tail out of it, forms the eight sums of each bit value and reduces them in pairs. The last two stages are unchanged. Every maximum is the same integer as before, because the sums stay inside 13 bits under the relative-metric bound that the unit asserts.
 * Window start in the metric register. Each add-compare-select unit loads the start vector into its metric register as the first step enters the lane, and adds straight from that register. The lane no longer keeps a copy of the start vectors, and ``fwd_metric`` and ``bwd_metric`` follow the metric register alone. The recursion loop loses the start multiplexer in front of the adders and gains one in front of the register.
 * One-step metrics in the lane register. The lane registers the two sums lu + lp beside the lu and lp it already holds, and forms the 16 branch metrics of each recursion behind the register. This puts one 10-bit adder in front of the candidate adders, outside the recursion loop.
+* Tournament compare. Each add-compare-select unit compares the four candidates of a state in two pairs and then the two winners, three comparisons instead of six. The selected value is the same, because the candidates lie within half the modulo range, where the modulo order is a total order. This adds one compare and select to the recursion loop, which takes the worst setup slack after placement from +450 ps to +104 ps.
 
 The lane as shipped splits as follows.
 
@@ -218,25 +224,25 @@ The lane as shipped splits as follows.
      - Area (um\ :sup:`2`)
      - Share of cells
    * - LLR unit, forward (``u_fwd_llr``)
-     - 9,664
+     - 9,455
      - 1,093
-     - 1,346
-     - 27 %
+     - 1,333
+     - 28 %
    * - LLR unit, backward (``u_bwd_llr``)
-     - 9,664
+     - 9,455
      - 1,093
-     - 1,346
-     - 27 %
+     - 1,333
+     - 28 %
    * - ACS, forward (``u_fwd_acs``)
-     - 5,524
+     - 4,799
      - 96
-     - 663
-     - 16 %
+     - 567
+     - 14 %
    * - ACS, backward (``u_bwd_acs``)
-     - 5,446
+     - 4,503
      - 96
-     - 652
-     - 15 %
+     - 533
+     - 14 %
    * - Extrinsic stage, both (``u_fwd_ext``, ``u_bwd_ext``)
      - 2,810
      - 304
@@ -248,14 +254,12 @@ The lane as shipped splits as follows.
      - 380
      - 7 %
    * - Total
-     - 35,427
+     - 33,341
      - 3,194
-     - 4,769
+     - 4,528
      - 100 %
 
-Against the lane before the cuts, the shipped lane has 7,082 fewer cells (17 %), 836 fewer um\ :sup:`2` (15 %) and 558 fewer flip-flops, which is about 0.9 million cells less for 128 lanes. Its worst setup path now runs from the registered sum lu + lp through the branch adder into the backward metric register.
-
-A fourth cut, a tournament compare in the add-compare-select units, is not applied. It compares the four candidates of a state in two pairs and then the two winners, three comparisons instead of six, and selects the same value, because the candidates lie within half the modulo range. It puts one more compare and select into the recursion loop, so it may only go in with positive setup slack after placement.
+Against the lane before the cuts, the shipped lane has 9,168 fewer cells (22 %), 1,077 fewer um\ :sup:`2` (19 %) and 558 fewer flip-flops, which is about 1.2 million cells less for 128 lanes. Its worst setup path runs from the registered sum lu + lp through the branch adder, the candidate adders and the tournament compare into the forward metric register (30 levels).
 
 Failing paths
 -------------

@@ -15,12 +15,8 @@ module alf_acs_r4
     output logic [  NUM_STATES-1:0][SM_W-1:0] metric
 );
 
-  localparam int NUM_PAIRS = 6;
-
   logic [NUM_STATES-1:0][NUM_CANDIDATES-1:0][SM_W-1:0] candidate;
-  logic [NUM_STATES-1:0][NUM_PAIRS-1:0][SM_W-1:0] difference;
-  logic [NUM_STATES-1:0][NUM_PAIRS-1:0] ahead;
-  logic [NUM_STATES-1:0][NUM_CANDIDATES-1:0] winner;
+  logic [NUM_STATES-1:0][1:0][SM_W-1:0] pair_best;
   logic [NUM_STATES-1:0][SM_W-1:0] metric_next;
 
   // Add branch metrics to the source metrics
@@ -33,34 +29,23 @@ module alf_acs_r4
     end
   end
 
-  // Compare every pair by modulo subtraction, pairs 01 02 03 12 13 23
+  // Compare the candidates in pairs 01 and 23, then the two winners, by modulo subtraction
   always_comb begin
     for (int state = 0; state < NUM_STATES; state++) begin
-      difference[state][0] = candidate[state][0] - candidate[state][1];
-      difference[state][1] = candidate[state][0] - candidate[state][2];
-      difference[state][2] = candidate[state][0] - candidate[state][3];
-      difference[state][3] = candidate[state][1] - candidate[state][2];
-      difference[state][4] = candidate[state][1] - candidate[state][3];
-      difference[state][5] = candidate[state][2] - candidate[state][3];
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        ahead[state][pair] = !difference[state][pair][SM_W-1];
+      for (int pair = 0; pair < 2; pair++) begin
+        pair_best[state][pair] = ahead(candidate[state][2*pair], candidate[state][2*pair+1]) ?
+            candidate[state][2*pair] : candidate[state][2*pair+1];
       end
+      metric_next[state] = ahead(pair_best[state][0], pair_best[state][1]) ? pair_best[state][0] :
+          pair_best[state][1];
     end
   end
 
-  // Select the largest candidate, the lower rank on a tie
-  always_comb begin
-    for (int state = 0; state < NUM_STATES; state++) begin
-      winner[state][0]   = ahead[state][0] & ahead[state][1] & ahead[state][2];
-      winner[state][1]   = !ahead[state][0] & ahead[state][3] & ahead[state][4];
-      winner[state][2]   = !ahead[state][1] & !ahead[state][3] & ahead[state][5];
-      winner[state][3]   = !ahead[state][2] & !ahead[state][4] & !ahead[state][5];
-      metric_next[state] = '0;
-      for (int rank = 0; rank < NUM_CANDIDATES; rank++) begin
-        metric_next[state] |= {SM_W{winner[state][rank]}} & candidate[state][rank];
-      end
-    end
-  end
+  function automatic logic ahead(logic [SM_W-1:0] first, logic [SM_W-1:0] second);
+    logic [SM_W-1:0] difference;
+    difference = first - second;
+    return !difference[SM_W-1];
+  endfunction
 
   // Load a window start ahead of its first step. A load in the cycle of a step ends the previous
   // recursion without its last metric, which the lane never shows.
@@ -72,7 +57,6 @@ module alf_acs_r4
 `ifndef SYNTHESIS
 `ifndef FORMAL
   localparam logic signed [SM_W-1:0] GAP_HIGH = SM_W'(CANDIDATE_GAP);
-  localparam logic signed [SM_W-1:0] GAP_LOW = -SM_W'(CANDIDATE_GAP);
 
   // Check a modulo vector spread pair by pair
   function automatic logic spread_within(logic [NUM_STATES-1:0][SM_W-1:0] vector,
@@ -108,26 +92,22 @@ module alf_acs_r4
   end
 
   // Check the comparison preconditions and the metric bounds
-  logic winners_onehot;
+  logic next_largest;
   logic candidates_close;
   logic init_settled;
   logic metric_first_bound;
   logic metric_settled_bound;
   logic metric_pair_bound;
+  logic [SM_W-1:0] gap;
   logic [SM_W-1:0] pair_offset;
   always_comb begin
-    winners_onehot   = 1'b1;
+    next_largest = 1'b1;
     candidates_close = 1'b1;
     for (int state = 0; state < NUM_STATES; state++) begin
-      if (!$onehot(winner[state])) winners_onehot = 1'b0;
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        if ($signed(
-                difference[state][pair]
-            ) > GAP_HIGH || $signed(
-                difference[state][pair]
-            ) < GAP_LOW) begin
-          candidates_close = 1'b0;
-        end
+      for (int rank = 0; rank < NUM_CANDIDATES; rank++) begin
+        gap = metric_next[state] - candidate[state][rank];
+        if ($signed(gap) < 0) next_largest = 1'b0;
+        if ($signed(gap) > GAP_HIGH) candidates_close = 1'b0;
       end
     end
     init_settled = spread_within(init, SM_W'(SPREAD_SETTLED));
@@ -154,8 +134,8 @@ module alf_acs_r4
     if (phase == METRIC_UNKNOWN) metric_pair_bound = 1'b1;
   end
 
-  a_winner_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> winners_onehot);
+  a_next_largest :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> next_largest);
   a_candidates_close :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> candidates_close);
   a_init_settled :
