@@ -9,6 +9,7 @@ LANE_MODEL := $(wildcard dv/model/*.c)
 LANE_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/lane/alf_lane_tb.sv
 LANE_VLT := dv/unit/lane/lane_waivers.vlt
 LANE_SEED ?= 1
+LANE_JOBS ?= 3
 FLOW_HOME ?= /opt/orfs/flow
 
 .PHONY: lane-test lane-lint lane-formal synth-lane place-lane
@@ -27,7 +28,7 @@ $(LANE_BUILD)/model/libalfmodel.a: $(LANE_MODEL) dv/model/alf_model.h
 $(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)/model/libalfmodel.a
 	@mkdir -p $(LANE_BUILD)/sim
 	verilator --binary $(COV_VFLAGS) --timing --assert -Wall --x-assign unique --x-initial unique \
-	  -j 4 --Mdir $(LANE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
+	  -j $(LANE_JOBS) --Mdir $(LANE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
 	  $(LANE_VLT) $(LANE_RTL) $(LANE_TB) $(CURDIR)/$(LANE_BUILD)/model/libalfmodel.a -LDFLAGS -lm
 
 lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
@@ -35,9 +36,10 @@ lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
 	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +seed=$(LANE_SEED) \
 	  $(call cov_file,lane-test,seed$(LANE_SEED))
 
+# Unbounded spread proof of both add-compare-select units, 16 tasks run one after another
 lane-formal:
 	@mkdir -p $(LANE_BUILD)/formal
-	TMPDIR=/tmp sby -f -j 8 --prefix $(LANE_BUILD)/formal/acs dv/unit/lane/formal/alf_acs_r4.sby
+	TMPDIR=/tmp sby -f -j 1 --prefix $(LANE_BUILD)/formal/acs_spread dv/formal/acs_spread/acs_spread.sby
 
 synth-lane:
 	@mkdir -p $(LANE_BUILD)/flow
