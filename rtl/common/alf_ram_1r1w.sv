@@ -3,6 +3,10 @@
 module alf_ram_1r1w #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
+    // Only the macro mapping reads FORCE_MACRO
+    // verilator lint_off UNUSEDPARAM
+    parameter bit FORCE_MACRO = 1'b0,
+    // verilator lint_on UNUSEDPARAM
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -16,7 +20,7 @@ module alf_ram_1r1w #(
 
 `ifdef ALF_RAM_MACROS
   localparam int MACRO_THRESHOLD = 4096;
-  localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_THRESHOLD;
+  localparam bit USE_MACRO = FORCE_MACRO || (WIDTH * DEPTH > MACRO_THRESHOLD);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -33,15 +37,19 @@ module alf_ram_1r1w #(
 `ifdef ALF_RAM_MACROS
   else begin : g_macro
     // Tile the ASAP7 register-file macros across the width. The macro's read data is only
-    // defined in the cycle after a read, and a read of the address being written is left to the
-    // macro.
+    // defined in the cycle after a read, and a read of the word being written in the same cycle
+    // is undefined, so the users never issue one.
     localparam int MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
     localparam int MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int NUM_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
 
     logic [NUM_TILES*MACRO_WIDTH-1:0] tile_wdata;
+    // Tile bits past the width are left open
+    // verilator lint_off UNUSEDSIGNAL
     logic [NUM_TILES*MACRO_WIDTH-1:0] tile_rdata;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [NUM_TILES*MACRO_WIDTH-1:0] tile_wmask;
     logic [MACRO_ADDR_W-1:0] tile_raddr;
     logic [MACRO_ADDR_W-1:0] tile_waddr;
 
@@ -50,6 +58,7 @@ module alf_ram_1r1w #(
     end
 
     assign tile_wdata = (NUM_TILES * MACRO_WIDTH)'(wdata);
+    assign tile_wmask = '1;
     assign tile_raddr = MACRO_ADDR_W'(raddr);
     assign tile_waddr = MACRO_ADDR_W'(waddr);
     assign rdata = tile_rdata[WIDTH-1:0];
@@ -64,7 +73,8 @@ module alf_ram_1r1w #(
             .wclk     (clk),
             .wen_in   (we),
             .waddr_in (tile_waddr),
-            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH])
+            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (tile_wmask[t*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end else if (MACRO_DEPTH == 64) begin : g_64x64
         fakeregfile_64x64 u_macro (
@@ -75,7 +85,8 @@ module alf_ram_1r1w #(
             .wclk     (clk),
             .wen_in   (we),
             .waddr_in (tile_waddr),
-            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH])
+            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (tile_wmask[t*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end else begin : g_128x64
         fakeregfile_128x64 u_macro (
@@ -86,7 +97,8 @@ module alf_ram_1r1w #(
             .wclk     (clk),
             .wen_in   (we),
             .waddr_in (tile_waddr),
-            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH])
+            .wdata_in (tile_wdata[t*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (tile_wmask[t*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end

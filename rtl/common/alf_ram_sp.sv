@@ -3,6 +3,10 @@
 module alf_ram_sp #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
+    // Only the macro mapping reads FORCE_MACRO
+    // verilator lint_off UNUSEDPARAM
+    parameter bit FORCE_MACRO = 1'b0,
+    // verilator lint_on UNUSEDPARAM
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -15,7 +19,7 @@ module alf_ram_sp #(
 
 `ifdef ALF_RAM_MACROS
   localparam int MACRO_THRESHOLD = 4096;
-  localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_THRESHOLD;
+  localparam bit USE_MACRO = FORCE_MACRO || (WIDTH * DEPTH > MACRO_THRESHOLD);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -41,7 +45,10 @@ module alf_ram_sp #(
     localparam int NUM_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
 
     logic [NUM_TILES*MACRO_WIDTH-1:0] tile_wdata;
+    // Tile bits past the width are left open
+    // verilator lint_off UNUSEDSIGNAL
     logic [NUM_TILES*MACRO_WIDTH-1:0] tile_rdata;
+    // verilator lint_on UNUSEDSIGNAL
     logic [MACRO_ADDR_W-1:0] tile_addr;
 
     if (DEPTH > 2048) begin : g_too_deep
