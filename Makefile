@@ -25,6 +25,15 @@ mk.harq-test := dv/unit/harq/harq.mk
 mk.enc-test := dv/unit/enc/enc.mk
 mk.tb-test := dv/tb/tb.mk
 
+# Macro variants: every RAM user's test with the wrappers mapped onto the macro models of dv/ram
+UNIT_TESTS += sched-test-macro engine-test-macro loader-test-macro harq-test-macro enc-test-macro
+mk.sched-test-macro := dv/unit/sched/sched.mk
+mk.engine-test-macro := dv/unit/engine/engine.mk
+mk.loader-test-macro := dv/unit/loader/loader.mk
+mk.harq-test-macro := dv/unit/harq/harq.mk
+mk.enc-test-macro := dv/unit/enc/enc.mk
+mk.tb-test-macro := dv/tb/tb.mk
+
 .PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants clean
 
 all: ci
@@ -54,7 +63,7 @@ test: unit-test top-test
 # Each test runs in its own build folder, so they run side by side under make -j
 unit-test: $(addprefix run.,$(UNIT_TESTS))
 
-top-test: run.tb-test run.tb-ship run.tb-campaign
+top-test: run.tb-test run.tb-ship run.tb-campaign run.tb-test-macro
 
 # The quick tests and the campaign share one build, made once before either starts
 run.tb-test run.tb-campaign: tb-build-small

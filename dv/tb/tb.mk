@@ -86,3 +86,12 @@ tb-campaign.%: tb-build
 	@TB_INIT_SEED=1 TB_TIMEOUT=1500 TB_EXTRA="+jobs=$(TB_CAMPAIGN_JOBS)" dv/tb/run_tests.sh \
 		$(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_campaign_$* $* campaign > /dev/null || true
 	@cat $(TB_BUILD)/logs_campaign_$*/summary.txt
+
+# Macro variant of the quick tests: the RAM wrappers map onto the macro models
+ifdef ALF_RAM_MACROS
+TB_VFLAGS += -f dv/ram/ram.f
+endif
+
+.PHONY: tb-test-macro
+tb-test-macro:
+	$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-test ALF_RAM_MACROS=1 TB_BUILD=build/tb-macro

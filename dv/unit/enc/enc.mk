@@ -39,3 +39,12 @@ enc-test: $(ENC_BUILD)/Vtb_enc
 	done; \
 	echo "$$total_pass passed, $$total_fail failed"; \
 	test $$total_fail -eq 0
+
+# Macro variant: the RAM wrappers map onto the macro models
+ifdef ALF_RAM_MACROS
+ENC_VFLAGS += -f dv/ram/ram.f
+endif
+
+.PHONY: enc-test-macro
+enc-test-macro:
+	$(MAKE) --no-print-directory -f dv/unit/enc/enc.mk enc-test ALF_RAM_MACROS=1 ENC_BUILD=build/enc-macro

@@ -11,7 +11,12 @@ ENGINE_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique -
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 ENGINE_SEED ?= 1
 
-.PHONY: engine-test engine-test-32 engine-lint
+# Macro variant: the RAM wrappers map onto the macro models
+ifdef ALF_RAM_MACROS
+ENGINE_VFLAGS += -f dv/ram/ram.f
+endif
+
+.PHONY: engine-test engine-test-32 engine-lint engine-test-macro
 
 # Four lanes by default, the shipped 32 lanes as a separate target because its build is slower
 engine-test: $(ENGINE_BUILD)/l4/Vtb_engine
@@ -31,3 +36,8 @@ engine-lint:
 	verilator --lint-only -Wall dv/unit/engine/engine_lint.vlt $(addprefix -f ,$(ENGINE_RTL_F)) \
 	  --top-module alf_engine
 	slang --top alf_engine $(addprefix -f ,$(ENGINE_RTL_F))
+
+# Four lanes with the macro models
+engine-test-macro:
+	$(MAKE) --no-print-directory -f dv/unit/engine/engine.mk engine-test ALF_RAM_MACROS=1 \
+	  ENGINE_BUILD=build/engine-macro

@@ -33,3 +33,13 @@ harq-test: $(HARQ_BUILD)/Vtb_harq
 	done; \
 	echo "$$total_pass passed, $$total_fail failed"; \
 	test $$total_fail -eq 0
+
+# Macro variant: the RAM wrappers map onto the macro models
+ifdef ALF_RAM_MACROS
+HARQ_SRCS += -f dv/ram/ram.f
+endif
+
+.PHONY: harq-test-macro
+harq-test-macro:
+	$(MAKE) --no-print-directory -f dv/unit/harq/harq.mk harq-test ALF_RAM_MACROS=1 \
+	  HARQ_BUILD=build/harq/harq-macro

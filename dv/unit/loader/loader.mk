@@ -31,3 +31,13 @@ loader-test: $(LOADER_BUILD)/Vtb_loader
 	done; \
 	echo "$$total_pass passed, $$total_fail failed"; \
 	test $$total_fail -eq 0
+
+# Macro variant: the RAM wrappers map onto the macro models
+ifdef ALF_RAM_MACROS
+LOADER_VFLAGS += -f dv/ram/ram.f
+endif
+
+.PHONY: loader-test-macro
+loader-test-macro:
+	$(MAKE) --no-print-directory -f dv/unit/loader/loader.mk loader-test ALF_RAM_MACROS=1 \
+	  LOADER_BUILD=build/front/loader-macro

@@ -8,7 +8,12 @@ SCHED_VFLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
 # The testbench is not held to the lint rules; sched-lint covers the RTL
 SCHED_TBFLAGS := --timing --assert --x-assign unique --x-initial unique -Wno-lint -Wno-style -Wno-MULTIDRIVEN
 
-.PHONY: sched-test sched-lint
+# Macro variant: the RAM wrappers map onto the macro models
+ifdef ALF_RAM_MACROS
+SCHED_FILES += -f dv/ram/ram.f
+endif
+
+.PHONY: sched-test sched-lint sched-test-macro
 
 sched-lint:
 	@echo "sched-lint: verilator"
@@ -36,3 +41,7 @@ sched-test: $(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched
 		test "$$(cat $(SCHED_BUILD)/$$config.status)" = 0 || exit 1; \
 		grep -q "^[0-9]* passed, 0 failed$$" $(SCHED_BUILD)/$$config.log || exit 1; \
 	done
+
+sched-test-macro:
+	$(MAKE) --no-print-directory -f dv/unit/sched/sched.mk sched-test ALF_RAM_MACROS=1 \
+		SCHED_BUILD=build/sched-macro
