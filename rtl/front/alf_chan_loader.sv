@@ -117,6 +117,7 @@ module alf_chan_loader
   logic                                                  copy_active;
   logic     [        ROW_W:0]                            copy_row;
   logic                                                  read_pending;
+  logic                                                  read_again;
   logic     [      ROW_W-1:0]                            read_row;
   logic                                                  stage_valid;
   logic     [      ROW_W-1:0]                            stage_row;
@@ -218,7 +219,11 @@ module alf_chan_loader
   end
 
   // Rotate the chunk onto its banks; lanes outside the chunk are not enabled
-  assign write_row = rotate_down(write_source, write_rotation);
+  assign write_row  = rotate_down(write_source, write_rotation);
+
+  // Read a stalled row again every cycle, because a RAM macro holds its read data for one cycle
+  // only
+  assign read_again = read_pending && !advance;
 
   // Bank ports of both buffers
   always_comb begin
@@ -230,9 +235,9 @@ module alf_chan_loader
           bank_addr[b][j] = write_addr[j];
           bank_wdata[b][j] = write_row[j];
         end else begin
-          bank_en[b][j] = issue_read && copy_sel == 1'(b);
+          bank_en[b][j] = (issue_read || read_again) && copy_sel == 1'(b);
           bank_we[b][j] = 1'b0;
-          bank_addr[b][j] = ROW_W'(copy_row);
+          bank_addr[b][j] = read_again ? read_row : ROW_W'(copy_row);
           bank_wdata[b][j] = '0;
         end
       end
@@ -408,6 +413,8 @@ module alf_chan_loader
                    write_valid |-> write_sel != copy_sel || full_count == '0);
   a_write_read_apart :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid && issue_read |-> write_sel != copy_sel);
+  a_read_again_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && read_again |-> write_sel != copy_sel);
   a_lanes_pow2 :
   assert property (@(posedge clk) (NUM_LANES & (NUM_LANES - 1)) == 0);
 `endif
