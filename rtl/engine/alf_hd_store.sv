@@ -52,6 +52,8 @@ module alf_hd_store
   localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
   localparam int CFG_WAIT = 2;
+  localparam int MIN_QUADS = 8;
+  localparam int SECOND_ROWS = NUM_SLOTS - 1 - MIN_QUADS;
 
   typedef enum logic [2:0] {
     C_IDLE,
@@ -74,6 +76,16 @@ module alf_hd_store
   logic row_diff;
   logic diff_q;
 
+  logic [3:0] prev_re;
+  logic [3:0][ADDR_W-1:0] prev_row_in;
+  logic [3:0][ADDR_W:0] prev_raddr;
+  logic [3:0][ADDR_W:0] prev_waddr;
+  logic [3:0][NUM_LANES-1:0] prev_rdata;
+  logic [3:0] prev_forward;
+  logic [3:0] prev_forward_q;
+  logic [3:0][NUM_LANES-1:0] prev_forward_bits;
+  logic [3:0][NUM_LANES-1:0] prev_bits;
+
   logic [NUM_USERS-1:0] cur_buf;
   logic [NUM_USERS-1:0][R_W-1:0] cur_quads;
   logic [NUM_USERS-1:0][WIN_W-1:0] cur_win;
@@ -94,6 +106,8 @@ module alf_hd_store
   logic [1:0][3:0][NUM_SLOTS-1:0] next_col_q;
   logic [R_W-1:0] head_row_q;
   logic [R_W-1:0] quads_q;
+  logic [3:0][DEPTH-1:0] head_aligned;
+  logic [1:0][3:0][NUM_SLOTS-1:0] next_aligned;
   logic [63:0] rd_bits;
   logic [63:0] rd_data_q;
 
@@ -146,13 +160,61 @@ module alf_hd_store
     end
   end
 
+  // Find the row of each class a cycle ahead, for the copy read
+  always_comb begin
+    prev_re = '0;
+    prev_row_in = '0;
+    for (int c = 0; c < 4; c++) begin
+      for (int p = 3; p >= 0; p--) begin
+        if (wr_en && wr_cls[p] == 2'(c)) begin
+          prev_re[c] = 1'b1;
+          prev_row_in[c] = wr_row[p];
+        end
+      end
+    end
+  end
+
+  // Keep a row copy of every class for the comparison. It is read in the cycle before the write
+  // that it is compared with, which saves a read multiplexer over the whole flip-flop array. A
+  // row written in that same cycle is forwarded, because the copy returns no defined data then.
+  for (genvar c = 0; c < 4; c++) begin : g_prev
+    assign prev_raddr[c]   = {wr_buf, prev_row_in[c]};
+    assign prev_waddr[c]   = {wr_buf_q, cls_row[c]};
+    assign prev_forward[c] = prev_re[c] && net_we[c] && (prev_raddr[c] == prev_waddr[c]);
+
+    alf_ram_1r1w #(
+        .WIDTH(NUM_LANES),
+        .DEPTH(2 * DEPTH),
+        .FORCE_MACRO(1'b1)
+    ) u_prev (
+        .clk  (clk),
+        .re   (prev_re[c]),
+        .raddr(prev_raddr[c]),
+        .rdata(prev_rdata[c]),
+        .we   (net_we[c]),
+        .waddr(prev_waddr[c]),
+        .wdata(net_bits[c])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prev_forward_q <= '0;
+    else prev_forward_q <= prev_forward;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 4; c++) begin
+      if (prev_forward[c]) prev_forward_bits[c] <= net_bits[c];
+    end
+  end
+
   // Compare against the previous iteration before the row is overwritten
   always_comb begin
     for (int j = 0; j < NUM_LANES; j++) lane_live[j] = (WIN_W'(j) < windows);
     row_diff = 1'b0;
     for (int c = 0; c < 4; c++) begin
-      if (net_we[c] && (((hd_mem[wr_buf_q][c][cls_row[c]] ^ net_bits[c]) & lane_live) != '0))
-        row_diff = 1'b1;
+      prev_bits[c] = prev_forward_q[c] ? prev_forward_bits[c] : prev_rdata[c];
+      if (net_we[c] && (((prev_bits[c] ^ net_bits[c]) & lane_live) != '0)) row_diff = 1'b1;
     end
   end
 
@@ -229,7 +291,9 @@ module alf_hd_store
   assign rd_user = (chk_state == C_READ) ? 1'(USER_CHK) : 1'(USER_OUT);
   assign rd_en   = cur_adv[USER_CHK] || cur_adv[USER_OUT];
 
-  // Select the window of the first quad whole, and the first rows of the next two windows
+  // Select the window of the first quad whole, and the first rows of the next two windows. A
+  // window holds at least MIN_QUADS rows, so a beat never takes a row past SECOND_ROWS - 1 from
+  // the second one.
   always_comb begin
     for (int c = 0; c < 4; c++) begin
       for (int r = 0; r < DEPTH; r++) begin
@@ -237,7 +301,7 @@ module alf_hd_store
       end
       for (int n = 0; n < 2; n++) begin
         for (int r = 0; r < NUM_SLOTS; r++) begin
-          next_col[n][c][r] = (r < DEPTH) ?
+          next_col[n][c][r] = (r < DEPTH && (n == 0 || r < SECOND_ROWS)) ?
               hd_mem[cur_buf[rd_user]][c][r%DEPTH][lane_index(cur_win[rd_user], 2'(n+1))] : 1'b0;
         end
       end
@@ -259,21 +323,23 @@ module alf_hd_store
     end
   end
 
-  // Place each quad, taking the rows left in the first window before the next ones
+  // Place each quad, taking the rows left in the first window before the next ones. Each source
+  // is aligned with one shifter instead of a multiplexer per quad.
   always_comb begin
     logic [R_W-1:0] left;
-    logic [ADDR_W-1:0] head_row;
-    logic [R_W-1:0] next_row_index;
+    logic [R_W-1:0] next_start;
     left = quads_q - head_row_q;
+    next_start = left + quads_q;
+    for (int c = 0; c < 4; c++) begin
+      head_aligned[c] = DEPTH'({head_col_q[c], head_col_q[c]} >> head_row_q[ADDR_W-1:0]);
+      next_aligned[0][c] = next_col_q[0][c] << left[SLOT_W-1:0];
+      next_aligned[1][c] = next_col_q[1][c] << next_start[SLOT_W-1:0];
+    end
     for (int q = 0; q < NUM_SLOTS; q++) begin
-      head_row = ADDR_W'(head_row_q + R_W'(q));
-      next_row_index = R_W'(q) - left;
-      if (R_W'(q) >= left + quads_q) next_row_index = next_row_index - quads_q;
       for (int c = 0; c < 4; c++) begin
-        if (R_W'(q) < left) rd_bits[4*q+c] = head_col_q[c][head_row];
-        else if (R_W'(q) < left + quads_q)
-          rd_bits[4*q+c] = next_col_q[0][c][next_row_index[SLOT_W-1:0]];
-        else rd_bits[4*q+c] = next_col_q[1][c][next_row_index[SLOT_W-1:0]];
+        if (R_W'(q) < left) rd_bits[4*q+c] = head_aligned[c][q];
+        else if (R_W'(q) < next_start) rd_bits[4*q+c] = next_aligned[0][c][q];
+        else rd_bits[4*q+c] = next_aligned[1][c][q];
       end
     end
   end
@@ -374,6 +440,14 @@ module alf_hd_store
   a_cfg_not_during_pass :
   assert property (@(posedge clk) disable iff (!rst_n) chk_cfg_load |-> (chk_state == C_IDLE))
   else $error("alf_hd_store: CRC set up during a check pass");
+
+  a_window_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> cur_quads[rd_user] >= R_W'(MIN_QUADS))
+  else $error("alf_hd_store: window of %0d rows read", cur_quads[rd_user]);
+
+  a_prev_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n) (net_we != '0) |-> $past(prev_re) == net_we)
+  else $error("alf_hd_store: class row written without its copy read");
 
   a_write_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
