@@ -64,6 +64,7 @@ module alf_hd_store
   } chk_state_e;
 
   logic [1:0][3:0][DEPTH-1:0][NUM_LANES-1:0] hd_mem;
+  logic [2:0][1:0][NUM_LANES-1:0] col_sel;
 
   logic [3:0][1:0] wr_cls_q;
   logic [3:0][ADDR_W-1:0] wr_row_q;
@@ -293,16 +294,32 @@ module alf_hd_store
 
   // Select the window of the first quad whole, and the first rows of the next two windows. A
   // window holds at least MIN_QUADS rows, so a beat never takes a row past SECOND_ROWS - 1 from
-  // the second one.
+  // the second one. Each column is an AND-OR over one-hot buffer and lane selects, which maps to
+  // fewer cells than a multiplexer tree.
   always_comb begin
+    for (int n = 0; n < 3; n++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          col_sel[n][b][l] = (cur_buf[rd_user] == 1'(b)) &&
+              (lane_index(cur_win[rd_user], 2'(n)) == LANE_W'(l));
+        end
+      end
+    end
+    head_col = '0;
+    next_col = '0;
     for (int c = 0; c < 4; c++) begin
       for (int r = 0; r < DEPTH; r++) begin
-        head_col[c][r] = hd_mem[cur_buf[rd_user]][c][r][lane_index(cur_win[rd_user], 2'd0)];
+        for (int b = 0; b < 2; b++) begin
+          head_col[c][r] = head_col[c][r] | (|(hd_mem[b][c][r] & col_sel[0][b]));
+        end
       end
       for (int n = 0; n < 2; n++) begin
         for (int r = 0; r < NUM_SLOTS; r++) begin
-          next_col[n][c][r] = (r < DEPTH && (n == 0 || r < SECOND_ROWS)) ?
-              hd_mem[cur_buf[rd_user]][c][r%DEPTH][lane_index(cur_win[rd_user], 2'(n+1))] : 1'b0;
+          if (r < DEPTH && (n == 0 || r < SECOND_ROWS)) begin
+            for (int b = 0; b < 2; b++) begin
+              next_col[n][c][r] = next_col[n][c][r] | (|(hd_mem[b][c][r%DEPTH] & col_sel[n+1][b]));
+            end
+          end
         end
       end
     end
