@@ -19,6 +19,8 @@ top.crc := alf_crc_par
 top.packer := alf_out_packer
 top.enc := alf_encoder
 top.harq := alf_harq
+top.hd_store := alf_hd_store
+top.boundary := alf_boundary
 
 params.axi := NUM_RD 2 NUM_WR 6
 params.bank_net_read := NUM_LANES 32 WIDTH 8 WRITE 0
