@@ -326,9 +326,18 @@ The job that owns a packet completes its input as follows:
 - exactly as many LLRs as the rate entry gives for K, with TLAST on the beat of the last one: the input is good;
 - TLAST or a TUSER change before the last LLR: INPUT_SHORT;
 - one LLR more than needed: INPUT_LONG at once, and the rest of the packet is drained;
-- INPUT_TIMEOUT cycles in which ``s_llr_tready`` is high and no beat of the packet arrives: INPUT_TIMEOUT, and the rest of the packet, if any, is drained.
+- INPUT_TIMEOUT counted cycles without a beat of the packet (see Input timeout): INPUT_TIMEOUT, and the rest of the packet, if any, is drained.
 
-The timeout also runs for the oldest outstanding request before its packet starts. It counts only cycles in which the stream is ready, and any other traffic on the stream (a drained packet, for example) does not stop it. A beat that carries the ID of a request that has already failed is part of a drained packet. In particular, beats that arrive after a timeout with the same TUSER start a new packet, which is drained and counted in DROP_COUNT. A failed job releases its buffers without decoding.
+A beat that carries the ID of a request that has already failed is part of a drained packet. In particular, beats that arrive after a timeout with the same TUSER start a new packet, which is drained and counted in DROP_COUNT. A failed job releases its buffers without decoding.
+
+Input timeout
+~~~~~~~~~~~~~
+
+The timeout runs for the oldest outstanding request, also before its packet starts. A cycle is counted when ``s_llr_tready`` is high and no beat of that request's packet is taken in it. A beat of any other packet (a drained one, for example) does not stop the count, and cycles with ``s_llr_tready`` low are not counted. The count starts with the cycle after the request's handshake, or after the cycle in which the input of the request before it ends if that is later, and starts again with the cycle after each beat of the packet. The job fails with the INPUT_TIMEOUT-th counted cycle. Every beat taken after that cycle is matched against the requests that remain.
+
+The block never lowers ``s_llr_tready`` for the timer, so a beat of the packet offered in what would be the last counted cycle is taken, and the count starts again. With INPUT_TIMEOUT = 1, for example, the first beat must be offered in the cycle after the request's handshake, and every later beat in the cycle after the beat before it. A beat in the last counted cycle that ends the packet short or carries a later request's ID decides the job's status instead of the timeout.
+
+``s_llr_tready`` is low during reset. It is also low for one cycle after each request that a beat of another TUSER fails (INPUT_SHORT on a TUSER change, or INPUT_LABEL), because that beat is matched again, and while the block cannot take more LLRs. Otherwise the stream takes one beat per cycle. The same holds for ``s_bit_tready``.
 
 Encode jobs
 -----------
@@ -339,9 +348,7 @@ Encode jobs are dispatched in the same priority and ring order as decode jobs, w
 
 - TLAST or a TUSER change before beat K/64: INPUT_SHORT;
 - a beat after beat K/64 of the packet (beat K/64 without TLAST is not yet an error): INPUT_LONG at once, and the rest of the packet is drained;
-- INPUT_TIMEOUT cycles in which ``s_bit_tready`` is high and no beat of the packet is taken: INPUT_TIMEOUT.
-
-The bit-stream timeout counts from the cycle after the request's handshake, or after the cycle in which the input of the request before it ends if that is later, and again from the cycle after each beat of the packet. The job fails in the last counted cycle. ``s_bit_tready`` stays high in that cycle, so a beat of the packet offered in it is taken and the count starts again. With INPUT_TIMEOUT = 1, for example, the first beat must be offered in the cycle after the request's handshake, and every later beat in the cycle after the beat before it. A beat of a drained packet does not stop the count, but a beat that ends the packet short or carries a later request's ID decides the job's status in that cycle.
+- INPUT_TIMEOUT counted cycles without a beat of the packet, counted as under Input timeout with ``s_bit_tready`` in place of ``s_llr_tready``: INPUT_TIMEOUT.
 
 A job whose permutation is not contention-free, that is, (P*l + S(l)) mod 4 is not one to one over l = 0..3, completes with ILV_COLLISION and issues no request. A job that fails sends nothing on the coded stream.
 

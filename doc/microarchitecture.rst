@@ -191,9 +191,34 @@ Statistics
 Rate recovery and loader
 ------------------------
 
-``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
+``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests and is kept by the stream matcher below. The job's length plan is computed in a few cycles after intake and filled into the table, and a request is issued only once its plan is in. The matcher's items pass to the depuncturing pipeline, which advances only while the group queue has room and the queue of packet owners can take one more job. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
 
 A group first enters a one-entry input stage, which is free again in any cycle where its group is used up, so the loader accepts one group per cycle. From the input stage, the chunk of the group that falls into the current window (at most L steps), the bank enables and the bank addresses are computed and registered together with the group's steps. The steps are rotated onto their banks and written in the next cycle. The copy of a block starts at the earliest in the second cycle after its end mark leaves the input stage, so it never reads a row before that row is written. Data groups wait in the input stage while both staging buffers hold finished blocks, but a failed end mark leaves it in the cycle after it arrives.
+
+Stream matcher
+~~~~~~~~~~~~~~
+
+``alf_stream_match`` keeps the outstanding-request table of one input stream and matches its packets against it. Both streams use it, with the parameters below. Each user keeps the fields of an entry that only it needs in its own payload type, and the matcher stores the ID, the check word, the queue, the TAG, the length and the outcome.
+
+===============  ===================================  ======================================
+Parameter        LLR stream (``alf_rate_rec``)        Bit stream (``alf_enc_match``)
+===============  ===================================  ======================================
+``ENTRIES``      16                                   3, one per input buffer
+``ITEMS``        64 LLRs per beat, TKEEP on TLAST     1 beat, TKEEP tied high
+``LEN_W``        15 bits, LLRs of the rate entry      8 bits, K/64 beats
+Payload          reorder entry, engine, HARQ flag     buffer, completion entry
+``run``          group queue and owner queue room     always high
+===============  ===================================  ======================================
+
+The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. The user checks ``job_room`` before it pushes a job, and walks the retired entries with ``ret_valid`` and ``ret_ready``.
+
+Every beat taken is written into the front register, or into the second register while the front one waits. The items of a TLAST beat (its TKEEP bits set) are counted as it is captured, and every beat records the issue pointer of its cycle, so it is matched only against requests that were outstanding when it arrived. In the next cycle the front register is classified: its TUSER is compared with the head entry and with every later outstanding entry, its item count with the items still owed (the length at the first beat of a packet, else a running count), and the outcome moves the packet state and retires the head. The classification starts from flip-flops only, and ``s_tready`` is a flip-flop too. It is low in the cycle after the second register was written, and in the cycle after a ready cycle without a beat while the front register waits, so the second register never overflows. In steady state one beat is classified per cycle.
+
+A beat of another TUSER that fails the head (INPUT_SHORT on a TUSER change, or INPUT_LABEL when it answers a later request) stays in the front register and is classified again in the next cycle against the new head. A beat that answers the k-th later request therefore fails the k older ones in k cycles, one at a time.
+
+The timer follows the stream in order. Each beat and each ready cycle without a beat is one event. A ready cycle without a beat is owed in a flag until the front register is empty, which orders it behind the beats taken before it. A beat of the head's packet, a retired head or an event without an outstanding request clears the timer, and a beat of another packet or an owed cycle adds one (a beat classified a second time adds nothing). A registered flag marks that the next count reaches INPUT_TIMEOUT. It is computed from the timer and the register value alone, and the timeout fires on that event. When an owed cycle reaches the limit while ``run`` is low, a timeout mark takes the place of a beat in the front register and fails the head once ``run`` returns, so the item that reports the failure is never lost.
+
+Every beat that belongs to a job and every failure leaves as one item in the cycle it is classified, with its flags (first item of the job, data, good last beat, failed end) and its status. A failure before the packet starts, or a timeout, is an item without data. The bit stream writes its data items into the job's buffer and reports its failures from the retired entries. Rate recovery sends its items down the depuncturing pipeline and reports from the retired entries only the jobs without HARQ flags.
 
 HARQ combiner
 -------------
@@ -280,7 +305,7 @@ Pass 1 of one block overlaps pass 2 of the previous one, and the next block load
 Job intake and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``job_ready`` is high when one of the three buffers is free, the eight-entry completion table has room, and the four-entry request table of ``alf_enc_match`` has room. A job holds its buffer from intake until pass 2 has issued its last chunk or, if its input fails, until the failure and the end of its interleaver setup. It holds its request entry only until its input completes or fails, so the request table is never full while a buffer is free, and an assertion checks this. It holds its completion entry until the scheduler accepts its report. Intake therefore stalls in exactly two cases:
+``job_ready`` is high when one of the three buffers is free and the eight-entry completion table has room. A job holds its buffer from intake until pass 2 has issued its last chunk or, if its input fails, until the failure and the end of its interleaver setup. It holds its request entry only until its input completes or fails, which is never after its buffer is freed. The request table therefore has three entries, one per buffer, and needs no room check of its own. The assertion ``a_table_bound`` of ``alf_enc_match`` checks that a job is pushed only while fewer than three entries are in use. It holds its completion entry until the scheduler accepts its report. Intake therefore stalls in exactly two cases:
 
 - all three buffers are held by blocks that are loading, waiting for or in pass 1, or in pass 2, which waits for room on the coded stream;
 - eight jobs have been taken and not reported. Since at most three of them hold a buffer, the rest are jobs that failed (ILV_COLLISION or an input status) or good jobs whose beats are still in the output queue, all waiting to report behind an older job that has not sent its last beat.
@@ -292,7 +317,7 @@ Every job taken gets the next entry of the completion table, which reports stric
 Bit stream
 ~~~~~~~~~~
 
-``alf_enc_match`` is a sibling of the rate-recovery matcher ``alf_rr_match`` with the same rules and table layout, specialized to 64-bit beats without TKEEP and to a length of K/64 beats. Reuse of ``alf_rr_match`` by parameter was not taken because its length plan, TKEEP count and 512-bit holding register are built in. Its table has one entry per buffer and holds the buffer number and completion entry of each request. The request channel issues the entries in intake order. A beat that starts a packet is compared with the oldest outstanding entry and with every later one. A match with a later entry fails every older one with INPUT_LABEL in one cycle, and the beat is held for one cycle and classified again against the new head, as is a beat whose TUSER changes inside a packet. Packets that match nothing are drained and raise ``drop_event`` once. The timer counts the cycles with ``s_tready`` high and no beat of the oldest request's packet, and is cleared by each beat of that packet and when the request retires. A registered flag marks that the next such cycle is the INPUT_TIMEOUT-th, and the timeout fires in that cycle unless a beat of the packet is taken in it. The flag is computed from registered values, which keeps the 24-bit compare off the path from ``s_tvalid``, and ``s_tready`` is never lowered for the timer. The stream is never held back by the encoder itself, because a request exists only for a job that already owns a buffer.
+``alf_enc_match`` instantiates the stream matcher (see Stream matcher under Rate recovery and loader) for 64-bit beats without TKEEP, with a length of K/64 beats and three entries. Its payload holds the buffer number and the completion entry of each request. The matcher issues the requests in intake order, and the data beats it classifies are written into the job's buffer, at a row that counts from 0 at the first beat of the packet. A failed request is reported from the retired entries in the cycle it reaches them, and a good one leaves without a report. ``run`` is tied high, so ``s_bit_tready`` is lowered only for a beat that is classified again. The stream is never held back by the encoder itself, because a request exists only for a job that already owns a buffer.
 
 Input buffers
 ~~~~~~~~~~~~~

@@ -14,3 +14,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'item_c2'*"
 lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pass2.sv" -match "*'compact_out'*"
 // Trellis helper functions of the encoder package take whole words and read only some bits
 lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_pkg.sv"
+// Each stream leaves open the matcher outputs that its own table fields make redundant
+lint_off -rule PINCONNECTEMPTY -file "*/alf_rate_rec.sv"
+lint_off -rule PINCONNECTEMPTY -file "*/alf_enc_match.sv"
+// The beat path of the bit stream reads only the buffer number of its entry
+lint_off -rule UNUSEDSIGNAL -file "*/alf_enc_match.sv" -match "*'item_entry'*"

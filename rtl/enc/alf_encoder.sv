@@ -70,7 +70,6 @@ module alf_encoder
   logic                                        job_fire;
   logic                                        collision;
   logic                                        match_push;
-  logic                                        match_ready;
   alf_enc_ctx_t                                new_ctx;
 
   always_comb begin
@@ -87,7 +86,7 @@ module alf_encoder
   assign buf_free = ~buf_busy;
   assign cpl_room = (CPL_PTR_W'(cpl_tail - cpl_head) < CPL_PTR_W'(CPL_DEPTH));
   assign cpl_new = cpl_tail[CPL_IDX_W-1:0];
-  assign job_ready = alive && any_free && cpl_room && match_ready;
+  assign job_ready = alive && any_free && cpl_room;
   assign job_fire = job_valid && job_ready;
   assign collision = !contention_free(job.p, job.s);
   assign match_push = job_fire && !collision;
@@ -182,7 +181,6 @@ module alf_encoder
       .clk          (clk),
       .rst_n        (rst_n),
       .job_valid    (match_push),
-      .job_ready    (match_ready),
       .job_buf      (free_buf),
       .job_cpl      (cpl_new),
       .job_qid      (job.qid),
@@ -487,8 +485,6 @@ module alf_encoder
   a_block_starts_free :
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_tvalid && !block_open |-> !cpl_done[beat.cpl_idx] && cpl_head != cpl_tail);
-  a_request_room :
-  assert property (@(posedge clk) disable iff (!rst_n) alive && any_free |-> match_ready);
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
   a_k_range :

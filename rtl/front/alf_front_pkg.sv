@@ -4,7 +4,6 @@ package alf_front_pkg;
   import alf_pkg::*;
 
   localparam int RR_ENTRIES = 16;
-  localparam int RR_PTR_W = $clog2(RR_ENTRIES) + 1;
   localparam int RR_SLOT_W = $clog2(RR_ENTRIES);
   localparam int RANK_W = 6;
   localparam int TX_LEN_W = 15;

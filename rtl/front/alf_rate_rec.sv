@@ -58,39 +58,159 @@ module alf_rate_rec
   logic                         show_end;
   logic                         grp_fire;
 
-  // Request table and packet matching
-  alf_rr_match #(
-      .JOB_T(alf_job_t),
-      .REQ_T(alf_in_req_t),
-      .REP_T(alf_report_t)
-  ) u_match (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job          (job),
-      .epoch        (epoch),
-      .input_timeout(input_timeout),
-      .req_valid    (req_valid),
-      .req_ready    (req_ready),
-      .req          (req),
-      .s_tdata      (s_tdata),
-      .s_tkeep      (s_tkeep),
-      .s_tlast      (s_tlast),
-      .s_tuser      (s_tuser),
-      .s_tvalid     (s_tvalid),
-      .s_tready     (s_tready),
-      .run          (run),
-      .job_room     (job_room),
-      .item_valid   (item_valid),
-      .item         (item),
-      .job_push     (job_push),
-      .job_out      (job_pushed),
-      .rep_valid    (rep_valid),
-      .rep_ready    (rep_ready),
-      .rep          (rep),
-      .drop_event   (drop_event)
+  // Table fields of a request beyond its ID, queue and tag
+  typedef struct packed {
+    logic [ROB_W-1:0] rob_idx;
+    logic [1:0]       engine;
+    logic             harq;
+  } entry_t;
+
+  logic                                     job_fire;
+  entry_t                                   job_entry;
+  logic                                     plan_valid;
+  alf_rr_plan_t                             plan_out;
+  alf_rr_plan_t                             entry_plan     [RR_ENTRIES];
+  logic         [            RR_SLOT_W-1:0] alloc_slot;
+  logic         [            RR_SLOT_W-1:0] fill_slot;
+  logic                                     item_first;
+  logic                                     item_data;
+  logic                                     item_last_good;
+  logic                                     item_end_fail;
+  logic         [                      7:0] item_status;
+  logic         [LLR_PER_BEAT*LLR_IN_W-1:0] item_beat;
+  logic         [               NLLR_W-1:0] item_count;
+  logic         [            RR_SLOT_W-1:0] item_slot;
+  logic                                     ret_valid;
+  logic                                     ret_ready;
+  logic         [                      7:0] ret_status;
+  logic         [              QUEUE_W-1:0] ret_qid;
+  entry_t                                   ret_entry;
+  logic         [     $bits(alf_job_t)-1:0] job_rdata;
+
+  assign job_fire = job_valid && job_ready;
+  assign job_entry = '{
+          rob_idx: job.rob_idx,
+          engine: job.engine,
+          harq: job.harq_combine || job.harq_store
+      };
+
+  // Length plan, filled into the table once it is ready
+  alf_rr_plan u_plan (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_fire),
+      .in_k     (job.k),
+      .in_rate  (job.rate),
+      .in_scale (job.llr_scale),
+      .out_valid(plan_valid),
+      .out_plan (plan_out)
   );
+
+  always_ff @(posedge clk) begin
+    if (plan_valid) entry_plan[fill_slot] <= plan_out;
+  end
+
+  // Request table and packet matching
+  alf_stream_match #(
+      .ENTRIES(RR_ENTRIES),
+      .DATA_W (LLR_PER_BEAT * LLR_IN_W),
+      .ITEMS  (LLR_PER_BEAT),
+      .LEN_W  (TX_LEN_W),
+      .ENTRY_T(entry_t),
+      .REQ_T  (alf_in_req_t)
+  ) u_match (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_valid     (job_fire),
+      .job_qid       (job.qid),
+      .job_tag       (job.tag),
+      .job_entry     (job_entry),
+      .job_room      (job_ready),
+      .entries_used  (),
+      .alloc_slot    (alloc_slot),
+      .fill_valid    (plan_valid),
+      .fill_len      (plan_out.tx_len),
+      .fill_slot     (fill_slot),
+      .epoch         (epoch),
+      .input_timeout (input_timeout),
+      .req_valid     (req_valid),
+      .req_ready     (req_ready),
+      .req           (req),
+      .s_tdata       (s_tdata),
+      .s_tkeep       (s_tkeep),
+      .s_tlast       (s_tlast),
+      .s_tuser       (s_tuser),
+      .s_tvalid      (s_tvalid),
+      .s_tready      (s_tready),
+      .run           (run && job_room),
+      .item_valid    (item_valid),
+      .item_first    (item_first),
+      .item_data     (item_data),
+      .item_last_good(item_last_good),
+      .item_end_fail (item_end_fail),
+      .item_status   (item_status),
+      .item_beat     (item_beat),
+      .item_count    (item_count),
+      .item_slot     (item_slot),
+      .item_entry    (),
+      .ret_valid     (ret_valid),
+      .ret_ready     (ret_ready),
+      .ret_status    (ret_status),
+      .ret_qid       (ret_qid),
+      .ret_entry     (ret_entry),
+      .drop_event    (drop_event)
+  );
+
+  // Item to the depuncturing pipeline
+  always_comb begin
+    item.llr = item_beat;
+    item.nllr = item_count;
+    item.first = item_first;
+    item.data = item_data;
+    item.last_good = item_last_good;
+    item.end_fail = item_end_fail;
+    case (item_status)
+      ST_INPUT_LABEL:   item.code = RET_LABEL;
+      ST_INPUT_SHORT:   item.code = RET_SHORT;
+      ST_INPUT_LONG:    item.code = RET_LONG;
+      ST_INPUT_TIMEOUT: item.code = RET_TIMEOUT;
+      default:          item.code = RET_GOOD;
+    endcase
+    item.plan = entry_plan[item_slot];
+  end
+
+  // Job of the packet owner, read when its first item leaves
+  alf_ram_1r1w #(
+      .WIDTH($bits(alf_job_t)),
+      .DEPTH(RR_ENTRIES)
+  ) u_job_ram (
+      .clk  (clk),
+      .re   (item_valid && item_first),
+      .raddr(item_slot),
+      .rdata(job_rdata),
+      .we   (job_fire),
+      .waddr(alloc_slot),
+      .wdata(job)
+  );
+
+  assign job_pushed = alf_job_t'(job_rdata);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_push <= 1'b0;
+    else job_push <= item_valid && item_first;
+  end
+
+  // Report input failures of jobs without HARQ flags; alf_harq reports the others from their end mark
+  assign rep_valid = ret_valid && (ret_status != ST_OK) && !ret_entry.harq;
+  assign ret_ready = !rep_valid || rep_ready;
+  always_comb begin
+    rep = '0;
+    rep.qid = ret_qid;
+    rep.rob_idx = ret_entry.rob_idx;
+    rep.engine = ret_entry.engine;
+    rep.engine_valid = 1'b1;
+    rep.status = ret_status;
+  end
 
   // Scale, depuncture and align
   alf_rr_depunct u_depunct (

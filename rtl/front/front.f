@@ -2,7 +2,6 @@ rtl/front/alf_front_pkg.sv
 rtl/front/alf_rr_plan.sv
 rtl/front/alf_rr_scale.sv
 rtl/front/alf_rr_depunct.sv
-rtl/front/alf_rr_match.sv
 rtl/front/alf_rate_rec.sv
 rtl/front/alf_loader_map.sv
 rtl/front/alf_chan_loader.sv

@@ -4,7 +4,7 @@ SHELL := /bin/bash
 ENC_BUILD ?= build/enc
 ENC_SEEDS ?= 1 2
 
-ENC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_ram_1r1w.sv $(shell cat rtl/enc/enc.f)
+ENC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_stream_match.sv rtl/common/alf_ram_1r1w.sv $(shell cat rtl/enc/enc.f)
 ENC_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/enc/tb_enc.sv
 ENC_C := $(shell grep -L "^int main" dv/model/*.c)
 # An elaboration check of the RTL ($error in a generate block) stops the build

@@ -4,7 +4,7 @@ SHELL := /bin/bash
 RATE_REC_BUILD ?= build/front/rate_rec
 RATE_REC_SEEDS ?= 1 2
 
-RATE_REC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_ram_1r1w.sv \
+RATE_REC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_stream_match.sv rtl/common/alf_ram_1r1w.sv \
                 rtl/common/alf_ram_sp.sv $(shell cat rtl/front/front.f)
 RATE_REC_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/rate_rec/tb_rate_rec.sv
 RATE_REC_C := $(shell grep -L "^int main" dv/model/*.c)
