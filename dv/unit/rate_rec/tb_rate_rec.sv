@@ -634,6 +634,71 @@ module tb_rate_rec;
     req_stall_percent = saved_req;
   endtask
 
+  // Time out while the loader holds the groups back, and on a drained beat
+  task automatic run_timeout_corners();
+    tb_job good;
+    tb_job silent;
+    tb_job drained;
+    int from;
+    int saved_gap;
+    int saved_grp;
+    int saved_req;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    saved_req = req_stall_percent;
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    req_stall_percent = 0;
+    input_timeout = 24'(10);
+
+    // Hold the groups back from the good job's last beat on, so the silent job's limit falls
+    // into cycles in which no item can leave
+    $display("timeout corners: limit reached while the group output is held");
+    from = jobs.size();
+    good = make_job(jobs.size(), KIND_GOOD, 1024);
+    add_job(good);
+    silent = make_job(jobs.size(), KIND_SILENT, 256);
+    add_job(silent);
+    fork
+      drive_jobs(from);
+      begin
+        while (!good.id_known) @(posedge clk);
+        send_llrs(good, 0, good.tx_len, 1'b1, user_of(good));
+        stream_idle();
+        grp_stall_percent = 100;
+        repeat (80) @(posedge clk);
+        grp_stall_percent = 0;
+      end
+    join
+    drain("timeout with the group output held");
+
+    // Fill every counted cycle up to the limit with a drained packet
+    $display("timeout corners: limit reached on a drained beat");
+    input_timeout = 24'(4);
+    from = jobs.size();
+    drained = make_job(jobs.size(), KIND_SILENT, 256);
+    add_job(drained);
+    drops_expected++;
+    fork
+      drive_jobs(from);
+      begin
+        logic [7:0] other;
+        do @(posedge clk); while (!(req_valid && req_ready));
+        other = req.id + 8'd100;
+        for (int b = 0; b < 4; b++) begin
+          send_beat({16{$urandom}}, '1, b == 3, {tb_check_word(epoch, other), other});
+        end
+        stream_idle();
+      end
+    join
+    drain("timeout on a drained beat");
+
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
+    req_stall_percent = saved_req;
+  endtask
+
   // Reset in mid-packet, then a packet of the old epoch must be drained
   task automatic run_reset();
     tb_job t;
@@ -724,6 +789,8 @@ module tb_rate_rec;
     run_phase("mixed protocol errors", NUM_MIXED, 2048, 1'b1);
 
     run_timeout_sweep();
+
+    run_timeout_corners();
 
     run_reset();
 
