@@ -210,7 +210,7 @@ Payload          reorder entry, engine, HARQ flag     buffer, completion entry
 ``run``          group queue and owner queue room     always high
 ===============  ===================================  ======================================
 
-The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. The user checks ``job_room`` before it pushes a job, and walks the retired entries with ``ret_valid`` and ``ret_ready``.
+The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
 
 Every beat taken is written into the front register, or into the second register while the front one waits. The items of a TLAST beat (its TKEEP bits set) are counted as it is captured, and every beat records the issue pointer of its cycle, so it is matched only against requests that were outstanding when it arrived. In the next cycle the front register is classified: its TUSER is compared with the head entry and with every later outstanding entry, its item count with the items still owed (the length at the first beat of a packet, else a running count), and the outcome moves the packet state and retires the head. The classification starts from flip-flops only, and ``s_tready`` is a flip-flop too. It is low in the cycle after the second register was written, and in the cycle after a ready cycle without a beat while the front register waits, so the second register never overflows. In steady state one beat is classified per cycle.
 
@@ -305,7 +305,7 @@ Pass 1 of one block overlaps pass 2 of the previous one, and the next block load
 Job intake and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``job_ready`` is high when one of the three buffers is free and the eight-entry completion table has room. A job holds its buffer from intake until pass 2 has issued its last chunk or, if its input fails, until the failure and the end of its interleaver setup. It holds its request entry only until its input completes or fails, which is never after its buffer is freed. The request table therefore has three entries, one per buffer, and needs no room check of its own. The assertion ``a_table_bound`` of ``alf_enc_match`` checks that a job is pushed only while fewer than three entries are in use. It holds its completion entry until the scheduler accepts its report. Intake therefore stalls in exactly two cases:
+``job_ready`` is high when one of the three buffers is free and the eight-entry completion table has room. A job holds its buffer from intake until pass 2 has issued its last chunk or, if its input fails, until the failure and the end of its interleaver setup. It holds its request entry only until its input completes or fails, and the entry is freed no later than the buffer. The request table therefore has three entries, one per buffer, and needs no room check of its own. The assertion ``a_table_bound`` of ``alf_enc_match`` checks that a job is pushed only while fewer than three entries are in use. It holds its completion entry until the scheduler accepts its report. Intake therefore stalls in exactly two cases:
 
 - all three buffers are held by blocks that are loading, waiting for or in pass 1, or in pass 2, which waits for room on the coded stream;
 - eight jobs have been taken and not reported. Since at most three of them hold a buffer, the rest are jobs that failed (ILV_COLLISION or an input status) or good jobs whose beats are still in the output queue, all waiting to report behind an older job that has not sent its last beat.

@@ -389,6 +389,8 @@ The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-tes
 
 Its timeout sweep runs at INPUT_TIMEOUT = 1, 2 and 4 with K of 128 or 256 and no other traffic. The first beat of each job comes d cycles after the request's handshake, with d from INPUT_TIMEOUT - 1 (at least 1) to INPUT_TIMEOUT + 2. A job must be good for d up to INPUT_TIMEOUT and fail with INPUT_TIMEOUT above it, and its late packet must be drained.
 
+Two timeout corners follow the sweep. At INPUT_TIMEOUT = 10 a good job is followed by a job whose packet never comes, and the loader holds the group output from the good job's last beat for 80 cycles, so the second job reaches its limit while no item can leave. At INPUT_TIMEOUT = 4 a job sees a drained packet of four beats in the four cycles after its request's handshake, so its limit falls on a drained beat. Both jobs must fail with INPUT_TIMEOUT, and the drained packet must be counted once.
+
 Planned tests
 -------------
 

@@ -362,7 +362,7 @@ module alf_stream_match
   assign item_entry = entry_payload[head_slot];
   assign drop_event = drop_c;
 
-  // Beat stage occupancy; the second register fills only while the front one waits
+  // Beat stage occupancy
   assign front_free = !front_valid || (beat_event && !hold);
   assign front_valid_next = front_free ? (second_valid || port_accept || make_token) : 1'b1;
   assign second_valid_next = front_free ? (make_token && port_accept) :

@@ -37,7 +37,7 @@ module alf_enc_match
     output logic                  drop_event
 );
 
-  // Every request holds an input buffer until it retires, so one entry per buffer is enough
+  // An entry is freed no later than the input buffer of its job, so one entry per buffer is enough
   localparam int ENTRIES = NUM_BUFS;
   localparam int USED_W = $clog2(ENTRIES + 1);
 
@@ -121,7 +121,7 @@ module alf_enc_match
     else if (wr_valid) next_row <= wr_row + BEAT_IDX_W'(1);
   end
 
-  // Failed requests; a good one frees its entry silently
+  // Report failed requests
   assign fail_valid = fail_valid_all && (fail_status != ST_OK);
   assign fail_buf   = ret_entry.buffer;
   assign fail_cpl   = ret_entry.cpl;

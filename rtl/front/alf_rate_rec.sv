@@ -200,7 +200,7 @@ module alf_rate_rec
     else job_push <= item_valid && item_first;
   end
 
-  // Report input failures of jobs without HARQ flags; alf_harq reports the others from their end mark
+  // Report input failures of jobs without HARQ flags, as alf_harq reports the others
   assign rep_valid = ret_valid && (ret_status != ST_OK) && !ret_entry.harq;
   assign ret_ready = !rep_valid || rep_ready;
   always_comb begin
