@@ -101,11 +101,25 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=stats``
    * - Rate recovery
      - ``alf_rate_rec``
-     - 211,370
-     - -179
+     - 212,872
+     - -689
      - slow (WC)
-     - synthesized netlist, no placement (OpenSTA, no wire load)
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=rate_rec``
+   * - Stream matcher with the parameters of rate recovery
+     - ``alf_stream_match``
+     - 12,183
+     - +268
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=rr_match``
+   * - Bit-stream matcher of the encoder
+     - ``alf_enc_match``
+     - 3,087
+     - +492
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=enc_match``
    * - Channel loader
      - ``alf_chan_loader``
      - 94,956
@@ -165,7 +179,9 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
 
 The lane row comes from an earlier run of the same configuration with the timing-driven placement passes switched on, read after global placement. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
-The sizes of three units stand out. Rate recovery is 211,370 cells, the hard-decision store and the boundary store of each engine are above 100,000 cells, and the scheduler is 109,824 cells, of which 69,747 are its four one-read one-write RAMs of 4,096 bits or less, built from flip-flops. Mapping those four RAMs onto the register-file macros would remove most of that.
+The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
+
+The sizes of three units stand out. Rate recovery is 212,872 cells (see Rate recovery area), the hard-decision store and the boundary store of each engine are above 100,000 cells, and the scheduler is 109,824 cells, of which 69,747 are its four one-read one-write RAMs of 4,096 bits or less, built from flip-flops. Mapping those four RAMs onto the register-file macros would remove most of that.
 
 Lane area
 ---------
@@ -240,10 +256,87 @@ The cuts below change no output bit of the lane. They were not applied, because 
      - Compare the four candidates of a state in two pairs and then the two winners (three comparisons) instead of all six pairs. The selected value is the same, because the candidates of a state lie within half the modulo range (asserted), so the modulo order is a total order.
      - 48 comparators, about 1,400 cells, but one more compare and select inside the recursion loop (about 250 ps at the slow corner). Only with the timing margin shown by the lane run.
 
+Rate recovery area
+------------------
+
+Rate recovery is 212,872 cells after synthesis (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part's share, with the RAM macros of the job RAM counted as one cell each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flip-flops
+     - Area (um\ :sup:`2`)
+     - Share of cells
+   * - Depuncturing pipeline without the scale (``u_depunct``)
+     - 132,338
+     - 7,872
+     - 14,716
+     - 62 %
+   * - Scale and clip (``u_depunct.u_scale``)
+     - 28,723
+     - 1,486
+     - 3,536
+     - 13 %
+   * - Plan table and queue of packet owners (top level)
+     - 25,626
+     - 4,701
+     - 3,568
+     - 12 %
+   * - Stream matcher (``u_match``)
+     - 12,997
+     - 2,278
+     - 1,811
+     - 6 %
+   * - Group queue (``u_out_fifo``)
+     - 10,469
+     - 2,384
+     - 1,598
+     - 5 %
+   * - Length plan (``u_plan``)
+     - 2,708
+     - 470
+     - 412
+     - 1 %
+   * - Job RAM (``u_job_ram``, ten ``fakeregfile_32x46``)
+     - 11
+     - 0
+     - 824
+     - 0 %
+   * - Total
+     - 212,872
+     - 19,191
+     - 26,466
+     - 100 %
+
+Most of the depuncturing pipeline is selection logic. Each of the 64 positions of a group selects its three channel values from the part of the beat it can start in (up to 65 values), and the six-stage rotation onto the group position moves 128 records of 18 bits. The flip-flops of the top level are exactly the plan table (16 plans of 179 bits) and the queue of packet owners (4 jobs of 457 bits).
+
+The cuts below change no output bit. None of them was applied, and their savings were not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Cut
+     - Change
+     - Saving
+   * - Expansion network for the channel values
+     - Position q takes its values from index(q), and index(q+1) = index(q) + kept(q). Build the selection as a log-depth expansion network over the 192 value slots of a group, steered by the prefix sums that stage 4 already registers, instead of one wide multiplexer per position.
+     - Most of the per-position multiplexers, the largest block of the pipeline
+   * - Owner jobs from the job RAM
+     - Keep a table entry until its job's end mark has left, and read the job for the group output from the job RAM by slot instead of copying it into the queue of packet owners. Intake may then stall longer on a full table, but no output bit changes.
+     - 1,828 flip-flops and the read multiplexer of the queue
+   * - Narrow scale products
+     - Register only the product bits that survive the rounding and clip to six bits, together with a saturation flag per LLR, instead of the full 17-bit products.
+     - 384 flip-flops
+
 Failing paths
 -------------
 
-Rate recovery has negative slack. Its fix is proposed here and left to its owner.
+Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+
+Rate recovery as a whole still fails, by 689 ps after placement (``make synth SYNTH_UNITS=rate_rec``). Its ten worst endpoints are all product registers of the scale stage. The path starts at the LLR scale of the plan in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which feeds the multipliers of all 64 LLRs, and placement repair drives it through a chain of 15 buffers (2.1 ns) before two levels of multiplier logic. The multiply itself is short, so this is a wire and fan-out path, which the synthesized netlist alone did not show.
 
 .. list-table::
    :header-rows: 1
@@ -255,10 +348,10 @@ Rate recovery has negative slack. Its fix is proposed here and left to its owner
      - Levels
      - Proposed pipelining
    * - Rate recovery
-     - From ``s_tkeep[47]`` through the LLR count of the last beat, the running total, its comparison with the planned length and the beat classification, to ``ready_q`` and ``head_id`` of ``alf_rr_match``. This is read on the synthesized netlist without wire load, so the path will be longer after placement.
-     - -179
-     - 34
-     - Take every beat through the existing holding register, and count the kept LLRs of a last beat when it is captured, so the classification starts from flip-flops. Compare the running total with the planned length in the next cycle, and derive ``ready_q`` from the holding register's occupancy, so the stream keeps one beat per cycle.
+     - From the scale bits of ``it1`` in ``u_depunct`` to the product registers of ``u_scale``, through 15 buffers that spread the scale over all 64 multipliers.
+     - -689
+     - 22
+     - Load the scale into eight registers, one per eight LLRs, from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``, so that every copy equals ``it1``'s scale and no latency moves. Place each copy with its eight multipliers in its own slice module of the scale stage, because synthesis merges equal flip-flops within one module. No output bit changes.
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
 
@@ -269,7 +362,8 @@ What was not run
 
 The following was not run or did not finish:
 
-* Placement of the engine and rate recovery. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes, and rate recovery was stopped after synthesis to leave room for the smaller units. Both were timed on their synthesized netlists only, which leaves out wire delay.
+* Placement of the engine. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes and was timed on its synthesized netlist only, which leaves out wire delay.
+* The proposed fix of the rate-recovery scale path, and a second placement of rate recovery. The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone, were not run.
 * Timing at the fast corner, hold timing, clock tree synthesis, routing and a full layout (``make pnr``).
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.

@@ -9,6 +9,10 @@ top.axi := alf_axi_master
 top.host := alf_host_regs
 top.stats := alf_stats
 top.rate_rec := alf_rate_rec
+top.rr_match := alf_stream_match
+top.rr_depunct := alf_rr_depunct
+top.rr_plan := alf_rr_plan
+top.enc_match := alf_enc_match
 top.loader := alf_chan_loader
 top.engine := alf_engine
 top.agen := alf_ilv_agen
@@ -19,6 +23,7 @@ top.crc := alf_crc_par
 top.packer := alf_out_packer
 
 params.axi := NUM_RD 2 NUM_WR 6
+params.rr_match := ENTRIES 16 DATA_W 512 ITEMS 64 LEN_W 15
 params.bank_net_read := NUM_LANES 32 WIDTH 8 WRITE 0
 params.bank_net_write := NUM_LANES 32 WIDTH 8 WRITE 1
 
