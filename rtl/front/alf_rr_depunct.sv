@@ -20,6 +20,9 @@ module alf_rr_depunct
   localparam int IDX_W = 10;
   localparam int NUM_SUB = NPOS / 8;
   localparam int EXT_LEN = LLR_PER_BEAT + 4;
+  localparam int SCALE_SLICES = 8;
+  localparam int SLICE_LLRS = LLR_PER_BEAT / SCALE_SLICES;
+  localparam int SLICE_CNT_W = $clog2(SLICE_LLRS + 1);
 
   typedef struct packed {
     logic first;
@@ -39,112 +42,132 @@ module alf_rr_depunct
   endfunction
 
   // Stage 1: item and per-job position state
-  logic                                                  v1;
-  alf_rr_item_t                                          it1;
-  logic         [      RANK_W-1:0]                       rank_q;
-  logic         [   POS_IDX_W-1:0]                       base_q;
-  logic         [      RANK_W-1:0]                       rank_cur;
-  logic         [   POS_IDX_W-1:0]                       base_cur;
-  logic         [             3:0]                       phase_cur;
-  logic         [             1:0]                       offset_cur;
-  logic         [        RANK_W:0]                       rank_sum;
-  logic                                                  rank_wrap;
-  logic         [      RANK_W-1:0]                       rank_next;
-  logic         [   POS_IDX_W-1:0]                       base_next;
+  logic                                                       v1;
+  alf_rr_item_t                                               it1;
+  logic         [      RANK_W-1:0]                            rank_q;
+  logic         [   POS_IDX_W-1:0]                            base_q;
+  logic         [      RANK_W-1:0]                            rank_cur;
+  logic         [   POS_IDX_W-1:0]                            base_cur;
+  logic         [             3:0]                            phase_cur;
+  logic         [             1:0]                            offset_cur;
+  logic         [        RANK_W:0]                            rank_sum;
+  logic                                                       rank_wrap;
+  logic         [      RANK_W-1:0]                            rank_next;
+  logic         [   POS_IDX_W-1:0]                            base_next;
 
   // Stage 2
-  logic                                                  v2;
-  flags_t                                                f2;
-  logic         [             3:0]                       phase2;
-  logic         [             1:0]                       offset2;
-  logic         [      RANK_W-1:0]                       rank_next2;
-  logic         [   POS_IDX_W-1:0]                       base2;
-  logic         [   POS_IDX_W-1:0]                       base_next2;
-  logic         [  PERIOD_MAX-1:0][       1:0]           counts2;
-  logic         [  PERIOD_MAX-1:0][RANK_W-1:0]           psum2;
-  logic         [             4:0]                       period2;
-  logic         [     REP_LEN-1:0][       1:0]           repeat_c;
-  logic         [   POS_IDX_W-1:6]                       end_c;
-  logic         [        NPOS-1:0][       1:0]           kept_c;
+  logic                                                       v2;
+  flags_t                                                     f2;
+  logic         [             3:0]                            phase2;
+  logic         [             1:0]                            offset2;
+  logic         [      RANK_W-1:0]                            rank_next2;
+  logic         [   POS_IDX_W-1:0]                            base2;
+  logic         [   POS_IDX_W-1:0]                            base_next2;
+  logic         [  PERIOD_MAX-1:0][            1:0]           counts2;
+  logic         [  PERIOD_MAX-1:0][     RANK_W-1:0]           psum2;
+  logic         [             4:0]                            period2;
+  logic         [     REP_LEN-1:0][            1:0]           repeat_c;
+  logic         [   POS_IDX_W-1:6]                            end_c;
+  logic         [        NPOS-1:0][            1:0]           kept_c;
 
   // Stage 3
-  logic                                                  v3;
-  flags_t                                                f3;
-  logic         [        NPOS-1:0][       1:0]           kept3;
-  logic         [             1:0]                       offset3;
-  logic         [   POS_IDX_W-1:0]                       start3;
-  logic         [   POS_IDX_W-1:6]                       end3;
-  logic         [        NPOS-1:0][  PS_W-1:0]           sub_prefix_c;
-  logic         [     NUM_SUB-1:0][  PS_W-1:0]           sub_total_c;
+  logic                                                       v3;
+  flags_t                                                     f3;
+  logic         [        NPOS-1:0][            1:0]           kept3;
+  logic         [             1:0]                            offset3;
+  logic         [   POS_IDX_W-1:0]                            start3;
+  logic         [   POS_IDX_W-1:6]                            end3;
+  logic         [        NPOS-1:0][       PS_W-1:0]           sub_prefix_c;
+  logic         [     NUM_SUB-1:0][       PS_W-1:0]           sub_total_c;
 
   // Stage 4
-  logic                                                  v4;
-  flags_t                                                f4;
-  logic         [        NPOS-1:0][       1:0]           kept4;
-  logic         [             1:0]                       offset4;
-  logic         [   POS_IDX_W-1:0]                       start4;
-  logic         [   POS_IDX_W-1:6]                       end4;
-  logic         [        NPOS-1:0][  PS_W-1:0]           sub_prefix4;
-  logic         [     NUM_SUB-1:0][  PS_W-1:0]           sub_total4;
-  logic         [LLR_PER_BEAT-1:0][  CH_W-1:0]           value3;
-  logic         [LLR_PER_BEAT-1:0][  CH_W-1:0]           value4;
-  logic         [      NLLR_W-1:0]                       clipped4;
-  logic         [      NLLR_W-1:0]                       nonzero4;
-  logic         [     COUNT_W-1:0]                       clip_acc;
-  logic         [     COUNT_W-1:0]                       nonzero_acc;
-  logic         [     COUNT_W-1:0]                       clip_sum_c;
-  logic         [     COUNT_W-1:0]                       nonzero_sum_c;
-  logic         [     NUM_SUB-1:0][  GP_W-1:0]           sub_base_c;
-  logic         [        NPOS-1:0][ IDX_W-1:0]           index_c;
+  logic                                                       v4;
+  flags_t                                                     f4;
+  logic         [        NPOS-1:0][            1:0]           kept4;
+  logic         [             1:0]                            offset4;
+  logic         [   POS_IDX_W-1:0]                            start4;
+  logic         [   POS_IDX_W-1:6]                            end4;
+  logic         [        NPOS-1:0][       PS_W-1:0]           sub_prefix4;
+  logic         [     NUM_SUB-1:0][       PS_W-1:0]           sub_total4;
+  logic         [LLR_PER_BEAT-1:0][       CH_W-1:0]           value3;
+  logic         [LLR_PER_BEAT-1:0][       CH_W-1:0]           value4;
+  logic         [      NLLR_W-1:0]                            clipped4;
+  logic         [      NLLR_W-1:0]                            nonzero4;
+  logic         [     COUNT_W-1:0]                            clip_acc;
+  logic         [     COUNT_W-1:0]                            nonzero_acc;
+  logic         [     COUNT_W-1:0]                            clip_sum_c;
+  logic         [     COUNT_W-1:0]                            nonzero_sum_c;
+  logic         [     NUM_SUB-1:0][       GP_W-1:0]           sub_base_c;
+  logic         [        NPOS-1:0][      IDX_W-1:0]           index_c;
 
   // Stage 5
-  logic                                                  v5;
-  flags_t                                                f5;
-  logic         [        NPOS-1:0][       1:0]           kept5;
-  logic         [   POS_IDX_W-1:0]                       start5;
-  logic         [   POS_IDX_W-1:6]                       end5;
-  logic         [        NPOS-1:0][ IDX_W-1:0]           index5;
-  logic         [LLR_PER_BEAT-1:0][  CH_W-1:0]           value5;
-  logic         [     COUNT_W-1:0]                       clip5;
-  logic         [     COUNT_W-1:0]                       nonzero5;
-  logic         [EXT_LEN*CH_W-1:0]                       extended;
-  logic         [        NPOS-1:0][       2:0][CH_W-1:0] window_c;
+  logic                                                       v5;
+  flags_t                                                     f5;
+  logic         [        NPOS-1:0][            1:0]           kept5;
+  logic         [   POS_IDX_W-1:0]                            start5;
+  logic         [   POS_IDX_W-1:6]                            end5;
+  logic         [        NPOS-1:0][      IDX_W-1:0]           index5;
+  logic         [LLR_PER_BEAT-1:0][       CH_W-1:0]           value5;
+  logic         [     COUNT_W-1:0]                            clip5;
+  logic         [     COUNT_W-1:0]                            nonzero5;
+  logic         [EXT_LEN*CH_W-1:0]                            extended;
+  logic         [        NPOS-1:0][            2:0][CH_W-1:0] window_c;
 
   // Stage 6
-  logic                                                  v6;
-  flags_t                                                f6;
-  logic         [        NPOS-1:0][       1:0]           kept6;
-  logic         [   POS_IDX_W-1:0]                       start6;
-  logic         [   POS_IDX_W-1:6]                       end6;
-  logic         [        NPOS-1:0][       2:0][CH_W-1:0] window6;
-  logic         [     COUNT_W-1:0]                       clip6;
-  logic         [     COUNT_W-1:0]                       nonzero6;
-  logic         [        NPOS-1:0][ POS_W-1:0]           record_c;
-  logic         [      2*NPOS-1:0][ POS_W-1:0]           rotated_c;
+  logic                                                       v6;
+  flags_t                                                     f6;
+  logic         [        NPOS-1:0][            1:0]           kept6;
+  logic         [   POS_IDX_W-1:0]                            start6;
+  logic         [   POS_IDX_W-1:6]                            end6;
+  logic         [        NPOS-1:0][            2:0][CH_W-1:0] window6;
+  logic         [     COUNT_W-1:0]                            clip6;
+  logic         [     COUNT_W-1:0]                            nonzero6;
+  logic         [        NPOS-1:0][      POS_W-1:0]           record_c;
+  logic         [      2*NPOS-1:0][      POS_W-1:0]           rotated_c;
 
   // Stage 7
-  logic                                                  v7;
-  flags_t                                                f7;
-  logic         [   POS_IDX_W-1:6]                       start7;
-  logic         [   POS_IDX_W-1:6]                       end7;
-  logic         [      2*NPOS-1:0][ POS_W-1:0]           rotated7;
-  logic         [     COUNT_W-1:0]                       clip7;
-  logic         [     COUNT_W-1:0]                       nonzero7;
-  logic         [        NPOS-1:0][ POS_W-1:0]           group_acc;
-  logic         [        NPOS-1:0][ POS_W-1:0]           merged_c;
-  logic                                                  complete_c;
+  logic                                                       v7;
+  flags_t                                                     f7;
+  logic         [   POS_IDX_W-1:6]                            start7;
+  logic         [   POS_IDX_W-1:6]                            end7;
+  logic         [      2*NPOS-1:0][      POS_W-1:0]           rotated7;
+  logic         [     COUNT_W-1:0]                            clip7;
+  logic         [     COUNT_W-1:0]                            nonzero7;
+  logic         [        NPOS-1:0][      POS_W-1:0]           group_acc;
+  logic         [        NPOS-1:0][      POS_W-1:0]           merged_c;
+  logic                                                       complete_c;
 
-  // Scale and clip in step with stages 2 to 4
-  alf_rr_scale u_scale (
-      .clk        (clk),
-      .run        (run),
-      .in_llr     (it1.llr),
-      .in_llrs    (it1.nllr),
-      .in_scale   (it1.plan.llr_scale),
-      .out_value  (value3),
-      .out_clipped(clipped4),
-      .out_nonzero(nonzero4)
-  );
+  // Scale and clip in step with stages 2 to 4. Each slice keeps its own copy of the scale,
+  // loaded with it1, so that no one register drives the multipliers of all 64 LLRs.
+  logic         [SCALE_SLICES-1:0][SLICE_CNT_W-1:0]           slice_clipped;
+  logic         [SCALE_SLICES-1:0][SLICE_CNT_W-1:0]           slice_nonzero;
+
+  for (genvar s = 0; s < SCALE_SLICES; s++) begin : g_scale
+    alf_rr_scale #(
+        .LANES(SLICE_LLRS),
+        .BASE (s * SLICE_LLRS)
+    ) u_scale (
+        .clk        (clk),
+        .run        (run),
+        .load       (in_valid),
+        .load_scale (in_item.plan.llr_scale),
+        .in_llr     (it1.llr[s*SLICE_LLRS+:SLICE_LLRS]),
+        .in_llrs    (it1.nllr),
+        .out_value  (value3[s*SLICE_LLRS+:SLICE_LLRS]),
+        .out_clipped(slice_clipped[s]),
+        .out_nonzero(slice_nonzero[s])
+    );
+  end
+
+  // Add the flag counts of the slices
+  always_comb begin
+    clipped4 = '0;
+    nonzero4 = '0;
+    for (int s = 0; s < SCALE_SLICES; s++) begin
+      clipped4 = clipped4 + NLLR_W'(slice_clipped[s]);
+      nonzero4 = nonzero4 + NLLR_W'(slice_nonzero[s]);
+    end
+  end
 
   // Locate the first LLR of the beat and step to the next beat
   always_comb begin
@@ -362,6 +385,11 @@ module alf_rr_depunct
   assert property (@(posedge clk) disable iff (!rst_n) v5 && f5.data |-> index5[0] <= IDX_W'(2));
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) v1 |-> !(it1.data && it1.end_fail));
+  for (genvar s = 0; s < SCALE_SLICES; s++) begin : g_scale_check
+    a_scale_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     v1 |-> g_scale[s].u_scale.scale == it1.plan.llr_scale);
+  end
 `endif
 
 endmodule

@@ -3,15 +3,20 @@
 module alf_rr_scale
   import alf_pkg::*;
   import alf_front_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic                                  run,
-    input  logic [LLR_PER_BEAT-1:0][LLR_IN_W-1:0] in_llr,
-    input  logic [      NLLR_W-1:0]               in_llrs,
-    input  logic [             7:0]               in_scale,
-    output logic [LLR_PER_BEAT-1:0][    CH_W-1:0] out_value,
-    output logic [      NLLR_W-1:0]               out_clipped,
-    output logic [      NLLR_W-1:0]               out_nonzero
+#(
+    parameter int LANES = LLR_PER_BEAT,
+    parameter int BASE = 0,
+    localparam int LANE_CNT_W = $clog2(LANES + 1)
+) (
+    input  logic                                clk,
+    input  logic                                run,
+    input  logic                                load,
+    input  logic [           7:0]               load_scale,
+    input  logic [     LANES-1:0][LLR_IN_W-1:0] in_llr,
+    input  logic [    NLLR_W-1:0]               in_llrs,
+    output logic [     LANES-1:0][    CH_W-1:0] out_value,
+    output logic [LANE_CNT_W-1:0]               out_clipped,
+    output logic [LANE_CNT_W-1:0]               out_nonzero
 );
 
   localparam int PROD_W = LLR_IN_W + 9;
@@ -19,29 +24,35 @@ module alf_rr_scale
   localparam logic signed [PROD_W-1:0] LIMIT_HI = PROD_W'(CH_MAX);
   localparam logic signed [PROD_W-1:0] LIMIT_LO = -PROD_W'(CH_MAX);
 
-  logic [LLR_PER_BEAT-1:0][PROD_W-1:0] product;
-  logic [LLR_PER_BEAT-1:0]             keep;
-  logic [LLR_PER_BEAT-1:0][  CH_W-1:0] value_c;
-  logic [LLR_PER_BEAT-1:0]             clipped_c;
-  logic [LLR_PER_BEAT-1:0]             nonzero_c;
-  logic [LLR_PER_BEAT-1:0]             clipped_q;
-  logic [LLR_PER_BEAT-1:0]             nonzero_q;
-  logic [      NLLR_W-1:0]             clipped_pop;
-  logic [      NLLR_W-1:0]             nonzero_pop;
+  logic [           7:0]             scale;
+  logic [     LANES-1:0][PROD_W-1:0] product;
+  logic [     LANES-1:0]             keep;
+  logic [     LANES-1:0][  CH_W-1:0] value_c;
+  logic [     LANES-1:0]             clipped_c;
+  logic [     LANES-1:0]             nonzero_c;
+  logic [     LANES-1:0]             clipped_q;
+  logic [     LANES-1:0]             nonzero_q;
+  logic [LANE_CNT_W-1:0]             clipped_pop;
+  logic [LANE_CNT_W-1:0]             nonzero_pop;
+
+  // Take the scale of the item entering stage 1, together with its LLRs
+  always_ff @(posedge clk) begin
+    if (run && load) scale <= load_scale;
+  end
 
   // Multiply by the scale in sixteenths
   always_ff @(posedge clk) begin
     if (run) begin
-      for (int i = 0; i < LLR_PER_BEAT; i++) begin
-        product[i] <= PROD_W'($signed(in_llr[i]) * $signed({1'b0, in_scale}));
-        keep[i] <= (NLLR_W'(i) < in_llrs);
+      for (int i = 0; i < LANES; i++) begin
+        product[i] <= PROD_W'($signed(in_llr[i]) * $signed({1'b0, scale}));
+        keep[i] <= (NLLR_W'(BASE + i) < in_llrs);
       end
     end
   end
 
   // Round half up, clip to six bits and flag
   always_comb begin
-    for (int i = 0; i < LLR_PER_BEAT; i++) begin
+    for (int i = 0; i < LANES; i++) begin
       logic signed [PROD_W-1:0] rounded;
       rounded = ($signed(product[i]) + PROD_W'(8)) >>> 4;
       if (rounded > LIMIT_HI) value_c[i] = LIMIT_HI[CH_W-1:0];
@@ -65,9 +76,9 @@ module alf_rr_scale
   always_comb begin
     clipped_pop = '0;
     nonzero_pop = '0;
-    for (int i = 0; i < LLR_PER_BEAT; i++) begin
-      clipped_pop = clipped_pop + NLLR_W'(clipped_q[i]);
-      nonzero_pop = nonzero_pop + NLLR_W'(nonzero_q[i]);
+    for (int i = 0; i < LANES; i++) begin
+      clipped_pop = clipped_pop + LANE_CNT_W'(clipped_q[i]);
+      nonzero_pop = nonzero_pop + LANE_CNT_W'(nonzero_q[i]);
     end
   end
 
