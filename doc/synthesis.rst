@@ -181,7 +181,7 @@ The lane row comes from an earlier run of the same configuration with the timing
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
-The sizes of three units stand out. Rate recovery is 212,872 cells (see Rate recovery area), the hard-decision store and the boundary store of each engine are above 100,000 cells, and the scheduler is 109,824 cells, of which 69,747 are its four one-read one-write RAMs of 4,096 bits or less, built from flip-flops. Mapping those four RAMs onto the register-file macros would remove most of that.
+The sizes of three units stand out. Rate recovery is 215,029 cells (see Rate recovery area), the hard-decision store and the boundary store of each engine are above 100,000 cells, and the scheduler is 109,824 cells, of which 69,747 are its four one-read one-write RAMs of 4,096 bits or less, built from flip-flops. Mapping those four RAMs onto the register-file macros would remove most of that.
 
 Lane area
 ---------
@@ -259,7 +259,7 @@ The cuts below change no output bit of the lane. They were not applied, because 
 Rate recovery area
 ------------------
 
-Rate recovery is 212,872 cells after synthesis (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part's share, with the RAM macros of the job RAM counted as one cell each.
+Rate recovery is 215,029 cells after synthesis (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part's share, with the RAM macros of the job RAM counted as one cell each.
 
 .. list-table::
    :header-rows: 1
@@ -270,24 +270,24 @@ Rate recovery is 212,872 cells after synthesis (``make synth SYNTH_UNITS=rate_re
      - Area (um\ :sup:`2`)
      - Share of cells
    * - Depuncturing pipeline without the scale (``u_depunct``)
-     - 132,338
-     - 7,872
-     - 14,716
+     - 133,161
+     - 7,864
+     - 14,795
      - 62 %
-   * - Scale and clip (``u_depunct.u_scale``, one instance before the split into slices)
-     - 28,723
-     - 1,486
-     - 3,536
-     - 13 %
+   * - Scale and clip, eight slices (``u_depunct.g_scale``)
+     - 30,662
+     - 1,600
+     - 3,762
+     - 14 %
    * - Plan table and queue of packet owners (top level)
-     - 25,626
+     - 25,645
      - 4,701
-     - 3,568
+     - 3,569
      - 12 %
    * - Stream matcher (``u_match``)
-     - 12,997
+     - 12,373
      - 2,278
-     - 1,811
+     - 1,760
      - 6 %
    * - Group queue (``u_out_fifo``)
      - 10,469
@@ -305,9 +305,9 @@ Rate recovery is 212,872 cells after synthesis (``make synth SYNTH_UNITS=rate_re
      - 824
      - 0 %
    * - Total
-     - 212,872
-     - 19,191
-     - 26,466
+     - 215,029
+     - 19,297
+     - 26,720
      - 100 %
 
 Most of the depuncturing pipeline is selection logic. Each of the 64 positions of a group selects its three channel values from the part of the beat it can start in (up to 65 values), and the six-stage rotation onto the group position moves 128 records of 18 bits. The flip-flops of the top level are exactly the plan table (16 plans of 179 bits) and the queue of packet owners (4 jobs of 457 bits).
