@@ -101,8 +101,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=stats``
    * - Rate recovery
      - ``alf_rate_rec``
-     - 212,872
-     - -689 (before the scale was split into slices)
+     - 215,029
+     - +199
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=rate_rec``
@@ -334,24 +334,11 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table now has positive slack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
-Rate recovery as a whole still fails, by 689 ps after placement (``make synth SYNTH_UNITS=rate_rec``). Its ten worst endpoints are all product registers of the scale stage. The path starts at the LLR scale of the plan in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which feeds the multipliers of all 64 LLRs, and placement repair drives it through a chain of 15 buffers (2.1 ns) before two levels of multiplier logic. The multiply itself is short, so this is a wire and fan-out path, which the synthesized netlist alone did not show. The change in the table below keeps every output bit (the rate-recovery unit test and the top-level tests pass with it), but rate recovery has not been placed again since, so the figure is that of the design before it.
+Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 30 10 8 38
-
-   * - Unit
-     - Path
-     - Slack (ps)
-     - Levels
-     - Change
-   * - Rate recovery
-     - From the scale bits of ``it1`` in ``u_depunct`` to the product registers of ``u_scale``, through 15 buffers that spread the scale over all 64 multipliers.
-     - -689
-     - 22
-     - The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), and no latency moves. The copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
+Rate recovery now meets timing with +199 ps after placement (``make synth SYNTH_UNITS=rate_rec``). Its worst path runs from the matcher's head pointer through the item and the job RAM read address to the job RAM macros (27 levels), and the next from the front register's valid flag to the stage-1 register of the pipeline (+206 ps, 21 levels).
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
 
@@ -363,7 +350,7 @@ What was not run
 The following was not run or did not finish:
 
 * Placement of the engine. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes and was timed on its synthesized netlist only, which leaves out wire delay.
-* A placement of rate recovery with the sliced scale stage. The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone, were not run.
+* The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
 * Timing at the fast corner, hold timing, clock tree synthesis, routing and a full layout (``make pnr``).
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
