@@ -136,11 +136,25 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=stats``
    * - Rate recovery
      - ``alf_rate_rec``
-     - 211,370
-     - -179
+     - 215,029
+     - +199
      - slow (WC)
-     - synthesized netlist, no placement (OpenSTA, no wire load)
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=rate_rec``
+   * - Stream matcher with the parameters of rate recovery
+     - ``alf_stream_match``
+     - 12,183
+     - +268
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=rr_match``
+   * - Bit-stream matcher of the encoder
+     - ``alf_enc_match``
+     - 3,087
+     - +492
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=enc_match``
    * - Channel loader
      - ``alf_chan_loader``
      - 94,956
@@ -207,7 +221,9 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
 
 The lane row is the lane with the area cuts of section Lane area applied. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
-Rate recovery is 211,370 cells, and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 109,824 cells, of which 69,747 are its four one-read one-write RAMs built from flip-flops. With the four forced onto register files it was 60,409 cells, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing, so the flip-flop arrays are kept (see Failing paths).
+The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
+
+Rate recovery is 215,029 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 109,824 cells, of which 69,747 are its four one-read one-write RAMs built from flip-flops. With the four forced onto register files it was 60,409 cells, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing, so the flip-flop arrays are kept (see Failing paths).
 
 Lane area
 ---------
@@ -343,30 +359,91 @@ The boundary store holds 12,288 bits (two constituents, forward and backward, 32
 
 The figures before come from the engine's hierarchy in ``make synth SYNTH_UNITS=engine``, and the figures after from each store synthesized as a unit of its own. Both leave out the kept submodules of the hard-decision store, its bank network (4,195 cells) and its CRC unit (9,258 cells), so the unit's total is 93,407 cells. The engine has not been synthesized again with the new stores. The engine tests at 4 and 32 lanes (``make -f dv/unit/engine/engine.mk engine-test engine-test-32``) still match the model on every bit, with a half-iteration of 151 cycles and a block of 1,813 cycles at K = 8,192.
 
-Failing paths
--------------
+Rate recovery area
+------------------
 
-Rate recovery and the scheduler have negative slack. Their fixes are proposed here, and the one of rate recovery is left to its owner.
+Rate recovery is 215,029 cells after synthesis (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part's share, with the RAM macros of the job RAM counted as one cell each.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 30 10 8 38
 
-   * - Unit
-     - Path
-     - Slack (ps)
-     - Levels
-     - Proposed pipelining
-   * - Rate recovery
-     - From ``s_tkeep[47]`` through the LLR count of the last beat, the running total, its comparison with the planned length and the beat classification, to ``ready_q`` and ``head_id`` of ``alf_rr_match``. This is read on the synthesized netlist without wire load, so the path will be longer after placement.
-     - -179
-     - 34
-     - Take every beat through the existing holding register, and count the kept LLRs of a last beat when it is captured, so the classification starts from flip-flops. Compare the running total with the planned length in the next cycle, and derive ``ready_q`` from the holding register's occupancy, so the stream keeps one beat per cycle.
-   * - Scheduler, with its four RAMs forced onto register files (not kept)
-     - From the head pointer ``u_fetch`` ``head_slot`` through the head lookup, the dispatch choice and ``fire`` to the HARQ hazard entries (``u_hazard`` ``entries``). About 560 ps of the path are repair buffers for wire length and slew on the ``head_slot`` net and 310 ps on the ``fire`` net, which then also drive the read address and enable pins of the descriptor and snapshot register files. The macro placement itself was not examined.
-     - -183.5
-     - 29
-     - Drive the register-file read ports from registers of their own: register the read address and enable at dispatch and read one cycle later, with the job built one stage later, so that ``head_slot`` and ``fire`` only drive local logic.
+   * - Part
+     - Cells
+     - Flip-flops
+     - Area (um\ :sup:`2`)
+     - Share of cells
+   * - Depuncturing pipeline without the scale (``u_depunct``)
+     - 133,161
+     - 7,864
+     - 14,795
+     - 62 %
+   * - Scale and clip, eight slices (``u_depunct.g_scale``)
+     - 30,662
+     - 1,600
+     - 3,762
+     - 14 %
+   * - Plan table and queue of packet owners (top level)
+     - 25,645
+     - 4,701
+     - 3,569
+     - 12 %
+   * - Stream matcher (``u_match``)
+     - 12,373
+     - 2,278
+     - 1,760
+     - 6 %
+   * - Group queue (``u_out_fifo``)
+     - 10,469
+     - 2,384
+     - 1,598
+     - 5 %
+   * - Length plan (``u_plan``)
+     - 2,708
+     - 470
+     - 412
+     - 1 %
+   * - Job RAM (``u_job_ram``, ten ``fakeregfile_32x46``)
+     - 11
+     - 0
+     - 824
+     - 0 %
+   * - Total
+     - 215,029
+     - 19,297
+     - 26,720
+     - 100 %
+
+Most of the depuncturing pipeline is selection logic. Each of the 64 positions of a group selects its three channel values from the part of the beat it can start in (up to 65 values), and the six-stage rotation onto the group position moves 128 records of 18 bits. The flip-flops of the top level are exactly the plan table (16 plans of 179 bits) and the queue of packet owners (4 jobs of 457 bits).
+
+The cuts below change no output bit. None of them was applied, and their savings were not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Cut
+     - Change
+     - Saving
+   * - Expansion network for the channel values
+     - Position q takes its values from index(q), and index(q+1) = index(q) + kept(q). Build the selection as a log-depth expansion network over the 192 value slots of a group, steered by the prefix sums that stage 4 already registers, instead of one wide multiplexer per position.
+     - Most of the per-position multiplexers, the largest block of the pipeline
+   * - Owner jobs from the job RAM
+     - Keep a table entry until its job's end mark has left, and read the job for the group output from the job RAM by slot instead of copying it into the queue of packet owners. Intake may then stall longer on a full table, but no output bit changes.
+     - 1,828 flip-flops and the read multiplexer of the queue
+   * - Narrow scale products
+     - Register only the product bits that survive the rounding and clip to six bits, together with a saturation flag per LLR, instead of the full 17-bit products.
+     - 384 flip-flops
+
+Failing paths
+-------------
+
+Every unit in the table now has positive slack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+
+Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
+
+Rate recovery now meets timing with +199 ps after placement (``make synth SYNTH_UNITS=rate_rec``). Its worst path runs from the matcher's head pointer through the item and the job RAM read address to the job RAM macros (27 levels), and the next from the front register's valid flag to the stage-1 register of the pipeline (+206 ps, 21 levels).
+
+The scheduler meets timing with its RAMs as flip-flop arrays (+26 ps). With its four RAMs forced onto register files it missed by 183.5 ps after placement (``make synth SYNTH_UNITS=sched`` on that variant). The path ran from the head pointer ``u_fetch`` ``head_slot`` through the head lookup, the dispatch choice and ``fire`` to the HARQ hazard entries (29 levels). About 560 ps of it were repair buffers for wire length and slew on the ``head_slot`` net and 310 ps on the ``fire`` net, which then also drove the read address and enable pins of the descriptor and snapshot register files. To use the register files, the read address and enable must be registered at dispatch and the macros read one cycle later, with the job built one stage later, so that ``head_slot`` and ``fire`` drive only local logic.
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
 
@@ -417,7 +494,8 @@ What was not run
 
 The following was not run or did not finish:
 
-* Placement of the engine and rate recovery. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes, and rate recovery was stopped after synthesis to leave room for the smaller units. Both were timed on their synthesized netlists only, which leaves out wire delay.
+* Placement of the engine. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes and was timed on its synthesized netlist only, which leaves out wire delay.
+* The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
 * Timing at the fast corner, hold timing, clock tree synthesis, routing and a full layout (``make pnr``).
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * The top run (``make synth-top``), and with it every path between two units.
