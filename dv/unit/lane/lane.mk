@@ -34,7 +34,9 @@ $(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)
 lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
 	@mkdir -p $(COV_DIR)/lane-test
 	$(LANE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +seed=$(LANE_SEED) \
-	  $(call cov_file,lane-test,seed$(LANE_SEED))
+	  $(call cov_file,lane-test,seed$(LANE_SEED)) | tee $(LANE_BUILD)/sim/test.log
+	@# The testbench counts failed checks and still exits 0, so pass only on its summary line
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LANE_BUILD)/sim/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
 # Unbounded spread proof of both add-compare-select units, 16 tasks run one after another
 lane-formal:

@@ -10,7 +10,7 @@ RATE_REC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_stre
                 rtl/common/alf_ram_sp.sv $(shell cat rtl/front/front.f)
 RATE_REC_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/rate_rec/tb_rate_rec.sv
 # Progress property of the unit proof, bound into the LLR-stream matcher
-RATE_REC_TB += dv/formal/stream_match/alf_match_progress_props.sv dv/formal/stream_match/alf_rr_match_bind.sv
+RATE_REC_TB += dv/formal/stream_match/alf_stream_match_props.sv dv/formal/stream_match/alf_stream_match_bind.sv
 RATE_REC_C := $(shell grep -L "^int main" dv/model/*.c)
 RATE_REC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
                    -O2 -j 2 -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) dv/unit/rate_rec/lint.vlt
