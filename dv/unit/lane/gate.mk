@@ -1,0 +1,54 @@
+# SISO lane: gate-level checks on the layout netlists
+# Run from the repository root, after make pnr PNR_UNITS=lane.
+
+include dv/unit/lane/lane.mk
+
+FLOW_HOME ?= /opt/orfs/flow
+GATE_BUILD := build/lane_gate
+PNR_RESULTS := build/pnr/lane/results/asap7/alf_lane/base
+
+# Take the routed netlist once it exists, else the synthesized one
+LANE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v) $(PNR_RESULTS)/1_2_yosys.v)
+
+# Slow-corner cell functions of the flow's standard-cell libraries
+LANE_LIBERTY := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
+	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
+READ_LIBERTY := $(foreach lib,$(LANE_LIBERTY),read_liberty -ignore_miss_func $(lib);)
+
+.PHONY: lane-gate gate-inputs
+.DELETE_ON_ERROR:
+
+# Record which netlist was used, so that a change of netlist rebuilds
+gate-inputs:
+	@for file in $(LANE_NETLIST) $(LANE_LIBERTY); do \
+	  [ -f $$file ] || { echo "lane-gate: $$file is missing, run make pnr PNR_UNITS=lane first"; exit 1; }; done
+	@mkdir -p $(GATE_BUILD)
+	@echo "$(abspath $(LANE_NETLIST))" | cmp -s - $(GATE_BUILD)/netlist.txt || \
+	  echo "$(abspath $(LANE_NETLIST))" > $(GATE_BUILD)/netlist.txt
+
+# Flatten the netlist onto the cell functions, without the physical-only cells
+$(GATE_BUILD)/netlist.txt: gate-inputs
+
+$(GATE_BUILD)/alf_siso_lane_gate.v: $(GATE_BUILD)/netlist.txt $(LANE_NETLIST)
+	@echo "lane-gate: flattening $(LANE_NETLIST) onto the cell functions"
+	yosys -q -l $(GATE_BUILD)/flatten.log -p "$(READ_LIBERTY) \
+	  read_verilog $(LANE_NETLIST); \
+	  delete t:TAPCELL* t:FILLER* t:DECAP*; \
+	  hierarchy -check -top alf_siso_lane; setattr -mod -unset keep_hierarchy; flatten -noscopeinfo; \
+	  hierarchy -top alf_siso_lane; opt_clean; \
+	  stat; write_verilog -noattr $@"
+	@grep -E "^ +[0-9]+ +cells$$" $(GATE_BUILD)/flatten.log | sed "s/^ */lane-gate: /; s/cells/gates after flattening/"
+
+$(GATE_BUILD)/sim/Valf_lane_tb: $(GATE_BUILD)/alf_siso_lane_gate.v $(LANE_TB) $(LANE_BUILD)/model/libalfmodel.a
+	@echo "lane-gate: building the lane testbench on the netlist"
+	verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  -j 3 --Mdir $(GATE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
+	  rtl/common/alf_pkg.sv rtl/lane/alf_lane_pkg.sv $(GATE_BUILD)/alf_siso_lane_gate.v $(LANE_TB) \
+	  $(CURDIR)/$(LANE_BUILD)/model/libalfmodel.a -LDFLAGS -lm > $(GATE_BUILD)/build.log 2>&1 || \
+	  { tail -30 $(GATE_BUILD)/build.log; echo "lane-gate: build FAILED"; exit 1; }
+
+lane-gate: gate-inputs $(GATE_BUILD)/sim/Valf_lane_tb
+	@echo "lane-gate: running seed $(LANE_SEED) on $(LANE_NETLIST)"
+	$(GATE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED)
+
