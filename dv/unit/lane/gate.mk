@@ -48,7 +48,13 @@ $(GATE_BUILD)/sim/Valf_lane_tb: $(GATE_BUILD)/alf_siso_lane_gate.v $(LANE_TB) $(
 	  $(CURDIR)/$(LANE_BUILD)/model/libalfmodel.a -LDFLAGS -lm > $(GATE_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(GATE_BUILD)/build.log; echo "lane-gate: build FAILED"; exit 1; }
 
+# Check the summary line, because the testbench counts failures without stopping
 lane-gate: gate-inputs $(GATE_BUILD)/sim/Valf_lane_tb
 	@echo "lane-gate: running seed $(LANE_SEED) on $(LANE_NETLIST)"
-	$(GATE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED)
+	$(GATE_BUILD)/sim/Valf_lane_tb +verilator+seed+$(LANE_SEED) +verilator+rand+reset+2 +seed=$(LANE_SEED) \
+	  | tee $(GATE_BUILD)/sim.log
+
+	@grep -Eq "^[1-9][0-9]* passed, 0 failed$$" $(GATE_BUILD)/sim.log || \
+	  { echo "lane-gate: FAILED on $(LANE_NETLIST)"; exit 1; }
+	@echo "lane-gate: passed on $(LANE_NETLIST)"
 
