@@ -25,7 +25,7 @@ mk.harq-test := dv/unit/harq/harq.mk
 mk.enc-test := dv/unit/enc/enc.mk
 mk.tb-test := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal lane-gate tb-ship tb-campaign mutants pnr formal clean
+.PHONY: all ci lint elab test unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal lane-gate lane-lec tb-ship tb-campaign mutants pnr formal clean
 
 all: ci
 
@@ -108,8 +108,8 @@ PNR_UNITS ?= lane
 pnr:
 	syn/pnr/pnr.sh $(PNR_UNITS)
 
-# Gate-level lane test on the netlist of make pnr PNR_UNITS=lane
-lane-gate:
+# Gate-level test and equivalence check of the lane, on the netlists of make pnr PNR_UNITS=lane
+lane-gate lane-lec:
 	$(MAKE) --no-print-directory -f dv/unit/lane/gate.mk $@
 
 clean:

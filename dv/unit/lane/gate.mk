@@ -9,6 +9,7 @@ PNR_RESULTS := build/pnr/lane/results/asap7/alf_lane/base
 
 # Take the routed netlist once it exists, else the synthesized one
 LANE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v) $(PNR_RESULTS)/1_2_yosys.v)
+LANE_SYNTH_NETLIST ?= $(PNR_RESULTS)/1_2_yosys.v
 
 # Slow-corner cell functions of the flow's standard-cell libraries
 LANE_LIBERTY := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -16,7 +17,7 @@ LANE_LIBERTY := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_
 	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
 READ_LIBERTY := $(foreach lib,$(LANE_LIBERTY),read_liberty -ignore_miss_func $(lib);)
 
-.PHONY: lane-gate gate-inputs
+.PHONY: lane-gate lane-lec gate-inputs lec-inputs
 .DELETE_ON_ERROR:
 
 # Record which netlist was used, so that a change of netlist rebuilds
@@ -26,6 +27,10 @@ gate-inputs:
 	@mkdir -p $(GATE_BUILD)
 	@echo "$(abspath $(LANE_NETLIST))" | cmp -s - $(GATE_BUILD)/netlist.txt || \
 	  echo "$(abspath $(LANE_NETLIST))" > $(GATE_BUILD)/netlist.txt
+
+lec-inputs:
+	@for file in $(LANE_SYNTH_NETLIST) $(LANE_LIBERTY); do \
+	  [ -f $$file ] || { echo "lane-lec: $$file is missing, run make pnr PNR_UNITS=lane first"; exit 1; }; done
 
 # Flatten the netlist onto the cell functions, without the physical-only cells
 $(GATE_BUILD)/netlist.txt: gate-inputs
@@ -58,3 +63,33 @@ lane-gate: gate-inputs $(GATE_BUILD)/sim/Valf_lane_tb
 	  { echo "lane-gate: FAILED on $(LANE_NETLIST)"; exit 1; }
 	@echo "lane-gate: passed on $(LANE_NETLIST)"
 
+# Give up after half an hour, which fails the check
+LEC_TIMEOUT ?= 1800
+
+# Build a miter of the RTL and the synthesized netlist, each inside the harness
+LEC_RTL := rtl/common/alf_pkg.sv $(shell cat rtl/lane/lane.f) dv/unit/lane/lec/alf_lane_lec.sv
+
+$(GATE_BUILD)/lec/miter.aig: $(LANE_SYNTH_NETLIST) $(LEC_RTL) | lec-inputs
+	@mkdir -p $(GATE_BUILD)/lec
+	@echo "lane-lec: building the miter of the RTL and $(LANE_SYNTH_NETLIST)"
+	yosys -q -l $(GATE_BUILD)/lec/miter.log -p "read_slang $(LEC_RTL) --top alf_lane_lec; \
+	  hierarchy -top alf_lane_lec; proc; flatten; chformal -remove; opt_clean; \
+	  rename alf_lane_lec gold; design -stash gold; \
+	  $(READ_LIBERTY) read_verilog $(LANE_SYNTH_NETLIST); \
+	  hierarchy -check -top alf_siso_lane; setattr -mod -unset keep_hierarchy; flatten -noscopeinfo; \
+	  hierarchy -top alf_siso_lane; \
+	  read_slang --blackboxed-module alf_siso_lane $(LEC_RTL) --top alf_lane_lec; \
+	  setparam -unset SIDE_W alf_lane_lec/dut; \
+	  hierarchy -check -top alf_lane_lec; flatten -noscopeinfo; opt_clean; \
+	  rename alf_lane_lec gate; design -stash gate; \
+	  design -copy-from gold -as gold gold; design -copy-from gate -as gate gate; \
+	  miter -equiv -flatten gold gate miter; hierarchy -top miter; \
+	  techmap; opt -fast; async2sync; dffunmap; delete t:$$scopeinfo; setundef -undriven -zero; setundef -init -zero; \
+	  aigmap; opt_clean; stat; write_aiger -zinit $@"
+
+lane-lec: $(GATE_BUILD)/lec/miter.aig
+	@echo "lane-lec: proving the miter with ABC dprove"
+	timeout $(LEC_TIMEOUT) yosys-abc -c "read_aiger $<; strash; print_stats; dprove -v" | tee $(GATE_BUILD)/lec/abc.log
+	@grep -q "^Networks are equivalent" $(GATE_BUILD)/lec/abc.log || \
+	  { echo "lane-lec: FAILED, equivalence was not proved within $(LEC_TIMEOUT) s"; exit 1; }
+	@echo "lane-lec: passed"
