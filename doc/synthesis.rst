@@ -311,6 +311,46 @@ Every unit of more than 2,000 cells is kept as its own netlist, which gives each
 
 The top run has not been run, so no path between units has been timed and this section gives no figure. Its parts were checked separately: slang elaborates the top with both boxes and the macro mapping, and the timing script was run on the encoder's synthesized netlist, with the encoder's submodules standing in for units.
 
+Gate-level checks
+-----------------
+
+Two targets check the netlists of the lane layout (``make pnr PNR_UNITS=lane``) against the RTL. Neither is part of ``make ci``, because both need the flow's results in ``build/pnr/lane/results/asap7/alf_lane/base``. Both read the cell functions from the slow-corner (SS) Liberty files of the ASAP7 platform under ``FLOW_HOME`` and fail if the netlist or a Liberty file is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Target
+     - What it checks
+     - Netlist
+   * - ``make lane-gate``
+     - The lane unit test (``alf_lane_tb`` with the C model) runs on the netlist instead of the RTL and must match the model on every output, as the RTL does. The netlist is flattened onto the cell functions with Yosys, the physical-only cells (tap, filler and decap) are removed, and Verilator builds the testbench with unique random initial values (``--x-initial unique``, ``+verilator+rand+reset+2``). The target fails unless the summary line shows no failed check.
+     - ``6_final.v`` when it exists, else ``1_2_yosys.v``, or ``LANE_NETLIST``. The netlist used is printed.
+   * - ``make lane-lec``
+     - Sequential equivalence of the synthesized netlist and the RTL. Each side is placed in the harness ``alf_lane_lec``, which holds the lane in reset in the first cycle, and Yosys builds a miter of the two with every flip-flop starting at zero. ABC (``dprove``) must prove the miter output constant. A proof that does not finish within ``LEC_TIMEOUT`` seconds (1,800 by default) fails.
+     - ``1_2_yosys.v``, or ``LANE_SYNTH_NETLIST``
+
+The harness resets the lane in the first cycle because the netlist keeps some reset flip-flops inverted (``DFFASRHQNx1`` stores QN), so a zero initial value on both sides would not be the same state.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+Both checks were run on the synthesized netlist (``1_2_yosys.v``) of a layout of the present lane RTL. Detailed routing had not finished, so ``make lane-gate`` has not run on the routed netlist (``6_final.v``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Target
+     - Result
+     - Run time
+   * - ``make lane-gate``
+     - Passed, 117,849 checks and none failed (seed 1, 300 runs, 602 windows). The flattened netlist has 128,062 gates.
+     - 31 s to flatten, about 4 minutes to build, 3 s to run
+   * - ``make lane-lec``
+     - Not decided, so failed. The miter holds 7,387 flip-flops and 139,494 AND nodes. ABC found no difference in the first three cycles, but signal correspondence matched only about 1,400 of the flip-flop pairs, so the induction did not close, and ``dprove`` had not finished after 15 minutes, when it was stopped. The run to the 1,800-second limit has not been made.
+     - About 2 minutes to build the miter, then more than 15 minutes of proof
+
 What was not run
 ----------------
 
@@ -321,4 +361,4 @@ The following was not run or did not finish:
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * The top run (``make synth-top``), and with it every path between two units.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
-* Simulation of the netlists, with or without the macros.
+* Simulation of the netlists of every unit except the lane, with or without the macros, and of the routed lane netlist.
