@@ -37,7 +37,7 @@ mk.harq-test-macro := dv/unit/harq/harq.mk
 mk.enc-test-macro := dv/unit/enc/enc.mk
 mk.tb-test-macro := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal tb-ship tb-campaign mutants pnr formal clean
+.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal lane-gate lane-lec tb-ship tb-campaign mutants pnr formal clean
 
 all: ci
 
@@ -141,6 +141,10 @@ PNR_UNITS ?= lane
 
 pnr:
 	syn/pnr/pnr.sh $(PNR_UNITS)
+
+# Gate-level test and equivalence check of the lane, on the netlists of make pnr PNR_UNITS=lane
+lane-gate lane-lec:
+	$(MAKE) --no-print-directory -f dv/unit/lane/gate.mk $@
 
 clean:
 	rm -rf $(BUILD)
