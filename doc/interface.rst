@@ -299,11 +299,11 @@ The destination COUNT is the source COUNT + 1, saturating at 255, for a combinin
 Writing and commit
 ~~~~~~~~~~~~~~~~~~
 
-A storing job first writes the destination header as one all-zero beat (VALID = 0) right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it.
+A storing job first writes the destination header as one all-zero beat (VALID = 0) right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
 
-After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input stops writing its sums.
+After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error stops reading its source and writing its sums, and waits only for the reads and writes already issued.
 
-An input failure decides the status of a HARQ job: its completion carries the input status even when a source read or a destination write of the same job also returned an error. Without an input failure, a read error on the source data or a write error on the destination data completes the job with BUS_ERROR. A write error on the committing header write gives BUS_ERROR. Every read and write of a job's HARQ buffers has been answered before the job's completion record is written, also when the job fails.
+An input failure decides the status of a HARQ job: its completion carries the input status even when a source read or a destination write of the same job also returned an error. Without an input failure, a read error on the source data or a write error on the destination data completes the job with BUS_ERROR. A write error on the destination data can be found only after the job has decoded, and the job then writes nothing to its output buffer. A write error on the committing header write gives BUS_ERROR. Every read and write of a job's HARQ buffers has been answered before the job's completion record is written, also when the job fails.
 
 Buffer hazards
 ~~~~~~~~~~~~~~
@@ -426,7 +426,7 @@ Where requests meet
 - A parameter set written while a descriptor that names it is checked: the job uses the snapshot taken when its check started.
 - Completions of different queues: their order relative to each other is free, their order within a queue is ring order.
 - Reads and writes of the block to different buffers: the order is free. No read or write of a job's buffers is issued or outstanding when that job's completion record is written.
-- A combining job followed by a storing job whose HARQ_DST is the earlier job's HARQ_SRC: the storing job's invalidating header write is issued only after the header read of every earlier job has returned, so the combining job reads the header as it was at its dispatch.
+- A combining job followed by a storing job whose HARQ_DST is the earlier job's HARQ_SRC: the storing job's invalidating header write is issued only after every earlier header read of that buffer has returned, so the combining job reads the header as it was at its dispatch. Header reads of other buffers do not delay the write.
 - A register read and write in the same cycle: the read returns the old value.
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.
 - A statistics update and a clear of the same counter in the same cycle: the update is applied to the cleared value.

@@ -64,7 +64,7 @@ Rate recovery to the loader
 
 An ``alf_grp_t`` item is either a data group or an end mark, and ``job`` is valid on both. Data group g of a job holds positions 64g to 64g+63 in natural order. Position i is in ``pos[i mod 64]`` as {p2, p1, s}, with s in bits 5:0, p1 in bits 11:6 and p2 in bits 17:12. Rate recovery sends, for every job it takes, 0 to K/64 data groups and then exactly one end mark, in the order it took the jobs. A good job sends exactly K/64 groups and an end mark with ``fail`` clear, whose ``job`` carries the clip and non-zero counts. A job that fails sends an end mark with ``fail`` set and its input status in ``status``. When the job fails before its packet starts (INPUT_LABEL, or INPUT_TIMEOUT before any beat), that end mark follows no data group. Rate recovery reports the input failure of a job without HARQ flags itself, at once. For a job with HARQ_COMBINE or HARQ_STORE it sends no report, and ``alf_harq`` reports the status of the failed end mark once the job's buffer traffic has finished (see End marks and reports).
 
-The groups pass through ``alf_harq`` on their way to the loader, with the same format. ``alf_harq`` replaces the values of a combining job by clip6 of the sums, leaves the counts alone, and may turn a good end mark into a failed one (a bus error). The loader discards what it holds of a failed job. It accepts an end mark with ``fail`` set at any time, also while both staging buffers hold finished blocks, and needs no buffer for it.
+The groups pass through ``alf_harq`` on their way to the loader, with the same format. ``alf_harq`` replaces the values of a combining job by clip6 of the sums, leaves the counts alone, and may turn a good end mark into a failed one (a source read error). The loader discards what it holds of a failed job. It accepts an end mark with ``fail`` set at any time, also while both staging buffers hold finished blocks, and needs no buffer for it.
 
 Loader to engine
 ----------------
@@ -77,6 +77,13 @@ Engine to packer
 ----------------
 
 For every block the engine first offers ``res``. With ``decoded`` set, K/64 hard-decision beats follow on ``hd``, bit b of beat n being hd(64n + b), and the last beat carries the final status (OK, CRC_FAIL or NO_CRC). With ``decoded`` clear, ``status`` is the failure (ILV_COLLISION) and no beats follow. ``res.job`` is the loaded job, and ``res.iterations`` the iterations used.
+
+HARQ outcomes to the packers
+----------------------------
+
+``alf_harq`` has one store outcome port per engine (``store_valid``, ``store_ready`` and ``store_err``), which goes to the packer of that engine. It sends exactly one outcome for every storing job whose end mark it passes to the loader with ``fail`` clear, on the port of the job's engine, once every sum write of the job has its response. ``store_err`` is set if any of those responses was an error. Outcomes leave in the order of the end marks, which on one engine is the order of its results. A job whose end mark has ``fail`` set never reaches an engine and gets no outcome.
+
+The packer takes the outcome of a storing job in the same cycle as its result, so it holds ``res_ready`` low for a storing job until the outcome is there. The outcome normally arrives during the decode, because a sum write answers within a few hundred cycles and a block decodes for more than a thousand.
 
 Engine status to the scheduler
 ------------------------------
@@ -198,7 +205,7 @@ A group first enters a one-entry input stage, which is free again in any cycle w
 HARQ combiner
 -------------
 
-``alf_harq`` sits between the scheduler and rate recovery for jobs, and between rate recovery and the loader for position groups. It owns read client 1 (AXI ID 8), write client E+1 (AXI ID 9) and reporter E+1. It is split into four parts, which keep jobs in dispatch order.
+``alf_harq`` sits between the scheduler and rate recovery for jobs, and between rate recovery and the loader for position groups. It owns read client 1 (AXI ID 8), write client E+1 (AXI ID 9), reporter E+1 and the store outcome ports. It is split into four parts, which keep jobs in dispatch order.
 
 =================  ====================================================================================
 Part               Work
@@ -217,18 +224,24 @@ Prefetch job queue              4 jobs     combining jobs handed to rate recover
 Source buffer                   256 beats  behind ``alf_ram_1r1w``
 Write buffer                    32 beats   behind ``alf_ram_1r1w``
 Read order queue                32         one entry per read request
-Write order queues              16         one entry per write request
+Write order queues              16         one entry per write request, with a last flag
+Store outcome queues            4 per      one entry per good storing job, reserved
+                                engine     when its end mark leaves
 ==============================  =========  =============================================
 
 Header stage
 ~~~~~~~~~~~~
 
-A job is taken from the scheduler into the job queue when the queue has room. In the same cycle a combining job queues a one-beat read of its source header and a storing job a one-beat all-zero write of its destination header, so the header traffic of up to four jobs is in flight together. A header write is issued only after every header read queued before it has returned. IDs 8 and 9 are not ordered, so an earlier write could otherwise overtake the header read of an older combining job whose source is this job's destination. The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0 or another K or PSET gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set. A combining job is also queued for the source reads when it leaves. A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
+A job is taken from the scheduler into the job queue when the queue has room. In the same cycle a combining job queues a one-beat read of its source header and a storing job a one-beat all-zero write of its destination header, so the header traffic of up to four jobs is in flight together. IDs 8 and 9 are not ordered, so a header write could overtake the header read of an older combining job whose source is this job's destination. To avoid this, the destination of a storing job is compared, when the job is taken, with the source of every header read that is queued or in flight. Its header write waits until the newest matching read has returned, and a write that matches none is issued at once. Header reads of other buffers never delay it.
+
+The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0 or another K or PSET gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set. A combining job is also queued for the source reads when it leaves. A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
 
 Source reads
 ~~~~~~~~~~~~
 
 Header reads go first. Source data is read from HARQ_SRC + 64 in requests of 16 beats (the last one shorter), job after job, for all 3K/64 beats of the job. A request is issued only when the source buffer has room for it, counting the beats that are requested and not yet consumed, so the read data is always accepted. With 256 beats, 16 requests are in flight, enough for one beat per cycle against a 200-cycle read latency. The source reads of the next job start as soon as it has left the header stage, while the current job is still combining.
+
+Each combining job gets a sequence number when it is queued for its source reads, and the combine stage counts its combining jobs in the same order. A failing job in the combine stage cancels its reads with its sequence number. If the fetcher is on that job, it requests nothing more for it, and if the job has not reached the fetcher yet, the fetcher skips it when it comes. The combine stage records how many beats were requested for the job in the cycle of the cancel (none, some, or all of them if the fetcher has moved past it) and drains exactly that many.
 
 Combine
 ~~~~~~~
@@ -238,27 +251,34 @@ A data group of a combining or storing job takes three cycles. In cycle b (0 to 
 Write-back
 ~~~~~~~~~~
 
-Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, and the rest of the job on its good end mark, so nothing is requested that might not be written. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests. The write order queues send each response to the header stage or to the count of the job's sum requests in flight.
+Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, except the one that holds the last beat of the job. That request, and any shorter rest, is issued on the job's good end mark and carries the last flag. So nothing is requested that might not be written, and a job that fails has no flagged request. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests.
+
+The write order queues send each response to the header stage or to the sum outcome. The errors of sum responses are collected in order, and the response of a flagged request closes the outcome of its job, which goes to the store outcome queue of the job's engine. A job that fails leaves no flagged request, and its collected errors are cleared when its end mark leaves, after all of its responses have returned.
 
 End marks and reports
 ~~~~~~~~~~~~~~~~~~~~~
 
-When the end mark of a combining or storing job arrives from rate recovery, ``alf_harq`` first reads and drops the source beats that the job has not consumed, flushes the write buffer (good end mark) or drops its beats not yet requested (failed end mark or error), and waits until every sum request of the job has its response. Only then does the end mark leave, so the packer can commit the destination header.
+The good end mark of a storing job leaves as soon as the rest of its sums is requested and an entry of its engine's store outcome queue is reserved. It does not wait for the write responses, and the next job's groups follow in the next cycle. The good end mark of a combining job has consumed every source beat of the job, because each group consumes three.
 
-============================  ================================  ======================  ===================================
-End mark from rate recovery   Job in ``alf_harq``               End mark to the loader  Report
-============================  ================================  ======================  ===================================
-good                          no error                          good, counts unchanged  none
-good                          a source read or sum write error  ``fail`` set            BUS_ERROR
-failed                        any                               ``fail`` set            the input status of the end mark
-============================  ================================  ======================  ===================================
+A job fails when its end mark from rate recovery has ``fail`` set, or when a source beat of it returns an error. From that cycle on it cancels its source reads, drops its remaining groups and every sum not yet requested, and drains the source beats requested for it. Its end mark leaves with ``fail`` set once those beats are drained and every sum request in flight has its response, and the report leaves with it. Every source read of a failed job has then returned and every sum write has its response.
 
-After a source read error or a sum write error, the job's remaining groups are dropped, and no further sums are written. The report leaves with the end mark, so every source read of the job has returned and every sum write has its response before the job is reported. An input failure decides the status over a bus error of the same job.
+============================  ==========================  ======================  ===============================
+End mark from rate recovery   Job in ``alf_harq``         End mark to the loader  Report
+============================  ==========================  ======================  ===============================
+good                          no source read error        good, counts unchanged  none, or BUS_ERROR by the packer
+                                                                                  on a sum write error
+good                          a source read error         ``fail`` set            BUS_ERROR
+failed                        any                         ``fail`` set            the input status of the end mark
+============================  ==========================  ======================  ===============================
+
+An input failure decides the status over a bus error of the same job.
 
 Output packer
 -------------
 
-Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned. For a decoded job with HARQ_STORE set it waits for both responses and, if neither returned an error, writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``) and reports after that response. The packer takes no new result while it waits, because the commit write must follow the output in request order.
+Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned. The result of a storing job is taken with its store outcome (see HARQ outcomes to the packers). An outcome with ``store_err`` set makes the job BUS_ERROR: the packer reads and drops its hard decisions, writes nothing and reports BUS_ERROR, also for a result with ``decoded`` clear.
+
+A decoded storing job with a clean outcome enters the four-entry commit queue once both responses of its output have returned without error, and otherwise reports BUS_ERROR. Between two results, ahead of the next one, the packer writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``) of the oldest job in the commit queue that has not been written, and reports that job after the response. The commit write follows the responses of its own output, not the output of later jobs, so the packer takes the next result while the previous job waits for its responses and its commit. It takes a new result only while fewer than four storing jobs are between their result and their report, which keeps the commit queue from filling while a response that would free it is still behind. Reports of one packer can therefore leave out of result order, each after every write of its job has its response.
 
 Encoder
 -------
