@@ -4,6 +4,7 @@ module alf_harq
   import alf_pkg::*;
 #(
     parameter alf_cfg_t CFG = ALF_CFG_SHIP,
+    localparam int NUM_ENGINES = int'(CFG.num_engines),
     parameter type job_t = alf_job_t,
     parameter type grp_t = alf_grp_t,
     parameter type rep_t = alf_report_t,
@@ -12,79 +13,101 @@ module alf_harq
     parameter type mem_wr_dat_t = alf_mem_wr_dat_t,
     parameter type mem_wr_rsp_t = alf_mem_wr_rsp_t
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        in_job_valid,
-    output logic        in_job_ready,
-    input  job_t        in_job,
-    output logic        out_job_valid,
-    input  logic        out_job_ready,
-    output job_t        out_job,
-    input  logic        in_grp_valid,
-    output logic        in_grp_ready,
-    input  grp_t        in_grp,
-    output logic        out_grp_valid,
-    input  logic        out_grp_ready,
-    output grp_t        out_grp,
-    output logic        rd_req_valid,
-    input  logic        rd_req_ready,
-    output mem_req_t    rd_req,
-    input  logic        rd_rsp_valid,
-    output logic        rd_rsp_ready,
-    input  mem_rd_rsp_t rd_rsp,
-    output logic        wr_req_valid,
-    input  logic        wr_req_ready,
-    output mem_req_t    wr_req,
-    output logic        wr_dat_valid,
-    input  logic        wr_dat_ready,
-    output mem_wr_dat_t wr_dat,
-    input  logic        wr_rsp_valid,
-    output logic        wr_rsp_ready,
-    input  mem_wr_rsp_t wr_rsp,
-    output logic        rep_valid,
-    input  logic        rep_ready,
-    output rep_t        rep
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_job_valid,
+    output logic                          in_job_ready,
+    input  job_t                          in_job,
+    output logic                          out_job_valid,
+    input  logic                          out_job_ready,
+    output job_t                          out_job,
+    input  logic                          in_grp_valid,
+    output logic                          in_grp_ready,
+    input  grp_t                          in_grp,
+    output logic                          out_grp_valid,
+    input  logic                          out_grp_ready,
+    output grp_t                          out_grp,
+    output logic                          rd_req_valid,
+    input  logic                          rd_req_ready,
+    output mem_req_t                      rd_req,
+    input  logic                          rd_rsp_valid,
+    output logic                          rd_rsp_ready,
+    input  mem_rd_rsp_t                   rd_rsp,
+    output logic                          wr_req_valid,
+    input  logic                          wr_req_ready,
+    output mem_req_t                      wr_req,
+    output logic                          wr_dat_valid,
+    input  logic                          wr_dat_ready,
+    output mem_wr_dat_t                   wr_dat,
+    input  logic                          wr_rsp_valid,
+    output logic                          wr_rsp_ready,
+    input  mem_wr_rsp_t                   wr_rsp,
+    output logic                          rep_valid,
+    input  logic                          rep_ready,
+    output rep_t                          rep,
+    output logic        [NUM_ENGINES-1:0] store_valid,
+    input  logic        [NUM_ENGINES-1:0] store_ready,
+    output logic        [NUM_ENGINES-1:0] store_err
 );
 
   localparam int SRC_BEATS_W = $clog2(3 * int'(CFG.k_max) / 64 + 1);
   localparam int WBUF_CNT_W = $clog2(32 + 1);
+  localparam int JOB_SEQ_W = 4;
+  localparam int OUTCOME_DEPTH = 4;
+  localparam int OUTCOME_CNT_W = $clog2(OUTCOME_DEPTH + 1);
 
-  logic                   hdr_rd_valid;
-  logic                   hdr_rd_ready;
-  logic [ AXI_ADDR_W-1:0] hdr_rd_addr;
-  logic                   hdr_beat_valid;
-  logic [ AXI_DATA_W-1:0] hdr_beat_data;
-  logic                   hdr_beat_err;
-  logic                   hdr_wr_valid;
-  logic                   hdr_wr_ready;
-  logic [ AXI_ADDR_W-1:0] hdr_wr_addr;
-  logic                   hdr_rsp_valid;
-  logic                   hdr_rsp_err;
-  logic                   fetch_valid;
-  logic                   fetch_ready;
-  logic [ AXI_ADDR_W-1:0] fetch_addr;
-  logic [SRC_BEATS_W-1:0] fetch_beats;
-  logic                   src_valid;
-  logic                   src_ready;
-  logic [ AXI_DATA_W-1:0] src_data;
-  logic                   src_err;
-  logic                   sum_push;
-  logic [ AXI_DATA_W-1:0] sum_data;
-  logic                   sum_room;
-  logic [ AXI_ADDR_W-1:0] sum_addr;
-  logic                   sum_clear;
-  logic                   sum_flush;
-  logic                   sum_drop;
-  logic [ WBUF_CNT_W-1:0] sum_uncommitted;
-  logic                   sum_pending;
-  logic                   sum_err;
-  logic                   hdr_rep_valid;
-  logic                   hdr_rep_ready;
-  rep_t                   hdr_rep;
-  logic                   comb_rep_valid;
-  logic                   comb_rep_ready;
-  rep_t                   comb_rep;
-  logic                   rep_load;
+  logic                                      hdr_rd_valid;
+  logic                                      hdr_rd_ready;
+  logic [ AXI_ADDR_W-1:0]                    hdr_rd_addr;
+  logic                                      hdr_beat_valid;
+  logic [ AXI_DATA_W-1:0]                    hdr_beat_data;
+  logic                                      hdr_beat_err;
+  logic                                      hdr_wr_valid;
+  logic                                      hdr_wr_ready;
+  logic [ AXI_ADDR_W-1:0]                    hdr_wr_addr;
+  logic                                      hdr_rsp_valid;
+  logic                                      hdr_rsp_err;
+  logic                                      fetch_valid;
+  logic                                      fetch_ready;
+  logic [ AXI_ADDR_W-1:0]                    fetch_addr;
+  logic [SRC_BEATS_W-1:0]                    fetch_beats;
+  logic                                      src_valid;
+  logic                                      src_ready;
+  logic [ AXI_DATA_W-1:0]                    src_data;
+  logic                                      src_err;
+  logic                                      sum_push;
+  logic [ AXI_DATA_W-1:0]                    sum_data;
+  logic                                      sum_room;
+  logic [ AXI_ADDR_W-1:0]                    sum_addr;
+  logic                                      sum_clear;
+  logic                                      sum_flush;
+  logic                                      sum_drop;
+  logic [ WBUF_CNT_W-1:0]                    sum_uncommitted;
+  logic                                      sum_pending;
+  logic [SRC_BEATS_W-1:0]                    sum_total;
+  logic [            1:0]                    sum_engine;
+  logic                                      sum_err_clear;
+  logic                                      store_room;
+  logic                                      store_reserve;
+  logic                                      cancel_valid;
+  logic [  JOB_SEQ_W-1:0]                    cancel_seq;
+  logic                                      cancel_current;
+  logic                                      cancel_passed;
+  logic [SRC_BEATS_W-1:0]                    cancel_issued;
+  logic                                      outcome_valid;
+  logic [            1:0]                    outcome_engine;
+  logic                                      outcome_err;
+  logic [NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcomes_owed;
+  logic [NUM_ENGINES-1:0]                    outcome_push;
+  logic [NUM_ENGINES-1:0]                    outcome_in_ready;
+  logic [NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcome_count;
+  logic                                      hdr_rep_valid;
+  logic                                      hdr_rep_ready;
+  rep_t                                      hdr_rep;
+  logic                                      comb_rep_valid;
+  logic                                      comb_rep_ready;
+  rep_t                                      comb_rep;
+  logic                                      rep_load;
 
   // Header stage
   alf_harq_hdr #(
@@ -123,6 +146,7 @@ module alf_harq
   // Header and source reads
   alf_harq_rd #(
       .SRC_BEATS_W (SRC_BEATS_W),
+      .JOB_SEQ_W   (JOB_SEQ_W),
       .mem_req_t   (mem_req_t),
       .mem_rd_rsp_t(mem_rd_rsp_t)
   ) u_rd (
@@ -138,6 +162,11 @@ module alf_harq
       .fetch_ready   (fetch_ready),
       .fetch_addr    (fetch_addr),
       .fetch_beats   (fetch_beats),
+      .cancel_valid  (cancel_valid),
+      .cancel_seq    (cancel_seq),
+      .cancel_current(cancel_current),
+      .cancel_passed (cancel_passed),
+      .cancel_issued (cancel_issued),
       .src_valid     (src_valid),
       .src_ready     (src_ready),
       .src_data      (src_data),
@@ -155,7 +184,8 @@ module alf_harq
       .grp_t      (grp_t),
       .rep_t      (rep_t),
       .SRC_BEATS_W(SRC_BEATS_W),
-      .WBUF_CNT_W (WBUF_CNT_W)
+      .WBUF_CNT_W (WBUF_CNT_W),
+      .JOB_SEQ_W  (JOB_SEQ_W)
   ) u_comb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -169,16 +199,25 @@ module alf_harq
       .src_ready      (src_ready),
       .src_data       (src_data),
       .src_err        (src_err),
+      .cancel_valid   (cancel_valid),
+      .cancel_seq     (cancel_seq),
+      .cancel_current (cancel_current),
+      .cancel_passed  (cancel_passed),
+      .cancel_issued  (cancel_issued),
       .sum_push       (sum_push),
       .sum_data       (sum_data),
       .sum_room       (sum_room),
       .sum_addr       (sum_addr),
+      .sum_total      (sum_total),
+      .sum_engine     (sum_engine),
       .sum_clear      (sum_clear),
       .sum_flush      (sum_flush),
       .sum_drop       (sum_drop),
+      .sum_err_clear  (sum_err_clear),
       .sum_uncommitted(sum_uncommitted),
       .sum_pending    (sum_pending),
-      .sum_err        (sum_err),
+      .store_room     (store_room),
+      .store_reserve  (store_reserve),
       .rep_valid      (comb_rep_valid),
       .rep_ready      (comb_rep_ready),
       .rep            (comb_rep)
@@ -186,37 +225,73 @@ module alf_harq
 
   // Header and sum writes
   alf_harq_wr #(
+      .SRC_BEATS_W (SRC_BEATS_W),
       .mem_req_t   (mem_req_t),
       .mem_wr_dat_t(mem_wr_dat_t),
       .mem_wr_rsp_t(mem_wr_rsp_t)
   ) u_wr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .hdr_req_valid(hdr_wr_valid),
-      .hdr_req_ready(hdr_wr_ready),
-      .hdr_req_addr (hdr_wr_addr),
-      .hdr_rsp_valid(hdr_rsp_valid),
-      .hdr_rsp_err  (hdr_rsp_err),
-      .push         (sum_push),
-      .push_data    (sum_data),
-      .room         (sum_room),
-      .job_addr     (sum_addr),
-      .job_clear    (sum_clear),
-      .flush        (sum_flush),
-      .drop         (sum_drop),
-      .uncommitted  (sum_uncommitted),
-      .pending      (sum_pending),
-      .data_err     (sum_err),
-      .wr_req_valid (wr_req_valid),
-      .wr_req_ready (wr_req_ready),
-      .wr_req       (wr_req),
-      .wr_dat_valid (wr_dat_valid),
-      .wr_dat_ready (wr_dat_ready),
-      .wr_dat       (wr_dat),
-      .wr_rsp_valid (wr_rsp_valid),
-      .wr_rsp_ready (wr_rsp_ready),
-      .wr_rsp       (wr_rsp)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hdr_req_valid (hdr_wr_valid),
+      .hdr_req_ready (hdr_wr_ready),
+      .hdr_req_addr  (hdr_wr_addr),
+      .hdr_rsp_valid (hdr_rsp_valid),
+      .hdr_rsp_err   (hdr_rsp_err),
+      .push          (sum_push),
+      .push_data     (sum_data),
+      .room          (sum_room),
+      .job_addr      (sum_addr),
+      .job_clear     (sum_clear),
+      .job_total     (sum_total),
+      .job_engine    (sum_engine),
+      .err_clear     (sum_err_clear),
+      .flush         (sum_flush),
+      .drop          (sum_drop),
+      .uncommitted   (sum_uncommitted),
+      .pending       (sum_pending),
+      .outcome_valid (outcome_valid),
+      .outcome_engine(outcome_engine),
+      .outcome_err   (outcome_err),
+      .wr_req_valid  (wr_req_valid),
+      .wr_req_ready  (wr_req_ready),
+      .wr_req        (wr_req),
+      .wr_dat_valid  (wr_dat_valid),
+      .wr_dat_ready  (wr_dat_ready),
+      .wr_dat        (wr_dat),
+      .wr_rsp_valid  (wr_rsp_valid),
+      .wr_rsp_ready  (wr_rsp_ready),
+      .wr_rsp        (wr_rsp)
   );
+
+  // Store outcomes, one queue per engine. An entry is reserved when the job's good end mark
+  // leaves, so a closing response always finds room.
+  assign store_room = 32'(outcomes_owed[in_grp.job.engine]) < OUTCOME_DEPTH;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_outcome
+    assign outcome_push[e] = outcome_valid && 32'(outcome_engine) == e;
+
+    alf_fifo #(
+        .T    (logic),
+        .DEPTH(OUTCOME_DEPTH)
+    ) u_outcome (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (outcome_push[e]),
+        .in_ready (outcome_in_ready[e]),
+        .in_data  (outcome_err),
+        .out_valid(store_valid[e]),
+        .out_ready(store_ready[e]),
+        .out_data (store_err[e]),
+        .count    (outcome_count[e])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) outcomes_owed[e] <= '0;
+      else
+        outcomes_owed[e] <= outcomes_owed[e] + OUTCOME_CNT_W'(store_reserve && 32'(in_grp.job.engine) == e) -
+            OUTCOME_CNT_W'(store_valid[e] && store_ready[e]);
+    end
+  end
 
   // Merge the two report sources into one register, combine side first
   assign rep_load = !rep_valid || rep_ready;
@@ -254,7 +329,18 @@ module alf_harq
   end
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_applied |-> !rep_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !rep_valid && store_valid == '0);
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_outcome_check
+    a_outcome_room :
+    assert property (@(posedge clk) disable iff (!rst_n) outcome_push[e] |-> outcome_in_ready[e]);
+    a_outcome_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     outcome_count[e] <= outcomes_owed[e] && 32'(outcomes_owed[e]) <= OUTCOME_DEPTH);
+  end
+
+  a_outcome_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   outcome_valid |-> 32'(outcome_engine) < NUM_ENGINES);
 
   // Track the jobs handed to rate recovery that are still owed their end mark
   job_t owed[$];

@@ -6,33 +6,43 @@ module alf_harq_comb
     parameter type grp_t = alf_grp_t,
     parameter type rep_t = alf_report_t,
     parameter int SRC_BEATS_W = 10,
-    parameter int WBUF_CNT_W = 6
+    parameter int WBUF_CNT_W = 6,
+    parameter int JOB_SEQ_W = 4
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  in_valid,
-    output logic                  in_ready,
-    input  grp_t                  in_grp,
-    output logic                  out_valid,
-    input  logic                  out_ready,
-    output grp_t                  out_grp,
-    input  logic                  src_valid,
-    output logic                  src_ready,
-    input  logic [AXI_DATA_W-1:0] src_data,
-    input  logic                  src_err,
-    output logic                  sum_push,
-    output logic [AXI_DATA_W-1:0] sum_data,
-    input  logic                  sum_room,
-    output logic [AXI_ADDR_W-1:0] sum_addr,
-    output logic                  sum_clear,
-    output logic                  sum_flush,
-    output logic                  sum_drop,
-    input  logic [WBUF_CNT_W-1:0] sum_uncommitted,
-    input  logic                  sum_pending,
-    input  logic                  sum_err,
-    output logic                  rep_valid,
-    input  logic                  rep_ready,
-    output rep_t                  rep
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    output logic                   in_ready,
+    input  grp_t                   in_grp,
+    output logic                   out_valid,
+    input  logic                   out_ready,
+    output grp_t                   out_grp,
+    input  logic                   src_valid,
+    output logic                   src_ready,
+    input  logic [ AXI_DATA_W-1:0] src_data,
+    input  logic                   src_err,
+    output logic                   cancel_valid,
+    output logic [  JOB_SEQ_W-1:0] cancel_seq,
+    input  logic                   cancel_current,
+    input  logic                   cancel_passed,
+    input  logic [SRC_BEATS_W-1:0] cancel_issued,
+    output logic                   sum_push,
+    output logic [ AXI_DATA_W-1:0] sum_data,
+    input  logic                   sum_room,
+    output logic [ AXI_ADDR_W-1:0] sum_addr,
+    output logic [SRC_BEATS_W-1:0] sum_total,
+    output logic [            1:0] sum_engine,
+    output logic                   sum_clear,
+    output logic                   sum_flush,
+    output logic                   sum_drop,
+    output logic                   sum_err_clear,
+    input  logic [ WBUF_CNT_W-1:0] sum_uncommitted,
+    input  logic                   sum_pending,
+    input  logic                   store_room,
+    output logic                   store_reserve,
+    output logic                   rep_valid,
+    input  logic                   rep_ready,
+    output rep_t                   rep
 );
 
   localparam int VALUES = AXI_DATA_W / 8;
@@ -75,6 +85,13 @@ module alf_harq_comb
   logic   [            7:0]             end_status;
   logic                                 end_done;
   logic                                 src_take;
+  logic                                 failing;
+  logic   [  JOB_SEQ_W-1:0]             job_seq;
+  logic                                 target_valid;
+  logic   [SRC_BEATS_W-1:0]             src_target;
+  logic   [SRC_BEATS_W-1:0]             total_now;
+  logic                                 src_done;
+  logic                                 store_done;
   grp_t                                 group_out;
 
   // Hold every ready low until reset has been released
@@ -88,7 +105,7 @@ module alf_harq_comb
   assign store = in_grp.job.harq_store;
   assign active = combine || store;
   assign out_free = !out_valid || out_ready;
-  assign bad_now = bad || sum_err;
+  assign bad_now = bad;
   assign src_total = SRC_BEATS_W'(3 * (32'(in_grp.job.k) >> 6));
 
   // Pick the channel values of this beat: byte 3i+c of a group is value c of position i
@@ -143,14 +160,25 @@ module alf_harq_comb
   assign drop_group = (state == S_RUN) && item_valid && active && !in_grp.end_mark && bad_now;
   assign to_end = (state == S_RUN) && item_valid && active && in_grp.end_mark;
 
-  // Finish the job: drain its source, settle its writes, then send the end mark and report a
-  // failure. An input failure decides the status over a bus error of the same job.
-  assign drain = (state == S_END) && combine && (src_used != src_total);
+  // Cancel the source reads of a failing job, and note how many beats were requested for it
+  assign failing = bad || ((state == S_END) && in_grp.fail);
+  assign cancel_valid = bad || ((state == S_END) && in_grp.fail && combine);
+  assign cancel_seq = job_seq;
+  assign total_now = item_valid ? src_total : sum_total;
+
+  // Finish the job. A good end mark leaves once its sums are requested, without waiting for their
+  // responses. A failing job first drains its requested source beats and settles its writes. An
+  // input failure decides the status over a bus error of the same job.
+  assign drain = (state == S_END) && combine && failing && target_valid && (src_used != src_target);
   assign end_fail = in_grp.fail || bad_now;
   assign end_status = in_grp.fail ? in_grp.status : 8'(ST_BUS_ERROR);
-  assign end_done = (state == S_END) && (!combine || src_used == src_total) &&
-      (!store || (sum_uncommitted == '0 && !sum_pending)) && out_free &&
+  assign src_done = !combine ||
+      (failing ? (target_valid && src_used == src_target) : (src_used == src_total));
+  assign store_done = !store || ((sum_uncommitted == '0) && (end_fail ? !sum_pending : store_room));
+  assign end_done = (state == S_END) && src_done && store_done && out_free &&
       (!end_fail || !rep_valid);
+  assign store_reserve = end_done && store && !end_fail;
+  assign sum_err_clear = end_done && store && end_fail;
 
   assign src_take = (step && combine) || (drain && src_valid);
   assign src_ready = src_take;
@@ -173,6 +201,11 @@ module alf_harq_comb
       out_valid <= 1'b0;
       rep_valid <= 1'b0;
       sum_addr <= '0;
+      sum_total <= '0;
+      sum_engine <= '0;
+      job_seq <= '0;
+      target_valid <= 1'b0;
+      src_target <= '0;
     end else begin
       if (src_take) src_used <= src_used + SRC_BEATS_W'(1);
       if (step && combine && src_err) bad <= 1'b1;
@@ -180,13 +213,26 @@ module alf_harq_comb
       if (step_ok) beat <= (beat == 2'd2) ? '0 : beat + 2'd1;
       else if (drop_group || (step && !step_ok)) beat <= '0;
 
-      if (step) sum_addr <= in_grp.job.harq_dst_addr + AXI_ADDR_W'(HDR_BYTES);
+      if (step) begin
+        sum_addr   <= in_grp.job.harq_dst_addr + AXI_ADDR_W'(HDR_BYTES);
+        sum_total  <= src_total;
+        sum_engine <= in_grp.job.engine;
+      end
+
+      if (cancel_valid && !target_valid) begin
+        target_valid <= 1'b1;
+        if (cancel_current) src_target <= cancel_issued;
+        else if (cancel_passed) src_target <= total_now;
+        else src_target <= '0;
+      end
 
       if (to_end) state <= S_END;
       if (end_done) begin
         state <= S_RUN;
         src_used <= '0;
         bad <= 1'b0;
+        target_valid <= 1'b0;
+        if (combine) job_seq <= job_seq + JOB_SEQ_W'(1);
       end
 
       if (pass || (step_ok && beat == 2'd2) || end_done) out_valid <= 1'b1;
@@ -249,8 +295,13 @@ module alf_harq_comb
                                                                   ST_INPUT_LONG, ST_INPUT_TIMEOUT});
   a_fail_traffic_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   end_done && in_grp.fail |-> (!combine || src_used == src_total) &&
+                   end_done && end_fail |-> (!combine || (target_valid && src_used == src_target)) &&
                        (!store || (sum_uncommitted == '0 && !sum_pending && !sum_push)));
+  a_good_source_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   end_done && !end_fail |-> !combine || src_used == src_total);
+  a_target_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) target_valid |-> src_target <= total_now);
   a_good_end_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
                    to_end && !in_grp.fail && !bad_now |-> beat == '0);

@@ -40,9 +40,13 @@ module alf_harq_hdr
   localparam logic [HARQ_CNT_W-1:0] COUNT_MAX = '1;
   localparam int SEQ_W = $clog2(JOBS) + 2;
 
+  localparam int LINE_LSB = $clog2(HDR_BYTES);
+  localparam int SLOT_W = $clog2(JOBS);
+
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
     logic [SEQ_W-1:0]      reads_before;
+    logic [SEQ_W-1:0]      wait_until;
   } write_t;
 
   typedef struct packed {
@@ -73,6 +77,8 @@ module alf_harq_hdr
   logic          [     SEQ_W-1:0] rd_returned;
   logic          [     SEQ_W-1:0] rd_lag;
   logic                           reads_back;
+  logic          [AXI_ADDR_W-1:LINE_LSB] read_line      [JOBS];
+  logic          [     SEQ_W-1:0] wait_until;
   result_t                        beat_result;
   // Reserved header bits are ignored on read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -141,15 +147,14 @@ module alf_harq_hdr
       .rst_n    (rst_n),
       .in_valid (job_push && in_job.harq_store),
       .in_ready (wr_in_ready),
-      .in_data  ('{addr: in_job.harq_dst_addr, reads_before: rd_queued}),
+      .in_data  ('{addr: in_job.harq_dst_addr, reads_before: rd_queued, wait_until: wait_until}),
       .out_valid(wr_head_valid),
       .out_ready(wr_head_pop),
       .out_data (wr_head),
       .count    (wr_count)
   );
 
-  // Hold an invalidating header write until every header read queued before it has returned,
-  // because an older combining job may read the same buffer and the two IDs are not ordered.
+  // Count header reads queued and returned
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_queued   <= '0;
@@ -160,7 +165,30 @@ module alf_harq_hdr
     end
   end
 
-  assign rd_lag = wr_head.reads_before - rd_returned;
+  // Source line of every header read still open
+  always_ff @(posedge clk) begin
+    if (job_push && in_job.harq_combine) begin
+      read_line[rd_queued[SLOT_W-1:0]] <= in_job.harq_src_addr[AXI_ADDR_W-1:LINE_LSB];
+    end
+  end
+
+  // Hold an invalidating header write until the newest open header read of the same buffer has
+  // returned, because IDs 8 and 9 are not ordered. Reads of other buffers do not hold it.
+  always_comb begin
+    wait_until = rd_returned;
+    for (int j = 0; j < JOBS; j++) begin
+      logic [SEQ_W-1:0] seq;
+      logic [SLOT_W-1:0] slot;
+      seq  = rd_returned + SEQ_W'(j);
+      slot = rd_returned[SLOT_W-1:0] + SLOT_W'(j);
+      if (SEQ_W'(j) < SEQ_W'(rd_queued - rd_returned) &&
+          read_line[slot] == in_job.harq_dst_addr[AXI_ADDR_W-1:LINE_LSB]) begin
+        wait_until = seq + SEQ_W'(1);
+      end
+    end
+  end
+
+  assign rd_lag = wr_head.wait_until - rd_returned;
   assign reads_back = rd_lag == '0 || rd_lag[SEQ_W-1];
   assign wr_req_valid = wr_head_valid && reads_back;
   assign wr_req_addr = wr_head.addr;
@@ -252,6 +280,8 @@ module alf_harq_hdr
   end
 
 `ifndef SYNTHESIS
+  logic write_clear;
+
   a_job_room :
   assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_in_ready);
   a_traffic_owned :
@@ -271,10 +301,28 @@ module alf_harq_hdr
   a_reads_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
                    32'(SEQ_W'(rd_queued - rd_returned)) <= JOBS);
-  a_write_after_reads :
+  a_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_req_valid |->
-                       SEQ_W'(rd_queued - rd_returned) <= SEQ_W'(rd_queued - wr_head.reads_before));
+                   wr_head_valid |->
+                       SEQ_W'(wr_head.reads_before - wr_head.wait_until) <= SEQ_W'(JOBS));
+
+  // No earlier header read of the written line is open when the write is issued
+  always_comb begin
+    logic [SEQ_W-1:0] earlier;
+    earlier = wr_head.reads_before - rd_returned;
+    write_clear = 1'b1;
+    for (int j = 0; j < JOBS; j++) begin
+      logic [SLOT_W-1:0] slot;
+      slot = rd_returned[SLOT_W-1:0] + SLOT_W'(j);
+      if (!earlier[SEQ_W-1] && SEQ_W'(j) < earlier &&
+          read_line[slot] == wr_head.addr[AXI_ADDR_W-1:LINE_LSB]) begin
+        write_clear = 1'b0;
+      end
+    end
+  end
+
+  a_write_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid |-> write_clear);
   a_result_owned :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> head_valid);
   a_status_owned :

@@ -4,6 +4,7 @@ module alf_harq_rd
   import alf_pkg::*;
 #(
     parameter int SRC_BEATS_W = 10,
+    parameter int JOB_SEQ_W = 4,
     parameter type mem_req_t = alf_mem_req_t,
     parameter type mem_rd_rsp_t = alf_mem_rd_rsp_t
 ) (
@@ -19,6 +20,11 @@ module alf_harq_rd
     output logic                          fetch_ready,
     input  logic        [ AXI_ADDR_W-1:0] fetch_addr,
     input  logic        [SRC_BEATS_W-1:0] fetch_beats,
+    input  logic                          cancel_valid,
+    input  logic        [  JOB_SEQ_W-1:0] cancel_seq,
+    output logic                          cancel_current,
+    output logic                          cancel_passed,
+    output logic        [SRC_BEATS_W-1:0] cancel_issued,
     output logic                          src_valid,
     input  logic                          src_ready,
     output logic        [ AXI_DATA_W-1:0] src_data,
@@ -68,6 +74,13 @@ module alf_harq_rd
   logic   [   AXI_DATA_W:0] src_word;
   logic   [  BUF_CNT_W-1:0] buf_used;
   logic   [  BUF_CNT_W-1:0] buf_uncommitted;
+  logic   [  JOB_SEQ_W-1:0] pop_seq;
+  logic   [  JOB_SEQ_W-1:0] pops_since;
+  logic   [SRC_BEATS_W-1:0] issued;
+  logic                     skip_valid;
+  logic   [  JOB_SEQ_W-1:0] skip_seq;
+  logic                     skip_now;
+  logic                     stop_now;
 
   // Hold every ready and valid low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,6 +108,14 @@ module alf_harq_rd
 
   assign fetch_pop = fetch_head_valid && (left == '0);
 
+  // Place of a cancelled job: the one being fetched, one already fetched, or one still queued
+  assign pops_since = pop_seq - cancel_seq;
+  assign cancel_current = cancel_valid && (pops_since == JOB_SEQ_W'(1));
+  assign cancel_passed = cancel_valid && !pops_since[JOB_SEQ_W-1] && (pops_since > JOB_SEQ_W'(1));
+  assign cancel_issued = issued;
+  assign stop_now = cancel_current;
+  assign skip_now = (skip_valid && skip_seq == pop_seq) || (cancel_valid && cancel_seq == pop_seq);
+
   // Next source request, credited against free buffer space
   assign chunk = (left > SRC_BEATS_W'(BURST)) ? SRC_BEATS_W'(BURST) : left;
   assign data_want = (left != '0) && (32'(reserved) + 32'(chunk) <= BUF_DEPTH);
@@ -102,7 +123,7 @@ module alf_harq_rd
   // One request register, header reads first
   assign slot_free = !rd_req_valid || rd_req_ready;
   assign load_hdr = slot_free && hdr_req_valid && order_in_ready;
-  assign load_data = slot_free && !hdr_req_valid && data_want && order_in_ready;
+  assign load_data = slot_free && !hdr_req_valid && data_want && order_in_ready && !stop_now;
   assign hdr_req_ready = load_hdr;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,6 +133,10 @@ module alf_harq_rd
       left <= '0;
       next_addr <= '0;
       reserved <= '0;
+      issued <= '0;
+      pop_seq <= '0;
+      skip_valid <= 1'b0;
+      skip_seq <= '0;
     end else begin
       if (load_hdr) begin
         rd_req_valid <= 1'b1;
@@ -126,11 +151,23 @@ module alf_harq_rd
       end
 
       if (fetch_pop) begin
-        left <= fetch_head.beats;
+        left <= skip_now ? '0 : fetch_head.beats;
         next_addr <= fetch_head.addr + AXI_ADDR_W'(BEAT_BYTES);
+        issued <= '0;
+      end else if (stop_now) begin
+        left <= '0;
       end else if (load_data) begin
         left <= left - chunk;
         next_addr <= next_addr + AXI_ADDR_W'(32'(chunk) * BEAT_BYTES);
+        issued <= issued + chunk;
+      end
+
+      // Job sequence, and a cancel of a job not fetched yet
+      if (fetch_pop) pop_seq <= pop_seq + JOB_SEQ_W'(1);
+      if (fetch_pop && skip_now) skip_valid <= 1'b0;
+      else if (cancel_valid && cancel_seq == pop_seq) begin
+        skip_valid <= 1'b1;
+        skip_seq   <= cancel_seq;
       end
 
       reserved <= reserved + (load_data ? BUF_CNT_W'(chunk) : '0) - BUF_CNT_W'(src_pop);
@@ -198,6 +235,11 @@ module alf_harq_rd
                    rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
       rd_req
   ));
+  a_cancel_near :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |-> !pops_since[JOB_SEQ_W-1]);
+  a_skip_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   skip_valid |-> fetch_head_valid || (cancel_valid && cancel_seq == skip_seq));
   a_order_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= ORDER_DEPTH);
 

@@ -6,6 +6,7 @@ module alf_harq_wr
     parameter type mem_req_t = alf_mem_req_t,
     parameter type mem_wr_dat_t = alf_mem_wr_dat_t,
     parameter type mem_wr_rsp_t = alf_mem_wr_rsp_t,
+    parameter int SRC_BEATS_W = 10,
     localparam int BUF_DEPTH = 32,
     localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1)
 ) (
@@ -21,11 +22,16 @@ module alf_harq_wr
     output logic                         room,
     input  logic        [AXI_ADDR_W-1:0] job_addr,
     input  logic                         job_clear,
+    input  logic        [SRC_BEATS_W-1:0] job_total,
+    input  logic        [            1:0] job_engine,
+    input  logic                         err_clear,
     input  logic                         flush,
     input  logic                         drop,
     output logic        [ BUF_CNT_W-1:0] uncommitted,
     output logic                         pending,
-    output logic                         data_err,
+    output logic                         outcome_valid,
+    output logic        [            1:0] outcome_engine,
+    output logic                         outcome_err,
     output logic                         wr_req_valid,
     input  logic                         wr_req_ready,
     output mem_req_t                     wr_req,
@@ -49,6 +55,12 @@ module alf_harq_wr
     logic [LEN_W-1:0] beats;
   } order_t;
 
+  typedef struct packed {
+    logic       hdr;
+    logic       last;
+    logic [1:0] engine;
+  } rsp_order_t;
+
   logic                     ports_on;
   logic   [  BUF_CNT_W-1:0] used;
   logic   [      LEN_W-1:0] chunk;
@@ -67,7 +79,10 @@ module alf_harq_wr
   logic                     dat_order_ready;
   logic   [ORDER_CNT_W-1:0] dat_order_count;
   logic                     rsp_order_valid;
-  logic                     rsp_order_hdr;
+  rsp_order_t               rsp_order;
+  rsp_order_t               rsp_order_in;
+  logic                     data_err;
+  logic                     load_last;
   logic                     rsp_order_ready;
   logic   [ORDER_CNT_W-1:0] rsp_order_count;
   logic                     buf_valid;
@@ -106,9 +121,12 @@ module alf_harq_wr
 
   assign room = ports_on && (32'(used) < BUF_DEPTH);
 
-  // Issue a full burst, or the rest of the job on its flush
+  // Issue a full burst that does not hold the last beat of the job, or the rest on its flush
   assign chunk = (32'(uncommitted) > BURST) ? LEN_W'(BURST) : LEN_W'(uncommitted);
-  assign chunk_ready = !drop && ((32'(uncommitted) >= BURST) || (flush && uncommitted != '0));
+  assign chunk_ready = !drop &&
+      (((32'(uncommitted) >= BURST) && (32'(offset) + BURST < 32'(job_total))) ||
+       (flush && uncommitted != '0));
+  assign load_last = flush && (32'(chunk) == 32'(uncommitted));
 
   // One request register, header writes first
   assign slot_free = !wr_req_valid || wr_req_ready;
@@ -158,18 +176,20 @@ module alf_harq_wr
       .count    (dat_order_count)
   );
 
+  assign rsp_order_in = '{hdr: load_hdr, last: load_data && load_last, engine: job_engine};
+
   alf_fifo #(
-      .T    (logic),
+      .T    (rsp_order_t),
       .DEPTH(ORDER_DEPTH)
   ) u_rsp_order (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (load_hdr || load_data),
       .in_ready (rsp_order_in_ready),
-      .in_data  (load_hdr),
+      .in_data  (rsp_order_in),
       .out_valid(rsp_order_valid),
       .out_ready(rsp_order_ready),
-      .out_data (rsp_order_hdr),
+      .out_data (rsp_order),
       .count    (rsp_order_count)
   );
 
@@ -192,14 +212,19 @@ module alf_harq_wr
     else if (dat_take) dat_beat <= dat_last ? '0 : dat_beat + LEN_W'(1);
   end
 
-  // Responses go to the header stage or to the sum requests in flight
+  // Responses go to the header stage or to the outcome of the sum writes
   assign wr_rsp_ready = ports_on;
   assign rsp_take = wr_rsp_valid && wr_rsp_ready;
   assign rsp_order_ready = rsp_take;
-  assign hdr_rsp_valid = rsp_take && rsp_order_hdr;
+  assign hdr_rsp_valid = rsp_take && rsp_order.hdr;
   assign hdr_rsp_err = wr_rsp.err;
-  assign data_rsp = rsp_take && !rsp_order_hdr;
+  assign data_rsp = rsp_take && !rsp_order.hdr;
   assign pending = (pending_count != '0);
+
+  // Collect the errors of a job's sum writes, and close its outcome on its last response
+  assign outcome_valid = data_rsp && rsp_order.last;
+  assign outcome_engine = rsp_order.engine;
+  assign outcome_err = data_err || wr_rsp.err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,7 +232,7 @@ module alf_harq_wr
       data_err <= 1'b0;
     end else begin
       pending_count <= pending_count + LEN_W'(load_data) - LEN_W'(data_rsp);
-      if (job_clear) data_err <= 1'b0;
+      if (outcome_valid || err_clear) data_err <= 1'b0;
       else if (data_rsp && wr_rsp.err) data_err <= 1'b1;
     end
   end
@@ -225,7 +250,12 @@ module alf_harq_wr
                    dat_order_valid && !dat_order.hdr && !buf_valid |-> !dat_take);
   a_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   job_clear |-> pending_count == '0 && uncommitted == '0 && !load_data);
+                   job_clear |-> uncommitted == '0 && !load_data);
+  a_err_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) err_clear |-> pending_count == '0);
+  a_last_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_data && load_last |-> 32'(offset) + 32'(chunk) == 32'(job_total));
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(

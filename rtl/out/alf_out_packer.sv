@@ -27,7 +27,10 @@ module alf_out_packer
     input  mem_wr_rsp_t  wr_rsp,
     output logic         rep_valid,
     input  logic         rep_ready,
-    output alf_report_t  rep
+    output alf_report_t  rep,
+    input  logic         store_valid,
+    output logic         store_ready,
+    input  logic         store_err
 );
 
   localparam int HD_W = 64;
@@ -37,20 +40,30 @@ module alf_out_packer
   localparam int BEAT_SHIFT = $clog2(AXI_DATA_W);
   localparam int LINE_LSB = $clog2(HDR_BYTES);
   localparam int PEND_DEPTH = 2;
+  localparam int COMMIT_DEPTH = 4;
+  localparam int COMMIT_PTR_W = $clog2(COMMIT_DEPTH) + 1;
+  localparam int COMMIT_CNT_W = $clog2(COMMIT_DEPTH + 1);
+  localparam int KIND_DEPTH = 8;
   localparam int MAX_K = int'(CFG.k_max);
 
   typedef enum logic [2:0] {
     F_IDLE,
     F_DATA,
     F_HEADER,
-    F_COMMIT_WAIT,
+    F_DROP,
     F_COMMIT
   } front_state_e;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:LINE_LSB] line;
+    alf_harq_hdr_t                header;
+  } commit_t;
 
   typedef struct packed {
     alf_report_t report;
     logic        wrote;
     logic        commit;
+    commit_t     commit_write;
   } pend_t;
 
   typedef struct packed {
@@ -94,6 +107,7 @@ module alf_out_packer
   logic         [HD_PER_BEAT-2:0][HD_W-1:0] gather;
   logic         [     SLOT_W-1:0]           slot;
   logic                                     hd_take;
+  logic                                     hd_keep;
   logic                                     hd_final;
   logic                                     beat_full;
   logic                                     out_valid;
@@ -107,15 +121,32 @@ module alf_out_packer
   alf_cpl_t                                 header;
   alf_harq_hdr_t                            harq_header;
   logic                                     commit_go;
-  logic                                     commit_skip;
+  logic                                     commit_due;
+  commit_t                                  commit_next;
+  logic                                     res_store;
+  logic                                     outcome_bad;
+  logic         [   COMMIT_CNT_W-1:0]       store_open;
+  logic                                     store_opened;
+  logic                                     store_closed;
+  logic                                     kind_in_ready;
+  logic                                     req_take;
 
-  assign res_ready = ports_on && (state == F_IDLE) && pend_in_ready;
+  // Take a result between commits. A storing job is taken together with its store outcome.
+  assign res_store = res.job.harq_store;
+  assign res_ready = ports_on && (state == F_IDLE) && !commit_due && pend_in_ready &&
+      (32'(store_open) < COMMIT_DEPTH) && (!res_store || store_valid);
   assign res_take = res_valid && res_ready;
+  assign store_ready = res_take && res_store;
+  assign outcome_bad = res_store && store_err;
+  assign store_opened = res_take && res.decoded && res_store && !store_err;
+  assign commit_go = ports_on && (state == F_IDLE) && commit_due;
 
-  // Requests, data first and then the header
-  assign wr_req_valid = ports_on &&
+  // Requests, data first and then the header, or one commit between results
+  assign wr_req_valid = ports_on && kind_in_ready &&
       (((state == F_DATA || state == F_HEADER) && req_step != 2'd2) ||
        (state == F_COMMIT && req_step == 2'd2));
+  assign req_take = wr_req_valid && wr_req_ready;
+
   always_comb begin
     wr_req = '0;
     if (req_step == 2'd0) begin
@@ -125,7 +156,7 @@ module alf_out_packer
       wr_req.addr  = {job.line, LINE_LSB'(0)};
       wr_req.beats = MAX_BEATS_W'(1);
     end else begin
-      wr_req.addr  = {job.harq_line, LINE_LSB'(0)};
+      wr_req.addr  = {commit_next.line, LINE_LSB'(0)};
       wr_req.beats = MAX_BEATS_W'(1);
     end
   end
@@ -134,8 +165,10 @@ module alf_out_packer
   assign slot = hd_count[SLOT_W-1:0];
   assign hd_final = (hd_count == hd_total - 1'b1);
   assign beat_full = (slot == SLOT_W'(HD_PER_BEAT - 1)) || hd_final;
-  assign hd_ready = ports_on && (state == F_DATA) && !hd_done && (!out_valid || !beat_full);
+  assign hd_ready = ports_on && (((state == F_DATA) && !hd_done && (!out_valid || !beat_full)) ||
+                                 ((state == F_DROP) && !hd_done));
   assign hd_take = hd_valid && hd_ready;
+  assign hd_keep = hd_take && (state == F_DATA);
 
   assign out_take = out_valid && wr_dat_ready;
   assign wr_dat_valid = out_valid;
@@ -154,7 +187,7 @@ module alf_out_packer
     header.k = 16'(job.k);
   end
 
-  // Committed HARQ header
+  // Committed HARQ header of the job being written
   always_comb begin
     harq_header = '0;
     harq_header.valid = 1'b1;
@@ -175,8 +208,11 @@ module alf_out_packer
     end else begin
       case (state)
         F_IDLE: begin
-          if (res_take && res.decoded) begin
-            state <= F_DATA;
+          if (commit_go) begin
+            state <= F_COMMIT;
+            req_step <= 2'd2;
+          end else if (res_take && res.decoded) begin
+            state <= outcome_bad ? F_DROP : F_DATA;
             req_step <= '0;
             hd_count <= '0;
             hd_total <= HD_COUNT_W'(res.job.k >> $clog2(HD_W));
@@ -193,13 +229,15 @@ module alf_out_packer
         end
 
         F_HEADER: begin
-          if (out_take) state <= job.harq_store ? F_COMMIT_WAIT : F_IDLE;
+          if (out_take) state <= F_IDLE;
         end
 
-        // The commit follows the output in request order, so no new result is taken meanwhile
-        F_COMMIT_WAIT: begin
-          if (commit_go) state <= F_COMMIT;
-          else if (commit_skip) state <= F_IDLE;
+        // Drop the decisions of a job whose sum writes failed
+        F_DROP: begin
+          if (hd_take) begin
+            hd_count <= hd_count + 1'b1;
+            if (hd_final) state <= F_IDLE;
+          end
         end
 
         F_COMMIT: begin
@@ -209,10 +247,10 @@ module alf_out_packer
         default: state <= F_IDLE;
       endcase
 
-      if (wr_req_valid && wr_req_ready) req_step <= req_step + 1'b1;
+      if (req_take && state != F_IDLE) req_step <= req_step + 1'b1;
 
       // Output beat register, data beats then the header
-      if (hd_take && beat_full) begin
+      if (hd_keep && beat_full) begin
         out_valid <= 1'b1;
       end else if (commit_go) begin
         out_valid  <= 1'b1;
@@ -247,11 +285,11 @@ module alf_out_packer
       data_addr <= {res.job.out_addr[AXI_ADDR_W-1:LINE_LSB] + 1'b1, LINE_LSB'(0)};
       data_beats <= MAX_BEATS_W'((32'(res.job.k) + AXI_DATA_W - 1) >> BEAT_SHIFT);
     end
-    if (hd_take) begin
+    if (hd_keep) begin
       if (!beat_full) gather[slot] <= hd.data;
       if (hd_final) final_status <= hd.status;
     end
-    if (hd_take && beat_full) begin
+    if (hd_keep && beat_full) begin
       for (int s = 0; s < HD_PER_BEAT; s++) begin
         if (s < int'(slot)) out_beat.data[HD_W*s+:HD_W] <= gather[s];
         else if (s == int'(slot)) out_beat.data[HD_W*s+:HD_W] <= hd.data;
@@ -264,7 +302,7 @@ module alf_out_packer
       out_beat.strb <= '1;
       out_beat.last <= 1'b1;
     end else if (commit_go) begin
-      out_beat.data <= AXI_DATA_W'(harq_header);
+      out_beat.data <= AXI_DATA_W'(commit_next.header);
       out_beat.strb <= '1;
       out_beat.last <= 1'b1;
     end
@@ -278,7 +316,7 @@ module alf_out_packer
     pend_in.report.engine = res_take ? res.job.engine : job.engine;
     pend_in.report.engine_valid = 1'b0;
     if (res_take) begin
-      pend_in.report.status = res.status;
+      pend_in.report.status = outcome_bad ? 8'(ST_BUS_ERROR) : res.status;
       pend_in.wrote = 1'b0;
       pend_in.commit = 1'b0;
     end else begin
@@ -288,24 +326,41 @@ module alf_out_packer
       pend_in.report.nonzero_count = job.nonzero_count;
       pend_in.wrote = 1'b1;
       pend_in.commit = job.harq_store;
+      pend_in.commit_write.line = job.harq_line;
+      pend_in.commit_write.header = harq_header;
     end
   end
 
-  assign pend_in_valid = (res_take && !res.decoded) || (state == F_HEADER && out_take);
+  assign pend_in_valid = (res_take && (!res.decoded || outcome_bad)) ||
+      (state == F_HEADER && out_take);
 
   // ---------------------------------------------------------------------------
   // Back: write responses and the report
   // ---------------------------------------------------------------------------
 
-  logic pend_valid;
-  logic pend_pop;
-  pend_t pend_head;
-  logic [1:0] rsp_index;
-  logic rsp_err;
-  logic rsp_take;
-  logic err_so_far;
-  logic rsp_final;
+  logic                          pend_valid;
+  logic                          pend_pop;
+  pend_t                         pend_head;
+  logic                          rsp_index;
+  logic                          rsp_err;
+  logic                          rsp_take;
+  logic                          err_so_far;
+  logic                          rsp_final;
   logic [$clog2(PEND_DEPTH+1)-1:0] pend_count;
+  logic                          kind_valid;
+  logic                          kind_commit;
+  logic [$clog2(KIND_DEPTH+1)-1:0] kind_count;
+  logic                          commit_push;
+  logic                          commit_pop;
+  logic [      COMMIT_PTR_W-1:0] commit_wr_ptr;
+  logic [      COMMIT_PTR_W-1:0] commit_issue_ptr;
+  logic [      COMMIT_PTR_W-1:0] commit_rd_ptr;
+  commit_t                       commit_slot       [COMMIT_DEPTH];
+  alf_report_t                   commit_report     [COMMIT_DEPTH];
+  alf_report_t                   commit_head;
+  logic                          report_load;
+  alf_report_t                   report_next;
+  logic                          report_err;
 
   alf_fifo #(
       .T    (pend_t),
@@ -322,36 +377,78 @@ module alf_out_packer
       .count    (pend_count)
   );
 
-  assign wr_rsp_ready = ports_on && pend_valid && pend_head.wrote && !rep_valid;
+  // Kind of every request in flight, in request order
+  alf_fifo #(
+      .T    (logic),
+      .DEPTH(KIND_DEPTH)
+  ) u_kind (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_take),
+      .in_ready (kind_in_ready),
+      .in_data  (state == F_COMMIT),
+      .out_valid(kind_valid),
+      .out_ready(rsp_take),
+      .out_data (kind_commit),
+      .count    (kind_count)
+  );
+
+  // Route a response to the commit queue or to the oldest written job
+  assign wr_rsp_ready = ports_on && !rep_valid && kind_valid &&
+      (kind_commit || (pend_valid && pend_head.wrote));
   assign rsp_take = wr_rsp_valid && wr_rsp_ready;
   assign err_so_far = rsp_err || wr_rsp.err;
 
-  // Data response, header response, then the HARQ commit response if the output was written cleanly
-  assign rsp_final = (rsp_index == 2'd2) ||
-      (rsp_index == 2'd1 && (!pend_head.commit || err_so_far));
-  assign commit_go = rsp_take && rsp_index == 2'd1 && pend_head.commit && !err_so_far;
-  assign commit_skip = rsp_take && rsp_index == 2'd1 && pend_head.commit && err_so_far;
-  assign pend_pop = pend_valid && !rep_valid && (!pend_head.wrote || (rsp_take && rsp_final));
+  // Data response, then header response; a clean storing job then waits for its commit
+  assign rsp_final = rsp_take && !kind_commit && rsp_index;
+  assign commit_push = rsp_final && pend_head.commit && !err_so_far;
+  assign commit_pop = rsp_take && kind_commit;
+  assign pend_pop = rsp_final || (pend_valid && !pend_head.wrote && !rep_valid && !rsp_take);
+  assign store_closed = commit_pop || (rsp_final && pend_head.commit && err_so_far);
+
+  assign commit_due = commit_issue_ptr != commit_wr_ptr;
+  assign commit_next = commit_slot[commit_issue_ptr[COMMIT_PTR_W-2:0]];
+  assign commit_head = commit_report[commit_rd_ptr[COMMIT_PTR_W-2:0]];
+
+  always_ff @(posedge clk) begin
+    if (commit_push) begin
+      commit_slot[commit_wr_ptr[COMMIT_PTR_W-2:0]]   <= pend_head.commit_write;
+      commit_report[commit_wr_ptr[COMMIT_PTR_W-2:0]] <= pend_head.report;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_index <= '0;
-      rsp_err   <= 1'b0;
+      rsp_index <= 1'b0;
+      rsp_err <= 1'b0;
       rep_valid <= 1'b0;
+      commit_wr_ptr <= '0;
+      commit_issue_ptr <= '0;
+      commit_rd_ptr <= '0;
+      store_open <= '0;
     end else begin
-      if (rsp_take) begin
-        rsp_index <= rsp_final ? 2'd0 : rsp_index + 2'd1;
-        rsp_err   <= rsp_final ? 1'b0 : err_so_far;
+      if (rsp_take && !kind_commit) begin
+        rsp_index <= !rsp_index;
+        rsp_err   <= rsp_index ? 1'b0 : err_so_far;
       end
-      if (pend_pop) rep_valid <= 1'b1;
+      if (commit_push) commit_wr_ptr <= commit_wr_ptr + 1'b1;
+      if (state == F_COMMIT && out_take) commit_issue_ptr <= commit_issue_ptr + 1'b1;
+      if (commit_pop) commit_rd_ptr <= commit_rd_ptr + 1'b1;
+      store_open <= store_open + COMMIT_CNT_W'(store_opened) - COMMIT_CNT_W'(store_closed);
+      if (report_load) rep_valid <= 1'b1;
       else if (rep_ready) rep_valid <= 1'b0;
     end
   end
 
+  // Report a job without writes, a written job that needs no commit, or a committed job
+  assign report_load = commit_pop || (pend_pop && !commit_push);
+  assign report_next = commit_pop ? commit_head : pend_head.report;
+  assign report_err = commit_pop ? wr_rsp.err : (rsp_final && err_so_far);
+
   always_ff @(posedge clk) begin
-    if (pend_pop) begin
-      rep <= pend_head.report;
-      if (pend_head.wrote && (rsp_err || wr_rsp.err)) begin
+    if (report_load) begin
+      rep <= report_next;
+      if (report_err) begin
         rep.status <= ST_BUS_ERROR;
         rep.iterations <= '0;
         rep.clip_count <= '0;
@@ -409,12 +506,29 @@ module alf_out_packer
   a_header_after_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state == F_HEADER && out_take |-> req_step == 2'd2);
-  a_commit_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   commit_go || commit_skip |-> state == F_COMMIT_WAIT);
   a_commit_decoded :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pend_valid && pend_head.commit |-> pend_head.wrote);
+  a_commit_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_push |-> 32'(COMMIT_PTR_W'(commit_wr_ptr - commit_rd_ptr)) < COMMIT_DEPTH);
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   COMMIT_PTR_W'(commit_issue_ptr - commit_rd_ptr) <=
+                       COMMIT_PTR_W'(commit_wr_ptr - commit_rd_ptr));
+  a_commit_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_pop |-> commit_rd_ptr != commit_issue_ptr);
+  a_store_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(store_open) <= COMMIT_DEPTH &&
+                   32'(COMMIT_PTR_W'(commit_wr_ptr - commit_rd_ptr)) <= 32'(store_open));
+  a_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> kind_valid);
+  a_kind_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(kind_count) <= KIND_DEPTH);
+  a_one_report :
+  assert property (@(posedge clk) disable iff (!rst_n) report_load |-> !rep_valid);
 
   // Judge the ports in reset only after the flops have seen a reset event. Before the first
   // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,
@@ -428,7 +542,7 @@ module alf_out_packer
   a_reset_quiet :
   assert property (@(posedge clk)
                    !rst_n && reset_applied |-> !res_ready && !hd_ready && !wr_req_valid &&
-                   !wr_dat_valid && !wr_rsp_ready && !rep_valid);
+                   !wr_dat_valid && !wr_rsp_ready && !rep_valid && !store_ready);
 `endif
 
 endmodule

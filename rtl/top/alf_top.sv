@@ -170,6 +170,9 @@ module alf_top
   alf_in_req_t                bit_req;
 
   // Engine side
+  logic [NUM_ENGINES-1:0]                    store_valid;
+  logic [NUM_ENGINES-1:0]                    store_ready;
+  logic [NUM_ENGINES-1:0]                    store_err;
   logic [NUM_ENGINES-1:0]                    ld_valid;
   logic [NUM_ENGINES-1:0]                    ld_ready;
   logic                                      ld_sop;
@@ -302,7 +305,10 @@ module alf_top
       .wr_rsp       (wr_rsp[NUM_WR-1]),
       .rep_valid    (rep_valid[NUM_ENGINES+1]),
       .rep_ready    (rep_ready[NUM_ENGINES+1]),
-      .rep          (rep[NUM_ENGINES+1])
+      .rep          (rep[NUM_ENGINES+1]),
+      .store_valid  (store_valid),
+      .store_ready  (store_ready),
+      .store_err    (store_err)
   );
 
   // Memory port
@@ -476,7 +482,10 @@ module alf_top
         .wr_rsp      (wr_rsp[1+e]),
         .rep_valid   (rep_valid[1+e]),
         .rep_ready   (rep_ready[1+e]),
-        .rep         (rep[1+e])
+        .rep         (rep[1+e]),
+        .store_valid (store_valid[e]),
+        .store_ready (store_ready[e]),
+        .store_err   (store_err[e])
     );
   end
 

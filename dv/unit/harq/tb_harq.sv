@@ -72,6 +72,10 @@ module tb_harq;
     bit       reported;
     bit       src_overwritten;
     int       sum_bursts;
+    int       src_beats;
+    bit       outcome_due;
+    longint   hdr_read_cycle;
+    longint   hdr_write_cycle;
   endclass
 
   logic clk;
@@ -93,6 +97,9 @@ module tb_harq;
   logic rep_valid;
   logic rep_ready;
   alf_report_t rep;
+  logic [CFG.num_engines-1:0] store_valid;
+  logic [CFG.num_engines-1:0] store_ready;
+  logic [CFG.num_engines-1:0] store_err;
 
   // Memory clients
   logic [0:0] rd_req_valid;
@@ -187,7 +194,10 @@ module tb_harq;
       .wr_rsp       (wr_rsp[0]),
       .rep_valid    (rep_valid),
       .rep_ready    (rep_ready),
-      .rep          (rep)
+      .rep          (rep),
+      .store_valid  (store_valid),
+      .store_ready  (store_ready),
+      .store_err    (store_err)
   );
 
   alf_axi_master #(
@@ -318,6 +328,12 @@ module tb_harq;
   tb_job rr_queue[$];
   tb_job loader_expect[$];
   tb_job reports_due[int];
+  tb_job outcome_expect[CFG.num_engines][$];
+  int store_pct;
+  int rr_hold_group;
+  int rr_hold_cycles;
+  bit sum_burst_open;
+  int sum_gaps;
   tb_job rr_cur;
   int rr_group;
   int rr_groups;
@@ -418,6 +434,8 @@ module tb_harq;
     int lines;
     t = new();
     t.index = serial++;
+    t.hdr_read_cycle = -1;
+    t.hdr_write_cycle = -1;
     t.job = '0;
     t.job.k = K_W'(k);
     t.job.qid = QUEUE_W'(t.index >> 6);
@@ -503,8 +521,10 @@ module tb_harq;
                               hdr == HDR_RD_ERR)) || (store && hdr == HDR_WR_ERR);
     t.hdr_status = ((combine && hdr == HDR_RD_ERR) || (store && hdr == HDR_WR_ERR)) ?
         8'(ST_BUS_ERROR) : 8'(ST_HARQ_MISMATCH);
-    t.good_end = (rr == RR_GOOD) && !t.rd_err && !t.wr_err;
-    t.report_bus = (rr == RR_GOOD) && (t.rd_err || t.wr_err);
+    // A sum write error no longer fails the end mark. It reaches the packer with the outcome.
+    t.good_end = (rr == RR_GOOD) && !t.rd_err;
+    t.report_bus = (rr == RR_GOOD) && t.rd_err;
+    t.outcome_due = t.good_end && store && !t.hdr_fail;
     t.report_input = (rr != RR_GOOD) && (combine || store);
     case (rr)
       RR_GOOD: t.rr_status = 8'(ST_OK);
@@ -600,7 +620,10 @@ module tb_harq;
           endcase
           loader_expect.push_back(rr_cur);
         end
-        if (rr_cur != null && chance(grp_pct)) begin
+        if (rr_cur != null && rr_group == rr_hold_group && rr_hold_cycles > 0) begin
+          rr_hold_cycles--;
+          in_grp_valid <= 1'b0;
+        end else if (rr_cur != null && chance(grp_pct)) begin
           alf_grp_t g;
           g = '0;
           g.job = rr_cur.passed_job;
@@ -628,15 +651,16 @@ module tb_harq;
     end
   end
 
-  // Check the destination buffer once the job's end mark has left
-  function automatic void check_destination(tb_job t);
+  // Check the destination buffer once the job's end mark has left, and the sums once the
+  // outcome of a good storing job has arrived
+  function automatic void check_destination(tb_job t, bit sums);
     int errors;
     logic [AXI_DATA_W-1:0] header_line;
     if (!t.job.harq_store) return;
     header_line = u_mem.peek(t.job.harq_dst_addr);
     if (t.hdr != HDR_WR_ERR) check(header_line === '0, $sformatf(
         "job %0d destination header not written invalid: %h", t.index, header_line[127:0]));
-    if (t.hdr_fail || !t.good_end) return;
+    if (t.hdr_fail || !t.good_end || !sums) return;
     errors = 0;
     for (int v = 0; v < 3 * int'(t.job.k); v++) begin
       logic [AXI_DATA_W-1:0] line;
@@ -696,13 +720,35 @@ module tb_harq;
           end else begin
             check(out_grp.fail, $sformatf("job %0d end mark without fail", t.index));
           end
-          check_destination(t);
+          check_destination(t, !t.outcome_due);
+          if (t.outcome_due) outcome_expect[t.job.engine].push_back(t);
           end_marks++;
           void'(loader_expect.pop_front());
         end
       end
     end
     out_grp_ready <= rst_n && chance(load_pct);
+  end
+
+  // Packer side: one store outcome per good storing job, on its engine, in end-mark order
+  for (genvar e = 0; e < CFG.num_engines; e++) begin : g_packer
+    always @(posedge clk) begin
+      if (rst_n && store_valid[e] && store_ready[e]) begin
+        if (outcome_expect[e].size() == 0) begin
+          fail($sformatf("store outcome on engine %0d with no job", e));
+        end else begin
+          tb_job t;
+          t = outcome_expect[e].pop_front();
+          check(store_err[e] == t.wr_err, $sformatf("job %0d store outcome error %0d, expected %0d",
+                                                    t.index, store_err[e], t.wr_err));
+          check(open_of(wr_open_of, t.index) == 0, $sformatf(
+                "job %0d store outcome with %0d destination writes open", t.index,
+                open_of(wr_open_of, t.index)));
+          if (!t.wr_err) check_destination(t, 1'b1);
+        end
+      end
+      store_ready[e] <= rst_n && chance(store_pct);
+    end
   end
 
   // Reports
@@ -723,7 +769,7 @@ module tb_harq;
         check(rep.status == want && rep.engine_valid && rep.iterations == '0 &&
               rep.clip_count == '0 && rep.nonzero_count == '0,
               $sformatf("job %0d report status %0d, expected %0d", t.index, rep.status, want));
-        if (t.hdr_fail) check_destination(t);
+        if (t.hdr_fail) check_destination(t, 1'b0);
         check(open_of(rd_open_of, t.index) == 0 && open_of(wr_open_of, t.index) == 0, $sformatf(
               "job %0d reported with %0d source reads and %0d destination writes open", t.index,
               open_of(rd_open_of, t.index), open_of(wr_open_of, t.index)));
@@ -768,6 +814,8 @@ module tb_harq;
         t = job_at(araddr);
         if (t == null) fail($sformatf("read at %h outside every job", araddr));
         else begin
+          if (araddr == t.job.harq_src_addr) t.hdr_read_cycle = cycles;
+          else t.src_beats += int'(arlen) + 1;
           if (t.reported) fail($sformatf("job %0d source read at %h after its report", t.index, araddr));
           rd_bursts.push_back('{index: t.index, addr: araddr, beats: int'(arlen) + 1});
           rd_open_of[t.index] = open_of(rd_open_of, t.index) + 1;
@@ -784,6 +832,7 @@ module tb_harq;
         else begin
           if (t.reported) fail($sformatf("job %0d destination write at %h after its report", t.index, awaddr));
           if (awaddr != t.job.harq_dst_addr) t.sum_bursts++;
+          else if (t.hdr_write_cycle < 0) t.hdr_write_cycle = cycles;
           wr_burst_job.push_back(t.index);
           wr_open_of[t.index] = open_of(wr_open_of, t.index) + 1;
           // A write never overtakes an open read of the same lines, as the IDs are not ordered
@@ -823,9 +872,26 @@ module tb_harq;
     check(stray == 0, $sformatf("%0d lines written outside the HARQ buffers", stray));
   endfunction
 
+  function automatic int outcomes_open();
+    int n;
+    n = 0;
+    foreach (outcome_expect[e]) n += outcome_expect[e].size();
+    return n;
+  endfunction
+
+  // A sum burst, once started, is never held back by the combiner, as the write data channel
+  // of the master is shared
+  always @(posedge clk) begin
+    if (!rst_n) sum_burst_open = 1'b0;
+    else begin
+      if (sum_burst_open && !wr_dat_valid[0]) sum_gaps++;
+      if (wr_dat_valid[0] && wr_dat_ready[0]) sum_burst_open = !wr_dat[0].last;
+    end
+  end
+
   function automatic int open_items();
     return to_send.size() + expect_pass.size() + rr_queue.size() + loader_expect.size() +
-        reports_due.num() + ((rr_cur != null) ? 1 : 0);
+        reports_due.num() + ((rr_cur != null) ? 1 : 0) + outcomes_open();
   endfunction
 
   task automatic run_phase(string name);
@@ -847,6 +913,7 @@ module tb_harq;
   endtask
 
   function automatic void forget_all();
+    foreach (outcome_expect[e]) outcome_expect[e].delete();
     to_send.delete();
     expect_pass.delete();
     rr_queue.delete();
@@ -878,6 +945,10 @@ module tb_harq;
     u_mem.poison_rate = 0;
     u_mem.latency_min = RD_LATENCY;
     rr_cur = null;
+    store_pct = 100;
+    rr_hold_group = -1;
+    rr_hold_cycles = 0;
+    sum_gaps = 0;
 
     // Directed: every header case, then every end-mark case, one at a time
     ready_pct = 100;
@@ -946,6 +1017,66 @@ module tb_harq;
     end
     run_phase("store to a source being read");
 
+    // A storing job behind a combining job of another buffer writes its header at once
+    begin
+      tb_job reader;
+      tb_job writer;
+      reader = make_job(1024, 1'b1, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      writer = make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      queue_job(reader);
+      queue_job(writer);
+      run_phase("store beside a read of another buffer");
+      $display("header read of job %0d at cycle %0d, header write of job %0d at cycle %0d",
+               reader.index, reader.hdr_read_cycle, writer.index, writer.hdr_write_cycle);
+      check(reader.hdr_read_cycle >= 0 && writer.hdr_write_cycle >= 0 &&
+            writer.hdr_write_cycle < reader.hdr_read_cycle + RD_LATENCY, $sformatf(
+            "header write at cycle %0d waited for the read of another buffer at cycle %0d",
+            writer.hdr_write_cycle, reader.hdr_read_cycle));
+    end
+
+    // Failed jobs stop their source reads and drain the ones in flight, and the next job
+    // still combines with its own source
+    begin
+      tb_job early[4];
+      early[0] = make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0);
+      early[1] = make_job(BIG_K, 1'b1, 1'b0, HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b0);
+      early[2] = make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0);
+      early[3] = make_job(BIG_K, 1'b1, 1'b0, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0);
+      early[0].fail_after = 4;
+      early[2].fail_after = 1;
+      early[3].fail_after = 20;
+      foreach (early[i]) begin
+        queue_job(early[i]);
+        queue_job(make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      end
+      run_phase("failed jobs stop their source reads");
+      foreach (early[i]) begin
+        $display("failed job %0d after %0d groups: %0d of %0d source beats read", early[i].index,
+                 (early[i].rr == RR_FAIL_MID) ? early[i].fail_after : 0, early[i].src_beats,
+                 3 * BIG_K / 64);
+        check(early[i].reported && early[i].src_beats < 3 * BIG_K / 64, $sformatf(
+              "failed job %0d read %0d source beats", early[i].index, early[i].src_beats));
+      end
+    end
+
+    // A storing job's input stalls mid-block, and no sum burst holds the write data channel
+    begin
+      tb_job stalled;
+      int gaps_before;
+      gaps_before = sum_gaps;
+      stalled = make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      rr_hold_group = 61;
+      rr_hold_cycles = 3000;
+      queue_job(stalled);
+      queue_job(make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      run_phase("stalled input beside a storing job's write");
+      rr_hold_group = -1;
+      $display("stalled job %0d wrote %0d sum bursts, %0d data gaps inside a burst",
+               stalled.index, stalled.sum_bursts, sum_gaps - gaps_before);
+      check(sum_gaps == gaps_before && stalled.sum_bursts >= 3 * BIG_K / 64 / 16, $sformatf(
+            "stalled job: %0d sum bursts, %0d gaps", stalled.sum_bursts, sum_gaps - gaps_before));
+    end
+
     // Input failures in mid write-back, with write responses at least 600 cycles late
     u_mem.b_latency_min = 600;
     begin
@@ -982,6 +1113,7 @@ module tb_harq;
     rep_pct = 100;
 
     // Random jobs with backpressure everywhere
+    store_pct = 40;
     ready_pct = 70;
     latency_max = 30;
     job_pct = 60;
@@ -991,6 +1123,7 @@ module tb_harq;
     out_pct = 60;
     for (int n = 0; n < 40; n++) add_random_job();
     run_phase("random");
+    store_pct = 100;
 
     // Back-to-back combining jobs at full rate against the 200-cycle read latency
     ready_pct = 100;
@@ -1046,6 +1179,7 @@ module tb_harq;
       grp_pct = 80;
       load_pct = 80;
       rep_pct = 80;
+      store_pct = 80;
       out_pct = 80;
       for (int j = 0; j < 6; j++) add_random_job();
       repeat (300 + $urandom % 3000) @(posedge clk);
@@ -1056,6 +1190,7 @@ module tb_harq;
     end
 
     check_memory();
+    check(sum_gaps == 0, $sformatf("%0d gaps inside sum bursts", sum_gaps));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

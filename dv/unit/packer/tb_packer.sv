@@ -10,6 +10,7 @@ module tb_packer;
     alf_dec_res_t  res;
     logic [7:0]    final_status;
     logic [8191:0] bits;
+    logic          sum_err;
   } job_t;
 
   logic                             clk;
@@ -24,6 +25,9 @@ module tb_packer;
   logic                             rep_valid;
   logic                             rep_ready;
   alf_report_t                      rep;
+  logic                             store_valid;
+  logic                             store_ready;
+  logic                             store_err;
   logic            [           0:0] wr_req_valid;
   logic            [           0:0] wr_req_ready;
   alf_mem_req_t                     wr_req       [1];
@@ -103,7 +107,10 @@ module tb_packer;
       .wr_rsp      (wr_rsp[0]),
       .rep_valid   (rep_valid),
       .rep_ready   (rep_ready),
-      .rep         (rep)
+      .rep         (rep),
+      .store_valid (store_valid),
+      .store_ready (store_ready),
+      .store_err   (store_err)
   );
 
   assign rd_req_valid = 1'b0;
@@ -235,6 +242,14 @@ module tb_packer;
   logic [AXI_ADDR_W-1:6] owned_lines[$];
   int engine_pct;
   int rep_pct;
+  int store_pct;
+  int store_share;
+  int serial;
+  logic outcomes[$];
+  int open_in_region[int];
+  int b_region[$];
+  int overlapped;
+  logic head_reported;
 
   function automatic logic chance(int unsigned pct);
     return ($urandom % 100) < pct;
@@ -254,9 +269,8 @@ module tb_packer;
     if (chance(20)) k = 8192;
     if (chance(10)) k = 128;
     j.res.job.k = K_W'(k);
-    j.res.job.qid = QUEUE_W'($urandom);
-    j.res.job.rob_idx = ROB_W'($urandom);
-    j.res.job.engine = 2'($urandom);
+    // Reports may leave out of order, so every job in flight gets its own report key
+    {j.res.job.qid, j.res.job.rob_idx, j.res.job.engine} = 8'(serial++);
     j.res.job.desc_index = 16'($urandom);
     j.res.job.tag = $urandom;
     j.res.job.clip_count = 16'($urandom);
@@ -264,7 +278,9 @@ module tb_packer;
     j.res.job.max_iter = 5'($urandom);
     j.res.job.crc_poly = 24'($urandom);
     j.res.job.harq_src_addr = {$urandom, $urandom};
-    j.res.job.harq_store = chance(40);
+    j.res.job.harq_store = chance(store_share);
+    j.sum_err = j.res.job.harq_store && chance(15);
+    if (j.res.job.harq_store) outcomes.push_back(j.sum_err);
     j.res.job.harq_dst_addr = next_region + 64'h8000 + AXI_ADDR_W'(64 * ($urandom % 64));
     j.res.job.pset = PSET_W'($urandom);
     j.res.job.harq_count = HARQ_CNT_W'(1 + $urandom % 255);
@@ -276,7 +292,7 @@ module tb_packer;
     if (chance(30)) j.res.job.out_addr = next_region + 64'hFC0;
     next_region += 64'h10000;
     for (int w = 0; w < 256; w++) j.bits[32*w+:32] = $urandom;
-    if (j.res.decoded) begin
+    if (j.res.decoded && !j.sum_err) begin
       for (int l = 0; l <= (k / 8 + 63) / 64; l++)
       owned_lines.push_back(j.res.job.out_addr[63:6] + 58'(l));
       if (j.res.job.harq_store) owned_lines.push_back(j.res.job.harq_dst_addr[63:6]);
@@ -314,12 +330,58 @@ module tb_packer;
     return 1'b1;
   endfunction
 
-  // Every output write has its response before the commit write is issued
+  // Every output write of a job has its response before its commit write is issued. Each job
+  // owns one 64 KB region, which holds its output and its destination header.
+  function automatic int region_of(logic [AXI_ADDR_W-1:0] addr);
+    return int'((addr - 64'h0000_0040_0000_0000) >> 16);
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && awvalid && awready && sent.size() > 0 && sent[0].res.job.harq_store &&
-        awaddr == sent[0].res.job.harq_dst_addr) begin
-      if (u_mem.wr_open == 0) passed++;
-      else fail($sformatf("HARQ commit issued with %0d output writes open", u_mem.wr_open));
+    if (!rst_n) begin
+      open_in_region.delete();
+      b_region.delete();
+    end else begin
+      if (awvalid && awready) begin
+        int region;
+        region = region_of(awaddr);
+        if (awaddr[15:0] >= 16'h8000) begin
+          if (!open_in_region.exists(region) || open_in_region[region] == 0) passed++;
+          else fail($sformatf("HARQ commit at %h issued with %0d output writes of its job open",
+                              awaddr, open_in_region[region]));
+        end
+        open_in_region[region] = open_in_region.exists(region) ? open_in_region[region] + 1 : 1;
+        b_region.push_back(region);
+      end
+      if (bvalid && bready && b_region.size() > 0) begin
+        open_in_region[b_region[0]]--;
+        void'(b_region.pop_front());
+      end
+    end
+  end
+
+  // Store outcomes, in the order of the storing jobs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_valid <= 1'b0;
+    end else begin
+      if (store_valid && store_ready) void'(outcomes.pop_front());
+      if (store_valid && !store_ready) store_valid <= 1'b1;
+      else if (outcomes.size() > 0 && chance(store_pct)) begin
+        store_valid <= 1'b1;
+        store_err   <= outcomes[0];
+      end else store_valid <= 1'b0;
+    end
+  end
+
+  // Count results taken while an earlier storing job still waits for its commit
+  always @(posedge clk) begin
+    if (rst_n && res_valid && res_ready) begin
+      foreach (sent[i]) begin
+        if (sent[i].res.job.harq_store && sent[i].res.decoded && !sent[i].sum_err) begin
+          overlapped++;
+          break;
+        end
+      end
     end
   end
 
@@ -365,6 +427,7 @@ module tb_packer;
       hd_valid  <= 1'b0;
       hd_index = 0;
       res_sent = 1'b0;
+      head_reported = 1'b0;
       rep_ready <= 1'b0;
     end else begin
       if (res_valid && res_ready) begin
@@ -383,7 +446,8 @@ module tb_packer;
       if (hd_valid && hd_ready) begin
         hd_index++;
         if (hd_index == int'(todo[0].res.job.k) / 64) begin
-          sent.push_back(todo[0]);
+          if (!head_reported) sent.push_back(todo[0]);
+          head_reported = 1'b0;
           void'(todo.pop_front());
           res_sent = 1'b0;
           hd_index = 0;
@@ -404,16 +468,40 @@ module tb_packer;
 
       // Reports
       if (rep_valid && rep_ready) begin
-        if (sent.size() == 0) begin
+        if (sent.size() == 0 && !(todo.size() > 0 && res_sent && todo[0].sum_err &&
+                                  {todo[0].res.job.qid, todo[0].res.job.rob_idx,
+                                   todo[0].res.job.engine} == {rep.qid, rep.rob_idx, rep.engine}))
+        begin
           fail("report with no job");
         end else begin
-          automatic job_t j = sent[0];
-          automatic logic out_err = j.res.decoded && job_err(j);
-          automatic logic err = out_err || (j.res.decoded && commit_err(j));
-          automatic
-          logic [7:0]
-          want_status = !j.res.decoded ? j.res.status : err ? 8'(ST_BUS_ERROR) : j.final_status;
-          automatic logic counts = j.res.decoded && !err;
+          automatic int at = -1;
+          automatic job_t j;
+          automatic logic out_err;
+          automatic logic err;
+          automatic logic [7:0] want_status;
+          automatic logic counts;
+          foreach (sent[i]) begin
+            if ({sent[i].res.job.qid, sent[i].res.job.rob_idx, sent[i].res.job.engine} ==
+                {rep.qid, rep.rob_idx, rep.engine}) begin
+              at = i;
+              break;
+            end
+          end
+          // A job whose sum writes failed reports while its decisions are still dropped
+          if (at < 0 && todo.size() > 0 && res_sent &&
+              {todo[0].res.job.qid, todo[0].res.job.rob_idx, todo[0].res.job.engine} ==
+              {rep.qid, rep.rob_idx, rep.engine}) begin
+            head_reported = 1'b1;
+            sent.push_back(todo[0]);
+            at = sent.size() - 1;
+          end
+          if (at < 0) at = 0;
+          j = sent[at];
+          out_err = j.res.decoded && !j.sum_err && job_err(j);
+          err = j.sum_err || out_err || (j.res.decoded && commit_err(j));
+          want_status = (!j.res.decoded && !j.sum_err) ? j.res.status :
+              err ? 8'(ST_BUS_ERROR) : j.final_status;
+          counts = j.res.decoded && !err;
           if (rep.qid !== j.res.job.qid || rep.rob_idx !== j.res.job.rob_idx ||
               rep.engine !== j.res.job.engine || rep.engine_valid !== 1'b0)
             fail($sformatf(
@@ -434,7 +522,7 @@ module tb_packer;
                    rep.clip_count !== (counts ? j.res.job.clip_count : 16'd0) ||
                    rep.nonzero_count !== (counts ? j.res.job.nonzero_count : 16'd0))
             fail($sformatf("report %0d iterations or counts wrong", reports));
-          else if (!err && !harq_ok(j, j.res.decoded))
+          else if ((!err || j.sum_err) && !harq_ok(j, j.res.decoded && !j.sum_err))
             fail($sformatf("report %0d: destination HARQ header at %h wrong", reports,
                            j.res.job.harq_dst_addr));
           else if (counts && !output_ok(j))
@@ -445,7 +533,10 @@ module tb_packer;
                  j.res.job.k
                  ));
           else passed++;
-          void'(sent.pop_front());
+          if (j.sum_err && j.res.decoded &&
+              u_mem.peek(j.res.job.out_addr) !== u_mem.pattern(j.res.job.out_addr))
+            fail($sformatf("report %0d: output header written after a sum write error", reports));
+          sent.delete(at);
           reports++;
         end
       end
@@ -492,6 +583,10 @@ module tb_packer;
     latency_max = 0;
     engine_pct = 100;
     rep_pct = 100;
+    store_pct = 100;
+    store_share = 40;
+    serial = 0;
+    overlapped = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
@@ -508,6 +603,22 @@ module tb_packer;
     rep_pct = 90;
     run_jobs("slow memory", NUM_JOBS / 3);
 
+    // Every job stores, and the next result is taken while the previous one waits to commit
+    store_share = 100;
+    ready_pct = 100;
+    latency_max = 200;
+    engine_pct = 100;
+    rep_pct = 100;
+    overlapped = 0;
+    run_jobs("storing jobs back to back", 30);
+    $display("%0d results taken while an earlier job waited for its commit", overlapped);
+    if (overlapped > 0) passed++;
+    else fail("no result was taken while an earlier job waited for its commit");
+    store_pct = 50;
+    run_jobs("late store outcomes", 20);
+    store_pct = 100;
+    store_share = 40;
+
     // Reset in mid-traffic, then a fresh batch from the first cycle after reset
     for (int n = 0; n < 3; n++) begin
       int first = reports;
@@ -518,6 +629,7 @@ module tb_packer;
       repeat (3) @(posedge clk);
       todo.delete();
       sent.delete();
+      outcomes.delete();
       rst_n <= 1'b1;
       @(negedge clk);
       run_jobs($sformatf("after reset %0d", n), 10);
