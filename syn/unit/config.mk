@@ -17,6 +17,7 @@ top.bank_net_write := alf_bank_net
 top.lane := alf_siso_lane
 top.crc := alf_crc_par
 top.packer := alf_out_packer
+top.harq := alf_harq
 
 params.axi := NUM_RD 2 NUM_WR 6
 params.bank_net_read := NUM_LANES 32 WIDTH 8 WRITE 0
