@@ -362,7 +362,7 @@ Encoder unit test
 HARQ combiner unit test
 -----------------------
 
-``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery and the loader. Every group is compared with the reference model's combiner, every stored sum and destination header with the model, every handed-on job with its expected ``harq_count``, and every report with the expected status. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
+``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery, the loader and the four packers. Every group is compared with the reference model's combiner, every handed-on job with its expected ``harq_count``, and every report with the expected status. The destination header is checked when the end mark leaves. A good storing job must then get exactly one store outcome on its engine's port, with ``store_err`` set only for a poisoned destination line, and its sums are compared with the model when the outcome is taken, with no destination write of the job open. A monitor on the write client fails every cycle in which a sum burst has started and the combiner offers no data beat. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +376,12 @@ HARQ combiner unit test
      - For each combination of flags, a HARQ job failed with INPUT_LABEL and one failed with INPUT_TIMEOUT before any group, each followed by a job without flags, then a good combining job. The failed jobs are reported by ``alf_harq`` with their input status, and the later jobs get their own source data.
    * - Store to a source being read
      - A combine-only job reading buffer A, then a store-only job writing A. The memory applies writes at once and answers reads 200 cycles late, so the combining job passes only if its header read returns before the invalidating write is issued.
+   * - Store beside a read of another buffer
+     - A combine-only job, then a store-only job of other buffers. The invalidating header write must be issued less than 200 cycles after the header read, so it did not wait for that read.
+   * - Failed jobs stop their source reads
+     - Four K = 8,192 combining jobs that fail in their input after 4, 0, 1 and 20 groups, each followed by a good combining and storing job. Each failed job must read fewer than its 384 source beats, report with no read open, and leave the next job its own source data.
+   * - Stalled input beside a storing job's write
+     - A K = 8,192 combining and storing job whose groups stop for 3,000 cycles after group 61, then a store-only job. No sum burst may have a gap in its data, and every burst of the stalled job must be written.
    * - Slow write-back
      - Three K = 8,192 HARQ jobs that fail in their input after 40 to 60 groups, one of them with a poisoned destination line, with write responses at least 600 cycles late. Each must have written at least one sum burst and must report its input status with no source read or destination write open.
    * - Random
@@ -384,6 +390,8 @@ HARQ combiner unit test
      - Eight K = 8,192 combining and storing jobs back to back. The test fails at 768 cycles per job or more, or with fewer than 13 read bursts in flight.
    * - Reset
      - Three resets in mid-job, each followed by jobs offered from the first cycle after reset
+
+The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
 
 The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported.
 
