@@ -239,7 +239,7 @@ The job at the head leaves when its header read has returned and its header writ
 Source reads
 ~~~~~~~~~~~~
 
-Header reads go first. Source data is read from HARQ_SRC + 64 in requests of 16 beats (the last one shorter), job after job, for all 3K/64 beats of the job. A request is issued only when the source buffer has room for it, counting the beats that are requested and not yet consumed, so the read data is always accepted. With 256 beats, 16 requests are in flight, enough for one beat per cycle against a 200-cycle read latency. The source reads of the next job start as soon as it has left the header stage, while the current job is still combining.
+Header reads go first. Source data is read from HARQ_SRC + 64 in requests that end on 16-beat (1 KB) boundaries, job after job, for all 3K/64 beats of the job. A request therefore holds at most 16 beats, only the first and last of a job are shorter, and the master never splits one at a 4 KB boundary, so each request takes one of the client's 16 bursts. A request is issued only when the source buffer has room for it, counting the beats that are requested and not yet consumed, so the read data is always accepted. With 256 beats, 16 requests are in flight, enough for one beat per cycle against a 200-cycle read latency. The source reads of the next job start as soon as it has left the header stage, while the current job is still combining.
 
 Each combining job gets a sequence number when it is queued for its source reads, and the combine stage counts its combining jobs in the same order. A failing job in the combine stage cancels its reads with its sequence number. If the fetcher is on that job, it requests nothing more for it, and if the job has not reached the fetcher yet, the fetcher skips it when it comes. The combine stage records how many beats were requested for the job in the cycle of the cancel (none, some, or all of them if the fetcher has moved past it) and drains exactly that many.
 

@@ -44,6 +44,8 @@ module alf_harq_rd
   localparam int ORDER_DEPTH = 32;
   localparam int ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int BEAT_LSB = $clog2(BEAT_BYTES);
+  localparam int BURST_W = $clog2(BURST);
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]  addr;
@@ -59,6 +61,7 @@ module alf_harq_rd
   logic   [ AXI_ADDR_W-1:0] next_addr;
   logic   [  BUF_CNT_W-1:0] reserved;
   logic   [SRC_BEATS_W-1:0] chunk;
+  logic   [SRC_BEATS_W-1:0] to_boundary;
   logic                     data_want;
   logic                     slot_free;
   logic                     load_hdr;
@@ -117,7 +120,10 @@ module alf_harq_rd
   assign skip_now = (skip_valid && skip_seq == pop_seq) || (cancel_valid && cancel_seq == pop_seq);
 
   // Next source request, credited against free buffer space
-  assign chunk = (left > SRC_BEATS_W'(BURST)) ? SRC_BEATS_W'(BURST) : left;
+  // End every request on a 16-beat boundary, so the master never splits one at 4 KB and each
+  // request holds one of the client's 16 bursts
+  assign to_boundary = SRC_BEATS_W'(BURST) - SRC_BEATS_W'(next_addr[BEAT_LSB+:BURST_W]);
+  assign chunk = (left > to_boundary) ? to_boundary : left;
   assign data_want = (left != '0) && (32'(reserved) + 32'(chunk) <= BUF_DEPTH);
 
   // One request register, header reads first
