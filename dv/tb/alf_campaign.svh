@@ -251,7 +251,7 @@ class alf_campaign;
           harq_buffers.push_back(dst_addr);
           env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5);
         end
-        beat = dst_addr + 64 * longint'($urandom_range(beats));
+        beat = dst_addr + 64 * longint'($urandom_range(beats, 1));
         env.mem.add_write_error(beat, beat + 64);
         env.hx.harq_bus_error[j.tag] = 1'b1;
       end
