@@ -14,7 +14,7 @@ package alf_sched_pkg;
   localparam int STATUS_W = 8;
   localparam int DESC_K_W = 16;
   localparam int HARQ_ADDR_LSB = 6;
-  localparam int HAZARD_DEPTH = 8;
+  localparam int HAZARD_DEPTH = 16;
   // verilator lint_on UNUSEDPARAM
 
   // Descriptor fields carried to dispatch

@@ -11,7 +11,7 @@ module tb_sched;
   localparam int NUM_REP = NUM_ENGINES + 3;
   localparam int HARQ_REP = NUM_ENGINES + 1;
   localparam int ENC_REP = NUM_ENGINES + 2;
-  localparam int HAZARD_ENTRIES = 8;
+  localparam int HAZARD_ENTRIES = 16;
   localparam logic [63:0] HARQ_REGION = 64'h0000_0004_0000_0000;
   localparam int READ_LATENCY = 200;
   localparam int DRAIN_LIMIT = 400000;
