@@ -223,3 +223,78 @@ The HARQ combiner, the encoder and the scheduler's HARQ and encode dispatch were
      - major
      - One map (the 64-bit statistics), LEAD_TIME 1,632 and 16 reads in flight per read client.
      - Top-level test ``regs`` and the AXI master unit test.
+
+Review of the HARQ schedule change
+----------------------------------
+
+The schedule that lets HARQ end marks leave before their sum responses, sends store outcomes to the packers, cancels the source reads of a failed job and commits between packer results was reviewed in the same way, from the requirements and the changed specification. Each finding below held for that text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HS-1
+     - A storing job at K = 8,192 and MAX_ITER = 16 whose first sum write returns SLVERR decodes before it reports BUS_ERROR, about 4,500 cycles after its last input beat, while the latency rule gave it no decode bound.
+     - major
+     - A job keeps its own bound when it completes with BUS_ERROR from a write of its output, its sums or its committing header.
+     - Completion-latency check of the top-level scoreboard in ``harq_dr5``, ``harq_bus_error`` and the campaign, whose destination write errors count the job's bound.
+   * - HS-2
+     - A packer issues its 16-beat output request as soon as it takes a result and then fills it at one beat per eight cycles, so the shared write data channel is held for about 128 cycles per block, ahead of the HARQ sums.
+     - major
+     - Not fixed. The packer must request each output burst only when its beats are complete. Listed in the known issues.
+     - ``throughput_harq`` (``make -f dv/tb/tb.mk tb-ship-harq``).
+   * - HS-3
+     - Sum write requests start at HARQ_DST + 64, so about one in four is split at a 4 KB boundary, and the write budget at 9 Gb/s was shown for no write response latency.
+     - minor
+     - The specification states that the figure is measured with write responses returned at once and that sum requests are not aligned. Aligning them as the source reads are is left open.
+     - ``throughput_harq``.
+   * - HS-4
+     - After an input failure the specification said the job stops its reads and writes, but groups built before the failure still reach the combiner and issue reads and sum writes.
+     - minor
+     - The interface bounds what a failing job can still issue, 256 source beats beyond those combined and sums only of positions before the failure.
+     - HARQ unit test, phases ``failed jobs stop their source reads`` and ``input failures during slow write-back``.
+   * - HS-5
+     - The drain count of a cancelled job could be read as every requested beat, which drains the next job's first beats, or as missing a request loaded in the cancel cycle.
+     - major
+     - The fetcher loads no request for the job in the cancel cycle, and the combiner drains until the beats combined and drained reach the count of requests loaded before it.
+     - HARQ unit test, phase ``failed jobs stop their source reads``, where the good job after each failed one is compared with the model.
+   * - HS-6
+     - A source read error of a beat fetched ahead for the next job could be taken as a failure of the job in the combine stage.
+     - minor
+     - The error bit travels with the beat, and a job fails when it consumes such a beat.
+     - HARQ unit test, directed and random source read errors.
+   * - HS-7
+     - "Between two results, ahead of the next one" could be read as writing a commit only when a next result arrives, so the last storing job of an engine would never report.
+     - major
+     - Every pending commit is written whenever the packer is between results, also while idle.
+     - Output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``), phases ``late store outcomes`` and ``after reset``, and ``harq_order`` at the top level.
+   * - HS-8
+     - The wording allowed a full request and a shorter rest both to carry the last flag, so the first would close the outcome before the last sum is answered.
+     - minor
+     - Only the request that holds the last beat carries the flag, checked by ``a_last_whole``.
+     - HARQ unit test, every good storing job, whose outcome is checked against its poisoned lines with no destination write open.
+   * - HS-9
+     - The interface's commit condition did not exclude a job with a sum write error, which has no output writes.
+     - minor
+     - The condition also requires that no sum write of the job returned an error.
+     - ``harq_dr5`` and ``harq_bus_error``, which check the destination left invalid.
+   * - HS-10
+     - A job with both flags whose header check fails and whose invalidating header write returns an error had two stated statuses.
+     - minor
+     - BUS_ERROR decides.
+     - HARQ unit test, directed job with VALID clear and a poisoned destination header.
+   * - HS-11
+     - The order of an earlier job's source data reads and a later job's sum writes to the same buffer was not stated at the ports.
+     - minor
+     - The interface states that every source read of the earlier job returns before the first sum write of the later job.
+     - HARQ unit test, phase ``store to a source being read``, whose AXI monitor fails a write that overlaps an open read.
+   * - HS-12
+     - Output and HARQ buffers that overlap each other, or HARQ buffers whose ranges overlap under different bases, had no stated outcome, and commits can now follow later outputs.
+     - minor
+     - You must not submit such buffers, and the outcome is undefined.
+     - No test, as the outcome is left undefined.

@@ -281,7 +281,7 @@ A descriptor with HARQ_COMBINE set reads the buffer at HARQ_SRC, and one with HA
 Header check
 ~~~~~~~~~~~~
 
-A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, or K or PSET differ from the descriptor's, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR. In both cases the job issues no input request and writes no sums.
+A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, or K or PSET differ from the descriptor's, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR, and so does a job with both flags whose invalidating header write returns an error, whatever its header holds. In every case the job issues no input request and writes no sums.
 
 Combining
 ~~~~~~~~~
@@ -299,9 +299,9 @@ The destination COUNT is the source COUNT + 1, saturating at 255, for a combinin
 Writing and commit
 ~~~~~~~~~~~~~~~~~~
 
-A storing job first writes the destination header as one all-zero beat (VALID = 0) right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC) and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
+A storing job first writes the destination header as one all-zero beat (VALID = 0) right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC), no sum write of the job has returned an error, and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
 
-After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error stops reading its source and writing its sums, and waits only for the reads and writes already issued.
+After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error can still issue source reads and sum writes until the failure reaches the HARQ combiner, at most 256 source beats beyond those it has combined and sums only of positions that arrived before the failure. From then on it issues none, and it waits only for those already issued.
 
 An input failure decides the status of a HARQ job: its completion carries the input status even when a source read or a destination write of the same job also returned an error. Without an input failure, a read error on the source data or a write error on the destination data completes the job with BUS_ERROR. A write error on the destination data can be found only after the job has decoded, and the job then writes nothing to its output buffer. A write error on the committing header write gives BUS_ERROR. Every read and write of a job's HARQ buffers has been answered before the job's completion record is written, also when the job fails.
 
@@ -372,7 +372,7 @@ Completion latency
 
 For every descriptor, the write of its completion record is offered within 4,000 + T_I + H cycles after the descriptor's reference point. The offer is the first cycle in which ``m_axi_awvalid`` is high with ID 1 and the address of the record's slot.
 
-T_I is the largest decode bound T(K, I) among the job itself and the earlier jobs of its queue that are still in flight at the reference point, that is, whose record write is offered after it. A job counts with its own bound only if it decodes: it took its whole input and completes with OK, CRC_FAIL or NO_CRC, or with BUS_ERROR from a write of its output. A job that fails its checks or its input counts 0, and so does every encode job, whose MAX_ITER is ignored.
+T_I is the largest decode bound T(K, I) among the job itself and the earlier jobs of its queue that are still in flight at the reference point, that is, whose record write is offered after it. A job counts with its own bound only if it decodes: it took its whole input and completes with OK, CRC_FAIL or NO_CRC, or with BUS_ERROR from a write of its output, of its destination sums (ID 9) or of its committing header. A job that fails its checks or its input counts 0, and so does every encode job, whose MAX_ITER is ignored.
 
 H is the number of cycles after the reference point, up to the offer, in which the environment held a transfer that the block offered: ``m_axi_awvalid``, ``m_axi_wvalid`` or ``m_axi_arvalid`` high with its ready low, or ``m_cod_tvalid`` high with ``m_cod_tready`` low. Delays on the read data and write response channels, on the request channels and on the input streams are not counted.
 
@@ -427,6 +427,8 @@ Where requests meet
 - Completions of different queues: their order relative to each other is free, their order within a queue is ring order.
 - Reads and writes of the block to different buffers: the order is free. No read or write of a job's buffers is issued or outstanding when that job's completion record is written.
 - A combining job followed by a storing job whose HARQ_DST is the earlier job's HARQ_SRC: the storing job's invalidating header write is issued only after every earlier header read of that buffer has returned, so the combining job reads the header as it was at its dispatch. Header reads of other buffers do not delay the write.
+- A combining job followed by a storing job whose HARQ_DST is the earlier job's HARQ_SRC: every source read of the earlier job has returned before the first sum write of the later job.
+- An OUT_ADDR or HARQ buffer that overlaps another buffer of a job in flight, its own job included, or two HARQ buffers with different bases whose ranges overlap: you must not submit these. The block compares HARQ base addresses only, so the final memory contents are then undefined.
 - A register read and write in the same cycle: the read returns the old value.
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.
 - A statistics update and a clear of the same counter in the same cycle: the update is applied to the cleared value.

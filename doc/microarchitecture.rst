@@ -241,7 +241,7 @@ Source reads
 
 Header reads go first. Source data is read from HARQ_SRC + 64 in requests that end on 16-beat (1 KB) boundaries, job after job, for all 3K/64 beats of the job. A request therefore holds at most 16 beats, only the first and last of a job are shorter, and the master never splits one at a 4 KB boundary, so each request takes one of the client's 16 bursts. A request is issued only when the source buffer has room for it, counting the beats that are requested and not yet consumed, so the read data is always accepted. With 256 beats, 16 requests are in flight, enough for one beat per cycle against a 200-cycle read latency. The source reads of the next job start as soon as it has left the header stage, while the current job is still combining.
 
-Each combining job gets a sequence number when it is queued for its source reads, and the combine stage counts its combining jobs in the same order. A failing job in the combine stage cancels its reads with its sequence number. If the fetcher is on that job, it requests nothing more for it, and if the job has not reached the fetcher yet, the fetcher skips it when it comes. The combine stage records how many beats were requested for the job in the cycle of the cancel (none, some, or all of them if the fetcher has moved past it) and drains exactly that many.
+Each combining job gets a sequence number when it is queued for its source reads, and the combine stage counts its combining jobs in the same order. A failing job in the combine stage cancels its reads with its sequence number. If the fetcher is on that job, it requests nothing more for it, and if the job has not reached the fetcher yet, the fetcher skips it when it comes. In the cycle of the cancel the fetcher loads no request for the job, and the combine stage records the beats of every request loaded for it before (none, some, or all of them if the fetcher has moved past it). It then consumes source beats without combining them until the beats combined and drained reach that count, so the next job starts on its own first beat.
 
 Combine
 ~~~~~~~
@@ -251,7 +251,7 @@ A data group of a combining or storing job takes three cycles. In cycle b (0 to 
 Write-back
 ~~~~~~~~~~
 
-Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, except the one that holds the last beat of the job. That request, and any shorter rest, is issued on the job's good end mark and carries the last flag. So nothing is requested that might not be written, and a job that fails has no flagged request. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests.
+Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, except the one that holds the last beat of the job. That request (1 to 16 beats) is issued only on the job's good end mark, and it is the only request of the job with the last flag (assertion ``a_last_whole``). So nothing is requested that might not be written, and a job that fails has no flagged request. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests. Sum requests are not aligned to 1 KB, so about one in four is split at a 4 KB boundary and takes two of the 16 write bursts that all writers share. The 9 Gb/s figure with HARQ is measured with write responses returned at once.
 
 The write order queues send each response to the header stage or to the sum outcome. The errors of sum responses are collected in order, and the response of a flagged request closes the outcome of its job, which goes to the store outcome queue of the job's engine. A job that fails leaves no flagged request, and its collected errors are cleared when its end mark leaves, after all of its responses have returned.
 
@@ -260,7 +260,7 @@ End marks and reports
 
 The good end mark of a storing job leaves as soon as the rest of its sums is requested and an entry of its engine's store outcome queue is reserved. It does not wait for the write responses, and the next job's groups follow in the next cycle. The good end mark of a combining job has consumed every source beat of the job, because each group consumes three.
 
-A job fails when its end mark from rate recovery has ``fail`` set, or when a source beat of it returns an error. From that cycle on it cancels its source reads, drops its remaining groups and every sum not yet requested, and drains the source beats requested for it. Its end mark leaves with ``fail`` set once those beats are drained and every sum request in flight has its response, and the report leaves with it. Every source read of a failed job has then returned and every sum write has its response.
+A job fails when its end mark from rate recovery has ``fail`` set, or when it consumes a source beat that returned with an error. The error bit travels with the beat through the source buffer, so a beat of a later job never fails the job in the combine stage. From that cycle on it cancels its source reads, drops its remaining groups and every sum not yet requested, and drains the source beats requested for it. Its end mark leaves with ``fail`` set once those beats are drained and every sum request in flight has its response, and the report leaves with it. Every source read of a failed job has then returned and every sum write has its response.
 
 ============================  ==========================  ======================  ===============================
 End mark from rate recovery   Job in ``alf_harq``         End mark to the loader  Report
@@ -278,7 +278,7 @@ Output packer
 
 Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned. The result of a storing job is taken with its store outcome (see HARQ outcomes to the packers). An outcome with ``store_err`` set makes the job BUS_ERROR: the packer reads and drops its hard decisions, writes nothing and reports BUS_ERROR, also for a result with ``decoded`` clear.
 
-A decoded storing job with a clean outcome enters the four-entry commit queue once both responses of its output have returned without error, and otherwise reports BUS_ERROR. Between two results, ahead of the next one, the packer writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``) of the oldest job in the commit queue that has not been written, and reports that job after the response. The commit write follows the responses of its own output, not the output of later jobs, so the packer takes the next result while the previous job waits for its responses and its commit. It takes a new result only while fewer than four decoded storing jobs with a clean outcome are between their result and their report. This keeps the commit queue from filling while a response that would free it is still queued behind another job's response. Reports of one packer can therefore leave out of result order, each after every write of its job has its response.
+A decoded storing job with a clean outcome enters the four-entry commit queue once both responses of its output have returned without error, and otherwise reports BUS_ERROR. Whenever the packer is between results, also while it is idle, it writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``) of every job in the commit queue that has not been written, oldest first, before it takes the next result. It reports each job after the response of its commit. The commit write follows the responses of its own output, not the output of later jobs, so the packer takes the next result while the previous job waits for its responses and its commit. It takes a new result only while fewer than four decoded storing jobs with a clean outcome are between their result and their report. This keeps the commit queue from filling while a response that would free it is still queued behind another job's response. Reports of one packer can therefore leave out of result order, each after every write of its job has its response.
 
 Encoder
 -------

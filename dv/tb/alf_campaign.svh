@@ -253,6 +253,7 @@ class alf_campaign;
         end
         beat = dst_addr + 64 * longint'($urandom_range(beats, 1));
         env.mem.add_write_error(beat, beat + 64);
+        j.sum_write_error = 1'b1;
         env.hx.harq_bus_error[j.tag] = 1'b1;
       end
     endcase

@@ -56,6 +56,7 @@ class alf_job;
   int fault_amount;
   bit read_error;
   bit out_error;
+  bit sum_write_error;
 
   // Expectation
   int slot;

@@ -301,6 +301,8 @@ class alf_scoreboard extends alf_mem_monitor;
     if (decoded_status(status)) return 1'b1;
     if (status != ALF_ST_BUS_ERROR || !decoded_status(job.model_status)) return 1'b0;
     if (job.cpl_write_error) return job.allowed[job.model_status];
+    // A sum write error is found only after the decode, so the job keeps its own bound
+    if (job.sum_write_error) return job.allowed[ALF_ST_BUS_ERROR];
     return job.out_error && job.allowed[ALF_ST_BUS_ERROR];
   endfunction
 

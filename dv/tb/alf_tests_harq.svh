@@ -206,6 +206,7 @@
     mem.add_write_error(e + 64 * 9, e + 64 * 10);
     hx.harq_prefill(a, 1, 1024, 0, 1, 0, 53);
     j = harq_tx(2, 1024, 1, a, e, -1, 300);
+    j.sum_write_error = 1'b1;
     hx.harq_bus_error[j.tag] = 1'b1;
     host.submit(j);
     wait_done();
@@ -292,6 +293,7 @@
     host.submit(j);
     mem.add_write_error(dests[2] + 64 * 3, dests[2] + 64 * 4);
     j = harq_tx(2, 512, 1, sources[2], dests[2], -1, 300);
+    j.sum_write_error = 1'b1;
     hx.harq_bus_error[j.tag] = 1'b1;
     host.submit(j);
     mem.add_write_error(dests[3], dests[3] + 64);

@@ -985,6 +985,15 @@ module tb_harq;
       check(outside_count(t) == 3 * 1024, "saturating job has a sum inside -31..31");
       queue_job(t);
     end
+    // A header mismatch and an error on the invalidating write of the same job: BUS_ERROR wins
+    begin
+      tb_job both;
+      both = make_job(256, 1'b1, 1'b1, HDR_INVALID, RR_GOOD, 1'b0, 1'b0);
+      u_mem.poison_lines[line_of(both.job.harq_dst_addr)] = 1'b1;
+      both.hdr = HDR_WR_ERR;
+      both.hdr_status = 8'(ST_BUS_ERROR);
+      queue_job(both);
+    end
     run_phase("directed");
 
     // Input failures before the first beat, each followed by a job without HARQ flags
