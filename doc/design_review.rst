@@ -246,8 +246,8 @@ The schedule that lets HARQ end marks leave before their sum responses, sends st
    * - HS-2
      - A packer issues its 16-beat output request as soon as it takes a result and then fills it at one beat per eight cycles, so the shared write data channel is held for about 128 cycles per block, ahead of the HARQ sums.
      - major
-     - Not fixed. The packer must request each output burst only when its beats are complete. Listed in the known issues.
-     - ``throughput_harq`` (``make -f dv/tb/tb.mk tb-ship-harq``).
+     - The packer requests every output beat and the header as one-beat bursts, each only when the beat is complete.
+     - Output packer unit test, which fails a write request offered without its data beat, and ``throughput_harq`` (``make -f dv/tb/tb.mk tb-ship-harq``).
    * - HS-3
      - Sum write requests start at HARQ_DST + 64, so about one in four is split at a 4 KB boundary, and the write budget at 9 Gb/s was shown for no write response latency.
      - minor

@@ -276,7 +276,7 @@ An input failure decides the status over a bus error of the same job.
 Output packer
 -------------
 
-Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned. The result of a storing job is taken with its store outcome (see HARQ outcomes to the packers). An outcome with ``store_err`` set makes the job BUS_ERROR: the packer reads and drops its hard decisions, writes nothing and reports BUS_ERROR, also for a result with ``decoded`` clear.
+Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned. Every data beat and the header go out as one-beat requests, each issued only when its beat is complete. The packer takes a data beat only every eight cycles, and a request issued ahead of its data would hold the shared write data channel, and the HARQ sums behind it, for that long. The result of a storing job is taken with its store outcome (see HARQ outcomes to the packers). An outcome with ``store_err`` set makes the job BUS_ERROR: the packer reads and drops its hard decisions, writes nothing and reports BUS_ERROR, also for a result with ``decoded`` clear.
 
 A decoded storing job with a clean outcome enters the four-entry commit queue once both responses of its output have returned without error, and otherwise reports BUS_ERROR. Whenever the packer is between results, also while it is idle, it writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``) of every job in the commit queue that has not been written, oldest first, before it takes the next result. It reports each job after the response of its commit. The commit write follows the responses of its own output, not the output of later jobs, so the packer takes the next result while the previous job waits for its responses and its commit. It takes a new result only while fewer than four decoded storing jobs with a clean outcome are between their result and their report. This keeps the commit queue from filling while a response that would free it is still queued behind another job's response. Reports of one packer can therefore leave out of result order, each after every write of its job has its response.
 

@@ -391,7 +391,7 @@ HARQ combiner unit test
    * - Reset
      - Three resets in mid-job, each followed by jobs offered from the first cycle after reset
 
-The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
+The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A write request offered without its data beat fails the test. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
 
 The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported.
 

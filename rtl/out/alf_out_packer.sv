@@ -37,13 +37,12 @@ module alf_out_packer
   localparam int HD_PER_BEAT = AXI_DATA_W / HD_W;
   localparam int SLOT_W = $clog2(HD_PER_BEAT);
   localparam int HD_COUNT_W = K_W - $clog2(HD_W) + 1;
-  localparam int BEAT_SHIFT = $clog2(AXI_DATA_W);
   localparam int LINE_LSB = $clog2(HDR_BYTES);
   localparam int PEND_DEPTH = 2;
   localparam int COMMIT_DEPTH = 4;
   localparam int COMMIT_PTR_W = $clog2(COMMIT_DEPTH) + 1;
   localparam int COMMIT_CNT_W = $clog2(COMMIT_DEPTH + 1);
-  localparam int KIND_DEPTH = 8;
+  localparam int KIND_DEPTH = 32;
   localparam int MAX_K = int'(CFG.k_max);
 
   typedef enum logic [2:0] {
@@ -60,10 +59,10 @@ module alf_out_packer
   } commit_t;
 
   typedef struct packed {
-    alf_report_t report;
-    logic        wrote;
-    logic        commit;
-    commit_t     commit_write;
+    alf_report_t            report;
+    logic                   wrote;
+    logic                   commit;
+    commit_t                commit_write;
   } pend_t;
 
   typedef struct packed {
@@ -98,8 +97,8 @@ module alf_out_packer
   job_info_t                                job;
   logic         [     ITER_W-1:0]           iterations;
   logic         [ AXI_ADDR_W-1:0]           data_addr;
-  logic         [MAX_BEATS_W-1:0]           data_beats;
-  logic         [            1:0]           req_step;
+  logic                                     beat_requested;
+  logic                                     out_final;
   logic         [ HD_COUNT_W-1:0]           hd_count;
   logic         [ HD_COUNT_W-1:0]           hd_total;
   logic                                     hd_done;
@@ -141,24 +140,18 @@ module alf_out_packer
   assign store_opened = res_take && res.decoded && res_store && !store_err;
   assign commit_go = ports_on && (state == F_IDLE) && commit_due;
 
-  // Requests, data first and then the header, or one commit between results
-  assign wr_req_valid = ports_on && kind_in_ready &&
-      (((state == F_DATA || state == F_HEADER) && req_step != 2'd2) ||
-       (state == F_COMMIT && req_step == 2'd2));
+  // Request each beat once it is complete, so a packer never holds the shared write data
+  // channel while it gathers decisions: data beats, then the header, or one commit
+  assign wr_req_valid = ports_on && kind_in_ready && out_valid && !beat_requested &&
+      (state == F_DATA || state == F_HEADER || state == F_COMMIT);
   assign req_take = wr_req_valid && wr_req_ready;
 
   always_comb begin
     wr_req = '0;
-    if (req_step == 2'd0) begin
-      wr_req.addr  = data_addr;
-      wr_req.beats = data_beats;
-    end else if (req_step == 2'd1) begin
-      wr_req.addr  = {job.line, LINE_LSB'(0)};
-      wr_req.beats = MAX_BEATS_W'(1);
-    end else begin
-      wr_req.addr  = {commit_next.line, LINE_LSB'(0)};
-      wr_req.beats = MAX_BEATS_W'(1);
-    end
+    wr_req.beats = MAX_BEATS_W'(1);
+    if (state == F_DATA) wr_req.addr = data_addr;
+    else if (state == F_HEADER) wr_req.addr = {job.line, LINE_LSB'(0)};
+    else wr_req.addr = {commit_next.line, LINE_LSB'(0)};
   end
 
   // Hard decisions, eight to a data beat
@@ -199,7 +192,7 @@ module alf_out_packer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= F_IDLE;
-      req_step <= '0;
+      beat_requested <= 1'b0;
       hd_count <= '0;
       hd_total <= '0;
       hd_done <= 1'b0;
@@ -210,10 +203,8 @@ module alf_out_packer
         F_IDLE: begin
           if (commit_go) begin
             state <= F_COMMIT;
-            req_step <= 2'd2;
           end else if (res_take && res.decoded) begin
             state <= outcome_bad ? F_DROP : F_DATA;
-            req_step <= '0;
             hd_count <= '0;
             hd_total <= HD_COUNT_W'(res.job.k >> $clog2(HD_W));
             hd_done <= 1'b0;
@@ -225,7 +216,7 @@ module alf_out_packer
             hd_count <= hd_count + 1'b1;
             if (hd_final) hd_done <= 1'b1;
           end
-          if (out_take && out_beat.last) state <= F_HEADER;
+          if (out_take && out_final) state <= F_HEADER;
         end
 
         F_HEADER: begin
@@ -247,7 +238,8 @@ module alf_out_packer
         default: state <= F_IDLE;
       endcase
 
-      if (req_take && state != F_IDLE) req_step <= req_step + 1'b1;
+      if (out_take) beat_requested <= 1'b0;
+      else if (req_take) beat_requested <= 1'b1;
 
       // Output beat register, data beats then the header
       if (hd_keep && beat_full) begin
@@ -255,7 +247,7 @@ module alf_out_packer
       end else if (commit_go) begin
         out_valid  <= 1'b1;
         out_header <= 1'b1;
-      end else if (out_take && !out_header && out_beat.last) begin
+      end else if (out_take && !out_header && out_final) begin
         out_valid  <= 1'b1;
         out_header <= 1'b1;
       end else if (out_take) begin
@@ -283,7 +275,8 @@ module alf_out_packer
       job.harq_count <= res.job.harq_count;
       iterations <= res.iterations;
       data_addr <= {res.job.out_addr[AXI_ADDR_W-1:LINE_LSB] + 1'b1, LINE_LSB'(0)};
-      data_beats <= MAX_BEATS_W'((32'(res.job.k) + AXI_DATA_W - 1) >> BEAT_SHIFT);
+    end else if (req_take && state == F_DATA) begin
+      data_addr <= data_addr + AXI_ADDR_W'(AXI_DATA_W / 8);
     end
     if (hd_keep) begin
       if (!beat_full) gather[slot] <= hd.data;
@@ -296,8 +289,9 @@ module alf_out_packer
         else out_beat.data[HD_W*s+:HD_W] <= '0;
         out_beat.strb[(HD_W/8)*s+:(HD_W/8)] <= {(HD_W / 8) {(s <= int'(slot))}};
       end
-      out_beat.last <= hd_final;
-    end else if (out_take && !out_header && out_beat.last) begin
+      out_beat.last <= 1'b1;
+      out_final <= hd_final;
+    end else if (out_take && !out_header && out_final) begin
       out_beat.data <= AXI_DATA_W'(header);
       out_beat.strb <= '1;
       out_beat.last <= 1'b1;
@@ -341,7 +335,7 @@ module alf_out_packer
   logic                          pend_valid;
   logic                          pend_pop;
   pend_t                         pend_head;
-  logic                          rsp_index;
+  logic                          kind_header;
   logic                          rsp_err;
   logic                          rsp_take;
   logic                          err_so_far;
@@ -379,31 +373,34 @@ module alf_out_packer
 
   // Kind of every request in flight, in request order
   alf_fifo #(
-      .T    (logic),
+      .T    (logic [1:0]),
       .DEPTH(KIND_DEPTH)
   ) u_kind (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (req_take),
       .in_ready (kind_in_ready),
-      .in_data  (state == F_COMMIT),
+      .in_data  ({state == F_COMMIT, state == F_HEADER}),
       .out_valid(kind_valid),
       .out_ready(rsp_take),
-      .out_data (kind_commit),
+      .out_data ({kind_commit, kind_header}),
       .count    (kind_count)
   );
 
-  // Route a response to the commit queue or to the oldest written job
-  assign wr_rsp_ready = ports_on && !rep_valid && kind_valid &&
-      (kind_commit || (pend_valid && pend_head.wrote));
+  // Take data responses at once, as a job's header is requested only after all its data beats.
+  // The header response goes to the oldest written job, a commit response to the commit queue.
+  assign wr_rsp_ready = ports_on && kind_valid &&
+      ((!kind_commit && !kind_header) ||
+       (!rep_valid && (kind_commit || (pend_valid && pend_head.wrote))));
   assign rsp_take = wr_rsp_valid && wr_rsp_ready;
   assign err_so_far = rsp_err || wr_rsp.err;
 
-  // Data response, then header response; a clean storing job then waits for its commit
-  assign rsp_final = rsp_take && !kind_commit && rsp_index;
+  // Data responses, then the header response; a clean storing job then waits for its commit
+  assign rsp_final = rsp_take && kind_header;
   assign commit_push = rsp_final && pend_head.commit && !err_so_far;
   assign commit_pop = rsp_take && kind_commit;
-  assign pend_pop = rsp_final || (pend_valid && !pend_head.wrote && !rep_valid && !rsp_take);
+  assign pend_pop = rsp_final ||
+      (pend_valid && !pend_head.wrote && !rep_valid && !rsp_final && !commit_pop);
   assign store_closed = commit_pop || (rsp_final && pend_head.commit && err_so_far);
 
   assign commit_due = commit_issue_ptr != commit_wr_ptr;
@@ -419,7 +416,6 @@ module alf_out_packer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_index <= 1'b0;
       rsp_err <= 1'b0;
       rep_valid <= 1'b0;
       commit_wr_ptr <= '0;
@@ -427,10 +423,7 @@ module alf_out_packer
       commit_rd_ptr <= '0;
       store_open <= '0;
     end else begin
-      if (rsp_take && !kind_commit) begin
-        rsp_index <= !rsp_index;
-        rsp_err   <= rsp_index ? 1'b0 : err_so_far;
-      end
+      if (rsp_take && !kind_commit) rsp_err <= rsp_final ? 1'b0 : err_so_far;
       if (commit_push) commit_wr_ptr <= commit_wr_ptr + 1'b1;
       if (state == F_COMMIT && out_take) commit_issue_ptr <= commit_issue_ptr + 1'b1;
       if (commit_pop) commit_rd_ptr <= commit_rd_ptr + 1'b1;
@@ -505,7 +498,7 @@ module alf_out_packer
   assert property (@(posedge clk) disable iff (!rst_n) pend_in_valid |-> pend_in_ready);
   a_header_after_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   state == F_HEADER && out_take |-> req_step == 2'd2);
+                   state == F_HEADER && out_take |-> beat_requested);
   a_commit_decoded :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pend_valid && pend_head.commit |-> pend_head.wrote);

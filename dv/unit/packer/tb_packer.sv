@@ -359,6 +359,13 @@ module tb_packer;
     end
   end
 
+  // A write request is offered only with its data beat, so the packer never holds the shared
+  // write data channel while it gathers decisions
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid[0] && !wr_dat_valid[0])
+      fail("write request offered before its data beat");
+  end
+
   // Store outcomes, in the order of the storing jobs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
