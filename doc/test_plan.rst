@@ -288,7 +288,7 @@ These are the results of the targets as last run on the merged design, one after
      - ``ship_smoke``, ``throughput`` (9.63 Gb/s) and a campaign of 200 jobs pass
      - 35 seconds
    * - ``tb-ship-harq``
-     - ``throughput_harq`` prints 8.21 Gb/s and fails its 9 Gb/s check
+     - ``throughput_harq`` printed 8.81 Gb/s (16 blocks in 7,934 cycles) and failed its 9 Gb/s check, measured before the sixteen-entry hazard table and the one-beat packer requests. The current design has not been measured
      - 18 seconds
 
 Cover points
