@@ -54,7 +54,10 @@ test: unit-test top-test
 # Each test runs in its own build folder, so they run side by side under make -j
 unit-test: $(addprefix run.,$(UNIT_TESTS))
 
-top-test: run.tb-test run.tb-ship run.tb-campaign
+top-test: run.tb-test run.tb-ship run.tb-ship-harq run.tb-campaign
+
+# The HARQ throughput test reuses the shipped build, so it starts once tb-ship has made it
+run.tb-ship-harq: run.tb-ship
 
 # The quick tests and the campaign share one build, made once before either starts
 run.tb-test run.tb-campaign: tb-build-small
@@ -75,6 +78,7 @@ run.%:
 # Targets kept in the Makefile fragments beside their sources
 PASS_THROUGH := tb-ship tb-campaign fer lane-formal synth-lane synth-bank-net
 mk.tb-ship := dv/tb/tb.mk
+mk.tb-ship-harq := dv/tb/tb.mk
 mk.tb-campaign := dv/tb/tb.mk
 mk.fer := dv/model/model.mk
 mk.lane-formal := dv/unit/lane/lane.mk

@@ -82,7 +82,7 @@ Tests
 
 Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no value in phase 8, which the rule of the algorithm specification (section "Puncturing and transmission order") allows once per period. Rate entry 3 is a second 8/9 entry without an empty phase (data 0xFEFE, parity 0x0101, period 16).
 
-The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` at the shipped configuration and is not in ``make test``. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
 .. list-table::
    :header-rows: 1
@@ -285,10 +285,10 @@ These are the results of the targets as last run on the merged design, one after
      - Builds
      - 4 to 7.5 minutes
    * - ``tb-ship``
-     - ``ship_smoke``, ``throughput`` (9.63 Gb/s) and a campaign of 200 jobs pass
+     - ``ship_smoke`` and ``throughput`` (9.63 Gb/s) pass. The campaign of 200 jobs stops on the assertion ``a_outcome_reserved`` of the HARQ combiner, see Known issues
      - 35 seconds
    * - ``tb-ship-harq``
-     - ``throughput_harq`` printed 8.81 Gb/s (16 blocks in 7,934 cycles) and failed its 9 Gb/s check, measured before the sixteen-entry hazard table and the one-beat packer requests. The current design has not been measured
+     - ``throughput_harq`` passes, 9.92 Gb/s (16 blocks in 7,042 cycles)
      - 18 seconds
 
 Cover points

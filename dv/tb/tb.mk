@@ -74,7 +74,7 @@ tb-ship: tb-build-ship
 	TB_EXTRA="+jobs=$(TB_SHIP_CAMPAIGN_JOBS)" dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top \
 		$(TB_BUILD)/logs_ship $(TB_SEED) $(TB_SHIP_TESTS)
 
-# Throughput with every job combining and storing HARQ, run once the combiner is built
+# Throughput with every job combining and storing HARQ
 tb-ship-harq: tb-build-ship
 	dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top $(TB_BUILD)/logs_ship_harq $(TB_SEED) throughput_harq
 
