@@ -81,7 +81,7 @@ For every block the engine first offers ``res``. With ``decoded`` set, K/64 hard
 HARQ outcomes to the packers
 ----------------------------
 
-``alf_harq`` has one store outcome port per engine (``store_valid``, ``store_ready`` and ``store_err``), which goes to the packer of that engine. It sends exactly one outcome for every storing job whose end mark it passes to the loader with ``fail`` clear, on the port of the job's engine, once every sum write of the job has its response. ``store_err`` is set if any of those responses was an error. Outcomes leave in the order of the end marks, which on one engine is the order of its results. A job whose end mark has ``fail`` set never reaches an engine and gets no outcome.
+``alf_harq`` has one store outcome port per engine (``store_valid``, ``store_ready`` and ``store_err``), which goes to the packer of that engine. It sends exactly one outcome for every storing job whose end mark it passes to the loader with ``fail`` clear, on the port of the job's engine, once every sum write of the job has its response. ``store_err`` is set if any of those responses was an error. Outcomes leave in the order of the end marks, which on one engine is the order of its results. An outcome can be offered before its end mark reaches the loader. A job whose end mark has ``fail`` set never reaches an engine and gets no outcome.
 
 The packer takes the outcome of a storing job in the same cycle as its result, so it holds ``res_ready`` low for a storing job until the outcome is there. The outcome normally arrives during the decode, because a sum write answers within a few hundred cycles and a block decodes for more than a thousand.
 
@@ -226,7 +226,7 @@ Write buffer                    32 beats   behind ``alf_ram_1r1w``
 Read order queue                32         one entry per read request
 Write order queues              16         one entry per write request, with a last flag
 Store outcome queues            4 per      one entry per good storing job, reserved
-                                engine     when its end mark leaves
+                                engine     by its last sum request
 ==============================  =========  =============================================
 
 Header stage
@@ -251,14 +251,14 @@ A data group of a combining or storing job takes three cycles. In cycle b (0 to 
 Write-back
 ~~~~~~~~~~
 
-Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, except the one that holds the last beat of the job. That request (1 to 16 beats) is issued only on the job's good end mark, and it is the only request of the job with the last flag (assertion ``a_last_whole``). So nothing is requested that might not be written, and a job that fails has no flagged request. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests. Sum requests are not aligned to 1 KB, so about one in four is split at a 4 KB boundary and takes two of the 16 write bursts that all writers share. The 9 Gb/s figure with HARQ is measured with write responses returned at once.
+Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, except the one that holds the last beat of the job. That request (1 to 16 beats) is issued only on the job's good end mark, and it is the only request of the job with the last flag (assertion ``a_last_whole``). So nothing is requested that might not be written, and a job that fails has no flagged request. The flagged request also waits until the store outcome queue of the job's engine has a free entry, and issuing it reserves that entry. Its response can return while the loader still holds the end mark, so the entry is reserved before the request leaves, never when the end mark leaves. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests. Sum requests are not aligned to 1 KB, so about one in four is split at a 4 KB boundary and takes two of the 16 write bursts that all writers share. The 9 Gb/s figure with HARQ is measured with write responses returned at once.
 
 The write order queues send each response to the header stage or to the sum outcome. The errors of sum responses are collected in order, and the response of a flagged request closes the outcome of its job, which goes to the store outcome queue of the job's engine. A job that fails leaves no flagged request, and its collected errors are cleared when its end mark leaves, after all of its responses have returned.
 
 End marks and reports
 ~~~~~~~~~~~~~~~~~~~~~
 
-The good end mark of a storing job leaves as soon as the rest of its sums is requested and an entry of its engine's store outcome queue is reserved. It does not wait for the write responses, and the next job's groups follow in the next cycle. The good end mark of a combining job has consumed every source beat of the job, because each group consumes three.
+The good end mark of a storing job leaves as soon as the rest of its sums is requested. It does not wait for the write responses, and the next job's groups follow in the next cycle. The good end mark of a combining job has consumed every source beat of the job, because each group consumes three.
 
 A job fails when its end mark from rate recovery has ``fail`` set, or when it consumes a source beat that returned with an error. The error bit travels with the beat through the source buffer, so a beat of a later job never fails the job in the combine stage. From that cycle on it cancels its source reads, drops its remaining groups and every sum not yet requested, and drains the source beats requested for it. Its end mark leaves with ``fail`` set once those beats are drained and every sum request in flight has its response, and the report leaves with it. Every source read of a failed job has then returned and every sum write has its response.
 

@@ -285,7 +285,7 @@ These are the results of the targets as last run on the merged design, one after
      - Builds
      - 4 to 7.5 minutes
    * - ``tb-ship``
-     - ``ship_smoke`` and ``throughput`` (9.63 Gb/s) pass. The campaign of 200 jobs stops on the assertion ``a_outcome_reserved`` of the HARQ combiner, see Known issues
+     - ``ship_smoke``, ``throughput`` (9.63 Gb/s) and the campaign of 200 jobs pass
      - 35 seconds
    * - ``tb-ship-harq``
      - ``throughput_harq`` passes, 9.92 Gb/s (16 blocks in 7,042 cycles)
@@ -362,7 +362,7 @@ Encoder unit test
 HARQ combiner unit test
 -----------------------
 
-``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery, the loader and the four packers. Every group is compared with the reference model's combiner, every handed-on job with its expected ``harq_count``, and every report with the expected status. The destination header is checked when the end mark leaves. A good storing job must then get exactly one store outcome on its engine's port, with ``store_err`` set only for a poisoned destination line, and its sums are compared with the model when the outcome is taken, with no destination write of the job open. A monitor on the write client fails every cycle in which a sum burst has started and the combiner offers no data beat. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
+``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery, the loader and the four packers. Every group is compared with the reference model's combiner, every handed-on job with its expected ``harq_count``, and every report with the expected status. The destination header is checked when the end mark leaves. A good storing job must then get exactly one store outcome on its engine's port, with ``store_err`` set only for a poisoned destination line, and its sums are compared with the model when the outcome is taken, with no destination write of the job open. Like a packer, which takes an outcome with its result, the testbench takes an outcome only after the job's end mark has left. A monitor on the write client fails every cycle in which a sum burst has started and the combiner offers no data beat. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +382,10 @@ HARQ combiner unit test
      - Four K = 8,192 combining jobs that fail in their input after 4, 0, 1 and 20 groups, each followed by a good combining and storing job. Each failed job must read fewer than its 384 source beats, report with no read open, and leave the next job its own source data.
    * - Stalled input beside a storing job's write
      - A K = 8,192 combining and storing job whose groups stop for 3,000 cycles after group 61, then a store-only job. No sum burst may have a gap in its data, and every burst of the stalled job must be written.
+   * - End marks held
+     - Six K = 1,024 storing jobs, half of them also combining. The loader holds the last group of each for 400 cycles while its sum responses return, and at least one outcome must be offered before its end mark leaves.
+   * - Full outcome queue
+     - Six K = 1,024 storing jobs on engine 0 while its packer takes no outcome for 3,000 cycles. The fifth job's good end mark must wait for an outcome entry, and every outcome must then arrive.
    * - Slow write-back
      - Three K = 8,192 HARQ jobs that fail in their input after 40 to 60 groups, one of them with a poisoned destination line, with write responses at least 600 cycles late. Each must have written at least one sum burst and must report its input status with no source read or destination write open.
    * - Random

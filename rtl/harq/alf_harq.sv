@@ -217,7 +217,6 @@ module alf_harq
       .sum_uncommitted(sum_uncommitted),
       .sum_pending    (sum_pending),
       .store_room     (store_room),
-      .store_reserve  (store_reserve),
       .rep_valid      (comb_rep_valid),
       .rep_ready      (comb_rep_ready),
       .rep            (comb_rep)
@@ -249,6 +248,7 @@ module alf_harq
       .drop          (sum_drop),
       .uncommitted   (sum_uncommitted),
       .pending       (sum_pending),
+      .reserve       (store_reserve),
       .outcome_valid (outcome_valid),
       .outcome_engine(outcome_engine),
       .outcome_err   (outcome_err),
@@ -263,9 +263,9 @@ module alf_harq
       .wr_rsp        (wr_rsp)
   );
 
-  // Store outcomes, one queue per engine. An entry is reserved when the job's good end mark
-  // leaves, so a closing response always finds room.
-  assign store_room = 32'(outcomes_owed[in_grp.job.engine]) < OUTCOME_DEPTH;
+  // Store outcomes, one queue per engine. The last sum request of a job reserves its entry, and
+  // is issued only when there is room, because its response can return before the end mark leaves.
+  assign store_room = 32'(outcomes_owed[sum_engine]) < OUTCOME_DEPTH;
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_outcome
     assign outcome_push[e] = outcome_valid && 32'(outcome_engine) == e;
@@ -288,7 +288,7 @@ module alf_harq
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) outcomes_owed[e] <= '0;
       else
-        outcomes_owed[e] <= outcomes_owed[e] + OUTCOME_CNT_W'(store_reserve && 32'(in_grp.job.engine) == e) -
+        outcomes_owed[e] <= outcomes_owed[e] + OUTCOME_CNT_W'(store_reserve && 32'(sum_engine) == e) -
             OUTCOME_CNT_W'(store_valid[e] && store_ready[e]);
     end
   end
@@ -338,6 +338,8 @@ module alf_harq
                      outcome_count[e] <= outcomes_owed[e] && 32'(outcomes_owed[e]) <= OUTCOME_DEPTH);
   end
 
+  a_reserve_room :
+  assert property (@(posedge clk) disable iff (!rst_n) store_reserve |-> store_room);
   a_outcome_engine :
   assert property (@(posedge clk) disable iff (!rst_n)
                    outcome_valid |-> 32'(outcome_engine) < NUM_ENGINES);

@@ -39,7 +39,6 @@ module alf_harq_comb
     input  logic [ WBUF_CNT_W-1:0] sum_uncommitted,
     input  logic                   sum_pending,
     input  logic                   store_room,
-    output logic                   store_reserve,
     output logic                   rep_valid,
     input  logic                   rep_ready,
     output rep_t                   rep
@@ -174,10 +173,9 @@ module alf_harq_comb
   assign end_status = in_grp.fail ? in_grp.status : 8'(ST_BUS_ERROR);
   assign src_done = !combine ||
       (failing ? (target_valid && src_used == src_target) : (src_used == src_total));
-  assign store_done = !store || ((sum_uncommitted == '0) && (end_fail ? !sum_pending : store_room));
+  assign store_done = !store || ((sum_uncommitted == '0) && (!end_fail || !sum_pending));
   assign end_done = (state == S_END) && src_done && store_done && out_free &&
       (!end_fail || !rep_valid);
-  assign store_reserve = end_done && store && !end_fail;
   assign sum_err_clear = end_done && store && end_fail;
 
   assign src_take = (step && combine) || (drain && src_valid);
@@ -186,7 +184,8 @@ module alf_harq_comb
 
   assign sum_push = step_ok && store;
   assign sum_data = sums_now;
-  assign sum_flush = (state == S_END) && store && !end_fail;
+  // Request the last sums only with an outcome entry free, as that request reserves it
+  assign sum_flush = (state == S_END) && store && !end_fail && store_room;
   // Drop unrequested sums as soon as the job is known to fail, so no more of it is written
   assign sum_drop = item_valid && active && store && (bad_now || (state == S_END && in_grp.fail)) &&
       (sum_uncommitted != '0);

@@ -10,37 +10,38 @@ module alf_harq_wr
     localparam int BUF_DEPTH = 32,
     localparam int BUF_CNT_W = $clog2(BUF_DEPTH + 1)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         hdr_req_valid,
-    output logic                         hdr_req_ready,
-    input  logic        [AXI_ADDR_W-1:0] hdr_req_addr,
-    output logic                         hdr_rsp_valid,
-    output logic                         hdr_rsp_err,
-    input  logic                         push,
-    input  logic        [AXI_DATA_W-1:0] push_data,
-    output logic                         room,
-    input  logic        [AXI_ADDR_W-1:0] job_addr,
-    input  logic                         job_clear,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          hdr_req_valid,
+    output logic                          hdr_req_ready,
+    input  logic        [ AXI_ADDR_W-1:0] hdr_req_addr,
+    output logic                          hdr_rsp_valid,
+    output logic                          hdr_rsp_err,
+    input  logic                          push,
+    input  logic        [ AXI_DATA_W-1:0] push_data,
+    output logic                          room,
+    input  logic        [ AXI_ADDR_W-1:0] job_addr,
+    input  logic                          job_clear,
     input  logic        [SRC_BEATS_W-1:0] job_total,
     input  logic        [            1:0] job_engine,
-    input  logic                         err_clear,
-    input  logic                         flush,
-    input  logic                         drop,
-    output logic        [ BUF_CNT_W-1:0] uncommitted,
-    output logic                         pending,
-    output logic                         outcome_valid,
+    input  logic                          err_clear,
+    input  logic                          flush,
+    input  logic                          drop,
+    output logic        [  BUF_CNT_W-1:0] uncommitted,
+    output logic                          pending,
+    output logic                          reserve,
+    output logic                          outcome_valid,
     output logic        [            1:0] outcome_engine,
-    output logic                         outcome_err,
-    output logic                         wr_req_valid,
-    input  logic                         wr_req_ready,
-    output mem_req_t                     wr_req,
-    output logic                         wr_dat_valid,
-    input  logic                         wr_dat_ready,
-    output mem_wr_dat_t                  wr_dat,
-    input  logic                         wr_rsp_valid,
-    output logic                         wr_rsp_ready,
-    input  mem_wr_rsp_t                  wr_rsp
+    output logic                          outcome_err,
+    output logic                          wr_req_valid,
+    input  logic                          wr_req_ready,
+    output mem_req_t                      wr_req,
+    output logic                          wr_dat_valid,
+    input  logic                          wr_dat_ready,
+    output mem_wr_dat_t                   wr_dat,
+    input  logic                          wr_rsp_valid,
+    output logic                          wr_rsp_ready,
+    input  mem_wr_rsp_t                   wr_rsp
 );
 
   localparam int BURST = 16;
@@ -61,38 +62,38 @@ module alf_harq_wr
     logic [1:0] engine;
   } rsp_order_t;
 
-  logic                     ports_on;
-  logic   [  BUF_CNT_W-1:0] used;
-  logic   [      LEN_W-1:0] chunk;
-  logic                     chunk_ready;
-  logic                     slot_free;
-  logic                     order_room;
-  logic                     load_hdr;
-  logic                     load_data;
-  logic   [   OFFSET_W-1:0] offset;
-  logic   [      LEN_W-1:0] pending_count;
-  order_t                   order_in;
-  logic                     dat_order_in_ready;
-  logic                     rsp_order_in_ready;
-  logic                     dat_order_valid;
-  order_t                   dat_order;
-  logic                     dat_order_ready;
-  logic   [ORDER_CNT_W-1:0] dat_order_count;
-  logic                     rsp_order_valid;
-  rsp_order_t               rsp_order;
-  rsp_order_t               rsp_order_in;
-  logic                     data_err;
-  logic                     load_last;
-  logic                     rsp_order_ready;
-  logic   [ORDER_CNT_W-1:0] rsp_order_count;
-  logic                     buf_valid;
-  logic                     buf_ready;
-  logic   [ AXI_DATA_W-1:0] buf_data;
-  logic   [      LEN_W-1:0] dat_beat;
-  logic                     dat_last;
-  logic                     dat_take;
-  logic                     rsp_take;
-  logic                     data_rsp;
+  logic                         ports_on;
+  logic       [  BUF_CNT_W-1:0] used;
+  logic       [      LEN_W-1:0] chunk;
+  logic                         chunk_ready;
+  logic                         slot_free;
+  logic                         order_room;
+  logic                         load_hdr;
+  logic                         load_data;
+  logic       [   OFFSET_W-1:0] offset;
+  logic       [      LEN_W-1:0] pending_count;
+  order_t                       order_in;
+  logic                         dat_order_in_ready;
+  logic                         rsp_order_in_ready;
+  logic                         dat_order_valid;
+  order_t                       dat_order;
+  logic                         dat_order_ready;
+  logic       [ORDER_CNT_W-1:0] dat_order_count;
+  logic                         rsp_order_valid;
+  rsp_order_t                   rsp_order;
+  rsp_order_t                   rsp_order_in;
+  logic                         data_err;
+  logic                         load_last;
+  logic                         rsp_order_ready;
+  logic       [ORDER_CNT_W-1:0] rsp_order_count;
+  logic                         buf_valid;
+  logic                         buf_ready;
+  logic       [ AXI_DATA_W-1:0] buf_data;
+  logic       [      LEN_W-1:0] dat_beat;
+  logic                         dat_last;
+  logic                         dat_take;
+  logic                         rsp_take;
+  logic                         data_rsp;
 
   // Hold every ready and valid low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,6 +128,7 @@ module alf_harq_wr
       (((32'(uncommitted) >= BURST) && (32'(offset) + BURST < 32'(job_total))) ||
        (flush && uncommitted != '0));
   assign load_last = flush && (32'(chunk) == 32'(uncommitted));
+  assign reserve = load_data && load_last;
 
   // One request register, header writes first
   assign slot_free = !wr_req_valid || wr_req_ready;
@@ -263,7 +265,9 @@ module alf_harq_wr
   ));
   a_dat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_dat_valid && !wr_dat_ready |=> wr_dat_valid && $stable(wr_dat));
+                   wr_dat_valid && !wr_dat_ready |=> wr_dat_valid && $stable(
+      wr_dat
+  ));
 
   // Judge the ports in reset only after the flops have seen a reset event. Before the first
   // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,

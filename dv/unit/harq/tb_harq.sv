@@ -47,35 +47,36 @@ module tb_harq;
   } rr_e;
 
   class tb_job;
-    int       index;
-    alf_job_t job;
-    alf_job_t passed_job;
-    hdr_e     hdr;
-    rr_e      rr;
-    int       fail_after;
-    int       src_count;
-    logic [AXI_DATA_W-1:0] src_hdr;
-    bit       rd_err;
-    bit       wr_err;
-    byte      stored[MAX_VALUES];
-    byte      fresh[MAX_VALUES];
-    byte      model_sums[MAX_VALUES];
-    byte      model_engine[MAX_VALUES];
-    int       model_outside;
-    int       groups_out;
-    bit       hdr_fail;
-    logic [7:0] hdr_status;
-    bit       good_end;
-    bit       report_bus;
-    bit       report_input;
-    logic [7:0] rr_status;
-    bit       reported;
-    bit       src_overwritten;
-    int       sum_bursts;
-    int       src_beats;
-    bit       outcome_due;
-    longint   hdr_read_cycle;
-    longint   hdr_write_cycle;
+    int                        index;
+    alf_job_t                  job;
+    alf_job_t                  passed_job;
+    hdr_e                      hdr;
+    rr_e                       rr;
+    int                        fail_after;
+    int                        src_count;
+    logic     [AXI_DATA_W-1:0] src_hdr;
+    bit                        rd_err;
+    bit                        wr_err;
+    byte                       stored          [MAX_VALUES];
+    byte                       fresh           [MAX_VALUES];
+    byte                       model_sums      [MAX_VALUES];
+    byte                       model_engine    [MAX_VALUES];
+    int                        model_outside;
+    int                        groups_out;
+    bit                        hdr_fail;
+    logic     [           7:0] hdr_status;
+    bit                        good_end;
+    bit                        report_bus;
+    bit                        report_input;
+    logic     [           7:0] rr_status;
+    bit                        reported;
+    bit                        src_overwritten;
+    int                        sum_bursts;
+    int                        src_beats;
+    bit                        outcome_due;
+    int                        end_hold_cycles;
+    longint                    hdr_read_cycle;
+    longint                    hdr_write_cycle;
   endclass
 
   logic clk;
@@ -332,6 +333,9 @@ module tb_harq;
   int store_pct;
   int rr_hold_group;
   int rr_hold_cycles;
+  bit end_held;
+  int early_outcomes;
+  int room_waits;
   bit sum_burst_open;
   int sum_gaps;
   tb_job rr_cur;
@@ -428,8 +432,8 @@ module tb_harq;
   endfunction
 
   // Build a job, its source buffer in memory and its expected outcome
-  function automatic tb_job make_job(int k, bit combine, bit store, hdr_e hdr, rr_e rr,
-                                     bit rd_err, bit wr_err);
+  function automatic tb_job make_job(int k, bit combine, bit store, hdr_e hdr, rr_e rr, bit rd_err,
+                                     bit wr_err);
     tb_job t;
     int lines;
     t = new();
@@ -449,7 +453,8 @@ module tb_harq;
     t.job.harq_combine = combine;
     t.job.harq_store = store;
     t.job.harq_count = 8'($urandom);
-    t.job.clip_count = chance(10) ? 16'(65535 - $urandom_range(0, 40)) : 16'($urandom_range(0, 3000));
+    t.job.clip_count = chance(10) ? 16'(65535 - $urandom_range(0, 40)) :
+        16'($urandom_range(0, 3000));
     t.job.nonzero_count = 16'($urandom);
     t.job.harq_src_addr = next_region + AXI_ADDR_W'(64 * ($urandom % 64));
     t.job.harq_dst_addr = next_region + 64'h8000 + AXI_ADDR_W'(64 * ($urandom % 64));
@@ -463,7 +468,7 @@ module tb_harq;
     for (int v = 0; v < 3 * k; v++) begin
       if (saturate_next) begin
         t.stored[v] = byte'(((v % 2) == 0) ? 127 : -127);
-        t.fresh[v] = byte'(((v % 2) == 0) ? 31 : -31);
+        t.fresh[v]  = byte'(((v % 2) == 0) ? 31 : -31);
         continue;
       end
       case ($urandom % 4)
@@ -484,36 +489,41 @@ module tb_harq;
       end
       if (hdr == HDR_RD_ERR) u_mem.poison_lines[line_of(t.job.harq_src_addr)] = 1'b1;
       if (t.rd_err) begin
-        u_mem.poison_lines[line_of(t.job.harq_src_addr)+longint'($urandom_range(1, lines - 1))] = 1'b1;
+        u_mem.poison_lines[line_of(t.job.harq_src_addr)+longint'($urandom_range(1, lines-1))] =
+            1'b1;
       end
     end
     if (store) begin
       for (int l = 0; l < lines; l++) owned[line_of(t.job.harq_dst_addr)+longint'(l)] = 1'b1;
       if (hdr == HDR_WR_ERR) u_mem.poison_lines[line_of(t.job.harq_dst_addr)] = 1'b1;
       if (t.wr_err) begin
-        u_mem.poison_lines[line_of(t.job.harq_dst_addr)+longint'($urandom_range(1, lines - 1))] = 1'b1;
+        u_mem.poison_lines[line_of(t.job.harq_dst_addr)+longint'($urandom_range(1, lines-1))] =
+            1'b1;
       end
     end
 
     // Expected values from the model, cross-checked against the arithmetic of the specification
-    t.model_outside = tb_harq_model_combine(k, combine, t.stored, t.fresh, t.model_sums,
-                                            t.model_engine);
+    t.model_outside =
+        tb_harq_model_combine(k, combine, t.stored, t.fresh, t.model_sums, t.model_engine);
     begin
       int differ;
       byte header[64];
       bit model_mismatch;
       differ = (t.model_outside != outside_count(t) && combine) ? 1 : 0;
       for (int v = 0; v < 3 * k; v++) begin
-        if (int'(t.model_sums[v]) != sum_of(t, v) ||
-            int'(t.model_engine[v]) != sat(sum_of(t, v), 31))
+        if (int'(t.model_sums[v]) != sum_of(
+                t, v
+            ) || int'(t.model_engine[v]) != sat(
+                sum_of(t, v), 31
+            ))
           differ++;
       end
       for (int b = 0; b < 64; b++) header[b] = byte'(t.src_hdr[8*b+:8]);
       model_mismatch = (tb_harq_model_check(header, k, int'(t.job.pset)) != ST_OK);
       if (model_mismatch != (hdr == HDR_INVALID || hdr == HDR_BAD_K || hdr == HDR_BAD_PSET))
         differ++;
-      check(differ == 0, $sformatf("job %0d: model and specification differ in %0d values",
-                                   t.index, differ));
+      check(differ == 0, $sformatf(
+            "job %0d: model and specification differ in %0d values", t.index, differ));
     end
 
     // Expected outcome
@@ -537,7 +547,7 @@ module tb_harq;
         endcase
       end
     endcase
-    regions[int'((t.job.harq_src_addr - REGION_BASE) >> 16)] = t;
+    regions[int'((t.job.harq_src_addr-REGION_BASE)>>16)] = t;
     t.passed_job = t.job;
     if (combine || store) t.passed_job.harq_count = 8'(tb_harq_model_count(combine, t.src_count));
     return t;
@@ -552,14 +562,14 @@ module tb_harq;
   endfunction
 
   function automatic void add_random_job();
-    int k;
-    int flags;
+    int   k;
+    int   flags;
     hdr_e hdr;
-    rr_e rr;
+    rr_e  rr;
     k = 128 * $urandom_range(1, 64);
     if (chance(15)) k = BIG_K;
     flags = $urandom % 4;
-    hdr = HDR_GOOD;
+    hdr   = HDR_GOOD;
     if (chance(30)) hdr = hdr_e'($urandom_range(1, 5));
     rr = RR_GOOD;
     if (chance(25)) rr = rr_e'($urandom_range(1, 2));
@@ -591,8 +601,13 @@ module tb_harq;
         tb_job t;
         t = expect_pass.pop_front();
         check(out_job === t.passed_job, $sformatf(
-              "job %0d handed on as tag %08x count %0d, expected tag %08x count %0d", t.index,
-              out_job.tag, out_job.harq_count, t.passed_job.tag, t.passed_job.harq_count));
+              "job %0d handed on as tag %08x count %0d, expected tag %08x count %0d",
+              t.index,
+              out_job.tag,
+              out_job.harq_count,
+              t.passed_job.tag,
+              t.passed_job.harq_count
+              ));
         rr_queue.push_back(t);
       end
     end
@@ -611,7 +626,7 @@ module tb_harq;
       end
       if (!in_grp_valid || in_grp_ready) begin
         if (rr_cur == null && rr_queue.size() > 0) begin
-          rr_cur = rr_queue.pop_front();
+          rr_cur   = rr_queue.pop_front();
           rr_group = 0;
           case (rr_cur.rr)
             RR_GOOD: rr_groups = int'(rr_cur.job.k) / 64;
@@ -658,8 +673,9 @@ module tb_harq;
     logic [AXI_DATA_W-1:0] header_line;
     if (!t.job.harq_store) return;
     header_line = u_mem.peek(t.job.harq_dst_addr);
-    if (t.hdr != HDR_WR_ERR) check(header_line === '0, $sformatf(
-        "job %0d destination header not written invalid: %h", t.index, header_line[127:0]));
+    if (t.hdr != HDR_WR_ERR)
+      check(header_line === '0, $sformatf(
+            "job %0d destination header not written invalid: %h", t.index, header_line[127:0]));
     if (t.hdr_fail || !t.good_end || !sums) return;
     errors = 0;
     for (int v = 0; v < 3 * int'(t.job.k); v++) begin
@@ -667,8 +683,8 @@ module tb_harq;
       line = u_mem.peek(t.job.harq_dst_addr + AXI_ADDR_W'(64 + 64 * (v / 64)));
       if (line[8*(v%64)+:8] !== 8'(t.model_sums[v])) begin
         if (errors < 4) begin
-          $display("  job %0d sum %0d: %0d expected %0d", t.index, v,
-                   int'($signed(line[8*(v%64)+:8])), int'(t.model_sums[v]));
+          $display("  job %0d sum %0d: %0d expected %0d", t.index, v, int'($signed
+                   (line[8*(v%64)+:8])), int'(t.model_sums[v]));
         end
         errors++;
       end
@@ -701,21 +717,27 @@ module tb_harq;
               if (out_grp.pos[p][CH_W*c+:CH_W] !== CH_W'(t.model_engine[v])) errors++;
             end
           end
-          check(errors == 0, $sformatf("job %0d group %0d: %0d values differ", t.index,
-                                       t.groups_out, errors));
+          check(errors == 0, $sformatf(
+                "job %0d group %0d: %0d values differ", t.index, t.groups_out, errors));
           t.groups_out++;
           if (t.job.harq_combine) src_beats_used += 3;
         end else begin
           int clip_want;
           clip_want = int'(t.job.clip_count);
           if (t.good_end) begin
-            check(!out_grp.fail && t.groups_out == int'(t.job.k) / 64 &&
+            check(
+                !out_grp.fail && t.groups_out == int'(t.job.k) / 64 &&
                   int'(out_grp.job.clip_count) == clip_want &&
                   out_grp.job.nonzero_count == t.job.nonzero_count &&
                   out_grp.job.harq_count == t.passed_job.harq_count,
-                  $sformatf("job %0d good end: fail %0d groups %0d clip %0d expected %0d",
-                            t.index, out_grp.fail, t.groups_out, out_grp.job.clip_count,
-                            clip_want));
+                $sformatf(
+                "job %0d good end: fail %0d groups %0d clip %0d expected %0d",
+                t.index,
+                out_grp.fail,
+                t.groups_out,
+                out_grp.job.clip_count,
+                clip_want
+                ));
             good_end_cycles.push_back(cycles);
           end else begin
             check(out_grp.fail, $sformatf("job %0d end mark without fail", t.index));
@@ -727,7 +749,17 @@ module tb_harq;
         end
       end
     end
-    out_grp_ready <= rst_n && chance(load_pct);
+    // Hold the last group of a marked job, so its end mark waits while its sums are answered
+    end_held = 1'b0;
+    if (rst_n && loader_expect.size() > 0) begin
+      tb_job t;
+      t = loader_expect[0];
+      if (t.end_hold_cycles > 0 && t.groups_out == int'(t.job.k) / 64 - 1) begin
+        t.end_hold_cycles--;
+        end_held = 1'b1;
+      end
+    end
+    out_grp_ready <= rst_n && chance(load_pct) && !end_held;
   end
 
   // Packer side: one store outcome per good storing job, on its engine, in end-mark order
@@ -739,15 +771,21 @@ module tb_harq;
         end else begin
           tb_job t;
           t = outcome_expect[e].pop_front();
-          check(store_err[e] == t.wr_err, $sformatf("job %0d store outcome error %0d, expected %0d",
-                                                    t.index, store_err[e], t.wr_err));
+          check(store_err[e] == t.wr_err, $sformatf(
+                "job %0d store outcome error %0d, expected %0d", t.index, store_err[e], t.wr_err));
           check(open_of(wr_open_of, t.index) == 0, $sformatf(
-                "job %0d store outcome with %0d destination writes open", t.index,
-                open_of(wr_open_of, t.index)));
+                "job %0d store outcome with %0d destination writes open",
+                t.index,
+                open_of(
+                    wr_open_of, t.index
+                )
+                ));
           if (!t.wr_err) check_destination(t, 1'b1);
         end
       end
-      store_ready[e] <= rst_n && chance(store_pct);
+      // Count outcomes offered before their end mark, which a packer takes only with the result
+      if (rst_n && store_valid[e] && outcome_expect[e].size() == 0) early_outcomes++;
+      store_ready[e] <= rst_n && chance(store_pct) && outcome_expect[e].size() > 0;
     end
   end
 
@@ -766,13 +804,21 @@ module tb_harq;
         if (t.hdr_fail) want = t.hdr_status;
         else if (t.report_input) want = t.rr_status;
         else want = 8'(ST_BUS_ERROR);
-        check(rep.status == want && rep.engine_valid && rep.iterations == '0 &&
+        check(
+            rep.status == want && rep.engine_valid && rep.iterations == '0 &&
               rep.clip_count == '0 && rep.nonzero_count == '0,
-              $sformatf("job %0d report status %0d, expected %0d", t.index, rep.status, want));
+            $sformatf("job %0d report status %0d, expected %0d", t.index, rep.status, want));
         if (t.hdr_fail) check_destination(t, 1'b0);
         check(open_of(rd_open_of, t.index) == 0 && open_of(wr_open_of, t.index) == 0, $sformatf(
-              "job %0d reported with %0d source reads and %0d destination writes open", t.index,
-              open_of(rd_open_of, t.index), open_of(wr_open_of, t.index)));
+              "job %0d reported with %0d source reads and %0d destination writes open",
+              t.index,
+              open_of(
+                  rd_open_of, t.index
+              ),
+              open_of(
+                  wr_open_of, t.index
+              )
+              ));
         t.reported = 1'b1;
         reports_due.delete(key);
       end
@@ -789,6 +835,13 @@ module tb_harq;
   end
 
   always @(posedge clk) cycles++;
+
+  // Count the cycles in which a good storing end mark waits for an outcome entry
+  always @(posedge clk) begin
+    if (rst_n && in_grp_valid && in_grp.end_mark && !in_grp.fail && in_grp.job.harq_store &&
+        !dut.store_room)
+      room_waits++;
+  end
 
   // Attribute every HARQ burst to its job, and count the bursts still open
   function automatic int open_of(int table_of[int], int index);
@@ -816,7 +869,8 @@ module tb_harq;
         else begin
           if (araddr == t.job.harq_src_addr) t.hdr_read_cycle = cycles;
           else t.src_beats += int'(arlen) + 1;
-          if (t.reported) fail($sformatf("job %0d source read at %h after its report", t.index, araddr));
+          if (t.reported)
+            fail($sformatf("job %0d source read at %h after its report", t.index, araddr));
           rd_bursts.push_back('{index: t.index, addr: araddr, beats: int'(arlen) + 1});
           rd_open_of[t.index] = open_of(rd_open_of, t.index) + 1;
         end
@@ -830,7 +884,8 @@ module tb_harq;
         t = job_at(awaddr);
         if (t == null) fail($sformatf("write at %h outside every job", awaddr));
         else begin
-          if (t.reported) fail($sformatf("job %0d destination write at %h after its report", t.index, awaddr));
+          if (t.reported)
+            fail($sformatf("job %0d destination write at %h after its report", t.index, awaddr));
           if (awaddr != t.job.harq_dst_addr) t.sum_bursts++;
           else if (t.hdr_write_cycle < 0) t.hdr_write_cycle = cycles;
           wr_burst_job.push_back(t.index);
@@ -839,8 +894,12 @@ module tb_harq;
           foreach (rd_bursts[i]) begin
             if (awaddr < rd_bursts[i].addr + AXI_ADDR_W'(64 * rd_bursts[i].beats) &&
                 rd_bursts[i].addr < awaddr + AXI_ADDR_W'(64 * (int'(awlen) + 1)))
-              fail($sformatf("write at %h while the read at %h of job %0d is open", awaddr,
-                             rd_bursts[i].addr, rd_bursts[i].index));
+              fail($sformatf(
+                   "write at %h while the read at %h of job %0d is open",
+                   awaddr,
+                   rd_bursts[i].addr,
+                   rd_bursts[i].index
+                   ));
           end
         end
       end
@@ -904,8 +963,13 @@ module tb_harq;
     end
     check(open_items() == 0, $sformatf(
           "phase %s: %0d jobs to send, %0d to pass, %0d in rate recovery, %0d at the loader, %0d reports",
-          name, to_send.size(), expect_pass.size(), rr_queue.size(), loader_expect.size(),
-          reports_due.num()));
+          name,
+          to_send.size(),
+          expect_pass.size(),
+          rr_queue.size(),
+          loader_expect.size(),
+          reports_due.num()
+          ));
     repeat (50) @(posedge clk);
     check(u_mem.protocol_errors == 0, $sformatf("%0d AXI protocol errors", u_mem.protocol_errors));
     $display("[%0t] phase %s done in %0d cycles, %0d end marks, %0d passed, %0d failed", $time,
@@ -948,6 +1012,9 @@ module tb_harq;
     store_pct = 100;
     rr_hold_group = -1;
     rr_hold_cycles = 0;
+    end_held = 1'b0;
+    early_outcomes = 0;
+    room_waits = 0;
     sum_gaps = 0;
 
     // Directed: every header case, then every end-mark case, one at a time
@@ -1037,10 +1104,14 @@ module tb_harq;
       run_phase("store beside a read of another buffer");
       $display("header read of job %0d at cycle %0d, header write of job %0d at cycle %0d",
                reader.index, reader.hdr_read_cycle, writer.index, writer.hdr_write_cycle);
-      check(reader.hdr_read_cycle >= 0 && writer.hdr_write_cycle >= 0 &&
-            writer.hdr_write_cycle < reader.hdr_read_cycle + RD_LATENCY, $sformatf(
-            "header write at cycle %0d waited for the read of another buffer at cycle %0d",
-            writer.hdr_write_cycle, reader.hdr_read_cycle));
+      check(
+          reader.hdr_read_cycle >= 0 && writer.hdr_write_cycle >= 0 &&
+            writer.hdr_write_cycle < reader.hdr_read_cycle + RD_LATENCY,
+          $sformatf(
+          "header write at cycle %0d waited for the read of another buffer at cycle %0d",
+          writer.hdr_write_cycle,
+          reader.hdr_read_cycle
+          ));
     end
 
     // Failed jobs stop their source reads and drain the ones in flight, and the next job
@@ -1080,10 +1151,46 @@ module tb_harq;
       queue_job(make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
       run_phase("stalled input beside a storing job's write");
       rr_hold_group = -1;
-      $display("stalled job %0d wrote %0d sum bursts, %0d data gaps inside a burst",
-               stalled.index, stalled.sum_bursts, sum_gaps - gaps_before);
+      $display("stalled job %0d wrote %0d sum bursts, %0d data gaps inside a burst", stalled.index,
+               stalled.sum_bursts, sum_gaps - gaps_before);
       check(sum_gaps == gaps_before && stalled.sum_bursts >= 3 * BIG_K / 64 / 16, $sformatf(
             "stalled job: %0d sum bursts, %0d gaps", stalled.sum_bursts, sum_gaps - gaps_before));
+    end
+
+    // The loader holds the last group of storing jobs while their sum responses return, so each
+    // outcome is closed before its end mark leaves
+    begin
+      tb_job held[6];
+      int early_before;
+      early_before = early_outcomes;
+      foreach (held[i]) begin
+        held[i] = make_job(1024, i[0], 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+        held[i].end_hold_cycles = 400;
+        queue_job(held[i]);
+      end
+      run_phase("end marks held while sums are answered");
+      $display("%0d cycles with a store outcome offered before its end mark",
+               early_outcomes - early_before);
+      check(early_outcomes > early_before, "no store outcome was offered before its end mark");
+    end
+
+    // Six storing jobs of one engine while its packer takes no outcome, so the fifth waits for
+    // an outcome entry before its last sum request
+    begin
+      tb_job full[6];
+      store_pct  = 0;
+      room_waits = 0;
+      foreach (full[i]) begin
+        full[i] = make_job(1024, i[0], 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+        full[i].job.engine = '0;
+        full[i].passed_job.engine = '0;
+        queue_job(full[i]);
+      end
+      repeat (3000) @(posedge clk);
+      store_pct = 100;
+      run_phase("full outcome queue");
+      $display("%0d cycles with a good storing end mark waiting for an outcome entry", room_waits);
+      check(room_waits > 0, "no storing job waited for an outcome entry");
     end
 
     // Input failures in mid write-back, with write responses at least 600 cycles late
@@ -1095,15 +1202,18 @@ module tb_harq;
       slow[2] = make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b1);
       foreach (slow[i]) begin
         slow[i].fail_after = 40 + 10 * i;
-        slow[i].rr_status = 8'(ST_INPUT_TIMEOUT);
+        slow[i].rr_status  = 8'(ST_INPUT_TIMEOUT);
         queue_job(slow[i]);
       end
       queue_job(make_job(1024, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
       run_phase("input failures during slow write-back");
       foreach (slow[i]) begin
         check(slow[i].sum_bursts >= 2 && slow[i].reported, $sformatf(
-              "job %0d failed after %0d sum bursts, reported %0d", slow[i].index,
-              slow[i].sum_bursts, slow[i].reported));
+              "job %0d failed after %0d sum bursts, reported %0d",
+              slow[i].index,
+              slow[i].sum_bursts,
+              slow[i].reported
+              ));
       end
     end
     u_mem.b_latency_min = 0;
@@ -1112,8 +1222,8 @@ module tb_harq;
     // report meets a full report register
     rep_pct = 5;
     for (int n = 0; n < 6; n++) begin
-      queue_job(make_job(128, 1'b1, 1'b0, (n % 2 == 0) ? HDR_BAD_K : HDR_INVALID, RR_GOOD, 1'b0,
-                         1'b0));
+      queue_job(make_job(
+                128, 1'b1, 1'b0, (n % 2 == 0) ? HDR_BAD_K : HDR_INVALID, RR_GOOD, 1'b0, 1'b0));
       queue_job(make_job(128, 1'b1, 1'b1, HDR_BAD_PSET, RR_GOOD, 1'b0, 1'b0));
     end
     queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0));
@@ -1153,13 +1263,16 @@ module tb_harq;
       real per_job;
       span = good_end_cycles[RATE_JOBS-1] - good_end_cycles[0];
       per_job = real'(span) / real'(RATE_JOBS - 1);
-      $display("throughput: %0d combining and storing jobs of K %0d, %.1f cycles per job, %.3f source beats per cycle",
-               RATE_JOBS, BIG_K, per_job, 3.0 * BIG_K / 64.0 / per_job);
+      $display(
+          "throughput: %0d combining and storing jobs of K %0d, %.1f cycles per job, %.3f source beats per cycle",
+          RATE_JOBS, BIG_K, per_job, 3.0 * BIG_K / 64.0 / per_job);
       check(per_job < 2.0 * 3.0 * BIG_K / 64.0, $sformatf("%.1f cycles per job", per_job));
       $display("read bursts in flight on ID %0d peaked at %0d", RD_ID, u_mem.max_rd_open_id[RD_ID]);
       check(u_mem.max_rd_open_id[RD_ID] * 16 >= RD_LATENCY, $sformatf(
             "only %0d read bursts in flight against a %0d-cycle latency",
-            u_mem.max_rd_open_id[RD_ID], RD_LATENCY));
+            u_mem.max_rd_open_id[RD_ID],
+            RD_LATENCY
+            ));
     end else begin
       fail($sformatf("full rate: %0d good end marks of %0d", good_end_cycles.size(), RATE_JOBS));
     end
@@ -1175,10 +1288,14 @@ module tb_harq;
     pass_watch = 1'b0;
     $display("pass-through: %0d groups and end marks in %0d cycles", pass_items,
              pass_last - pass_first + 1);
-    check(pass_items == RATE_JOBS * (BIG_K / 64 + 1) &&
+    check(
+        pass_items == RATE_JOBS * (BIG_K / 64 + 1) &&
           pass_last - pass_first + 1 <= pass_items + RATE_JOBS,
-          $sformatf("pass-through: %0d groups and end marks in %0d cycles", pass_items,
-                    pass_last - pass_first + 1));
+        $sformatf(
+        "pass-through: %0d groups and end marks in %0d cycles",
+        pass_items,
+        pass_last - pass_first + 1
+        ));
 
     // Reset in mid-job, then jobs offered from the first cycle after reset
     for (int n = 0; n < 3; n++) begin
