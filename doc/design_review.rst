@@ -298,3 +298,58 @@ The schedule that lets HARQ end marks leave before their sum responses, sends st
      - minor
      - You must not submit such buffers, and the outcome is undefined.
      - No test, as the outcome is left undefined.
+
+Review of the common stream matcher
+-----------------------------------
+
+The change folds the two stream matchers into one, with a registered ready and a beat stage, and states the timeout cycle once for both streams. The review read only the requirements and the changed specification. Rows MR-1, MR-4 and MR-6 are wording faults of the microarchitecture's ready rule, which the RTL does not share: it holds ``s_tready`` low while the second register holds a beat and while an idle cycle is owed behind a waiting beat, as three assertions check. The other rows have not yet been worked through against the RTL, and the Known issues document lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - MR-1
+     - The ready rule lowered ``s_tready`` for one cycle after the second register was written, so a beat could be taken with both registers full while a beat is classified again or the output is held.
+     - major
+     - The microarchitecture now states the rule of the RTL: ready is low in every cycle in which the second register holds a beat.
+     - Assertions ``a_no_overrun`` and ``a_second_behind_front`` in every rate-recovery, encoder and top-level test, and the label and held-output phases of the rate-recovery unit test.
+   * - MR-2
+     - An owed idle cycle and a new idle cycle in one cycle could step the timer past INPUT_TIMEOUT without the equality flag firing, so the head would never time out.
+     - major
+     - No fix yet. A hang is ruled out by the unbounded proof that the head is answered within INPUT_TIMEOUT + 1 quiet cycles, but the exact cycle in that case has not been checked against the interface.
+     - ``make formal`` (``stream_match``) and the timeout sweep and corners of the rate-recovery unit test.
+   * - MR-3
+     - A request ID is eight bits, so 256 requests after a request failed a late packet for it carries the same TUSER as a new request and is taken as its input.
+     - major
+     - Not fixed. The interface does not bound how late a packet of a failed request may arrive. Software can advance EPOCH, which changes the check word.
+     - No test.
+   * - MR-4
+     - One owed-idle flag could lose a second ready cycle without a beat while the front register waits, so the timeout would fire later than the interface counts.
+     - minor
+     - As MR-1: the RTL holds ready low while an idle cycle is owed behind a waiting beat, so no second such cycle exists. The microarchitecture states it.
+     - Assertion ``a_one_idle_owed``, and the held-output timeout corner of the rate-recovery unit test.
+   * - MR-5
+     - A beat in the last counted cycle that answers a later request or cuts the packet meets the timeout in one classification, and the microarchitecture gives no priority.
+     - minor
+     - Not settled. The interface says the beat decides, and the RTL has not been checked against it in this case.
+     - No directed test.
+   * - MR-6
+     - The ready pattern of the interface (reasons) and the microarchitecture (cycles) differed.
+     - minor
+     - The interface names the two conditions of the RTL.
+     - As MR-1.
+   * - MR-7
+     - A packet that carries every LLR without TLAST and then ends by a TUSER change, or by a TLAST beat with no TKEEP bit set, has no stated status.
+     - minor
+     - Not settled.
+     - No test.
+   * - MR-8
+     - The INPUT_LONG beat of the bit stream could be read as a data item written at row K/64 of the job's buffer.
+     - minor
+     - Not settled in the text. Each input buffer of the encoder is its own RAM, so such a row cannot reach another job's buffer.
+     - No directed test.

@@ -337,7 +337,7 @@ The timeout runs for the oldest outstanding request, also before its packet star
 
 The block never lowers ``s_llr_tready`` for the timer, so a beat of the packet offered in what would be the last counted cycle is taken, and the count starts again. With INPUT_TIMEOUT = 1, for example, the first beat must be offered in the cycle after the request's handshake, and every later beat in the cycle after the beat before it. A beat in the last counted cycle that ends the packet short or carries a later request's ID decides the job's status instead of the timeout.
 
-``s_llr_tready`` is low during reset. It is also low for one cycle after each request that a beat of another TUSER fails (INPUT_SHORT on a TUSER change, or INPUT_LABEL), because that beat is matched again, and while the block cannot take more LLRs. Otherwise the stream takes one beat per cycle. The same holds for ``s_bit_tready``.
+``s_llr_tready`` is low during reset. It is also low for one cycle after each request that a beat of another TUSER fails (INPUT_SHORT on a TUSER change, or INPUT_LABEL), because that beat is matched again, and while the block cannot take more LLRs: while a second beat waits behind one not yet classified, and after a ready cycle without a beat while a beat is still unclassified. Otherwise the stream takes one beat per cycle. The same holds for ``s_bit_tready``.
 
 Encode jobs
 -----------

@@ -24,8 +24,8 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
-   * - Setup timing at 533 MHz
-     - Rate recovery missed by 179 ps on its synthesized netlist, on a path from its input ports through the length check of a last beat to the stream ready (``make synth``). The matcher has since been restructured so that the length count and the timeout compare no longer feed the ready and the table pointers, but it has not been synthesized again, and the remaining path from TUSER through the request match to the ready is estimated at about 25 levels. The channel loader, which missed by 525 ps, now meets timing after placement with +48 ps.
+   * - Layout of the lane (``make pnr PNR_UNITS=lane``)
+     - Not finished, so no routed figure. The first run, on the lane before its area cuts, stopped in clock tree synthesis when hold repair reached the flow's buffer limit (8,651 buffers, worst hold -64 ps at the fast corner), because every lane input had a minimum delay of 0 against the ideal port clock. With a 120 ps minimum input delay (Synthesis and timing document, section Layout) the second run passed clock tree synthesis with 4,528 hold buffers and global route, and had 2,040 route violations at the halfway point of the first detailed-route pass after 70 minutes, when it was stopped. A third run, on the lane with its area cuts, did not reach detailed route in the time available.
 
 Checks that fail or have not run
 --------------------------------
@@ -36,22 +36,38 @@ Checks that fail or have not run
 
    * - Check
      - Status
-   * - State-metric spread proof (``make lane-formal``)
-     - Undecided, so failed. The bounded proof of depth 4 on the add-compare-select unit did not finish in 20 minutes with any solver. The same properties hold as concurrent assertions in every lane test, which is simulation, not proof.
-   * - Decode throughput with HARQ combining on every job (``tb-ship-harq``)
-     - Fails its own 9 Gb/s check and is not part of ``make test``: 8.21 Gb/s at K = 8,192, R = 8/9, 6 iterations, with every job combining and storing (``throughput_harq``, ``make -f dv/tb/tb.mk tb-ship-harq``), against 9.63 Gb/s without HARQ (``throughput``). The requirements give the 9 Gb/s target without HARQ and ask for the combining figure beside it. A job takes 532 cycles against the 466 that four engines need at this point, which matches the combining rate of the HARQ unit (see Weaknesses found).
-   * - Completion latency of a collision found after dispatch
-     - The testbench times a job that issues no request from its descriptor read, except a job that fails its HARQ header check. If the block finds ILV_COLLISION of a decode job only after it has waited for an engine, a low-priority queue kept waiting by busier queues would fail this stricter check although its real dispatch meets the bound. No campaign has shown it yet.
-   * - Coverage, formal and completion-latency proofs at the top level
-     - Not yet set up. The encoder and the HARQ combiner now run at the top level.
+   * - Branch coverage of ``alf_engine_ctrl`` (``make coverage``)
+     - 88.9 % of branches against 90 %. No test ends a half-iteration while its CRC check is still busy, and Verilator counts both arms of the window-count function at 0 although it runs on every block. Listed in ``dv/coverage/known_gaps.tsv``, so the report shows it without failing.
+   * - Branch coverage of ``alf_sched_engines`` (``make coverage``)
+     - 88.9 % of branches against 90 %. No test finishes or starts a block that belongs to the second job assigned to an engine. Listed in ``dv/coverage/known_gaps.tsv``.
+   * - Covergroup bin ``cg_early_stop.cp_stop.seventh_to_fifteenth`` (``make coverage``)
+     - Not hit. No block in the tests stops early after the sixth iteration, because the fine Es/N0 sweep at R = 1/3 does not go below -0.3 dB. Listed in ``dv/coverage/known_gaps.tsv``.
+   * - Coverage of the shipped configuration
+     - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
+   * - Surviving mutants M48, M53, M56, M62, M66 and M69 (``make mutants``)
+     - Each survives its test and is listed with its reason in ``dv/mutants/survivors.tsv``, which the run reports without failing. M48 differs from the design only after 2^32 drained packets. M62 is equivalent by inspection. M53, M56, M66 and M69 are argued equivalent, and the eqy runs of M56 and M62 were stopped unfinished with no failed partition. None is waived, because a waiver needs a finished proof.
+   * - Encoder request table bound
+     - The request table of the bit-stream matcher holds three entries, one per input buffer, and ``a_table_bound`` asserts that a job is never offered to a full table. This holds in every simulation but has no proof, because it rests on the ownership of the input buffers across the encoder's passes.
+   * - Lane netlist equivalence (``make lane-lec``)
+     - Undecided, so failed. ABC ``dprove`` on the miter of the lane RTL and its synthesized netlist (7,387 flip-flops, 139,494 AND nodes) found no difference in three cycles but had not finished after 15 minutes. It was run on the lane before its area cuts. ``make lane-gate`` passes on the same netlist, which is simulation, not proof.
+   * - Gate-level lane test on the routed netlist (``make lane-gate``)
+     - Not run, because no lane layout finished detailed route. The test passes on the synthesized netlist of the lane before its area cuts.
+   * - Reset from unknown state on a netlist
+     - Not run on a netlist. The Icarus build of the elaborated netlist of the reduced configuration (17 MB of Verilog) did not finish in 25 minutes and was stopped. The reset check runs on the RTL instead: ``tb-test`` runs smoke from six random initial states and fails unless all six leave the same signature of every output port (Test plan, section Reset).
+   * - Synthesis and timing
+     - Every unit except the engine and the HARQ combiner is timed after global placement (``make synth``). The engine was timed on its synthesized netlist only, before its hard-decision and boundary stores were changed, and has not been synthesized since. The HARQ combiner has not been synthesized with its present schedule. The channel loader was not timed again after its stalled row was made to read again in every cycle. The fast corner and hold timing have been checked only in the lane layout runs.
+   * - Timing between units (``make synth-top``)
+     - Not finished. Its synthesis of the top with the engines and the HARQ combiner as register boxes ran for more than an hour without reaching timing, so no path between two units has been timed.
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
-   * - Synthesis and timing
-     - Every unit is synthesized and timed on its own (``make synth``), most of them after global placement. The engine, the scheduler and rate recovery were timed on their synthesized netlists only, the engine with its lanes as register boxes, and the whole decoder has not been synthesized as one netlist. Nothing has been laid out (``make pnr``), and the fast corner and hold timing have not been checked.
-   * - Mutant M35 of the mutant table (``make mutants``)
-     - Survives ``enc-test``. The fault lets the encoder's request table take a job when all four of its entries are in use. Every job in the table also holds one of the three input buffers, and a buffer is freed only after its entry, so the table should never hold more than three jobs and the fault should never take effect. The row is waived in the waiver list on this argument, which has not been checked with eqy or a proof, so the waiver does not yet meet the project's rule for equivalent mutants.
-   * - Encoder timing
-     - The encoder and the HARQ combiner have not been through ``make synth``. The paths of the encoder most at risk at 533 MHz are the packing stage (a 96-bit shift by up to 127 places into a 256-bit accumulator, in one cycle), the interleaved read (three-way table select, then a 32-to-1 bank select for each step) and the row computation of the 32 banks.
+   * - Completion latency of a collision found after dispatch
+     - The testbench times a job that issues no request from its descriptor read, except a job that fails its HARQ header check. If the block finds ILV_COLLISION of a decode job only after it has waited for an engine, a low-priority queue kept waiting by busier queues would fail this stricter check although its real dispatch meets the bound. No campaign has shown it yet.
+   * - Stream matcher review findings MR-2, MR-3, MR-5, MR-7 and MR-8
+     - Not settled. The review of the common stream matcher (design review) found a timer case whose exact timeout cycle has not been checked, request IDs that repeat after 256 requests so that a very late packet of a failed request can be taken by a new one, an undecided priority between a timeout and a label in one cycle, two packet endings with no stated status, and an INPUT_LONG beat of the bit stream that the text lets be written. None has a directed test yet.
+   * - Completion-latency proof at the top level
+     - Not set up. ``make formal`` proves ordering, progress and ownership properties of single units only.
+   * - CI time on two cores
+     - Not measured under ``taskset``. The figure in the README is estimated from the processor time of a run on the eight-core machine.
 
 Weaknesses found
 ----------------
@@ -63,22 +79,20 @@ Weaknesses found
    * - Item
      - Detail
    * - Lane area
-     - One lane is 37,614 cells after a flat synthesis and 42,509 with its submodules kept, about 4.8 million cells for 128 lanes, and the two LLR units are 56 % of it. None of the cuts has been applied. The Synthesis and timing document, section Lane area, gives the breakdown and four cuts that keep every output bit.
-   * - RAM macro read data
-     - The macro mapping of the RAM wrappers has not been simulated. A macro's read data is only defined in the cycle after a read, while the behavioral array holds it, and the users have not been checked for reading it later.
+     - One lane is 33,341 cells and 4,528 um\ :sup:`2` with its submodules kept (42,509 cells before the four area cuts), about 4.3 million cells for 128 lanes. The Synthesis and timing document, section Lane area, gives the breakdown.
+   * - Rate recovery area
+     - 215,029 cells, 62 % of them in the depuncturing pipeline. Three cuts that keep every bit are proposed in the Synthesis and timing document, section Rate recovery area, and none is applied.
+   * - Scheduler RAMs
+     - The four RAMs of the scheduler are flip-flop arrays (69,747 of its 109,824 cells). On register files it shrank to 60,409 cells but missed timing by 183.5 ps, because the dispatch nets then also drive the macro read pins. Registering the read address at dispatch would let it use them.
+   * - Encoder area
+     - 135,135 of the encoder's 199,463 cells are the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold.
+   * - HARQ write alignment
+     - Sum write requests start at HARQ_DST + 64 and are not aligned to 1 KB, so about one in four is split at a 4 KB boundary, and the 9 Gb/s figure with HARQ was measured with write responses returned at once (finding HS-3 of the design review).
+   * - Overlapping buffers
+     - Output and HARQ buffers that overlap, or HARQ buffers whose ranges overlap under different bases, have an undefined outcome and no check (finding HS-12 of the design review).
    * - Decode bound under output backpressure
      - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. The campaign holds the AXI write channels for long stretches and found no violation of the completion-latency bound, in which those held cycles count as H, but no test bounds the start delay itself.
-   * - HARQ combining rate
-     - A combining and storing job at K = 8,192 takes 414 cycles against the 384 of its source beats (0.93 beats per cycle, ``make -f dv/unit/harq/harq.mk harq-test``). The end mark of each job waits until its last 16 sums are written and their response has returned, and the next job's groups wait behind it. Requesting the last burst ahead of its data would shorten this, but would let a stalled input hold the shared write data channel.
-   * - HARQ source of a failed job
-     - The source of a combining job is read in full even when the job fails in its input or on a bus error, and the beats it did not use are discarded. This costs read bandwidth and delays the report of the failed job until the last of those reads has returned.
-   * - HARQ header write behind reads
-     - The invalidating header write of a storing job waits until every header read queued before it has returned, so a storing job behind a combining job leaves the header stage one read latency plus one write round trip after it arrived, even when the two buffers differ.
-   * - Packer during a HARQ commit
-     - The output packer takes no new result from its engine between the output of a storing job and the hand-over of its committing header write, which is one write round trip per storing job.
    * - Encoder intake
      - ``job_ready`` also needs room in the encoder's eight-entry completion table, because jobs report in intake order. Eight jobs that fail (ILV_COLLISION or an input status) behind a block held by coded-stream backpressure therefore hold intake low while a buffer is free, until that block's last beat is accepted.
-   * - Stream timeouts of the two matchers
-     - Both streams count INPUT_TIMEOUT ready cycles without a beat, and a beat in the last of them is taken. The bit stream fails the job in that cycle with ``s_bit_tready`` still high, while the LLR stream lowers ``s_llr_tready`` for one cycle after it and fails the job there. Which jobs pass or time out is the same, and both behaviours meet the interface specification. The bit-stream matcher is a sibling of the LLR-stream matcher rather than the same module, so a fix in one must be carried to the other.
    * - Scheduler hazard tests
      - The unit-test cases for the registered HARQ hazard flag also pass on the design before its fix, because dispatch never fires in the cycle after a dispatch. They guard the fix against a later change of that timing, and the dispatch assertion checks every dispatched head against the table.

@@ -258,7 +258,7 @@ Payload          reorder entry, engine, HARQ flag     buffer, completion entry
 
 The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
 
-Every beat taken is written into the front register, or into the second register while the front one waits. The items of a TLAST beat (its TKEEP bits set) are counted as it is captured, and every beat records the issue pointer of its cycle, so it is matched only against requests that were outstanding when it arrived. In the next cycle the front register is classified: its TUSER is compared with the head entry and with every later outstanding entry, its item count with the items still owed (the length at the first beat of a packet, else a running count), and the outcome moves the packet state and retires the head. The classification starts from flip-flops only, and ``s_tready`` is a flip-flop too. It is low in the cycle after the second register was written, and in the cycle after a ready cycle without a beat while the front register waits, so the second register never overflows. In steady state one beat is classified per cycle.
+Every beat taken is written into the front register, or into the second register while the front one waits. The items of a TLAST beat (its TKEEP bits set) are counted as it is captured, and every beat records the issue pointer of its cycle, so it is matched only against requests that were outstanding when it arrived. In the next cycle the front register is classified: its TUSER is compared with the head entry and with every later outstanding entry, its item count with the items still owed (the length at the first beat of a packet, else a running count), and the outcome moves the packet state and retires the head. The classification starts from flip-flops only, and ``s_tready`` is a flip-flop too. It is low in every cycle in which the second register holds a beat, and in every cycle in which a ready cycle without a beat is owed while the front register holds a beat, so the second register never overflows and no idle cycle is lost. In steady state one beat is classified per cycle.
 
 A beat of another TUSER that fails the head (INPUT_SHORT on a TUSER change, or INPUT_LABEL when it answers a later request) stays in the front register and is classified again in the next cycle against the new head. A beat that answers the k-th later request therefore fails the k older ones in k cycles, one at a time.
 

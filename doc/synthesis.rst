@@ -481,13 +481,37 @@ Each unit run times its own paths against a 20 % input and output delay, so no p
 Two units are replaced by register boxes. A box has the unit's ports, registers every input and drives every output from a register.
 
 * The four engines (``syn/top/alf_engine_box.sv``), so no lane is instantiated. One engine is 475,539 cells with its lanes as boxes, so the top with four of them would be at least 2.6 million cells, by the sizes of the unit runs. At the encoder's rate of 199,463 cells in 14 minutes, that is about three hours of synthesis.
-* The HARQ combiner (``syn/top/alf_harq_box.sv``). Its source buffer is a one-read one-write RAM of 256 words of 512 bits, and the RAM wrapper's macro mapping stops elaboration for any such array deeper than 128 words.
+* The HARQ combiner (``syn/top/alf_harq_box.sv``), which has not been synthesized as a unit with its present schedule.
 
 A path into a box ends at its input registers and a path out of a box starts at its output registers. The logic of a boxed unit next to its ports is timed only by the unit's own run.
 
 Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins, and again through its output pins. A path counts as a path between units when it starts in one unit and ends in another, and the report lists the worst such path of every pair of units. Paths from and to the ports of the top are left out, because the unit runs time them.
 
 The top run has not been run, so no path between units has been timed and this section gives no figure. Its parts were checked separately: slang elaborates the top with both boxes and the macro mapping, and the timing script was run on the encoder's synthesized netlist, with the encoder's submodules standing in for units.
+
+Layout
+------
+
+``make pnr`` takes each unit named in ``PNR_UNITS`` (``lane`` by default) through the stock flow to detailed route and the final report, one unit at a time, because a routed unit can take most of the memory. It uses ``syn/pnr/config.mk``, which reads the unit table of ``syn/unit/config.mk`` and turns the timing-driven and routability-driven placement passes back on, and the same constraint file as the unit runs. Clock tree synthesis builds a real tree, and hold is repaired at the fast corner with a margin of 20 ps. Each unit builds in ``build/pnr/<unit>``.
+
+The constraints give every data port a maximum delay of 20 % of the period and a separate minimum delay. An input's minimum is 120 ps, because a neighbouring unit launches it from the same clock tree, so its earliest arrival carries the tree's insertion delay and a clock-to-q. With a minimum of 0 against the ideal port clock, hold repair padded every input of the lane and stopped at the flow's buffer limit. An output's minimum is 0.
+
+After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` beside the flow's reports, and ``syn/pnr/pnr.sh`` prints one line per unit: setup WNS and TNS at the slow corner (WC), hold WNS at the fast corner (BC), cells, area, utilization and the route violations left after detailed route. The target fails on a missing figure, on negative slack at either corner and on any route violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - Result
+   * - Lane before its area cuts, minimum input delay 0
+     - Stopped in clock tree synthesis: hold repair inserted 8,651 buffers, reached the flow's buffer limit and left a hold slack of -64 ps at the fast corner on the lane's input registers.
+   * - Lane before its area cuts, minimum input delay 120 ps
+     - Passed clock tree synthesis with 4,528 hold buffers on 726 endpoints and no setup violation, and passed global route with no antenna violation. The first detailed-route pass had 2,040 violations at its halfway point after 70 minutes, using about 9.7 GB, and the run was stopped.
+   * - Lane with its area cuts
+     - Did not reach detailed route in the time available.
+
+No unit has finished ``make pnr``, so no routed figure is given.
 
 Gate-level checks
 -----------------
@@ -536,7 +560,7 @@ The following was not run or did not finish:
 
 * Placement of the engine. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes and was timed on its synthesized netlist only, which leaves out wire delay.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
-* Timing at the fast corner, hold timing, clock tree synthesis, routing and a full layout (``make pnr``).
+* A finished layout of any unit (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * The top run (``make synth-top``), and with it every path between two units.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.

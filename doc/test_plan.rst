@@ -272,6 +272,11 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
 
+Reset
+-----
+
+Every flip-flop of the testbench builds starts at a random value (``--x-initial unique`` and ``+verilator+rand+reset+2``), and reset is the only thing that may set them. The top-level testbench folds every output port into one 64-bit signature per run from reset release on: each handshake output in every cycle, and each payload only while its valid is high. ``tb-test`` runs smoke from the random initial states of seeds 1 to 6 with the same test seed and fails unless all six runs end on the same signature, so an output that depends on a flop that reset leaves unset fails the target. The assertion ``a_quiet_in_reset`` also checks that no valid or ready output is high during reset and for two edges after it. ``make -f dv/tb/tb.mk tb-test-macro`` repeats the quick tests with the RAM wrappers on the macro models, whose read data is random outside the cycle after a read.
+
 Last results
 ------------
 
@@ -288,10 +293,10 @@ These are the results of the targets as last run on the merged design, one after
      - Builds
      - 2 to 3.5 minutes
    * - ``tb-test``
-     - Every quick test passes except ``harq_dr4`` (HARQ writes after an input failure) and the smoke runs from initial-state seeds 2 to 6 (reset assertion in the HARQ combiner), see Known issues
+     - Every quick test passes, and smoke leaves one output signature from the six initial states
      - 25 to 65 seconds, three tests at a time
    * - ``tb-campaign``
-     - 2,000 jobs on seeds 1 to 4 with every job kind drawn. Seeds 1 and 4 pass, seeds 2 and 3 fail only on HARQ source reads after an input failure. No latency violation, smallest margin 1,863 cycles
+     - 2,000 jobs on seeds 1 to 4 with every job kind drawn, all passing
      - 35 seconds to 2.5 minutes, four seeds side by side
    * - ``tb-build-ship`` (shipped build)
      - Builds
