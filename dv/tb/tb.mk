@@ -72,6 +72,11 @@ tb-test: tb-build
 	  TB_INIT_SEED=$$init dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_init_$$init \
 	    $(TB_SEED) smoke || status=1; \
 	done; \
+	if [ -n "$(ALF_RAM_MACROS)" ]; then \
+	  echo "reset check: skipped with the macro models, whose read data is random outside a read"; \
+	  $(call tb_sum,$(TB_BUILD)/logs $(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) || exit 1; \
+	  exit $$status; \
+	fi; \
 	signatures=$$(grep -h '^port signature' $(TB_BUILD)/logs/smoke.log \
 	  $(addsuffix /smoke.log,$(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) 2>/dev/null); \
 	if [ "$$(echo "$$signatures" | grep -c .)" -ne $(words 1 $(TB_INIT_SEEDS)) ] || \
