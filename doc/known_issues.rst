@@ -54,6 +54,8 @@ Checks that fail or have not run
      - Not run, because no lane layout finished detailed route. The test passes on the synthesized netlist of the lane before its area cuts.
    * - Reset from unknown state on a netlist
      - Not run on a netlist. The Icarus build of the elaborated netlist of the reduced configuration (17 MB of Verilog) did not finish in 25 minutes and was stopped. The reset check runs on the RTL instead: ``tb-test`` runs smoke from six random initial states and fails unless all six leave the same signature of every output port (Test plan, section Reset).
+   * - Output signature with the RAM macro models
+     - With the wrappers on the macro models, whose read data is random outside the cycle after a read, the six smoke runs of ``make -f dv/tb/tb.mk tb-test-macro`` end on six different output signatures, while every bit-exact check passes. Some output bit sampled while its valid is high therefore comes from read data taken outside its cycle, in a field the scoreboard does not compare (for example a write data byte with its strobe low). The port has not been located, and the macro variant skips the comparison.
    * - Synthesis and timing
      - Every unit except the engine and the HARQ combiner is timed after global placement (``make synth``). The engine was timed on its synthesized netlist only, before its hard-decision and boundary stores were changed, and has not been synthesized since. The HARQ combiner has not been synthesized with its present schedule. The channel loader was not timed again after its stalled row was made to read again in every cycle. The fast corner and hold timing have been checked only in the lane layout runs.
    * - Timing between units (``make synth-top``)

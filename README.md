@@ -27,8 +27,8 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - K from 128 to 8,192 in steps of 128 (multiples of 7 rejected), code rates from 1/3 to 8/9, up to 16 iterations, early termination on CRC pass with stable decisions.
 - Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule, a 16-step warm-up on each side of every window and next-iteration initialization of window boundaries.
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
-- Input requests with block-assigned IDs and check words, input timeout, short and long stream detection, error containment per job, on both input streams.
-- HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums, write-back with an invalid header first and a commit after the decoded output, and a wait on any job that touches the destination of a job in flight.
+- Input requests with block-assigned IDs and check words, input timeout, short and long stream detection and error containment per job, by one stream matcher that serves both input streams at one beat per cycle.
+- HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums, write-back with an invalid header first and a commit after the decoded output, end marks that do not wait for write responses, source reads cancelled on a failure, up to sixteen storing jobs in flight, and a wait on any job that touches the destination of a job in flight.
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
@@ -40,29 +40,39 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 | `dv/model/` | C reference model and its DPI layer |
 | `dv/unit/` | unit testbenches |
 | `dv/tb/` | top-level testbench |
-| `dv/mutants/` | mutant table and scripts |
+| `dv/ram/` | simulation models of the RAM macros that the wrappers map to |
+| `dv/formal/` | unit proofs: proof files, harnesses and property modules bound into the unit tests |
+| `dv/coverage/` | coverage report, exclusions and the gaps listed in the known issues |
+| `dv/mutants/` | mutant table, dropped rows, waivers, listed survivors and scripts |
 | `doc/` | interface, algorithm, microarchitecture, synthesis and timing, design review, test plan, known issues |
 | `sw/alf_regs.h` | register header for software |
-| `syn/` | elaboration script and synthesis configurations |
+| `syn/` | elaboration script, unit synthesis, top synthesis and layout configurations |
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants`. `.ci/run` installs what they need and runs the same four targets, with `elab` in the background beside the others, because Yosys spends several minutes on one core (and about 11 GB) on it. You need Verilator 5, slang, Yosys with the slang frontend, gcc and GNU make.
+The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`. `.ci/run` installs what they need and runs the same targets, with `elab` in the background beside the others, because Yosys spends several minutes on one core (and about 11 GB) on it. You need Verilator 5, slang, Yosys with the slang frontend, SymbiYosys with Yices and Bitwuzla, Python 3, gcc and GNU make.
 
-`make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances, and builds in about 6 minutes (`make -f dv/tb/tb.mk tb-build-ship`).
+`make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances, and builds in about 6 minutes (`make -f dv/tb/tb.mk tb-build-ship`). Every other testbench is built with coverage counters, so `make coverage` only merges and reports what `make test` left. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`).
 
-On an eight-core machine, `.ci/run` on a clean clone took 24 minutes: lint 2, test 5 and mutants 17, with elab beside them. Most of the mutant time went to two engine mutants that hang until the engine testbench's cycle watchdog fires. That watchdog has since been cut from 2,000,000 to 200,000 cycles (about six times the test's own run), which brings each of them under 2 minutes.
+{CI_TIME}
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped and the reduced configuration |
 | `make elab` | Yosys reads the whole design in the reduced configuration and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | model self test, unit testbenches and top-level tests |
-| `make fer` | fixed-point loss against the floating-point decoder (not in CI) |
-| `make lane-formal` | state-metric spread proof on the radix-4 add-compare-select (not yet decided, see the known issues) |
-| `make synth` | stock-flow synthesis and timing of every unit after global placement, `SYNTH_UNITS` to pick units (needs `FLOW_HOME`) |
-| `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
+| `make test` | model self test, unit testbenches with their macro variants, and top-level tests in both configurations |
+| `make coverage` | line and branch coverage of every RTL file and the covergroup bins of the top-level testbench, against the exclusions and listed gaps in `dv/coverage` |
+| `make formal` | SymbiYosys proofs of unit properties under `dv/formal`, each decided unbounded |
 | `make mutants` | applies each fault of the mutant table to a copy and runs its test |
+| `make fer` | fixed-point loss against the floating-point decoder (not in CI) |
+| `make lane-formal` | the state-metric spread proof of both add-compare-select units alone (also part of `make formal`) |
+| `make synth` | stock-flow synthesis and timing of every unit after global placement, `SYNTH_UNITS` to pick units (needs `FLOW_HOME`) |
+| `make synth-top` | synthesis of the shipped top with the engines and the HARQ combiner as register boxes, and timing of the paths between units (needs `FLOW_HOME`) |
+| `make pnr` | stock-flow layout through detailed route of each unit in `PNR_UNITS` (`lane` by default), with a summary of slack at both corners, area and route violations (needs `FLOW_HOME`) |
+| `make lane-gate`, `make lane-lec` | the lane unit test on the lane's layout netlist, and equivalence of its synthesized netlist with the RTL (after `make pnr PNR_UNITS=lane`) |
+| `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
+
+The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 GB, so layout goes unit by unit. No unit has finished layout yet (see the known issues).
 
 ## Measured results
 
@@ -72,15 +82,23 @@ On an eight-core machine, `.ci/run` on a clean clone took 24 minutes: lint 2, te
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 1/3 | at most 0.2 dB | 0.016 dB | `make fer` |
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9 | at most 0.2 dB | 0.141 dB | `make fer` |
-| Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +310 ps after global placement | `make synth-lane`, then the flow's placement step |
+| Decoded throughput, 4 engines, K = 8,192, R = 8/9, 6 iterations | at least 9 Gb/s | 9.63 Gb/s (16 blocks in 7,256 cycles) | `make tb-ship` |
+| Decoded throughput as above, every job combining and storing HARQ | at least 9 Gb/s | 9.92 Gb/s (16 blocks in 7,042 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` |
+| HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 387 cycles per job, 0.99 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
+| Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates | `make -f dv/tb/tb.mk tb-test` (`enc_throughput`) |
+| Completion latency, 2,000 campaign jobs | within 4,000 + T_I + H cycles | {LATENCY} | `make tb-campaign` |
+| Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +104 ps after global placement | `make synth SYNTH_UNITS=lane` |
+| Cells and area of one lane, submodules kept | reported beside the slack | 33,341 cells, 4,528 um² (42,509 cells before the area cuts) | `make synth SYNTH_UNITS=lane` |
+| Worst setup slack of every unit, slow corner, 533 MHz | at least 0 | scheduler +26 ps, channel loader +48 ps, rate recovery +199 ps, encoder +205 ps, the other units above +260 ps, each after global placement; the engine +264 ps on its netlist only, before its stores were changed; the HARQ combiner not synthesized | `make synth` |
+| Worst setup slack of the stream matcher, slow corner, 533 MHz | at least 0 | +268 ps with the LLR stream's parameters, +492 ps as the bit-stream matcher, after placement | `make synth SYNTH_UNITS="rr_match enc_match"` |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
-| Worst setup slack of every unit, slow corner, 533 MHz | at least 0 | -179 ps (rate recovery, synthesized netlist, measured before its matcher was restructured), scheduler +26 ps and channel loader +48 ps after placement, the other units above +260 ps | `make synth` |
-| Decoded throughput, 4 engines, K = 8,192, R = 8/9 | at least 9 Gb/s | 9.63 Gb/s (16 blocks in 7,256 cycles) | `make tb-ship` |
-| Decoded throughput as above, every job combining and storing HARQ | reported beside the 9 Gb/s figure | 8.21 Gb/s (16 blocks in 8,507 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` |
-| Completion latency, 2,000 campaign jobs | within 4,000 + T_I + H cycles | no violation, smallest margin 1,863 cycles | `make tb-campaign` |
-| HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 414 cycles per job, 0.93 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
-| Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates | `make tb-test` (`enc_throughput`), and the encoder alone in `make -f dv/unit/enc/enc.mk enc-test` |
+| Layout of the lane, both corners | no negative slack, no route violation | not finished (see the known issues) | `make pnr` |
+| Line and branch coverage of every RTL file | at least 90 % of each | {COVERAGE} | `make coverage` |
+| Unit proofs | every proof decided | {FORMAL} | `make formal` |
+| Mutants | every row killed, or proved equivalent and waived (at most two) | {MUTANTS} | `make mutants` |
 
-The Known issues document in `doc/` lists every missed target, every check that has not run and every feature not yet built. The top-level tests run in the reduced configuration (one engine of four lanes), except those of `make tb-ship`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes.
+The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. One engine was 445,000 cells with its lanes as boxes before its hard-decision and boundary stores were cut, which took about 66,600 cells off the two stores synthesized alone. With 32 lanes of 33,341 cells, one engine is therefore about 1.45 million cells and four engines about 5.8 million. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers and encoder) is about 724,000 cells, without the HARQ combiner, which has not been synthesized. Of the areas, only the lane's (4,528 um²) and the encoder's (28,233 um², with its three macros) were read.
 
-A table of 33 deliberate one-line test bugs (`dv/mutants/mutants.tsv`) is run with `make mutants`. A row leaves the table only when its fault no longer builds or its line is gone. A survivor is waived only as an equivalent fault, with its reason in `dv/mutants/waived.tsv`. One row (M35) is waived there on an unproven reachability argument, which the Known issues document lists.
+The Known issues document in `doc/` lists every missed target, every check that fails or has not run and every weakness found. The top-level tests run in the reduced configuration (one engine of four lanes), except those of `make tb-ship` and `tb-ship-harq`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes.
+
+The mutant table (`dv/mutants/mutants.tsv`) holds deliberate one-line test bugs, drawn by `dv/mutants/draw.sh` across every unit. A row leaves the table for `dv/mutants/dropped.tsv`, with its reason, only when its fault no longer builds or its line is gone. A survivor is waived only as an equivalent fault proven with eqy (`dv/mutants/waived.tsv`), and the survivors that are neither killed nor proven are listed in `dv/mutants/survivors.tsv` and in the Known issues document.
