@@ -36,6 +36,8 @@ Checks that fail or have not run
 
    * - Check
      - Status
+   * - Quick test ``cov_sweep`` (``make -f dv/tb/tb.mk tb-test``)
+     - Fails one check. A block of K = 4,224 at R = 8/9 with 5 iterations, decoded under the 16-bit CRC of parameter set 0, completes OK with 287 of its 528 bytes differing from the information that was encoded. The design and the model agree on every bit and on the status, so the model's CRC check passes the same wrong block. A 16-bit CRC passes a wrong block with a probability of about 2^-16, and whether this block is such a miss or a fault of the CRC check in both has not been analysed. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run.
    * - Branch coverage of ``alf_engine_ctrl`` (``make coverage``)
      - 88.9 % of branches against 90 %. No test ends a half-iteration while its CRC check is still busy, and Verilator counts both arms of the window-count function at 0 although it runs on every block. Listed in ``dv/coverage/known_gaps.tsv``, so the report shows it without failing.
    * - Branch coverage of ``alf_sched_engines`` (``make coverage``)

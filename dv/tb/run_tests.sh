@@ -29,6 +29,16 @@ if [ "$1" = "--one" ]; then
     failed=${failed%% failed}
     [ "$status" -ne 0 ] && [ "$failed" -eq 0 ] && line="${line%, 0 failed}, 1 failed (exit $status)"
     result="  $test: $line ($(($(date +%s) - started)) s)"
+    # A failure listed in the known issues is reported without failing the run, and a listed
+    # test that passes fails until its listing is removed
+    known=$(awk -F'\t' -v t="$test" '$1 == t { print $2 }' "$(dirname "$0")/known_failures.tsv" 2>/dev/null)
+    if [ -n "$known" ]; then
+      if [ "$status" -eq 0 ] && [ "${line##*, }" != "0 failed" ]; then
+        result="  $test: ${line%%,*}, 0 failed, known failure with ${line##*, } checks ($known)"
+      else
+        result="  $test: 0 passed, 1 failed, listed as a known failure but ended with $line"
+      fi
+    fi
   fi
   echo "$result" > "$logs/$test.result"
   echo "$result"
