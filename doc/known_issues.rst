@@ -42,8 +42,8 @@ Checks that fail or have not run
      - 88.9 % of branches against 90 %. No test ends a half-iteration while its CRC check is still busy, and Verilator counts both arms of the window-count function at 0 although it runs on every block. Listed in ``dv/coverage/known_gaps.tsv``, so the report shows it without failing.
    * - Branch coverage of ``alf_sched_engines`` (``make coverage``)
      - 88.9 % of branches against 90 %. No test finishes or starts a block that belongs to the second job assigned to an engine. Listed in ``dv/coverage/known_gaps.tsv``.
-   * - Covergroup bin ``cg_early_stop.cp_stop.seventh_to_fifteenth`` (``make coverage``)
-     - Not hit. No block in the tests stops early after the sixth iteration, because the fine Es/N0 sweep at R = 1/3 does not go below -0.3 dB. Listed in ``dv/coverage/known_gaps.tsv``.
+   * - Branch coverage of ``alf_harq_rd`` (``make coverage``)
+     - 87.0 % of branches against 90 %. No test cancels the source reads of a job before the fetcher has taken it (three branches). Listed in ``dv/coverage/known_gaps.tsv``.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutants M48, M53, M56, M62, M66 and M69 (``make mutants``)

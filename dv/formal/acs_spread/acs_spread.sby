@@ -43,8 +43,8 @@ backward_7: read_slang --unroll-limit=100000 -D FORMAL --top alf_acs_spread_form
 prep -top alf_acs_spread_formal
 
 [files]
-rtl/common/alf_pkg.sv
-rtl/lane/alf_lane_pkg.sv
-rtl/lane/alf_branch_r4.sv
-rtl/lane/alf_acs_r4.sv
-dv/formal/acs_spread/alf_acs_spread_formal.sv
+../../../rtl/common/alf_pkg.sv
+../../../rtl/lane/alf_lane_pkg.sv
+../../../rtl/lane/alf_branch_r4.sv
+../../../rtl/lane/alf_acs_r4.sv
+alf_acs_spread_formal.sv

@@ -40,8 +40,7 @@ lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
 
 # Unbounded spread proof of both add-compare-select units, 16 tasks run one after another
 lane-formal:
-	@mkdir -p $(LANE_BUILD)/formal
-	TMPDIR=/tmp sby -f -j 1 --prefix $(LANE_BUILD)/formal/acs_spread dv/formal/acs_spread/acs_spread.sby
+	dv/formal/run.sh acs_spread
 
 synth-lane:
 	@mkdir -p $(LANE_BUILD)/flow
