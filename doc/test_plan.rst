@@ -415,7 +415,7 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
 Last coverage results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` on the merged design, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, fails. Every RTL file meets both targets except the two below, and 296 of the 303 covergroup bins are hit, 6 are excluded and 1 is not hit. The other files reach 100 % of lines, and the lowest branch figures among them are 92.3 % (``alf_rr_depunct``), 96.7 % (``alf_hd_store``) and 97.0 % (``alf_host_pset``).
+``make coverage`` on the merged design, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with three listed gaps. Every other RTL file meets both targets, and 297 of the 303 covergroup bins are hit and 6 are excluded. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed. The Known issues document lists the same gaps.
 
 .. list-table::
    :header-rows: 1
@@ -433,10 +433,10 @@ Last coverage results
      - 100 %
      - 88.9 %
      - A finished or started block that belongs to the second job assigned to an engine
-   * - ``cg_early_stop``, 7 to 15
-     - not applicable
-     - not applicable
-     - No block in ``cov_early_stop`` or the campaign stopped early after more than 4 iterations
+   * - ``alf_harq_rd``
+     - 94.7 %
+     - 87.0 %
+     - A cancel of a job's source reads before the fetcher has taken the job
 
 Cost of the counters
 ~~~~~~~~~~~~~~~~~~~~
