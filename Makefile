@@ -105,7 +105,7 @@ mutants:
 
 # Unit proofs under dv/formal, two at a time, each one decided unbounded or failed
 formal:
-	dv/formal/run.sh
+	FORMAL_JOBS=$${FORMAL_JOBS:-$$(nproc)} dv/formal/run.sh
 
 # Merge what the test runs left and report. A target whose data is missing or older than a
 # source is run again first, because its line numbers and bins may have moved.
