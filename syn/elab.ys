@@ -1,6 +1,6 @@
 # Structural checks of the whole design in the reduced configuration
 # The frontend inlines the hierarchy, so the shipped configuration (128 lanes) is left to the two linters
-read_slang -D SYNTHESIS -f rtl/alf.f dv/lint/alf_top_small.sv --top alf_top_small
+read_slang --unroll-limit=100000 -D SYNTHESIS -f rtl/alf.f dv/lint/alf_top_small.sv --top alf_top_small
 hierarchy -check -top alf_top_small
 proc
 flatten
