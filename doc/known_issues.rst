@@ -61,7 +61,7 @@ Checks that fail or have not run
    * - Synthesis and timing
      - Every unit except the engine and the HARQ combiner is timed after global placement (``make synth``). The engine was timed on its synthesized netlist only, before its hard-decision and boundary stores were changed, and has not been synthesized since. The HARQ combiner has not been synthesized with its present schedule. The channel loader was not timed again after its stalled row was made to read again in every cycle. The fast corner and hold timing have been checked only in the lane layout runs.
    * - Timing between units (``make synth-top``)
-     - Not finished. Its synthesis of the top with the engines and the HARQ combiner as register boxes ran for more than an hour without reaching timing, so no path between two units has been timed.
+     - Timed once, on the synthesized netlist of the top with the engines and the HARQ combiner as register boxes, without placement. Every pair of units has at least +124 ps except the path from each engine's ``ld_ready`` register to the channel loader's ``stage_row`` registers, at -2,516 ps in 7 levels, which points at unbuffered fanout in the loader. It has not been timed after placement or fixed (Synthesis and timing document, section Timing between units).
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Completion latency of a collision found after dispatch

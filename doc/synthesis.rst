@@ -487,7 +487,34 @@ A path into a box ends at its input registers and a path out of a box starts at 
 
 Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins, and again through its output pins. A path counts as a path between units when it starts in one unit and ends in another, and the report lists the worst such path of every pair of units. Paths from and to the ports of the top are left out, because the unit runs time them.
 
-The top run has not been run, so no path between units has been timed and this section gives no figure. Its parts were checked separately: slang elaborates the top with both boxes and the macro mapping, and the timing script was run on the encoder's synthesized netlist, with the encoder's submodules standing in for units.
+The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB). The top without the engines' contents and the HARQ combiner is 732,280 cells and 121,209 um\ :sup:`2` after synthesis, and it was timed on that netlist, without placement, wires or buffering of high-fanout nets. Every path between two units has at least +124 ps except one family. The worst path runs from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps). Its few levels point at the unbuffered fanout of that select in the loader, which placement repair buffers in the loader's own run, where the same input meets timing against its 20 % input delay, but it has not been timed after placement here. Registering ``ld_ready`` at the loader's input would remove it at the cost of a cycle in the load handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 10
+
+   * - Worst path of a pair of units
+     - Slack (ps)
+     - Levels
+   * - Engine ``ld_ready`` to loader ``stage_row`` (each of the four engines)
+     - -2,516
+     - 7
+   * - Rate recovery (matcher head pointer) to the drop counter of the statistics
+     - +124
+     - 25
+   * - Rate recovery to the encoder's completion table
+     - +428
+     - 30
+   * - Rate recovery to the scheduler's report stage
+     - +514
+     - 27
+   * - Encoder (matcher free pointer) to the scheduler's hazard table
+     - +592
+     - 23
+   * - Every other pair
+     - above +650
+     -
+
 
 Layout
 ------
@@ -562,7 +589,7 @@ The following was not run or did not finish:
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
 * A finished layout of any unit (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
-* The top run (``make synth-top``), and with it every path between two units.
+* Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
 * Simulation of the netlists of every unit except the lane, with or without the macros, and of the routed lane netlist. The RTL runs with the macro models (see RAM macros).
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.

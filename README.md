@@ -54,7 +54,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances, and builds in about 6 minutes (`make -f dv/tb/tb.mk tb-build-ship`). Every other testbench is built with coverage counters, so `make coverage` only merges and reports what `make test` left. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`).
 
-{CI_TIME}
+A rehearsal of `.ci/run` on a clean clone with an empty HOME, on the eight-core machine while other builds ran, took 32 minutes (lint 2.6, test 12.8, coverage 4.9, formal 2.7 and mutants 9.1 minutes, with elab beside them) and 134 minutes of processor time. It failed in test, coverage, formal and elab on faults that have been fixed since: the reset-signature comparison in the macro variant of the quick tests, a top-level test that is now listed as a known failure, coverage exclusions whose lines had moved, the file paths of one proof and the frontend's unroll limit in elab. Each fixed step was run again on its own, and the whole run was not repeated. By its processor time, `.ci/run` should take about 70 to 80 minutes on two cores, which has not been measured under `taskset`.
 
 | Target | What it does |
 |---|---|
@@ -67,7 +67,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 | `make fer` | fixed-point loss against the floating-point decoder (not in CI) |
 | `make lane-formal` | the state-metric spread proof of both add-compare-select units alone (also part of `make formal`) |
 | `make synth` | stock-flow synthesis and timing of every unit after global placement, `SYNTH_UNITS` to pick units (needs `FLOW_HOME`) |
-| `make synth-top` | synthesis of the shipped top with the engines and the HARQ combiner as register boxes, and timing of the paths between units (needs `FLOW_HOME`) |
+| `make synth-top` | synthesis of the shipped top with the engines and the HARQ combiner as register boxes, and timing of the paths between units on its netlist (needs `FLOW_HOME`) |
 | `make pnr` | stock-flow layout through detailed route of each unit in `PNR_UNITS` (`lane` by default), with a summary of slack at both corners, area and route violations (needs `FLOW_HOME`) |
 | `make lane-gate`, `make lane-lec` | the lane unit test on the lane's layout netlist, and equivalence of its synthesized netlist with the RTL (after `make pnr PNR_UNITS=lane`) |
 | `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
@@ -86,16 +86,17 @@ The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 
 | Decoded throughput as above, every job combining and storing HARQ | at least 9 Gb/s | 9.92 Gb/s (16 blocks in 7,042 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` |
 | HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 387 cycles per job, 0.99 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
 | Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates | `make -f dv/tb/tb.mk tb-test` (`enc_throughput`) |
-| Completion latency, 2,000 campaign jobs | within 4,000 + T_I + H cycles | {LATENCY} | `make tb-campaign` |
+| Completion latency, 2,000 campaign jobs | within 4,000 + T_I + H cycles | no violation in 2,000 records, smallest margin 2,315 cycles | `make tb-campaign` |
 | Worst setup slack of one lane, slow corner, 533 MHz | at least 0 | +104 ps after global placement | `make synth SYNTH_UNITS=lane` |
 | Cells and area of one lane, submodules kept | reported beside the slack | 33,341 cells, 4,528 um² (42,509 cells before the area cuts) | `make synth SYNTH_UNITS=lane` |
 | Worst setup slack of every unit, slow corner, 533 MHz | at least 0 | scheduler +26 ps, channel loader +48 ps, rate recovery +199 ps, encoder +205 ps, the other units above +260 ps, each after global placement; the engine +264 ps on its netlist only, before its stores were changed; the HARQ combiner not synthesized | `make synth` |
 | Worst setup slack of the stream matcher, slow corner, 533 MHz | at least 0 | +268 ps with the LLR stream's parameters, +492 ps as the bit-stream matcher, after placement | `make synth SYNTH_UNITS="rr_match enc_match"` |
+| Worst setup slack between units, shipped top with the engines and the HARQ combiner as boxes | at least 0 | -2,516 ps from each engine's `ld_ready` to the channel loader, on the synthesized netlist without placement; every other pair of units +124 ps or more | `make synth-top` |
 | Worst setup slack of one rotation network | at least 0 | +357 ps after global route | `make synth-bank-net` |
 | Layout of the lane, both corners | no negative slack, no route violation | not finished (see the known issues) | `make pnr` |
-| Line and branch coverage of every RTL file | at least 90 % of each | {COVERAGE} | `make coverage` |
-| Unit proofs | every proof decided | {FORMAL} | `make formal` |
-| Mutants | every row killed, or proved equivalent and waived (at most two) | {MUTANTS} | `make mutants` |
+| Line and branch coverage of every RTL file | at least 90 % of each | every file except three, listed in the known issues with their reasons: `alf_engine_ctrl` and `alf_sched_engines` at 88.9 % and `alf_harq_rd` at 87.0 % of branches; 297 of the 303 covergroup bins hit and 6 excluded with reasons | `make coverage` |
+| Unit proofs | every proof decided | all 24 proof tasks of the 7 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks); the encoder request table bound has no proof | `make formal` |
+| Mutants | every row killed, or proved equivalent and waived (at most two) | 59 of 66 killed, 1 waived with an eqy proof (M49), 6 survivors listed in the known issues (M48, M53, M56, M62, M66, M69) | `make mutants` |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. One engine was 445,000 cells with its lanes as boxes before its hard-decision and boundary stores were cut, which took about 66,600 cells off the two stores synthesized alone. With 32 lanes of 33,341 cells, one engine is therefore about 1.45 million cells and four engines about 5.8 million. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers and encoder) is about 724,000 cells, without the HARQ combiner, which has not been synthesized. Of the areas, only the lane's (4,528 um²) and the encoder's (28,233 um², with its three macros) were read.
 
