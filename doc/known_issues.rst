@@ -25,7 +25,7 @@ Missed targets
    * - Target
      - Best measured figure and reason
    * - Layout of the lane (``make pnr PNR_UNITS=lane``)
-     - Not finished, so no routed figure. The first run, on the lane before its area cuts, stopped in clock tree synthesis when hold repair reached the flow's buffer limit (8,651 buffers, worst hold -64 ps at the fast corner), because every lane input had a minimum delay of 0 against the ideal port clock. With a 120 ps minimum input delay (Synthesis and timing document, section Layout) the second run passed clock tree synthesis with 4,528 hold buffers and global route, and had 2,040 route violations at the halfway point of the first detailed-route pass after 70 minutes, when it was stopped. A third run, on the lane with its area cuts, did not reach detailed route in the time available.
+     - Not finished, so no routed figure. The first run, on the lane before its area cuts, stopped in clock tree synthesis when hold repair reached the flow's buffer limit (8,651 buffers, worst hold -64 ps at the fast corner), because every lane input had a minimum delay of 0 against the ideal port clock. With a 120 ps minimum input delay (Synthesis and timing document, section Layout) the second run passed clock tree synthesis with 4,528 hold buffers and global route, and had 2,040 route violations at the halfway point of the first detailed-route pass after 70 minutes, when it was stopped. A third run, on the lane with its area cuts, passed clock tree synthesis and global route but did not finish detailed route in the time available.
 
 Checks that fail or have not run
 --------------------------------

@@ -536,7 +536,7 @@ After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` beside the
    * - Lane before its area cuts, minimum input delay 120 ps
      - Passed clock tree synthesis with 4,528 hold buffers on 726 endpoints and no setup violation, and passed global route with no antenna violation. The first detailed-route pass had 2,040 violations at its halfway point after 70 minutes, using about 9.7 GB, and the run was stopped.
    * - Lane with its area cuts
-     - Did not reach detailed route in the time available.
+     - Passed clock tree synthesis and global route, and did not finish detailed route in the time available.
 
 No unit has finished ``make pnr``, so no routed figure is given.
 
