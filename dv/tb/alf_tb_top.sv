@@ -164,8 +164,24 @@ module alf_tb_top;
   // random initial states must end on the same value, or an output depends on a flop that
   // reset leaves unset. Payloads count only while their valid is high.
   localparam logic [63:0] SIGNATURE_MULT = 64'h9E37_79B9_7F4A_7C15;
+
+  typedef enum logic [3:0] {
+    SIG_HANDSHAKE,
+    SIG_AXIL_B,
+    SIG_AXIL_R,
+    SIG_AXI_AW,
+    SIG_AXI_AR,
+    SIG_AXI_W,
+    SIG_LLR_REQ,
+    SIG_BIT_REQ,
+    SIG_COD,
+    SIG_PORTS
+  } signature_port_e;
+
   logic [63:0] port_signature;
   logic [63:0] port_step;
+  logic [63:0] port_steps[SIG_PORTS];
+  logic [63:0] port_signatures[SIG_PORTS];
 
   function automatic logic [63:0] fold_port(input logic [1023:0] value, input logic valid,
                                             input int rotate);
@@ -177,7 +193,7 @@ module alf_tb_top;
   endfunction
 
   always_comb begin
-    port_step = fold_port(
+    port_steps[SIG_HANDSHAKE] = fold_port(
       1024'({
         axil.awready,
         axil.wready,
@@ -199,64 +215,182 @@ module alf_tb_top;
       1'b1,
       0
     );
-    port_step ^= fold_port(1024'(axil.bresp), axil.bvalid, 3);
-    port_step ^= fold_port(1024'({axil.rresp, axil.rdata}), axil.rvalid, 7);
-    port_step ^= fold_port(
-        1024'({
-          axi.awid,
-          axi.awaddr,
-          axi.awlen,
-          axi.awsize,
-          axi.awburst,
-          axi.awlock,
-          axi.awcache,
-          axi.awprot,
-          axi.awqos
-        }),
-        axi.awvalid,
-        11
+    port_steps[SIG_AXIL_B] = fold_port(1024'(axil.bresp), axil.bvalid, 3);
+    port_steps[SIG_AXIL_R] = fold_port(1024'({axil.rresp, axil.rdata}), axil.rvalid, 7);
+    port_steps[SIG_AXI_AW] = fold_port(
+      1024'({
+        axi.awid,
+        axi.awaddr,
+        axi.awlen,
+        axi.awsize,
+        axi.awburst,
+        axi.awlock,
+        axi.awcache,
+        axi.awprot,
+        axi.awqos
+      }),
+      axi.awvalid,
+      11
     );
-    port_step ^= fold_port(
-        1024'({
-          axi.arid,
-          axi.araddr,
-          axi.arlen,
-          axi.arsize,
-          axi.arburst,
-          axi.arlock,
-          axi.arcache,
-          axi.arprot,
-          axi.arqos
-        }),
-        axi.arvalid,
-        13
+    port_steps[SIG_AXI_AR] = fold_port(
+      1024'({
+        axi.arid,
+        axi.araddr,
+        axi.arlen,
+        axi.arsize,
+        axi.arburst,
+        axi.arlock,
+        axi.arcache,
+        axi.arprot,
+        axi.arqos
+      }),
+      axi.arvalid,
+      13
     );
-    port_step ^= fold_port(1024'({axi.wlast, axi.wstrb, axi.wdata}), axi.wvalid, 17);
-    port_step ^= fold_port(
-        1024'({
-          stream.llr_req_id, stream.llr_req_check, stream.llr_req_queue, stream.llr_req_tag
-        }),
-        stream.llr_req_valid,
-        19
+    port_steps[SIG_AXI_W] = fold_port(1024'({axi.wlast, axi.wstrb, axi.wdata}), axi.wvalid, 17);
+    port_steps[SIG_LLR_REQ] = fold_port(
+      1024'({
+        stream.llr_req_id, stream.llr_req_check, stream.llr_req_queue, stream.llr_req_tag
+      }),
+      stream.llr_req_valid,
+      19
     );
-    port_step ^= fold_port(
-        1024'({
-          stream.bit_req_id, stream.bit_req_check, stream.bit_req_queue, stream.bit_req_tag
-        }),
-        stream.bit_req_valid,
-        23
+    port_steps[SIG_BIT_REQ] = fold_port(
+      1024'({
+        stream.bit_req_id, stream.bit_req_check, stream.bit_req_queue, stream.bit_req_tag
+      }),
+      stream.bit_req_valid,
+      23
     );
-    port_step ^= fold_port(
-        1024'({stream.cod_tlast, stream.cod_tuser, stream.cod_tdata}), stream.cod_tvalid, 29
-    );
+    port_steps[SIG_COD] = fold_port(1024'({stream.cod_tlast, stream.cod_tuser, stream.cod_tdata}),
+                                    stream.cod_tvalid, 29);
+    port_step = '0;
+    for (int p = 0; p < SIG_PORTS; p++) port_step ^= port_steps[p];
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) port_signature <= '0;
-    else port_signature <= (port_signature ^ port_step) * SIGNATURE_MULT;
+    if (!rst_n) begin
+      port_signature <= '0;
+      for (int p = 0; p < SIG_PORTS; p++) port_signatures[p] <= '0;
+    end else begin
+      port_signature <= (port_signature ^ port_step) * SIGNATURE_MULT;
+      for (int p = 0; p < SIG_PORTS; p++)
+      port_signatures[p] <= (port_signatures[p] ^ port_steps[p]) * SIGNATURE_MULT;
+    end
   end
 
-  final $display("port signature %016h", port_signature);
+  final begin
+    signature_port_e port;
+    $display("port signature %016h", port_signature);
+    for (int p = 0; p < SIG_PORTS; p++) begin
+      port = signature_port_e'(p);
+      $display("port signature of %s %016h", port.name(), port_signatures[p]);
+    end
+  end
+
+  // Write the outputs of every cycle out of reset with +port_trace=FILE, payloads only while
+  // their valid is high. Two traces from different initial states diff to the first cycle and
+  // field in which an output depends on state that reset leaves unset.
+  int port_trace_fd;
+  string port_trace_file;
+
+  initial begin
+    port_trace_fd = 0;
+    if ($value$plusargs("port_trace=%s", port_trace_file)) begin
+      port_trace_fd = $fopen(port_trace_file, "w");
+      if (port_trace_fd == 0) $fatal(1, "cannot open port trace %s", port_trace_file);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (port_trace_fd != 0 && rst_n) begin
+      $fwrite(port_trace_fd, "%0d handshake %b\n", alf_tb_pkg::now_cycle, {
+              axil.awready, axil.wready, axil.bvalid, axil.arready, axil.rvalid, axi.awvalid,
+              axi.wvalid, axi.bready, axi.arvalid, axi.rready, stream.llr_req_valid,
+              stream.llr_tready, stream.bit_req_valid, stream.bit_tready, stream.cod_tvalid,
+              stream.irq});
+      if (axil.bvalid)
+        $fwrite(port_trace_fd, "%0d axil_b resp %h\n", alf_tb_pkg::now_cycle, axil.bresp);
+      if (axil.rvalid)
+        $fwrite(
+            port_trace_fd,
+            "%0d axil_r resp %h data %h\n",
+            alf_tb_pkg::now_cycle,
+            axil.rresp,
+            axil.rdata
+        );
+      if (axi.awvalid)
+        $fwrite(
+            port_trace_fd,
+            "%0d axi_aw id %h addr %h len %h size %h burst %h lock %h cache %h prot %h qos %h\n",
+            alf_tb_pkg::now_cycle,
+            axi.awid,
+            axi.awaddr,
+            axi.awlen,
+            axi.awsize,
+            axi.awburst,
+            axi.awlock,
+            axi.awcache,
+            axi.awprot,
+            axi.awqos
+        );
+      if (axi.arvalid)
+        $fwrite(
+            port_trace_fd,
+            "%0d axi_ar id %h addr %h len %h size %h burst %h lock %h cache %h prot %h qos %h\n",
+            alf_tb_pkg::now_cycle,
+            axi.arid,
+            axi.araddr,
+            axi.arlen,
+            axi.arsize,
+            axi.arburst,
+            axi.arlock,
+            axi.arcache,
+            axi.arprot,
+            axi.arqos
+        );
+      if (axi.wvalid)
+        $fwrite(
+            port_trace_fd,
+            "%0d axi_w last %b strb %h data %h\n",
+            alf_tb_pkg::now_cycle,
+            axi.wlast,
+            axi.wstrb,
+            axi.wdata
+        );
+      if (stream.llr_req_valid)
+        $fwrite(
+            port_trace_fd,
+            "%0d llr_req id %h check %h queue %h tag %h\n",
+            alf_tb_pkg::now_cycle,
+            stream.llr_req_id,
+            stream.llr_req_check,
+            stream.llr_req_queue,
+            stream.llr_req_tag
+        );
+      if (stream.bit_req_valid)
+        $fwrite(
+            port_trace_fd,
+            "%0d bit_req id %h check %h queue %h tag %h\n",
+            alf_tb_pkg::now_cycle,
+            stream.bit_req_id,
+            stream.bit_req_check,
+            stream.bit_req_queue,
+            stream.bit_req_tag
+        );
+      if (stream.cod_tvalid)
+        $fwrite(
+            port_trace_fd,
+            "%0d cod last %b user %h data %h\n",
+            alf_tb_pkg::now_cycle,
+            stream.cod_tlast,
+            stream.cod_tuser,
+            stream.cod_tdata
+        );
+    end
+  end
+
+  final if (port_trace_fd != 0) $fclose(port_trace_fd);
 
   // Skip the first clock edge in reset. A flop whose random initial value already equals its
   // reset value sees no reset edge in simulation, so the units behind the reset synchronizer

@@ -77,7 +77,7 @@ tb-test: tb-build
 	  $(call tb_sum,$(TB_BUILD)/logs $(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) || exit 1; \
 	  exit $$status; \
 	fi; \
-	signatures=$$(grep -h '^port signature' $(TB_BUILD)/logs/smoke.log \
+	signatures=$$(grep -h '^port signature [0-9a-f]' $(TB_BUILD)/logs/smoke.log \
 	  $(addsuffix /smoke.log,$(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) 2>/dev/null); \
 	if [ "$$(echo "$$signatures" | grep -c .)" -ne $(words 1 $(TB_INIT_SEEDS)) ] || \
 	   [ "$$(echo "$$signatures" | sort -u | grep -c .)" -ne 1 ]; then \
