@@ -47,7 +47,8 @@ TB_SHIP_VFLAGS := --hierarchical +define+ALF_TB_SHIP
 
 .PHONY: tb-build tb-build-ship tb-test tb-ship tb-ship-harq tb-campaign
 
-$(TB_BUILD)/small/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f')
+$(TB_BUILD)/small/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f') \
+		$(wildcard dv/ram/*.sv dv/ram/*.f)
 	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/small $(TB_SOURCES) $(TB_C_SOURCES) \
 		> $(TB_BUILD)/build_small.log 2>&1 || (tail -40 $(TB_BUILD)/build_small.log; exit 1)
 
@@ -72,11 +73,6 @@ tb-test: tb-build
 	  TB_INIT_SEED=$$init dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_init_$$init \
 	    $(TB_SEED) smoke || status=1; \
 	done; \
-	if [ -n "$(ALF_RAM_MACROS)" ]; then \
-	  echo "reset check: skipped with the macro models, whose read data is random outside a read"; \
-	  $(call tb_sum,$(TB_BUILD)/logs $(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) || exit 1; \
-	  exit $$status; \
-	fi; \
 	signatures=$$(grep -h '^port signature [0-9a-f]' $(TB_BUILD)/logs/smoke.log \
 	  $(addsuffix /smoke.log,$(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) 2>/dev/null); \
 	if [ "$$(echo "$$signatures" | grep -c .)" -ne $(words 1 $(TB_INIT_SEEDS)) ] || \
