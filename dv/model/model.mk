@@ -11,7 +11,8 @@ FER_WORKERS ?= 8
 MODEL_VFLAGS := --binary --timing --assert -Wall --x-assign unique --x-initial unique
 
 .PHONY: model-test model-dpi-test fer
-.PHONY: model-test-enc
+.PHONY: model-test-enc model-test-crc
+CRC_CASES := dv/tests/cases/crc_cov_sweep_miss.txt
 
 model-test: $(MODEL_BUILD)/test_model
 	$(MODEL_BUILD)/test_model
@@ -20,6 +21,11 @@ model-test: model-test-enc
 
 model-test-enc: $(MODEL_BUILD)/test_model_enc
 	$(MODEL_BUILD)/test_model_enc
+
+model-test: model-test-crc
+
+model-test-crc: $(MODEL_BUILD)/test_crc
+	$(MODEL_BUILD)/test_crc $(CRC_CASES)
 
 model-dpi-test: $(MODEL_BUILD)/dpi/Valf_model_dpi_test
 	$(MODEL_BUILD)/dpi/Valf_model_dpi_test
@@ -35,6 +41,9 @@ $(MODEL_BUILD)/test_model: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/test_model.c |
 
 $(MODEL_BUILD)/test_model_enc: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/test_model_enc.c | $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRC) $(MODEL_DIR)/test_model_enc.c -lm
+
+$(MODEL_BUILD)/test_crc: $(MODEL_SRC) $(MODEL_HDR) dv/tests/test_crc.c | $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRC) dv/tests/test_crc.c -lm
 
 $(MODEL_BUILD)/alf_fer: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/alf_fer.c | $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SRC) $(MODEL_DIR)/alf_fer.c -lm

@@ -138,7 +138,7 @@ class alf_job;
 
   function string describe();
     return $sformatf(
-        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d iter %0d et %0d mode %0d fault %s",
+        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d iter %0d et %0d mode %0d seed %0d Es/N0 %0d cdB fault %s",
         tag,
         q,
         slot,
@@ -148,6 +148,8 @@ class alf_job;
         max_iter,
         et,
         mode,
+        seed,
+        snr_cdb,
         fault.name()
     );
   endfunction
