@@ -256,6 +256,21 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - cov_harq_kinds
      - For combining, storing and combining-and-storing jobs, one job at a time ending with each status (OK, CRC_FAIL, NO_CRC, every check, every input failure, ILV_COLLISION, BUS_ERROR, and HARQ_MISMATCH for the combining kinds). Also a set invalidated and restored while a job that does not name it is queued, an encode descriptor with HARQ_STORE set, and a record write error on an encode job
      - HARQ, cover points
+   * - match_timer
+     - With INPUT_TIMEOUT of 4 and then 7, packets whose beats are offered so that each is taken in an exact counted cycle after the beat before it, every other one in the last counted cycle, for plain jobs and for combining jobs whose source reads see a 200-cycle latency and 30% read-data readiness, which stalls the stream. The jobs must decode as the model says. A packet whose middle beat comes one counted cycle after the last one must fail with INPUT_TIMEOUT, and its rest is drained and counted in DROP_COUNT
+     - MR-2
+   * - match_last_cycle
+     - With INPUT_TIMEOUT = 300, a beat in the last counted cycle that ends the packet short (INPUT_SHORT), that carries the next request's TUSER after half the packet (INPUT_SHORT, and the next job decodes), and that starts the next request's packet before the job's own packet (INPUT_LABEL, and the next job decodes)
+     - MR-5
+   * - match_packet_end
+     - Packets that carry every LLR of the block without TLAST. One then stops and must fail with INPUT_TIMEOUT. One is followed by the next request's packet, and one by a TLAST beat with no TKEEP bit set. The interface gives no status for these two, so the test takes any input status or the model's, prints the status seen, and checks that the job after it decodes as the model says
+     - MR-7
+   * - match_id_wrap
+     - A request that times out unanswered, 255 more requests that take the 8-bit ID counter back to its ID, EPOCH advanced, then a packet with that ID and the check word of the old EPOCH ahead of the new request's own packet. The old packet must be drained and counted in DROP_COUNT, and the new job must decode
+     - MR-3
+   * - match_enc_long
+     - Encode jobs with one and five bit-stream beats beyond K/64, at K = 8,192, 1,024 and 128, each between good encode jobs that hold the other input buffers, must fail with INPUT_LONG while every good job sends exactly the model's coded beats. Then a packet of K/64 beats without TLAST, which must fail with INPUT_TIMEOUT
+     - MR-8
    * - smoke (initial states 2 to 6)
      - The smoke test from five further random initial states
      - Reset from any state

@@ -260,6 +260,12 @@ class alf_bit_src;
       end
       FAULT_UNANSWERED: wait_timeout(ok);
 
+      // Every beat of the block without TLAST, then none
+      FAULT_FULL_STOP: begin
+        send_packet(req.id, req.check, model, beats, 1'b0, -1, 0, ok, job);
+        if (ok) wait_timeout(ok);
+      end
+
       // Half the block, then a beat of another ID ends the packet and starts a drained one
       FAULT_CUT: begin
         int other_id = req.id ^ 'h40;

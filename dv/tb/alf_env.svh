@@ -995,6 +995,7 @@ class alf_env;
 `include "alf_tests_enc.svh"
 `include "alf_tests_harq.svh"
 `include "alf_tests_cov.svh"
+`include "alf_tests_match.svh"
 
   // Test selection
   task run();
@@ -1063,6 +1064,7 @@ class alf_env;
         bit found;
         run_codec_test(found);
         if (!found) run_cov_test(found);
+        if (!found) run_match_test(found);
         if (!found) alf_log::fail({"unknown test ", test_name});
       end
     endcase

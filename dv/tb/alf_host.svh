@@ -246,20 +246,22 @@ class alf_host;
     if (alf_dpi_info_bit(model, i) != 0) job.info_bytes[i/8][i%8] = 1'b1;
     alf_dpi_job_free(model);
 
-    case (job.fault)
-      FAULT_NONE, FAULT_DELAY, FAULT_STALL: job.allowed[job.model_status] = 1'b1;
-      FAULT_SHORT: job.allowed[ALF_ST_INPUT_SHORT] = 1'b1;
-      FAULT_LONG: job.allowed[ALF_ST_INPUT_LONG] = 1'b1;
-      FAULT_STOP, FAULT_LATE, FAULT_UNANSWERED: job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
-      FAULT_CUT: begin
-        job.allowed[ALF_ST_INPUT_SHORT]   = 1'b1;
-        job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
-      end
-      default: begin
-        job.allowed[ALF_ST_INPUT_LABEL]   = 1'b1;
-        job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
-      end
-    endcase
+    job.allowed = job.matcher_allowed();
+    if (job.allowed == 0)
+      case (job.fault)
+        FAULT_NONE, FAULT_DELAY, FAULT_STALL: job.allowed[job.model_status] = 1'b1;
+        FAULT_SHORT: job.allowed[ALF_ST_INPUT_SHORT] = 1'b1;
+        FAULT_LONG: job.allowed[ALF_ST_INPUT_LONG] = 1'b1;
+        FAULT_STOP, FAULT_LATE, FAULT_UNANSWERED: job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+        FAULT_CUT: begin
+          job.allowed[ALF_ST_INPUT_SHORT]   = 1'b1;
+          job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+        end
+        default: begin
+          job.allowed[ALF_ST_INPUT_LABEL]   = 1'b1;
+          job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+        end
+      endcase
     if (job.out_error && decoded_status(job.model_status) && job.allowed[job.model_status]) begin
       job.allowed = '0;
       job.allowed[ALF_ST_BUS_ERROR] = 1'b1;

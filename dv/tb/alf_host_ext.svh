@@ -75,7 +75,8 @@ class alf_host_ext extends alf_host;
 
   // Statuses an input fault allows in place of the model's
   function void allow_fault(alf_job job);
-    job.allowed = '0;
+    job.allowed = job.matcher_allowed();
+    if (job.allowed != 0) return;
     case (job.fault)
       FAULT_NONE, FAULT_DELAY, FAULT_STALL: job.allowed[job.model_status] = 1'b1;
       FAULT_SHORT: job.allowed[ALF_ST_INPUT_SHORT] = 1'b1;

@@ -12,7 +12,15 @@ typedef enum int {
   FAULT_STOP,
   FAULT_LATE,
   FAULT_UNANSWERED,
-  FAULT_CUT
+  FAULT_CUT,
+  FAULT_PACED,
+  FAULT_PACED_LATE,
+  FAULT_LAST_SHORT,
+  FAULT_LAST_CUT,
+  FAULT_LAST_LABEL,
+  FAULT_FULL_STOP,
+  FAULT_FULL_CUT,
+  FAULT_FULL_EMPTY_LAST
 } fault_e;
 
 typedef struct {
@@ -130,6 +138,27 @@ class alf_job;
     line[319:256] = harq_dst;
     for (int i = 0; i < 6; i++) line[320+32*i+:32] = tail_word[i];
     return line;
+  endfunction
+
+  // Statuses of the stream matcher faults, or 0 for any other fault
+  function bit [15:0] matcher_allowed();
+    bit [15:0] mask = '0;
+    case (fault)
+      FAULT_PACED: mask[model_status] = 1'b1;
+      FAULT_PACED_LATE, FAULT_FULL_STOP: mask[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+      FAULT_LAST_SHORT, FAULT_LAST_CUT: mask[ALF_ST_INPUT_SHORT] = 1'b1;
+      FAULT_LAST_LABEL: mask[ALF_ST_INPUT_LABEL] = 1'b1;
+
+      // The interface gives no status for these endings, so any input outcome is taken
+      FAULT_FULL_CUT, FAULT_FULL_EMPTY_LAST: begin
+        mask[model_status] = 1'b1;
+        mask[ALF_ST_INPUT_SHORT] = 1'b1;
+        mask[ALF_ST_INPUT_LONG] = 1'b1;
+        mask[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+      end
+      default: ;
+    endcase
+    return mask;
   endfunction
 
   function bit decodes();

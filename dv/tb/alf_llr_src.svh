@@ -35,6 +35,9 @@ class alf_llr_src;
   int packets_drained;
   int requests_total;
 
+  // Beats of a packet already sent by the packet before it, by tag
+  int resume_beats[int unsigned];
+
   // Request order and inputs not yet ended, for the latency rule
   longint req_offer = -1;
   alf_job last_req_job;
@@ -200,8 +203,8 @@ class alf_llr_src;
 
   // Send llrs values (the job's LLRs, then random ones), optionally without TLAST
   task send_packet(input int id, input int check, input alf_job job, input int llrs,
-                   input bit with_last, input int stall_beat, input int stall_cycles,
-                   output bit ok, input bit own = 1'b1);
+                   input bit with_last, input int stall_beat, input int stall_cycles, output bit ok,
+                   input bit own = 1'b1, input int first_beat = 0);
     int beats;
     bit [511:0] data;
     bit [63:0] keep;
@@ -210,13 +213,9 @@ class alf_llr_src;
     user = {8'(check), 8'(id)};
     beats = (llrs + 63) / 64;
     ok = 1'b1;
-    for (int b = 0; b < beats; b++) begin
+    for (int b = first_beat; b < beats; b++) begin
       count = (b == beats - 1) ? llrs - 64 * b : 64;
-      for (int i = 0; i < 64; i++) begin
-        int index = 64 * b + i;
-        if (i < count && job != null && index < job.tx_len) data[8*i+:8] = job.tx[index];
-        else data[8*i+:8] = 8'($urandom);
-      end
+      data  = beat_data(job, b, count);
       if (b == beats - 1) keep = (count == 64) ? '1 : (64'(1) << count) - 64'(1);
       else keep = {$urandom, $urandom};
       if (b == stall_beat) begin
@@ -233,6 +232,187 @@ class alf_llr_src;
       if (own && job != null) own_beat(job, count, with_last && (b == beats - 1));
       else foreign_beat();
     end
+  endtask
+
+  // LLRs of one beat of the job's packet, random past its end
+  function bit [511:0] beat_data(alf_job job, int beat, int count);
+    bit [511:0] data;
+    for (int i = 0; i < 64; i++) begin
+      int index = 64 * beat + i;
+      if (i < count && job != null && index < job.tx_len) data[8*i+:8] = job.tx[index];
+      else data[8*i+:8] = 8'($urandom);
+    end
+    return data;
+  endfunction
+
+  // Offer a beat now and hold it until it is taken
+  task put_beat(input bit [511:0] data, input bit [63:0] keep, input bit last,
+                input bit [15:0] user, output bit ok);
+    ok = 1'b0;
+    vif.llr_tvalid <= 1'b1;
+    vif.llr_tdata  <= data;
+    vif.llr_tkeep  <= keep;
+    vif.llr_tlast  <= last;
+    vif.llr_tuser  <= user;
+    do begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        vif.llr_tvalid <= 1'b0;
+        return;
+      end
+    end while (!vif.llr_tready);
+    vif.llr_tvalid <= 1'b0;
+    ok = 1'b1;
+  endtask
+
+  // Ready cycles so far, read after the falling edge, when every rising edge so far is
+  // counted. The next beat is offered from here on.
+  task settle(output longint count, output bit ok);
+    vif.llr_tvalid <= 1'b0;
+    @(negedge vif.clk);
+    count = ready_count;
+    ok = vif.rst_n;
+  endtask
+
+  // Wait for the cycle in which the stream is ready and exactly `elapsed` counted cycles have
+  // passed since start_count, so that a beat offered now is taken in counted cycle elapsed + 1.
+  // Call it right after settle, in the same half cycle.
+  task wait_counted(input longint start_count, input int elapsed, output bit ok);
+    ok = 1'b1;
+    forever begin
+      if (!vif.rst_n) begin
+        ok = 1'b0;
+        return;
+      end
+      if (ready_count - start_count > longint'(elapsed)) begin
+        alf_log::fail($sformatf(
+                      "stream source missed its cycle: %0d counted cycles passed, %0d planned",
+                      ready_count - start_count,
+                      elapsed
+                      ));
+        ok = 1'b0;
+        return;
+      end
+      if (ready_count - start_count == longint'(elapsed) && vif.llr_tready) return;
+      @(negedge vif.clk);
+    end
+  endtask
+
+  // Wait until the block has issued the request after the current one
+  task wait_next_request(output bit ok);
+    int waited = 0;
+    while (reqs.size() == 0 && waited < 2000 && vif.rst_n) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    ok = reqs.size() > 0;
+    if (!ok) alf_log::fail("the request after a matcher case was not issued within 2,000 cycles");
+  endtask
+
+  // First beat of the next request's packet, taken in counted cycle elapsed + 1 after start
+  task next_first_beat(input longint start_count, input int elapsed, output bit ok);
+    req_t   next;
+    alf_job other;
+    next = reqs[0];
+    if (!plans.exists(next.tag)) begin
+      alf_log::fail($sformatf("request for unknown tag 0x%08h", next.tag));
+      ok = 1'b0;
+      return;
+    end
+    other = plans[next.tag];
+    wait_counted(start_count, elapsed, ok);
+    if (!ok) return;
+    put_beat(beat_data(other, 0, 64), '1, other.tx_len <= 64, {8'(next.check), 8'(next.id)}, ok);
+    if (!ok) return;
+    own_beat(other, other.tx_len < 64 ? other.tx_len : 64, other.tx_len <= 64);
+    resume_beats[next.tag] = 1;
+  endtask
+
+  // Matcher cases of the design review, timed in counted cycles of the input timeout
+  task answer_matcher(req_t req, alf_job job, longint start_count, output bit ok);
+    int beats = (job.tx_len + 63) / 64;
+    int half = beats / 2;
+    bit [15:0] user = {8'(req.check), 8'(req.id)};
+    longint count;
+    ok = 1'b1;
+    case (job.fault)
+
+      // Every later beat in the gap's counted cycle, the gap running through 1 to the timeout
+      // with the timeout in every other beat; a late beat comes one counted cycle past the
+      // timeout and starts a drained packet
+      FAULT_PACED, FAULT_PACED_LATE: begin
+        for (int b = 0; b < beats; b++) begin
+          int count_llrs = (b == beats - 1) ? job.tx_len - 64 * b : 64;
+          bit last = b == beats - 1;
+          bit late = job.fault == FAULT_PACED_LATE && b >= half;
+          if (b > 0) begin
+            int gap = (b % 2 == 1) ? timeout_cycles : 1 + (b / 2) % timeout_cycles;
+            if (job.fault == FAULT_PACED_LATE && b == half) gap = timeout_cycles + 1;
+            else if (late) gap = 1;
+            settle(count, ok);
+            if (ok && late && b > half) begin
+              put_beat(beat_data(job, b, count_llrs), last ? (64'(1) << count_llrs) - 64'(1) : '1,
+                       last, user, ok);
+            end else begin
+              if (ok) wait_counted(count, gap - 1, ok);
+              if (ok)
+                put_beat(beat_data(job, b, count_llrs),
+                         (last && count_llrs < 64) ? (64'(1) << count_llrs) - 64'(1) : '1, last,
+                         user, ok);
+            end
+          end else begin
+            put_beat(beat_data(job, b, count_llrs),
+                     (last && count_llrs < 64) ? (64'(1) << count_llrs) - 64'(1) : '1, last, user,
+                     ok);
+          end
+          if (!ok) return;
+          if (late) foreign_beat();
+          else own_beat(job, count_llrs, last);
+        end
+        if (job.fault == FAULT_PACED_LATE) packets_drained++;
+      end
+
+      // Half the packet, then in the last counted cycle a TLAST beat that ends it short
+      FAULT_LAST_SHORT: begin
+        send_packet(req.id, req.check, job, half * 64, 1'b0, -1, 0, ok);
+        if (ok) settle(count, ok);
+        if (ok) wait_counted(count, timeout_cycles - 1, ok);
+        if (ok) put_beat(beat_data(job, half, 64), '1, 1'b1, user, ok);
+        if (ok) own_beat(job, 64, 1'b1);
+      end
+
+      // Half the packet, then in the last counted cycle the next request's first beat
+      FAULT_LAST_CUT: begin
+        wait_next_request(ok);
+        if (ok) send_packet(req.id, req.check, job, half * 64, 1'b0, -1, 0, ok);
+        if (ok) settle(count, ok);
+        if (ok) next_first_beat(count, timeout_cycles - 1, ok);
+      end
+
+      // No packet, and the next request's first beat in the last counted cycle of this one
+      FAULT_LAST_LABEL: begin
+        wait_next_request(ok);
+        if (ok) settle(count, ok);
+        if (ok) next_first_beat(start_count, timeout_cycles - 1, ok);
+      end
+
+      // Every LLR without TLAST, then no beat, another TUSER or an empty TLAST beat
+      FAULT_FULL_STOP, FAULT_FULL_CUT, FAULT_FULL_EMPTY_LAST: begin
+        if (job.fault == FAULT_FULL_CUT) wait_next_request(ok);
+        if (ok) send_packet(req.id, req.check, job, beats * 64, 1'b0, -1, 0, ok);
+        if (ok) settle(count, ok);
+        case (job.fault)
+          FAULT_FULL_STOP:
+          if (ok) wait_timeout(count + longint'(timeout_cycles + timeout_margin), ok);
+          FAULT_FULL_CUT: if (ok) next_first_beat(count, 0, ok);
+          default: begin
+            if (ok) put_beat(beat_data(job, beats, 0), '0, 1'b1, user, ok);
+            if (ok) own_beat(job, 0, 1'b1);
+          end
+        endcase
+      end
+      default: ;
+    endcase
   endtask
 
   // A beat of another TUSER cuts the packet under way of the oldest open input
@@ -289,7 +469,10 @@ class alf_llr_src;
     beats = (llrs + 63) / 64;
     ok = 1'b1;
     case (job.fault)
-      FAULT_NONE: send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok);
+      FAULT_NONE: begin
+        int first = resume_beats.exists(req.tag) ? resume_beats[req.tag] : 0;
+        send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok, 1'b1, first);
+      end
       FAULT_DELAY: begin
         repeat (job.fault_amount) @(posedge vif.clk);
         send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok);
@@ -327,12 +510,15 @@ class alf_llr_src;
         send_packet(req.id, req.check, job, (beats / 2) * 64, 1'b0, -1, 0, ok);
         end_count = ready_count + longint'(timeout_cycles);
       end
-      default: ;
+      default: answer_matcher(req, job, start_count, ok);
     endcase
 
     // A packet with TLAST ends its job, anything else may run to its timeout
     case (job.fault)
-      FAULT_NONE, FAULT_DELAY, FAULT_STALL, FAULT_SHORT, FAULT_LONG: prev_end_count = ready_count;
+      FAULT_NONE, FAULT_DELAY, FAULT_STALL, FAULT_SHORT, FAULT_LONG, FAULT_PACED, FAULT_LAST_SHORT,
+          FAULT_LAST_CUT, FAULT_LAST_LABEL, FAULT_FULL_CUT, FAULT_FULL_EMPTY_LAST:
+      prev_end_count = ready_count;
+      FAULT_PACED_LATE, FAULT_FULL_STOP: prev_end_count = ready_count + longint'(timeout_cycles);
       default: prev_end_count = end_count;
     endcase
     if (job.input_end_cycle < 0 || job.fault != FAULT_LATE)
