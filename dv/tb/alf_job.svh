@@ -12,7 +12,15 @@ typedef enum int {
   FAULT_STOP,
   FAULT_LATE,
   FAULT_UNANSWERED,
-  FAULT_CUT
+  FAULT_CUT,
+  FAULT_PACED,
+  FAULT_PACED_LATE,
+  FAULT_LAST_SHORT,
+  FAULT_LAST_CUT,
+  FAULT_LAST_LABEL,
+  FAULT_FULL_STOP,
+  FAULT_FULL_CUT,
+  FAULT_FULL_EMPTY_LAST
 } fault_e;
 
 typedef struct {
@@ -132,13 +140,34 @@ class alf_job;
     return line;
   endfunction
 
+  // Statuses of the stream matcher faults, or 0 for any other fault
+  function bit [15:0] matcher_allowed();
+    bit [15:0] mask = '0;
+    case (fault)
+      FAULT_PACED: mask[model_status] = 1'b1;
+      FAULT_PACED_LATE, FAULT_FULL_STOP: mask[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+      FAULT_LAST_SHORT, FAULT_LAST_CUT: mask[ALF_ST_INPUT_SHORT] = 1'b1;
+      FAULT_LAST_LABEL: mask[ALF_ST_INPUT_LABEL] = 1'b1;
+
+      // The interface gives no status for these endings, so any input outcome is taken
+      FAULT_FULL_CUT, FAULT_FULL_EMPTY_LAST: begin
+        mask[model_status] = 1'b1;
+        mask[ALF_ST_INPUT_SHORT] = 1'b1;
+        mask[ALF_ST_INPUT_LONG] = 1'b1;
+        mask[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+      end
+      default: ;
+    endcase
+    return mask;
+  endfunction
+
   function bit decodes();
     return allowed[ALF_ST_OK] || allowed[ALF_ST_CRC_FAIL] || allowed[ALF_ST_NO_CRC];
   endfunction
 
   function string describe();
     return $sformatf(
-        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d iter %0d et %0d mode %0d fault %s",
+        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d iter %0d et %0d mode %0d seed %0d Es/N0 %0d cdB fault %s",
         tag,
         q,
         slot,
@@ -148,6 +177,8 @@ class alf_job;
         max_iter,
         et,
         mode,
+        seed,
+        snr_cdb,
         fault.name()
     );
   endfunction

@@ -12,6 +12,7 @@ TB_QUICK_TESTS += enc_mixed enc_full_beats enc_closed_loop enc_stall enc_tuser_c
 	harq_mismatch harq_dr4 harq_dr5 harq_back_to_back harq_order harq_bus_error harq_backpressure \
 	harq_reset
 TB_QUICK_TESTS += cov_sweep cov_early_stop cov_reset_busy cov_harq_kinds cov_regs_checks
+TB_QUICK_TESTS += match_timer match_last_cycle match_packet_end match_id_wrap match_enc_long
 TB_SEED ?= 1
 
 # Seeds of the random initial state for the reset check, beside the one of the quick tests
@@ -47,7 +48,8 @@ TB_SHIP_VFLAGS := --hierarchical +define+ALF_TB_SHIP
 
 .PHONY: tb-build tb-build-ship tb-test tb-ship tb-ship-harq tb-campaign
 
-$(TB_BUILD)/small/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f')
+$(TB_BUILD)/small/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f') \
+		$(wildcard dv/ram/*.sv dv/ram/*.f)
 	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/small $(TB_SOURCES) $(TB_C_SOURCES) \
 		> $(TB_BUILD)/build_small.log 2>&1 || (tail -40 $(TB_BUILD)/build_small.log; exit 1)
 
@@ -72,12 +74,7 @@ tb-test: tb-build
 	  TB_INIT_SEED=$$init dv/tb/run_tests.sh $(TB_BUILD)/small/Valf_tb_top $(TB_BUILD)/logs_init_$$init \
 	    $(TB_SEED) smoke || status=1; \
 	done; \
-	if [ -n "$(ALF_RAM_MACROS)" ]; then \
-	  echo "reset check: skipped with the macro models, whose read data is random outside a read"; \
-	  $(call tb_sum,$(TB_BUILD)/logs $(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) || exit 1; \
-	  exit $$status; \
-	fi; \
-	signatures=$$(grep -h '^port signature' $(TB_BUILD)/logs/smoke.log \
+	signatures=$$(grep -h '^port signature [0-9a-f]' $(TB_BUILD)/logs/smoke.log \
 	  $(addsuffix /smoke.log,$(addprefix $(TB_BUILD)/logs_init_,$(TB_INIT_SEEDS))) 2>/dev/null); \
 	if [ "$$(echo "$$signatures" | grep -c .)" -ne $(words 1 $(TB_INIT_SEEDS)) ] || \
 	   [ "$$(echo "$$signatures" | sort -u | grep -c .)" -ne 1 ]; then \
