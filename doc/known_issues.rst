@@ -36,8 +36,8 @@ Checks that fail or have not run
 
    * - Check
      - Status
-   * - Quick test ``cov_sweep`` (``make -f dv/tb/tb.mk tb-test``)
-     - Fails one check. A block of K = 4,224 at R = 8/9 with 5 iterations, decoded under the 16-bit CRC of parameter set 0, completes OK with 287 of its 528 bytes differing from the information that was encoded. The design and the model agree on every bit and on the status, so the model's CRC check passes the same wrong block. A 16-bit CRC passes a wrong block with a probability of about 2^-16, and whether this block is such a miss or a fault of the CRC check in both has not been analysed. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run.
+   * - Quick test ``cov_sweep`` (``make -f dv/tb/tb.mk tb-test`` and ``tb-test-macro``)
+     - Fails one check. A block of K = 4,224 at R = 8/9 with 5 iterations at Es/N0 of 5 dB, decoded under the 16-bit CRC of parameter set 0, completes OK with 358 wrong bits in 287 of its 528 bytes. The design and the model agree on every bit and on the status. Long division of the decoded block by the generator gives its own CRC field (0x7166, against 0x71E7 sent), so this is a chance miss of the 16-bit CRC and not a fault of the check, which agrees with an independent long division on 1,280 random blocks of every K class (``make -f dv/model/model.mk model-test-crc``, which also rebuilds this block). A wrong block passes a 16-bit CRC with a probability of about 2^-16, about 0.2 % per quick run with its 130 failed blocks. A 16-bit CRC alone therefore cannot meet the rule that no bad block is reported good, and a parameter set with a 24-bit CRC lowers that probability to about 2^-24. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run.
    * - Branch coverage of ``alf_engine_ctrl`` (``make coverage``)
      - 88.9 % of branches against 90 %. No test ends a half-iteration while its CRC check is still busy, and Verilator counts both arms of the window-count function at 0 although it runs on every block. Listed in ``dv/coverage/known_gaps.tsv``, so the report shows it without failing.
    * - Branch coverage of ``alf_sched_engines`` (``make coverage``)
@@ -56,8 +56,6 @@ Checks that fail or have not run
      - Not run, because no lane layout finished detailed route. The test passes on the synthesized netlist of the lane before its area cuts.
    * - Reset from unknown state on a netlist
      - Not run on a netlist. The Icarus build of the elaborated netlist of the reduced configuration (17 MB of Verilog) did not finish in 25 minutes and was stopped. The reset check runs on the RTL instead: ``tb-test`` runs smoke from six random initial states and fails unless all six leave the same signature of every output port (Test plan, section Reset).
-   * - Output signature with the RAM macro models
-     - With the wrappers on the macro models, whose read data is random outside the cycle after a read, the six smoke runs of ``make -f dv/tb/tb.mk tb-test-macro`` end on six different output signatures, while every bit-exact check passes. Some output bit sampled while its valid is high therefore comes from read data taken outside its cycle, in a field the scoreboard does not compare (for example a write data byte with its strobe low). The port has not been located, and the macro variant skips the comparison.
    * - Synthesis and timing
      - Every unit except the engine and the HARQ combiner is timed after global placement (``make synth``). The engine was timed on its synthesized netlist only, before its hard-decision and boundary stores were changed, and has not been synthesized since. The HARQ combiner has not been synthesized with its present schedule. The channel loader was not timed again after its stalled row was made to read again in every cycle. The fast corner and hold timing have been checked only in the lane layout runs.
    * - Timing between units (``make synth-top``)
