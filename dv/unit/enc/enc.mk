@@ -10,6 +10,8 @@ ENC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_stream_ma
 ENC_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/enc/tb_enc.sv
 # Progress property of the unit proof, bound into the bit-stream matcher
 ENC_TB += dv/formal/stream_match/alf_stream_match_props.sv dv/formal/stream_match/alf_stream_match_bind.sv
+# Request table and buffer ownership properties of the encoder proof, bound into the encoder
+ENC_TB += dv/formal/enc_table/alf_enc_table_props.sv dv/formal/enc_table/alf_enc_table_bind.sv
 ENC_C := $(shell grep -L "^int main" dv/model/*.c)
 # An elaboration check of the RTL ($error in a generate block) stops the build
 ENC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR \
