@@ -496,6 +496,8 @@ module alf_enc_pass2
   assert property (@(posedge clk) disable iff (!rst_n) item_c2.valid && item_c2.flush |-> kept_c2 == '0);
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= 8);
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> 32'(phase) < 32'(ctx.period));
 `endif
 
 endmodule
