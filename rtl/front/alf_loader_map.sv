@@ -85,6 +85,9 @@ module alf_loader_map #(
   a_residue_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    state == MAP_BUILD |-> residue < P_WIDTH'(count));
+  // A map leaves reset idle and not done, so no copy starts before its lanes are built
+  a_reset_idle :
+  assert property (@(posedge clk) $rose(rst_n) |-> state == MAP_IDLE && !done);
 `endif
 
 endmodule
