@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Prove a mutant equivalent to the design with eqy, once for each parameter set of its proof
 # Usage: dv/mutants/prove.sh ID; the proof is dv/mutants/equiv/ID.eqy with its sets in ID.params,
-# one line of parameters each, or "default" for the parameter defaults
+# one line of parameters each, or "default" for the parameter defaults; EQY_TIMEOUT sets the
+# limit of each eqy run in seconds (1800 by default)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 id=${1:?id}
@@ -21,7 +22,7 @@ while read -r params; do
   [ "$params" = default ] && params=
   sed -e "s|@ROOT@|$root|g" -e "s|@GATE@|$root/$work/gate|g" -e "s|@PARAMS@|$params|g" "$proof" \
     > "$work/set$set_number.eqy"
-  if (cd "$work" && TMPDIR=/tmp timeout 1800 eqy -f -j 2 "set$set_number.eqy" > "set$set_number.log" 2>&1) &&
+  if (cd "$work" && TMPDIR=/tmp timeout "${EQY_TIMEOUT:-1800}" eqy -f -j 2 "set$set_number.eqy" > "set$set_number.log" 2>&1) &&
     grep -q 'Successfully proved designs equivalent' "$work/set$set_number.log"; then
     echo "prove $id: set $set_number proven"
   else

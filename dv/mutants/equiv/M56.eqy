@@ -14,3 +14,13 @@ async2sync
 [strategy sat]
 use sat
 depth 1
+
+# Keep each wide register array in one partition, so that its write decoder is solved once and not
+# once per bit
+[collect *]
+join rsp_desc
+join pop_desc
+join desc_rdata
+join u_desc_ram.wdata
+join slot_harq
+join slot_info
