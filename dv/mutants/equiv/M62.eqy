@@ -12,3 +12,15 @@ async2sync
 [strategy sat]
 use sat
 depth 1
+
+# Keep each wide value array in one partition, so that the module is checked in a few dozen
+# partitions and not in over three thousand
+[collect *]
+join group_out
+join beat_values
+join sums_now
+join part_now
+join out_grp
+join sum_data
+join part0
+join part1
