@@ -33,6 +33,7 @@ module alf_enc_table_formal
   alf_report_t                  rep;
   logic                         drop_event;
 
+  // Whole encoder at the shipped size, every input free and nothing cut
   alf_encoder #(
       .CFG  (CFG),
       .JOB_T(alf_job_t),
