@@ -865,6 +865,54 @@ module tb_host;
       check(value == 2, $sformatf("drop count %0d after a clear with two drains", value));
     end
 
+    // Other reads between the two drop count words leave the shadow of the low-word read
+    $display("[%0t] drop count across the 32-bit boundary", $time);
+    begin
+      longint unsigned value;
+      reg_write('h024, 0, 4'hF);
+      repeat (2) @(posedge clk);
+
+      // Preload the low word near its wrap, because 2^32 drains are too long to simulate. The
+      // force spans one clock edge with no drain, so the counter keeps the value after release.
+      @(negedge clk);
+      force dut.u_stats.u_drop_counter.low = 32'hFFFF_FFF0;
+      drops = 64'hFFFF_FFF0;
+      @(negedge clk);
+      release dut.u_stats.u_drop_counter.low;
+
+      // Read the low word, then carry into the high word
+      bus_read('h024, data, resp);
+      check(data == 32'hFFFF_FFF0, $sformatf("drop count low word %h after the preload", data));
+      for (int n = 0; n < 24; n++) begin
+        llr_drop <= 1'b1;
+        bit_drop <= (n < 8);
+        @(posedge clk);
+      end
+      llr_drop <= 1'b0;
+      bit_drop <= 1'b0;
+      repeat (2) @(posedge clk);
+
+      // Read other registers, then the high word
+      reg_check('h000);
+      reg_check('h010);
+      reg_check('h02C);
+      counter_check(0, C_CLIPPED);
+      reg_check(stat_addr(1, C_BLOCKS, 1'b1));
+      bus_read('h028, data, resp);
+      check(data == 0, $sformatf(
+            "drop count high word %h after other reads, expected 0 from the low-word read", data));
+      reg_check('h028);
+      bus_read('h028, data, resp);
+      check(data == 0, $sformatf("second drop count high-word read gave %h, expected 0", data));
+
+      // A new low-word read takes the carried high word
+      read_pair('h024, 'h028, value);
+      check(value == 64'h1_0000_0010, $sformatf(
+            "drop count %h after 32 drains past 2^32 - 16, expected 100000010", value));
+      reg_check('h024);
+      reg_check('h028);
+    end
+
     // A read and a write of one register accepted in the same cycle
     $display("[%0t] read and write in one cycle", $time);
     for (int n = 0; n < 60; n++) begin
