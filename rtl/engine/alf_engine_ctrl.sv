@@ -310,9 +310,12 @@ module alf_engine_ctrl
   end
 
   // Windows of a block
+  // Return through a variable, because Verilator counts neither arm of an if whose arms return.
   function automatic logic [WIN_W-1:0] windows_of_k(logic [K_W-1:0] k);
-    if (k >= K_W'(32 * NUM_LANES)) return WIN_W'(NUM_LANES);
-    else return WIN_W'(k >> 5);
+    logic [WIN_W-1:0] windows;
+    if (k >= K_W'(32 * NUM_LANES)) windows = WIN_W'(NUM_LANES);
+    else windows = WIN_W'(k >> 5);
+    return windows;
   endfunction
 
   // Decision buffers, owned from start until their beats are read
@@ -411,6 +414,13 @@ module alf_engine_ctrl
   assert property (@(posedge clk) disable iff (!rst_n)
     half_end |-> (cyc < blk_steps + K_W'(HALF_LAT)))
   else $error("alf_engine_ctrl: half-iteration of %0d cycles over W + %0d", cyc + 1, HALF_LAT);
+
+  // A check of K/64 beats is busy for K/64 + 6 cycles, and with 32 lanes or fewer the D1 after
+  // it takes at least K/64 + 23, so B_WAIT is never entered.
+  a_check_in_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (half_end && !half_d2 && chk_wanted && !abort) |-> !chk_busy)
+  else $error("alf_engine_ctrl: early-termination check still busy at the end of a half-iteration");
 
   a_warm_leads :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -243,6 +243,12 @@ module alf_harq_rd
   ));
   a_cancel_near :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |-> !pops_since[JOB_SEQ_W-1]);
+  // A job is queued here in the cycle it leaves for rate recovery, and the reads of every earlier
+  // job are requested or stopped before that job ends in the combine stage. The fetcher has
+  // therefore taken a job before its end mark can cancel it, and a skip is never armed.
+  a_cancel_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |-> pops_since != '0)
+  else $error("alf_harq_rd: cancel of job %0d before the fetcher took it", cancel_seq);
   a_skip_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
                    skip_valid |-> fetch_head_valid || (cancel_valid && cancel_seq == skip_seq));

@@ -157,6 +157,17 @@ module alf_sched_engines
     a_release_named :
     assert property (@(posedge clk) disable iff (!rst_n) released[e] |-> named[e] != '0)
     else $error("alf_sched_engines: report for a job not assigned to engine %0d", e);
+    // An engine starts a block only after its last one is done, and only for a job that is
+    // still assigned, so at most one entry is started and it is always the first.
+    a_start_after_done :
+    assert property (@(posedge clk) disable iff (!rst_n) eng_start[e] |-> !started_any)
+    else $error("alf_sched_engines: engine %0d started a block before the last one was done", e);
+    a_start_marks_first :
+    assert property (@(posedge clk) disable iff (!rst_n) eng_start[e] |=> assigned[e][0].started)
+    else $error("alf_sched_engines: engine %0d started a block with no job left to mark", e);
+    a_second_not_started :
+    assert property (@(posedge clk) disable iff (!rst_n) !assigned[e][1].started)
+    else $error("alf_sched_engines: engine %0d has its second entry started", e);
     a_release_not_running :
     assert property (@(posedge clk) disable iff (!rst_n)
                      named[e][0] && assigned[e][0].started |-> assigned[e][1].valid &&
