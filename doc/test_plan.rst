@@ -352,6 +352,8 @@ A line is a source line of a statement block that Verilator marks, and it is rea
 
 The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. In its place ``make coverage`` also runs the 32-lane engine test (``make -f dv/unit/engine/engine.mk engine-test-32``), which is not part of ``make test``. Paths that only four engines of 32 lanes reach at the top level are not covered.
 
+Verilator counts no arm of an ``if`` that ends in a ``return`` inside a function, so a function with branches assigns its result to a variable and returns it at the end, as ``windows_of_k`` of ``alf_engine_ctrl`` does. ``steps_of_k`` of ``alf_chan_loader`` and ``clamp_size`` of ``alf_host_regs`` still return from an arm, and those arms show as not reached whether they run or not.
+
 Verilator places points only in code that some build elaborates. A generate branch that no build selects (the RAM macro mapping of the wrappers, for example) has no points and does not count against its file, so the figures say nothing about it. Expression and toggle coverage are not collected.
 
 Exclusions
@@ -775,9 +777,6 @@ Every row is killed except those below. M64 and the first M71 left the table bec
    * - Row
      - Verdict
      - Reason
-   * - M48
-     - Survives
-     - The fault loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO. It changes a read only after 2^32 drained packets, which no unit test reaches.
    * - M49
      - Survives, waived
      - Proven equivalent with eqy at 4 and 32 lanes in both directions, inside the input ranges that the bank network asserts.
@@ -795,9 +794,9 @@ Every row is killed except those below. M64 and the first M71 left the table bec
      - The fault leaves the puncturing phase at the period instead of 0. The keep masks are repeated with the period, so both phases select the same bits, and the next phase is the same. This is argued and not proven.
    * - M69
      - Survives
-     - The fault stops zeroing lane M of a rotated channel row, which belongs to no window. This is argued and not proven.
+     - The fault stops zeroing lane M of a rotated channel row, which belongs to no window. Lane M is not live in a block of M windows, so its step valids are low, its input registers never take the row and its outputs are masked before every memory write. M is the block's window count, which holds from the block's start until its last step has left the lanes, so every live lane sees the same inputs as in the design. This is argued and not proven.
 
-No survivor has a new test. Except for M48, none of them is expected to change an output that a test sees. Each is listed with its reason in ``dv/mutants/survivors.tsv`` and in the Known issues document, so the run reports it without failing, and a listed row that is killed fails the run until its listing is removed. On the merged design, ``make mutants`` on every core of the eight-core machine, shared with other builds, took 545 seconds: 59 of the 66 rows were killed, M49 was waived and the six listed rows survived.
+M48 loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO, so it changes a read only once the high word moves. ``host-test`` preloads the counter's low word near its wrap through the hierarchy, drains packets across 2^32 and reads other registers between the two words, and it kills M48 (``dv/mutants/run.sh M48``, 72 seconds). None of the survivors above is expected to change an output that a test sees. Each is listed with its reason in ``dv/mutants/survivors.tsv`` and in the Known issues document, so the run reports it without failing, and a listed row that is killed fails the run until its listing is removed. On the merged design, ``make mutants`` on every core of the eight-core machine, shared with other builds, took 545 seconds: 59 of the 66 rows were killed, M49 was waived and the six rows then listed survived, M48 among them before its check was added.
 
 Rows whose lines went with later changes left the table for ``dv/mutants/dropped.tsv`` with their reason (M01, M19, M35, M38, M39, M40, M57, M58, M63 and M72), and so did M79 and M80, whose faults do not build. Rows M73 to M78 and M81 to M84 were drawn afterwards in the stream matcher, the lane and the output packer. Only two rows may be waived, and both places are taken.
 
