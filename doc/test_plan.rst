@@ -417,28 +417,30 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
 Last coverage results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` on the merged design, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with three listed gaps. Every other RTL file meets both targets, and 297 of the 303 covergroup bins are hit and 6 are excluded. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed. The Known issues document lists the same gaps.
+``make coverage`` on the merged design, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with no listed gap. Every RTL file meets both targets, and 297 of the 303 covergroup bins are hit and 6 are excluded. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed.
+
+The three files below were listed gaps before. Each branch that they did not reach is either counted now or ruled out by an assertion and excluded with it. The figures are after exclusions.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 42
+   :widths: 20 12 12 56
 
-   * - Item
-     - Lines
-     - Branches
-     - Not reached
+   * - File
+     - Before
+     - After
+     - Change
    * - ``alf_engine_ctrl``
-     - 98.3 %
-     - 88.9 %
-     - The wait for a CRC check that is still busy at the end of a half-iteration, which neither the 4-lane nor the 32-lane engine test reaches, and both arms of ``windows_of_k``, whose counters stay at 0 although the function is called on every block
+     - 98.3 % of lines, 88.9 % of branches
+     - 100 %, 100 %
+     - ``windows_of_k`` returns through a variable, so both of its arms are counted (the else arm by ``engine-test-32`` only, because with four lanes every K fills all windows). The wait for a busy check (``B_WAIT``) is excluded under ``a_check_in_half``. A check of K/64 beats is busy for K/64 + 6 cycles, and the D1 after it takes at least K/64 + 23 cycles with 32 lanes or fewer.
    * - ``alf_sched_engines``
-     - 100 %
-     - 88.9 %
-     - A finished or started block that belongs to the second job assigned to an engine
+     - 100 %, 88.9 %
+     - 100 %, 100 %
+     - The start and the failure report of a second entry that is already started are excluded under ``a_start_after_done``, ``a_start_marks_first`` and ``a_second_not_started``. An engine starts a block only after its last one is done, so only the first entry is ever started.
    * - ``alf_harq_rd``
-     - 94.7 %
-     - 87.0 %
-     - A cancel of a job's source reads before the fetcher has taken the job
+     - 94.7 %, 87.0 %
+     - 100 %, 100 %
+     - The skip of a cancelled job that the fetcher has not taken is excluded under ``a_cancel_fetched``, with the matching target arm of ``alf_harq_comb``. A job is queued for its reads in the cycle it leaves for rate recovery, and the reads of every earlier job are requested or stopped before that job ends, so the fetcher takes a job at least one cycle before its end mark can cancel it.
 
 Cost of the counters
 ~~~~~~~~~~~~~~~~~~~~
