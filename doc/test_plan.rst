@@ -796,7 +796,7 @@ Every row is killed except those below. M64 and the first M71 left the table bec
      - The fault leaves the puncturing phase at the period instead of 0. The keep masks are repeated with the period, so both phases select the same bits, and the next phase is the same. This is argued and not proven.
    * - M69
      - Survives
-     - The fault stops zeroing lane M of a rotated channel row, which belongs to no window. Lane M is not live in a block of M windows, so its step valids are low, its input registers never take the row and its outputs are masked before every memory write. M is the block's window count, which holds from the block's start until its last step has left the lanes, so every live lane sees the same inputs as in the design. This is argued and not proven.
+     - The fault stops zeroing lane M of a rotated channel row, which belongs to no window. Lane M is not live in a block of M windows, so its step valids are low, its input registers never take the row and its outputs are masked before every memory write. M is the block's window count, which holds from the block's start until its last step has left the lanes, so every live lane sees the same inputs as in the design. With four lanes every block fills all windows, so ``engine-test`` never applies the fault. It also survives ``engine-test-32``, whose blocks of 128 to 640 bits leave lanes unused. This is argued and not proven.
 
 M48 loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO, so it changes a read only once the high word moves. ``host-test`` preloads the counter's low word near its wrap through the hierarchy, drains packets across 2^32 and reads other registers between the two words, and it kills M48 (``dv/mutants/run.sh M48``, 72 seconds). None of the survivors above is expected to change an output that a test sees. Each is listed with its reason in ``dv/mutants/survivors.tsv`` and in the Known issues document, so the run reports it without failing, and a listed row that is killed fails the run until its listing is removed. On the merged design, ``make mutants`` on every core of the eight-core machine, shared with other builds, took 545 seconds: 59 of the 66 rows were killed, M49 was waived and the six rows then listed survived, M48 among them before its check was added.
 
