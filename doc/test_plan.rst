@@ -369,6 +369,8 @@ A line is a source line of a statement block that Verilator marks, and it is rea
 
 The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. In its place ``make coverage`` also runs the 32-lane engine test (``make -f dv/unit/engine/engine.mk engine-test-32``), which is not part of ``make test``. Paths that only four engines of 32 lanes reach at the top level are not covered.
 
+Verilator counts no arm of an ``if`` that ends in a ``return`` inside a function, so a function with branches assigns its result to a variable and returns it at the end, as ``windows_of_k`` of ``alf_engine_ctrl`` does. ``steps_of_k`` of ``alf_chan_loader`` and ``clamp_size`` of ``alf_host_regs`` still return from an arm, and those arms show as not reached whether they run or not.
+
 Verilator places points only in code that some build elaborates. A generate branch that no build selects (the RAM macro mapping of the wrappers, for example) has no points and does not count against its file, so the figures say nothing about it. Expression and toggle coverage are not collected.
 
 Exclusions
@@ -432,28 +434,30 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
 Last coverage results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` on the merged design, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with three listed gaps. Every other RTL file meets both targets, and 297 of the 303 covergroup bins are hit and 6 are excluded. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed. The Known issues document lists the same gaps.
+``make coverage`` on the merged design, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with no listed gap. Every RTL file meets both targets, and 297 of the 303 covergroup bins are hit and 6 are excluded. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed.
+
+The three files below were listed gaps before. Each branch that they did not reach is either counted now or ruled out by an assertion and excluded with it. The figures are after exclusions.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 42
+   :widths: 20 12 12 56
 
-   * - Item
-     - Lines
-     - Branches
-     - Not reached
+   * - File
+     - Before
+     - After
+     - Change
    * - ``alf_engine_ctrl``
-     - 98.3 %
-     - 88.9 %
-     - The wait for a CRC check that is still busy at the end of a half-iteration, which neither the 4-lane nor the 32-lane engine test reaches, and both arms of ``windows_of_k``, whose counters stay at 0 although the function is called on every block
+     - 98.3 % of lines, 88.9 % of branches
+     - 100 %, 100 %
+     - ``windows_of_k`` returns through a variable, so both of its arms are counted (the else arm by ``engine-test-32`` only, because with four lanes every K fills all windows). The wait for a busy check (``B_WAIT``) is excluded under ``a_check_in_half``. A check of K/64 beats is busy for K/64 + 6 cycles, and the D1 after it takes at least K/64 + 23 cycles with 32 lanes or fewer.
    * - ``alf_sched_engines``
-     - 100 %
-     - 88.9 %
-     - A finished or started block that belongs to the second job assigned to an engine
+     - 100 %, 88.9 %
+     - 100 %, 100 %
+     - The start and the failure report of a second entry that is already started are excluded under ``a_start_after_done``, ``a_start_marks_first`` and ``a_second_not_started``. An engine starts a block only after its last one is done, so only the first entry is ever started.
    * - ``alf_harq_rd``
-     - 94.7 %
-     - 87.0 %
-     - A cancel of a job's source reads before the fetcher has taken the job
+     - 94.7 %, 87.0 %
+     - 100 %, 100 %
+     - The skip of a cancelled job that the fetcher has not taken is excluded under ``a_cancel_fetched``, with the matching target arm of ``alf_harq_comb``. A job is queued for its reads in the cycle it leaves for rate recovery, and the reads of every earlier job are requested or stopped before that job ends, so the fetcher takes a job at least one cycle before its end mark can cancel it.
 
 Cost of the counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -796,9 +800,6 @@ Every row is killed except those below. M64 and the first M71 left the table bec
    * - Row
      - Verdict
      - Reason
-   * - M48
-     - Survives
-     - The fault loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO. It changes a read only after 2^32 drained packets, which no unit test reaches.
    * - M49
      - Survives, waived
      - Proven equivalent with eqy at 4 and 32 lanes in both directions, inside the input ranges that the bank network asserts.
@@ -807,9 +808,9 @@ Every row is killed except those below. M64 and the first M71 left the table bec
      - The fault changes the multiple-of-7 check only for K of 32,768 and above, which fails the upper bound of the same K_INVALID check anyway. Proven equivalent with eqy at the shipped configuration in 6 minutes 18 seconds.
    * - M69
      - Survives
-     - The fault stops zeroing lane M of a rotated channel row, which belongs to no window. This is argued and not proven.
+     - The fault stops zeroing lane M of a rotated channel row, which belongs to no window. Lane M is not live in a block of M windows, so its step valids are low, its input registers never take the row and its outputs are masked before every memory write. M is the block's window count, which holds from the block's start until its last step has left the lanes, so every live lane sees the same inputs as in the design. With four lanes every block fills all windows, so ``engine-test`` never applies the fault. It also survives ``engine-test-32``, whose blocks of 128 to 640 bits leave lanes unused. This is argued and not proven.
 
-Neither listed survivor has a new test. M69 is not expected to change an output that a test sees. Each is listed with its reason in ``dv/mutants/survivors.tsv`` and in the Known issues document, so the run reports it without failing, and a listed row that is killed fails the run until its listing is removed. On the merged design, ``make mutants`` on every core of the eight-core machine, shared with other builds, took 545 seconds: 59 of the 66 rows were killed, M49 was waived and the six listed rows survived.
+M48 loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO, so it changes a read only once the high word moves. ``host-test`` preloads the counter's low word near its wrap through the hierarchy, drains packets across 2^32 and reads other registers between the two words, and it kills M48 (``dv/mutants/run.sh M48``, 72 seconds). M69 is not expected to change an output that a test sees. It is listed with its reason in ``dv/mutants/survivors.tsv`` and in the Known issues document, so the run reports it without failing, and a listed row that is killed fails the run until its listing is removed.
 
 Rows whose lines went with later changes left the table for ``dv/mutants/dropped.tsv`` with their reason (M01, M19, M35, M38, M39, M40, M57, M58, M63 and M72), and so did M79 and M80, whose faults do not build. Rows M73 to M78 and M81 to M84 were drawn afterwards in the stream matcher, the lane and the output packer. Only two rows may be waived, and both places are taken.
 
