@@ -38,18 +38,10 @@ Checks that fail or have not run
      - Status
    * - Quick test ``cov_sweep`` (``make -f dv/tb/tb.mk tb-test`` and ``tb-test-macro``)
      - Fails one check. A block of K = 4,224 at R = 8/9 with 5 iterations at Es/N0 of 5 dB, decoded under the 16-bit CRC of parameter set 0, completes OK with 358 wrong bits in 287 of its 528 bytes. The design and the model agree on every bit and on the status. Long division of the decoded block by the generator gives its own CRC field (0x7166, against 0x71E7 sent), so this is a chance miss of the 16-bit CRC and not a fault of the check, which agrees with an independent long division on 1,280 random blocks of every K class (``make -f dv/model/model.mk model-test-crc``, which also rebuilds this block). A wrong block passes a 16-bit CRC with a probability of about 2^-16, about 0.2 % per quick run with its 130 failed blocks. A 16-bit CRC alone therefore cannot meet the rule that no bad block is reported good, and a parameter set with a 24-bit CRC lowers that probability to about 2^-24. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run.
-   * - Branch coverage of ``alf_engine_ctrl`` (``make coverage``)
-     - 88.9 % of branches against 90 %. No test ends a half-iteration while its CRC check is still busy, and Verilator counts both arms of the window-count function at 0 although it runs on every block. Listed in ``dv/coverage/known_gaps.tsv``, so the report shows it without failing.
-   * - Branch coverage of ``alf_sched_engines`` (``make coverage``)
-     - 88.9 % of branches against 90 %. No test finishes or starts a block that belongs to the second job assigned to an engine. Listed in ``dv/coverage/known_gaps.tsv``.
-   * - Branch coverage of ``alf_harq_rd`` (``make coverage``)
-     - 87.0 % of branches against 90 %. No test cancels the source reads of a job before the fetcher has taken it (three branches). Listed in ``dv/coverage/known_gaps.tsv``.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
-   * - Surviving mutants M48, M53, M56, M62, M66 and M69 (``make mutants``)
-     - Each survives its test and is listed with its reason in ``dv/mutants/survivors.tsv``, which the run reports without failing. M48 differs from the design only after 2^32 drained packets. M62 is equivalent by inspection. M53, M56, M66 and M69 are argued equivalent, and the eqy runs of M56 and M62 were stopped unfinished with no failed partition. None is waived, because a waiver needs a finished proof.
-   * - Encoder request table bound
-     - The request table of the bit-stream matcher holds three entries, one per input buffer, and ``a_table_bound`` asserts that a job is never offered to a full table. This holds in every simulation but has no proof, because it rests on the ownership of the input buffers across the encoder's passes.
+   * - Surviving mutant M69 (``make mutants``)
+     - Survives ``engine-test`` and ``engine-test-32`` and is listed with its reason in ``dv/mutants/survivors.tsv``, which the run reports without failing. The fault stops zeroing lane m of a rotated channel row in a block of m windows, a lane whose step valids stay low and whose outputs are masked before every memory write. This is argued and not proven, and it cannot be waived, because both waivers are taken (M49 and M56, each with a finished eqy proof).
    * - Lane netlist equivalence (``make lane-lec``)
      - Undecided, so failed. ABC ``dprove`` on the miter of the lane RTL and its synthesized netlist (7,387 flip-flops, 139,494 AND nodes) found no difference in three cycles but had not finished after 15 minutes. It was run on the lane before its area cuts. ``make lane-gate`` passes on the same netlist, which is simulation, not proof.
    * - Gate-level lane test on the routed netlist (``make lane-gate``)
