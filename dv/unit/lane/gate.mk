@@ -63,8 +63,11 @@ lane-gate: gate-inputs $(GATE_BUILD)/sim/Valf_lane_tb
 	  { echo "lane-gate: FAILED on $(LANE_NETLIST)"; exit 1; }
 	@echo "lane-gate: passed on $(LANE_NETLIST)"
 
-# Give up after half an hour, which fails the check
-LEC_TIMEOUT ?= 1800
+# Give up after ten minutes, which fails the check
+LEC_TIMEOUT ?= 600
+
+# Conflict limit of each SAT call in the register correspondence
+LEC_CONFLICTS ?= 100000
 
 # Build a miter of the RTL and the synthesized netlist, each inside the harness
 LEC_RTL := rtl/common/alf_pkg.sv $(shell cat rtl/lane/lane.f) dv/unit/lane/lec/alf_lane_lec.sv
@@ -84,12 +87,20 @@ $(GATE_BUILD)/lec/miter.aig: $(LANE_SYNTH_NETLIST) $(LEC_RTL) | lec-inputs
 	  rename alf_lane_lec gate; design -stash gate; \
 	  design -copy-from gold -as gold gold; design -copy-from gate -as gate gate; \
 	  miter -equiv -flatten gold gate miter; hierarchy -top miter; \
-	  techmap; opt -fast; async2sync; dffunmap; delete t:$$scopeinfo; setundef -undriven -zero; setundef -init -zero; \
-	  aigmap; opt_clean; stat; write_aiger -zinit $@"
+	  techmap; opt -fast; async2sync; dffunmap; delete t:\$$scopeinfo; setundef -undriven -zero; setundef -init -zero; \
+	  aigmap; opt_clean; stat; write_aiger -zinit $@" > $(GATE_BUILD)/lec/miter.out 2>&1 || \
+	  { tail -30 $(GATE_BUILD)/lec/miter.out; echo "lane-lec: miter build FAILED"; exit 1; }
+	@grep -E "^ +[0-9]+ +(cells|\$$_AND_|\$$_DFF_P_)$$" $(GATE_BUILD)/lec/miter.log | tail -3 | sed "s/^ */lane-lec: miter /"
 
+# Merge the registers of both sides by induction first (scorr), which leaves dprove little or
+# nothing to do. Status 1 is a proof, 0 a counterexample and -1 undecided.
 lane-lec: $(GATE_BUILD)/lec/miter.aig
-	@echo "lane-lec: proving the miter with ABC dprove"
-	timeout $(LEC_TIMEOUT) yosys-abc -c "read_aiger $<; strash; print_stats; dprove -v" | tee $(GATE_BUILD)/lec/abc.log
-	@grep -q "^Networks are equivalent" $(GATE_BUILD)/lec/abc.log || \
-	  { echo "lane-lec: FAILED, equivalence was not proved within $(LEC_TIMEOUT) s"; exit 1; }
-	@echo "lane-lec: passed"
+	@echo "lane-lec: proving the miter with ABC, register correspondence first"
+	@start=$$(date +%s); \
+	timeout $(LEC_TIMEOUT) yosys-abc -c "read_aiger $<; strash; print_stats; scorr -v -C $(LEC_CONFLICTS); \
+	  print_stats; dprove -v; print_status" > $(GATE_BUILD)/lec/abc.log 2>&1; \
+	echo "abc exit $$? after $$(( $$(date +%s) - start )) s" >> $(GATE_BUILD)/lec/abc.log
+	@grep -E "i/o =|^Status|^abc exit|equivalent|DISPROVED|asserted" $(GATE_BUILD)/lec/abc.log | sed "s/\x1b\[[0-9;]*m//g; s/^/lane-lec: /"
+	@grep -q "^Status = 1 " $(GATE_BUILD)/lec/abc.log || \
+	  { echo "lane-lec: FAILED, no proof (counterexample, undecided or over $(LEC_TIMEOUT) s), log in $(GATE_BUILD)/lec/abc.log"; exit 1; }
+	@echo "lane-lec: passed, the netlist is equivalent to the RTL"
