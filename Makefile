@@ -37,7 +37,7 @@ mk.harq-test-macro := dv/unit/harq/harq.mk
 mk.enc-test-macro := dv/unit/enc/enc.mk
 mk.tb-test-macro := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal lane-gate lane-lec tb-ship tb-campaign mutants pnr formal clean
+.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal lane-xstart lane-gate lane-lec lane-gate-xstart tb-ship tb-campaign mutants pnr formal clean
 
 all: ci
 
@@ -88,12 +88,13 @@ run.%:
 	fi
 
 # Targets kept in the Makefile fragments beside their sources
-PASS_THROUGH := tb-ship tb-campaign fer lane-formal synth-lane synth-bank-net
+PASS_THROUGH := tb-ship tb-campaign fer lane-formal lane-xstart synth-lane synth-bank-net
 mk.tb-ship := dv/tb/tb.mk
 mk.tb-ship-harq := dv/tb/tb.mk
 mk.tb-campaign := dv/tb/tb.mk
 mk.fer := dv/model/model.mk
 mk.lane-formal := dv/unit/lane/lane.mk
+mk.lane-xstart := dv/unit/lane/lane.mk
 mk.synth-lane := dv/unit/lane/lane.mk
 mk.synth-bank-net := dv/unit/ilv/ilv.mk
 
@@ -147,7 +148,7 @@ pnr:
 	syn/pnr/pnr.sh $(PNR_UNITS)
 
 # Gate-level test and equivalence check of the lane, on the netlists of make pnr PNR_UNITS=lane
-lane-gate lane-lec:
+lane-gate lane-lec lane-gate-xstart:
 	$(MAKE) --no-print-directory -f dv/unit/lane/gate.mk $@
 
 clean:

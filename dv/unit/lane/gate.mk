@@ -17,7 +17,11 @@ LANE_LIBERTY := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_
 	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
 READ_LIBERTY := $(foreach lib,$(LANE_LIBERTY),read_liberty -ignore_miss_func $(lib);)
 
-.PHONY: lane-gate lane-lec gate-inputs lec-inputs
+# Cell models of the platform for four-state simulation, with the physical-only cells empty
+LANE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: lane-gate lane-lec lane-gate-xstart gate-inputs lec-inputs xstart-inputs
 .DELETE_ON_ERROR:
 
 # Record which netlist was used, so that a change of netlist rebuilds
@@ -31,6 +35,11 @@ gate-inputs:
 lec-inputs:
 	@for file in $(LANE_SYNTH_NETLIST) $(LANE_LIBERTY); do \
 	  [ -f $$file ] || { echo "lane-lec: $$file is missing, run make pnr PNR_UNITS=lane first"; exit 1; }; done
+
+xstart-inputs: gate-inputs
+	@for file in $(LANE_CELL_MODELS); do \
+	  [ -f $$file ] || { echo "lane-gate-xstart: $$file is missing"; exit 1; }; done
+	@[ $(words $(LANE_CELL_MODELS)) -gt 1 ] || { echo "lane-gate-xstart: no cell models under $(FLOW_HOME)"; exit 1; }
 
 # Flatten the netlist onto the cell functions, without the physical-only cells
 $(GATE_BUILD)/netlist.txt: gate-inputs
@@ -62,6 +71,21 @@ lane-gate: gate-inputs $(GATE_BUILD)/sim/Valf_lane_tb
 	@grep -Eq "^[1-9][0-9]* passed, 0 failed$$" $(GATE_BUILD)/sim.log || \
 	  { echo "lane-gate: FAILED on $(LANE_NETLIST)"; exit 1; }
 	@echo "lane-gate: passed on $(LANE_NETLIST)"
+
+# Start the netlist from unknown state in Icarus, on the platform's cell models
+$(GATE_BUILD)/xstart/gate.vvp: $(GATE_BUILD)/netlist.txt $(LANE_NETLIST) $(LANE_XSTART_TB)
+	@mkdir -p $(GATE_BUILD)/xstart
+	@echo "lane-gate-xstart: compiling $(LANE_NETLIST) with the cell models"
+	iverilog -g2012 -o $@ -s alf_lane_xstart_tb $(LANE_XSTART_TB) $(LANE_NETLIST) $(LANE_CELL_MODELS) \
+	  > $(GATE_BUILD)/xstart/build.log 2>&1 || \
+	  { tail -30 $(GATE_BUILD)/xstart/build.log; echo "lane-gate-xstart: build FAILED"; exit 1; }
+
+lane-gate-xstart: xstart-inputs $(GATE_BUILD)/xstart/gate.vvp
+	@echo "lane-gate-xstart: running seed $(LANE_SEED) on $(LANE_NETLIST)"
+	vvp -n $(GATE_BUILD)/xstart/gate.vvp +seed=$(LANE_SEED) | tee $(GATE_BUILD)/xstart/sim.log
+	@grep -Eq "^[1-9][0-9]* passed, 0 failed$$" $(GATE_BUILD)/xstart/sim.log || \
+	  { echo "lane-gate-xstart: FAILED on $(LANE_NETLIST)"; exit 1; }
+	@echo "lane-gate-xstart: passed on $(LANE_NETLIST)"
 
 # Give up after ten minutes, which fails the check
 LEC_TIMEOUT ?= 600

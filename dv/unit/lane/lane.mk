@@ -12,7 +12,7 @@ LANE_SEED ?= 1
 LANE_JOBS ?= 3
 FLOW_HOME ?= /opt/orfs/flow
 
-.PHONY: lane-test lane-lint lane-formal synth-lane place-lane
+.PHONY: lane-test lane-lint lane-formal lane-xstart synth-lane place-lane
 
 lane-lint:
 	@echo "lane-lint: verilator"
@@ -37,6 +37,24 @@ lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
 	  $(call cov_file,lane-test,seed$(LANE_SEED)) | tee $(LANE_BUILD)/sim/test.log
 	@# The testbench counts failed checks and still exits 0, so pass only on its summary line
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(LANE_BUILD)/sim/test.log | tail -n 1 | grep -q ' 0 failed$$'
+
+# Start from unknown state in four-state simulation. Icarus cannot read the packages, so Yosys
+# writes the elaborated lane as plain Verilog first, with every register a reg without initial value.
+LANE_XSTART_TB := dv/unit/lane/alf_lane_xstart_tb.sv
+
+$(LANE_BUILD)/xstart/alf_siso_lane_rtl.v: $(LANE_RTL)
+	@mkdir -p $(LANE_BUILD)/xstart
+	yosys -q -p "read_slang -D SYNTHESIS $(LANE_RTL) --top alf_siso_lane; hierarchy -top alf_siso_lane; \
+	  proc; opt_clean; write_verilog -noattr $@"
+
+$(LANE_BUILD)/xstart/rtl.vvp: $(LANE_BUILD)/xstart/alf_siso_lane_rtl.v $(LANE_XSTART_TB)
+	iverilog -g2012 -o $@ -s alf_lane_xstart_tb $(LANE_XSTART_TB) $<
+
+lane-xstart: $(LANE_BUILD)/xstart/rtl.vvp
+	vvp -n $< +seed=$(LANE_SEED) | tee $(LANE_BUILD)/xstart/test.log
+	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(LANE_BUILD)/xstart/test.log || \
+	  { echo "lane-xstart: FAILED"; exit 1; }
+	@echo "lane-xstart: passed"
 
 # Unbounded spread proof of both add-compare-select units, 16 tasks run one after another
 lane-formal:
