@@ -206,7 +206,10 @@ module alf_lane_xstart_tb;
         if (loaded[side] > 0 || (valid[side] && first[side])) loaded[side]++;
       end
       @(negedge clk);
-      if (cycle % 1000 == 0) $display("cycle %0d: %0d passed, %0d failed", cycle, passed, failed);
+      if (cycle % 1000 == 0) begin
+        $display("cycle %0d: %0d passed, %0d failed", cycle, passed, failed);
+        $fflush();
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -7,8 +7,10 @@ FLOW_HOME ?= /opt/orfs/flow
 GATE_BUILD := build/lane_gate
 PNR_RESULTS := build/pnr/lane/results/asap7/alf_lane/base
 
-# Take the routed netlist once it exists, else the synthesized one
-LANE_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v) $(PNR_RESULTS)/1_2_yosys.v)
+# Take the routed netlist when detailed route has written it after the last synthesis, else the
+# synthesized one, so that a routed netlist left from an earlier run is never used
+LANE_ROUTED := $(shell [ $(PNR_RESULTS)/6_final.v -nt $(PNR_RESULTS)/1_2_yosys.v ] && echo $(PNR_RESULTS)/6_final.v)
+LANE_NETLIST ?= $(or $(LANE_ROUTED),$(PNR_RESULTS)/1_2_yosys.v)
 LANE_SYNTH_NETLIST ?= $(PNR_RESULTS)/1_2_yosys.v
 
 # Slow-corner cell functions of the flow's standard-cell libraries
@@ -103,6 +105,7 @@ $(GATE_BUILD)/lec/miter.aig: $(LANE_SYNTH_NETLIST) $(LEC_RTL) | lec-inputs
 	  hierarchy -top alf_lane_lec; proc; flatten; chformal -remove; opt_clean; \
 	  rename alf_lane_lec gold; design -stash gold; \
 	  $(READ_LIBERTY) read_verilog $(LANE_SYNTH_NETLIST); \
+	  delete t:TAPCELL* t:FILLER* t:DECAP*; \
 	  hierarchy -check -top alf_siso_lane; setattr -mod -unset keep_hierarchy; flatten -noscopeinfo; \
 	  hierarchy -top alf_siso_lane; \
 	  read_slang --blackboxed-module alf_siso_lane $(LEC_RTL) --top alf_lane_lec; \
