@@ -543,28 +543,12 @@ No unit has finished ``make pnr``, so no routed figure is given.
 Gate-level checks
 -----------------
 
-Two targets check the netlists of the lane layout (``make pnr PNR_UNITS=lane``) against the RTL. Neither is part of ``make ci``, because both need the flow's results in ``build/pnr/lane/results/asap7/alf_lane/base``. Both read the cell functions from the slow-corner (SS) Liberty files of the ASAP7 platform under ``FLOW_HOME`` and fail if the netlist or a Liberty file is missing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 50 30
-
-   * - Target
-     - What it checks
-     - Netlist
-   * - ``make lane-gate``
-     - The lane unit test (``alf_lane_tb`` with the C model) runs on the netlist instead of the RTL and must match the model on every output, as the RTL does. The netlist is flattened onto the cell functions with Yosys, the physical-only cells (tap, filler and decap) are removed, and Verilator builds the testbench with unique random initial values (``--x-initial unique``, ``+verilator+rand+reset+2``). The target fails unless the summary line shows no failed check.
-     - ``6_final.v`` when it exists, else ``1_2_yosys.v``, or ``LANE_NETLIST``. The netlist used is printed.
-   * - ``make lane-lec``
-     - Sequential equivalence of the synthesized netlist and the RTL. Each side is placed in the harness ``alf_lane_lec``, which holds the lane in reset in the first cycle, and Yosys builds a miter of the two with every flip-flop starting at zero. ABC (``dprove``) must prove the miter output constant. A proof that does not finish within ``LEC_TIMEOUT`` seconds (1,800 by default) fails.
-     - ``1_2_yosys.v``, or ``LANE_SYNTH_NETLIST``
-
-The harness resets the lane in the first cycle because the netlist keeps some reset flip-flops inverted (``DFFASRHQNx1`` stores QN), so a zero initial value on both sides would not be the same state.
+Four targets check the lane's netlists: ``make lane-lec`` proves the synthesized netlist equivalent to the RTL, ``make lane-gate`` runs the lane unit test on a netlist, and ``make lane-gate-xstart`` and ``make lane-xstart`` start the netlist and the RTL from unknown state in Icarus. The Test plan document, section Gate-level checks of the lane, says what each one checks and how.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Both checks were run on the synthesized netlist (``1_2_yosys.v``) of a layout of the present lane RTL. Detailed routing had not finished, so ``make lane-gate`` has not run on the routed netlist (``6_final.v``).
+Every check below was run on the synthesized netlist (``1_2_yosys.v``) of the lane with its area cuts, from a layout run of the present lane RTL, named with ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST``. Run times are wall times on the shared eight-core machine with other jobs running.
 
 .. list-table::
    :header-rows: 1
@@ -573,12 +557,18 @@ Both checks were run on the synthesized netlist (``1_2_yosys.v``) of a layout of
    * - Target
      - Result
      - Run time
-   * - ``make lane-gate``
-     - Passed, 117,849 checks and none failed (seed 1, 300 runs, 602 windows). The flattened netlist has 128,062 gates.
-     - 31 s to flatten, about 4 minutes to build, 3 s to run
    * - ``make lane-lec``
-     - Not decided, so failed. The miter holds 7,387 flip-flops and 139,494 AND nodes. ABC found no difference in the first three cycles, but signal correspondence matched only about 1,400 of the flip-flop pairs, so the induction did not close, and ``dprove`` had not finished after 15 minutes, when it was stopped. The run to the 1,800-second limit has not been made.
-     - About 2 minutes to build the miter, then more than 15 minutes of proof
+     - Passed. The miter holds 6,205 flip-flops and 110,249 AND nodes. Register correspondence merged every flip-flop and every AND node, with 9 of its SAT calls stopped at the conflict limit, and ``dprove`` proved the remaining output constant (status 1). The same netlist with one AND gate of the forward extrinsic stage changed to OR fails with a counterexample in frame 3 (status 0).
+     - 2 minutes to build the miter and 3 to 6.5 minutes of proof on one core, 8 min 53 s in all
+   * - ``make lane-gate``
+     - Passed, 117,849 checks and none failed (seed 1, 300 runs, 602 windows). The flattened netlist has 102,566 gates.
+     - 11 min 29 s with the build
+   * - ``make lane-gate-xstart``
+     - Passed, 16,222 checks and none failed (seed 1, 3,000 cycles)
+     - 7 min 13 s with the build
+   * - ``make lane-xstart`` (RTL)
+     - Passed, 16,222 checks and none failed (seed 1, 3,000 cycles)
+     - 48 s
 
 What was not run
 ----------------
@@ -592,5 +582,6 @@ The following was not run or did not finish:
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
 * Simulation of the netlists of every unit except the lane, with or without the macros, and of the routed lane netlist. The RTL runs with the macro models (see RAM macros).
+* A four-state start from unknown state of any unit but the lane, and of the reduced top.
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
 * Floorplan, placement and timing of the two stores as units of their own. Only their synthesis step was run, for the cell counts.

@@ -277,6 +277,8 @@ Reset
 
 Every flip-flop of the testbench builds starts at a random value (``--x-initial unique`` and ``+verilator+rand+reset+2``), and reset is the only thing that may set them. The top-level testbench folds every output port into one 64-bit signature per run from reset release on: each handshake output in every cycle, and each payload only while its valid is high. ``tb-test`` runs smoke from the random initial states of seeds 1 to 6 with the same test seed and fails unless all six runs end on the same signature, so an output that depends on a flop that reset leaves unset fails the target. The assertion ``a_quiet_in_reset`` also checks that no valid or ready output is high during reset and for two edges after it. ``make -f dv/tb/tb.mk tb-test-macro`` repeats the quick tests with the RAM wrappers on the macro models, whose read data is random outside the cycle after a read, and skips the signature comparison, because those runs end on different signatures (see Known issues).
 
+Verilator simulates two states, so this check never sees an unknown value. With ``--x-initial unique``, every four-state variable that the code does not initialize gets its own random value when the model is built, memories included, and every register of the RTL is declared as four-state ``logic``. Two-state variables (``bit``, ``int``) would start at zero instead, and the RTL holds none outside functions and combinational loops. ``--x-assign unique`` gives each explicit X assignment a random value of its own. Each of the six runs is therefore one concrete start, and a dependence on a register that reset leaves unset shows only where the six drawn values change a signature. The four-state start from unknown state, in which every register holds X until reset or a write sets it, runs on the lane alone (section Gate-level checks of the lane), because Icarus cannot read the packages of the RTL or the class-based top-level testbench.
+
 Last results
 ------------
 
@@ -607,8 +609,43 @@ The following are not covered by these proofs:
 * the bound on the encoder's request table, which rests on the ownership of the encoder's input buffers across its passes and has no proof yet;
 * any size other than the one stated, except where the size is the shipped one.
 
-Mutants
--------
+Gate-level checks of the lane
+-----------------------------
+
+The lane is the one unit whose netlist is checked against its RTL. The checks read the netlists that ``make pnr PNR_UNITS=lane`` leaves in ``build/pnr/lane/results/asap7/alf_lane/base``, take the cell functions from the slow-corner Liberty files of the ASAP7 platform under ``FLOW_HOME``, and are not part of ``make ci``. A missing netlist, Liberty file or cell model fails the target. ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST`` name other netlists, for example the synthesized netlist of ``make synth SYNTH_UNITS=lane``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Target
+     - What it checks
+     - Netlist
+   * - ``make lane-lec``
+     - Sequential equivalence of the synthesized netlist and the RTL, described below
+     - ``1_2_yosys.v``, or ``LANE_SYNTH_NETLIST``
+   * - ``make lane-gate``
+     - The lane unit test (``alf_lane_tb`` with the C model) on the netlist instead of the RTL. Yosys flattens the netlist onto the cell functions without the tap, filler and decap cells, and Verilator builds it with unique random initial values. The target fails unless the summary line shows no failed check.
+     - ``6_final.v`` when detailed route has written it after the last synthesis, else ``1_2_yosys.v``, or ``LANE_NETLIST``. The netlist used is printed.
+   * - ``make lane-gate-xstart``
+     - The four-state start check below, on the netlist with the platform's cell models (``*_RVT_*.v`` and ``empty.v``) in Icarus
+     - As ``make lane-gate``
+
+Equivalence
+~~~~~~~~~~~
+
+``make lane-lec`` proves that the synthesized netlist and the RTL give the same value on every output port in every cycle, for every input sequence, when both start from reset. Yosys places each side in the harness ``alf_lane_lec``, elaborates the RTL with the slang frontend, flattens the netlist onto the Liberty cell functions and builds a miter that compares all outputs. Every flip-flop of the miter starts at zero and the harness holds the lane in reset in the first cycle, because the netlist keeps some reset flip-flops inverted (``DFFASRHQNx1`` stores QN), so a zero initial value alone would not be the same state on both sides. Registers without reset therefore start equal on both sides. Asynchronous reset is modelled as synchronous, which changes nothing at the clock edges where the outputs are compared.
+
+ABC proves the miter in two steps. Register correspondence (``scorr``) finds candidate pairs of equal signals by simulation from the initial state and proves them by induction over one cycle, with a limit of 100,000 conflicts per SAT call (``LEC_CONFLICTS``). A candidate whose call reaches the limit is dropped, which can only weaken the result and never makes it wrong. Merging the proved pairs reduces the miter, and ``dprove`` (bounded model checking, induction and interpolation) then proves its output constant. The target passes only when ABC reports status 1. A counterexample, an undecided proof, a time-out (600 s, ``LEC_TIMEOUT``) or a missing status fails it. The log is ``build/lane_gate/lec/abc.log``.
+
+The proof takes the Liberty cell functions as correct and says nothing about timing. It also does not cover the concurrent assertions of the RTL, which the harness removes, or a start from different values of the registers without reset, which no output shows before a valid step has written them.
+
+Start from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make lane-xstart`` starts the lane from unknown state in four-state simulation. Icarus cannot read the packages of the RTL, so Yosys elaborates the lane and writes it as plain Verilog, with every register a ``reg`` without initial value. The testbench ``alf_lane_xstart_tb`` holds every input unknown while reset is asserted for four cycles, releases reset between clock edges and then runs 3,000 cycles of windows of random length on both recursions. It drives the data inputs unknown in every cycle without a valid step. It fails if an output valid is unknown or high in reset, unknown at any time after reset, if an extrinsic value or hard decision is unknown while its valid is high, or if a metric output is unknown from the third cycle after the first window start. ``make lane-gate-xstart`` runs the same testbench on the netlist.
+
+Icarus resolves an unknown select of a ``? :`` to unknown wherever the two values differ, and Yosys writes every ``if`` of the RTL as such a select, so the check is more pessimistic than the RTL source in a simulator. A lane whose output valid pipeline lost its reset fails the check with 16 unknown valids after reset.
 
 The mutant run measures whether the unit tests notice a fault in the RTL. Each row of the mutant table (``dv/mutants/mutants.tsv``) is a deliberate one-line test bug: a file and line, the old and the new text of that line, and the ``make test`` target that must catch it. ``make mutants`` copies the sources once per row, applies the fault to the copy and runs that target there. The product sources are never changed.
 
