@@ -98,7 +98,7 @@ LEC_CONFLICTS ?= 100000
 # Build a miter of the RTL and the synthesized netlist, each inside the harness
 LEC_RTL := rtl/common/alf_pkg.sv $(shell cat rtl/lane/lane.f) dv/unit/lane/lec/alf_lane_lec.sv
 
-$(GATE_BUILD)/lec/miter.aig: $(LANE_SYNTH_NETLIST) $(LEC_RTL) | lec-inputs
+$(GATE_BUILD)/lec/miter.aig: $(wildcard $(LANE_SYNTH_NETLIST)) $(LEC_RTL) | lec-inputs
 	@mkdir -p $(GATE_BUILD)/lec
 	@echo "lane-lec: building the miter of the RTL and $(LANE_SYNTH_NETLIST)"
 	yosys -q -l $(GATE_BUILD)/lec/miter.log -p "read_slang $(LEC_RTL) --top alf_lane_lec; \
@@ -117,7 +117,7 @@ $(GATE_BUILD)/lec/miter.aig: $(LANE_SYNTH_NETLIST) $(LEC_RTL) | lec-inputs
 	  techmap; opt -fast; async2sync; dffunmap; delete t:\$$scopeinfo; setundef -undriven -zero; setundef -init -zero; \
 	  aigmap; opt_clean; stat; write_aiger -zinit $@" > $(GATE_BUILD)/lec/miter.out 2>&1 || \
 	  { tail -30 $(GATE_BUILD)/lec/miter.out; echo "lane-lec: miter build FAILED"; exit 1; }
-	@grep -E "^ +[0-9]+ +(cells|\$$_AND_|\$$_DFF_P_)$$" $(GATE_BUILD)/lec/miter.log | tail -3 | sed "s/^ */lane-lec: miter /"
+	@grep -E '^ +[0-9]+ +(cells|\$$_AND_|\$$_DFF_P_)$$' $(GATE_BUILD)/lec/miter.log | tail -3 | sed "s/^ */lane-lec: miter /"
 
 # Merge the registers of both sides by induction first (scorr), which leaves dprove little or
 # nothing to do. Status 1 is a proof, 0 a counterexample and -1 undecided.
