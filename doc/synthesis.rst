@@ -559,7 +559,7 @@ Every check below was run on the synthesized netlist (``1_2_yosys.v``) of the la
      - Run time
    * - ``make lane-lec``
      - Passed. The miter holds 6,205 flip-flops and 110,249 AND nodes. Register correspondence merged every flip-flop and every AND node, with 9 of its SAT calls stopped at the conflict limit, and ``dprove`` proved the remaining output constant (status 1). The same netlist with one AND gate of the forward extrinsic stage changed to OR fails with a counterexample in frame 3 (status 0).
-     - 2 minutes to build the miter and 3 to 6.5 minutes of proof on one core, 8 min 53 s in all
+     - 4 min 44 s in all, of which 178 s of proof on one core. With a second proof beside it, 8 min 53 s.
    * - ``make lane-gate``
      - Passed, 117,849 checks and none failed (seed 1, 300 runs, 602 windows). The flattened netlist has 102,566 gates.
      - 11 min 29 s with the build
