@@ -647,6 +647,9 @@ Start from unknown state
 
 Icarus resolves an unknown select of a ``? :`` to unknown wherever the two values differ, and Yosys writes every ``if`` of the RTL as such a select, so the check is more pessimistic than the RTL source in a simulator. A lane whose output valid pipeline lost its reset fails the check with 16 unknown valids after reset.
 
+Mutants
+-------
+
 The mutant run measures whether the unit tests notice a fault in the RTL. Each row of the mutant table (``dv/mutants/mutants.tsv``) is a deliberate one-line test bug: a file and line, the old and the new text of that line, and the ``make test`` target that must catch it. ``make mutants`` copies the sources once per row, applies the fault to the copy and runs that target there. The product sources are never changed.
 
 A mutant is killed when its test reports a failed check, a concurrent assertion fires or the testbench's cycle watchdog expires. It survives when the test passes. A build error or the wall-clock limit of 1,800 seconds gives no verdict, which fails the run like a survivor.
