@@ -570,6 +570,8 @@ Every check below was run on the synthesized netlist (``1_2_yosys.v``) of the la
      - Passed, 16,222 checks and none failed (seed 1, 3,000 cycles)
      - 48 s
 
+The three netlist checks were also run on the netlist of the same layout run after global route, written from its database with OpenROAD (``write_verilog``) and named with ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST``. It holds the clock tree and the buffers of timing repair (4,621 buffers in all), 1,576 tap cells and 128 tie cells. Every check passed: ``make lane-lec`` in 5 min 36 s in all (195 s of proof, status 1), ``make lane-gate`` with 117,849 checks and none failed, and ``make lane-gate-xstart`` with 16,222 checks and none failed.
+
 What was not run
 ----------------
 
