@@ -30,6 +30,7 @@ mk.tb-test := dv/tb/tb.mk
 
 # Macro variants: every RAM user's test with the wrappers mapped onto the macro models of dv/ram
 UNIT_TESTS += sched-test-macro engine-test-macro loader-test-macro harq-test-macro enc-test-macro
+UNIT_TESTS += lane-xstart
 mk.sched-test-macro := dv/unit/sched/sched.mk
 mk.engine-test-macro := dv/unit/engine/engine.mk
 mk.loader-test-macro := dv/unit/loader/loader.mk
@@ -111,7 +112,7 @@ formal:
 # Merge what the test runs left and report. A target whose data is missing or older than a
 # source is run again first, because its line numbers and bins may have moved.
 # The 32-lane engine test is not part of make test; it stands in for the uninstrumented shipped build.
-COV_TESTS := $(filter-out model-test %-macro,$(UNIT_TESTS)) engine-test-32 tb-test tb-campaign
+COV_TESTS := $(filter-out model-test lane-xstart %-macro,$(UNIT_TESTS)) engine-test-32 tb-test tb-campaign
 mk.engine-test-32 := dv/unit/engine/engine.mk
 
 coverage:
