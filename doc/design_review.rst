@@ -251,8 +251,8 @@ The schedule that lets HARQ end marks leave before their sum responses, sends st
    * - HS-3
      - Sum write requests start at HARQ_DST + 64, so about one in four is split at a 4 KB boundary, and the write budget at 9 Gb/s was shown for no write response latency.
      - minor
-     - The specification states that the figure is measured with write responses returned at once and that sum requests are not aligned. Aligning them as the source reads are is left open.
-     - ``throughput_harq``.
+     - Sum requests end on a 1 KB boundary at the latest, as the source reads do, so none is split. The figure with HARQ is also measured with write responses 200 cycles late.
+     - Assertion ``a_sum_aligned`` in ``make formal`` (``harq_wr``), the HARQ unit test (no write across 1 KB, one burst per 1 KB of sums at full rate), ``throughput_harq`` and ``throughput_harq_bresp``.
    * - HS-4
      - After an input failure the specification said the job stops its reads and writes, but groups built before the failure still reach the combiner and issue reads and sum writes.
      - minor

@@ -315,7 +315,7 @@ A data group of a combining or storing job takes three cycles. In cycle b (0 to 
 Write-back
 ~~~~~~~~~~
 
-Sums are written from HARQ_DST + 64 on. A request of 16 beats is issued as soon as 16 beats are in the write buffer, except the one that holds the last beat of the job. That request (1 to 16 beats) is issued only on the job's good end mark, and it is the only request of the job with the last flag (assertion ``a_last_whole``). So nothing is requested that might not be written, and a job that fails has no flagged request. The flagged request also waits until the store outcome queue of the job's engine has a free entry, and issuing it reserves that entry. Its response can return while the loader still holds the end mark, so the entry is reserved before the request leaves, never when the end mark leaves. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests. Sum requests are not aligned to 1 KB, so about one in four is split at a 4 KB boundary and takes two of the 16 write bursts that all writers share. The 9 Gb/s figure with HARQ is measured with write responses returned at once.
+Sums are written from HARQ_DST + 64 on, and every sum request ends on a 1 KB boundary at the latest, so the master never splits one at 4 KB. A request that reaches the next boundary (16 beats, or fewer for the first request of a job) is issued as soon as its beats are in the write buffer, except the one that holds the last beat of the job. That request (1 to 16 beats) is issued only on the job's good end mark, and it is the only request of the job with the last flag (assertion ``a_last_whole``). So nothing is requested that might not be written, and a job that fails has no flagged request. The flagged request also waits until the store outcome queue of the job's engine has a free entry, and issuing it reserves that entry. Its response can return while the loader still holds the end mark, so the entry is reserved before the request leaves, never when the end mark leaves. A request is never issued ahead of its data, because the write data channel of the master is shared in request order, and a sum burst waiting for a stalled LLR stream would hold back every other writer. Header writes take priority over sum requests. The unit proof checks the boundary with ``a_sum_aligned``.
 
 The write order queues send each response to the header stage or to the sum outcome. The errors of sum responses are collected in order, and the response of a flagged request closes the outcome of its job, which goes to the store outcome queue of the job's engine. A job that fails leaves no flagged request, and its collected errors are cleared when its end mark leaves, after all of its responses have returned.
 

@@ -82,7 +82,7 @@ Tests
 
 Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no value in phase 8, which the rule of the algorithm specification (section "Puncturing and transmission order") allows once per period. Rate entry 3 is a second 8/9 entry without an empty phase (data 0xFEFE, parity 0x0101, period 16).
 
-The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` and ``throughput_harq_bresp`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
 .. list-table::
    :header-rows: 1
@@ -268,6 +268,9 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - throughput_harq
      - As ``throughput``, with every job combining a valid source HARQ buffer and storing a destination buffer. Expected sums, decisions and counts follow the combining rule of the HARQ combiner. Printed beside the plain figure
      - HARQ throughput
+   * - throughput_harq_bresp
+     - As ``throughput_harq``, with every write response returned 200 cycles after the last data beat of its burst (``+b_latency=N`` sets another latency). Fails below 9 Gb/s
+     - HARQ throughput with write latency
    * - campaign
      - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
@@ -534,7 +537,7 @@ HARQ combiner unit test
    * - Random
      - 40 jobs of random K, flags, header case, input outcome and bus errors, with backpressure on every port and channel
    * - Full rate
-     - Eight K = 8,192 combining and storing jobs back to back. The test fails at 768 cycles per job or more, or with fewer than 13 read bursts in flight.
+     - Eight K = 8,192 combining and storing jobs back to back. The test fails at 768 cycles per job or more, with fewer than 13 read bursts in flight, or when a job's sums do not take exactly one burst per 1 KB block they touch. In every phase, a HARQ write that crosses a 1 KB boundary fails the test.
    * - Reset
      - Three resets in mid-job, each followed by jobs offered from the first cycle after reset
 
@@ -686,9 +689,9 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 100,000
      - 3.1
    * - ``harq-test``
-     - 33,457
-     - 130,000
-     - 3.9
+     - 44,747
+     - 180,000
+     - 4.0
    * - ``host-test``
      - 294,934
      - 1,200,000

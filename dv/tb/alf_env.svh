@@ -921,7 +921,7 @@ class alf_env;
   endtask
 
   // Full-rate K = 8,192 blocks at R = 8/9 behind a 200-cycle memory, timed by record offers
-  task test_throughput(bit harq = 1'b0);
+  task test_throughput(bit harq = 1'b0, int b_latency = 0);
     int total = 24;
     int first = 4;
     int last = 20;
@@ -932,11 +932,12 @@ class alf_env;
     int decoded = 0;
     alf_job sent[$];
     string name = harq ? "decode throughput with HARQ combine and store" : "decode throughput";
+    if (b_latency > 0) name = $sformatf("%s, %0d-cycle write responses", name, b_latency);
     bring_up(5, 5);
     mem.read_latency = 200;
     mem.set_backpressure(100);
-    mem.b_delay_min = 0;
-    mem.b_delay_max = 0;
+    mem.b_delay_min = b_latency;
+    mem.b_delay_max = b_latency;
     src.valid_pct = 100;
     src.req_ready_pct = 100;
     for (int i = 0; i < total; i++) begin
@@ -975,7 +976,7 @@ class alf_env;
   function longint watchdog_cycles();
     case (test_name)
       "campaign", "random": return 300_000 + longint'(jobs) * 6_000;
-      "throughput", "throughput_harq": return 400_000;
+      "throughput", "throughput_harq", "throughput_harq_bresp": return 400_000;
       "ship_smoke": return 600_000;
       default: return 400_000;
     endcase
@@ -1055,6 +1056,11 @@ class alf_env;
       "random": test_random();
       "throughput": test_throughput();
       "throughput_harq": test_throughput(1'b1);
+      "throughput_harq_bresp": begin
+        int b_latency = 200;
+        void'($value$plusargs("b_latency=%d", b_latency));
+        test_throughput(1'b1, b_latency);
+      end
       "campaign": begin
         alf_campaign campaign = new(this);
         campaign.run();

@@ -93,9 +93,10 @@ tb-ship: tb-build-ship
 	TB_EXTRA="+jobs=$(TB_SHIP_CAMPAIGN_JOBS)" dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top \
 		$(TB_BUILD)/logs_ship $(TB_SEED) $(TB_SHIP_TESTS)
 
-# Throughput with every job combining and storing HARQ
+# Throughput with every job combining and storing HARQ, with write responses at once and late
 tb-ship-harq: tb-build-ship
-	dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top $(TB_BUILD)/logs_ship_harq $(TB_SEED) throughput_harq
+	dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top $(TB_BUILD)/logs_ship_harq $(TB_SEED) throughput_harq \
+		throughput_harq_bresp
 
 # Campaign seeds run side by side, each from the same initial state
 tb-campaign: $(addprefix tb-campaign.,$(TB_CAMPAIGN_SEEDS))

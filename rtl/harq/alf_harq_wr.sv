@@ -49,6 +49,8 @@ module alf_harq_wr
   localparam int ORDER_CNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int LEN_W = $clog2(BURST + 1);
+  localparam int BURST_W = $clog2(BURST);
+  localparam int BEAT_LSB = $clog2(BEAT_BYTES);
   localparam int OFFSET_W = 16;
 
   typedef struct packed {
@@ -64,6 +66,8 @@ module alf_harq_wr
 
   logic                         ports_on;
   logic       [  BUF_CNT_W-1:0] used;
+  logic       [    BURST_W-1:0] next_line;
+  logic       [      LEN_W-1:0] to_boundary;
   logic       [      LEN_W-1:0] chunk;
   logic                         chunk_ready;
   logic                         slot_free;
@@ -122,10 +126,16 @@ module alf_harq_wr
 
   assign room = ports_on && (32'(used) < BUF_DEPTH);
 
-  // Issue a full burst that does not hold the last beat of the job, or the rest on its flush
-  assign chunk = (32'(uncommitted) > BURST) ? LEN_W'(BURST) : LEN_W'(uncommitted);
+  // End every request on a 16-beat boundary, so the master never splits one at 4 KB
+  assign next_line = job_addr[BEAT_LSB+:BURST_W] + offset[BURST_W-1:0];
+  assign to_boundary = LEN_W'(BURST) - LEN_W'(next_line);
+
+  // Issue a burst up to the boundary that does not hold the last beat of the job, or the rest on
+  // its flush
+  assign chunk = (32'(uncommitted) > 32'(to_boundary)) ? to_boundary : LEN_W'(uncommitted);
   assign chunk_ready = !drop &&
-      (((32'(uncommitted) >= BURST) && (32'(offset) + BURST < 32'(job_total))) ||
+      (((32'(uncommitted) >= 32'(to_boundary)) &&
+        (32'(offset) + 32'(to_boundary) < 32'(job_total))) ||
        (flush && uncommitted != '0));
   assign load_last = flush && (32'(chunk) == 32'(uncommitted));
   assign reserve = load_data && load_last;

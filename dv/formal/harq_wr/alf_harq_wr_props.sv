@@ -66,6 +66,11 @@ module alf_harq_wr_props
       !(req_new && !req_hdr) || (wr_req.beats != '0 && wr_req.beats <= 9'd16 &&
       wr_req.addr >= job_start && req_end <= job_end));
 
+  // Sum writes end on a 1 KB boundary at the latest, so the master never splits them at 4 KB
+  a_sum_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(req_new && !req_hdr) || (32'(wr_req.addr[9:6]) + 32'(wr_req.beats) <= 16));
+
   // Requests in flight, in order, each marked when it closes its job's sums
   logic [DEPTH-1:0] closes;
   logic [DEPTH-1:0] headers;

@@ -888,6 +888,9 @@ module tb_harq;
             fail($sformatf("job %0d destination write at %h after its report", t.index, awaddr));
           if (awaddr != t.job.harq_dst_addr) t.sum_bursts++;
           else if (t.hdr_write_cycle < 0) t.hdr_write_cycle = cycles;
+          if (32'(awaddr[9:6]) + int'(awlen) + 1 > 16)
+            fail($sformatf("job %0d write at %h of %0d beats crosses 1 KB", t.index, awaddr,
+                           int'(awlen) + 1));
           wr_burst_job.push_back(t.index);
           wr_open_of[t.index] = open_of(wr_open_of, t.index) + 1;
           // A write never overtakes an open read of the same lines, as the IDs are not ordered
@@ -1267,6 +1270,17 @@ module tb_harq;
           "throughput: %0d combining and storing jobs of K %0d, %.1f cycles per job, %.3f source beats per cycle",
           RATE_JOBS, BIG_K, per_job, 3.0 * BIG_K / 64.0 / per_job);
       check(per_job < 2.0 * 3.0 * BIG_K / 64.0, $sformatf("%.1f cycles per job", per_job));
+
+      // Expect one sum burst per 1 KB line that the job's sums touch
+      for (int i = all_jobs.size() - RATE_JOBS; i < all_jobs.size(); i++) begin
+        int first_line;
+        int lines;
+        first_line = int'((all_jobs[i].job.harq_dst_addr + 64) >> 10);
+        lines = int'((all_jobs[i].job.harq_dst_addr + 64 + 3 * BIG_K - 1) >> 10) - first_line + 1;
+        check(all_jobs[i].sum_bursts == lines, $sformatf(
+              "job %0d wrote its sums in %0d bursts, expected %0d", all_jobs[i].index,
+              all_jobs[i].sum_bursts, lines));
+      end
       $display("read bursts in flight on ID %0d peaked at %0d", RD_ID, u_mem.max_rd_open_id[RD_ID]);
       check(u_mem.max_rd_open_id[RD_ID] * 16 >= RD_LATENCY, $sformatf(
             "only %0d read bursts in flight against a %0d-cycle latency",
@@ -1322,7 +1336,7 @@ module tb_harq;
   end
 
   // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
-  localparam int WATCHDOG_CYCLES = 130_000;
+  localparam int WATCHDOG_CYCLES = 180_000;
   int watchdog_count;
   initial begin
     for (watchdog_count = 0; watchdog_count < WATCHDOG_CYCLES; watchdog_count++) @(posedge clk);
