@@ -313,7 +313,7 @@ A job that uses the destination of a storing job in flight waits at dispatch (se
 Input requests and the LLR stream
 ---------------------------------
 
-Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID from an 8-bit counter (unique among outstanding requests), the check word, the queue and the TAG. The check word is EPOCH xor bitreverse(ID) xor 0x5A. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
+Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID, the check word, the queue and the TAG. The block numbers the requests of the stream from 0 after reset with a 16-bit request number N, which wraps to 0 after 65,535. The ID is bits 7:0 of N, so it is unique among outstanding requests, and the check word is EPOCH xor bitreverse(ID) xor (bits 15:8 of N) xor 0x5A. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
 
 A request is outstanding from its handshake on the request channel until its job's input completes or fails. The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
 
@@ -331,6 +331,8 @@ The job that owns a packet completes its input as follows:
 A beat that carries the ID of a request that has already failed is part of a drained packet. In particular, beats that arrive after a timeout with the same TUSER start a new packet, which is drained and counted in DROP_COUNT. A failed job releases its buffers without decoding.
 
 Input timeout
+An ID comes back every 256 requests, but with another check word, because bits 15:8 of N have changed. While EPOCH is unchanged, the ID and check word of a request repeat only 65,536 requests later. A late packet of a failed request is therefore drained, and never taken as the input of another request, as long as it starts before 65,536 further requests of its stream have been issued. A change of EPOCH can make the check word of a later request equal to that of an earlier one, so you should change EPOCH only while no packet of a failed request can still arrive.
+
 ~~~~~~~~~~~~~
 
 The timeout runs for the oldest outstanding request, also before its packet starts. A cycle is counted when ``s_llr_tready`` is high and no beat of that request's packet is taken in it. A beat of any other packet (a drained one, for example) does not stop the count, and cycles with ``s_llr_tready`` low are not counted. The count starts with the cycle after the request's handshake, or after the cycle in which the input of the request before it ends if that is later, and starts again with the cycle after each beat of the packet. The job fails with the INPUT_TIMEOUT-th counted cycle. Every beat taken after that cycle is matched against the requests that remain.
@@ -344,7 +346,7 @@ Encode jobs
 
 An encode job (OP = 2) reads K information bits u(0) to u(K-1) from the bit stream and sends the code word of the algorithm specification on the coded stream. Nothing is written to memory except its completion record, which has STATUS OK, ITERATIONS, CLIP_COUNT and NONZERO_COUNT 0, and the TAG and K of the descriptor.
 
-Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder can take one. It can take one whenever it has a free input buffer and fewer than eight encode jobs are dispatched and not yet completed. Each one issues one request on the bit request channel, in dispatch order, with an ID from the encoder's own 8-bit counter and the check word EPOCH xor bitreverse(ID) xor 0x5A. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT and timeout rules of the LLR stream apply unchanged, counted in beats:
+Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder can take one. It can take one whenever it has a free input buffer and fewer than eight encode jobs are dispatched and not yet completed. Each one issues one request on the bit request channel, in dispatch order. The bit stream numbers its own requests, and the ID and the check word are formed from its request number N as on the LLR stream. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT and timeout rules of the LLR stream apply unchanged, counted in beats:
 
 - TLAST or a TUSER change before beat K/64: INPUT_SHORT;
 - a beat after beat K/64 of the packet (beat K/64 without TLAST is not yet an error): INPUT_LONG at once, and the rest of the packet is drained;

@@ -256,7 +256,7 @@ Payload          reorder entry, engine, HARQ flag     buffer, completion entry
 ``run``          group queue and owner queue room     always high
 ===============  ===================================  ======================================
 
-The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
+The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. The request number beside the alloc pointer is 16 bits wide. Its low byte is the ID, and its high byte enters the check word, which is stored with the entry when the job is taken. A late packet of a failed request therefore never matches the request that takes its ID 256 requests later, because the check words differ. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
 
 Every beat taken is written into the front register, or into the second register while the front one waits. The items of a TLAST beat (its TKEEP bits set) are counted as it is captured, and every beat records the issue pointer of its cycle, so it is matched only against requests that were outstanding when it arrived. In the next cycle the front register is classified: its TUSER is compared with the head entry and with every later outstanding entry, its item count with the items still owed (the length at the first beat of a packet, else a running count), and the outcome moves the packet state and retires the head. The classification starts from flip-flops only, and ``s_tready`` is a flip-flop too. It is low in every cycle in which the second register holds a beat, and in every cycle in which a ready cycle without a beat is owed while the front register holds a beat, so the second register never overflows and no idle cycle is lost. In steady state one beat is classified per cycle.
 

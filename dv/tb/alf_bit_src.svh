@@ -31,6 +31,7 @@ class alf_bit_src;
   bit back_to_back;
   int packets_drained;
   int requests_total;
+  int requests_since_reset;
   int beats_sent;
   int unsigned req_order[$];
 
@@ -75,6 +76,7 @@ class alf_bit_src;
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         reqs.delete();
+        requests_since_reset = 0;
         vif.bit_req_ready <= 1'b0;
         continue;
       end
@@ -92,15 +94,17 @@ class alf_bit_src;
     req.tag = tag;
     requests_total++;
     req_order.push_back(tag);
-    if (check != check_word_of(epoch, id))
+    if (id != (requests_since_reset & 'hFF) || check != check_word_of(epoch, requests_since_reset))
       alf_log::fail($sformatf(
-                    "bit request ID %0d carries check word 0x%02h, expected 0x%02h",
+                    "bit request %0d carries ID %0d and check word 0x%02h, expected 0x%02h",
+                    requests_since_reset,
                     id,
                     check,
                     check_word_of(
-                        epoch, id
+                        epoch, requests_since_reset
                     )
                     ));
+    requests_since_reset++;
     foreach (reqs[i])
     if (reqs[i].id == id) alf_log::fail($sformatf("bit request ID %0d issued twice", id));
     if (!plans.exists(tag)) alf_log::fail($sformatf("bit request for unknown tag 0x%08h", tag));

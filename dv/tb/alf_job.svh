@@ -175,12 +175,12 @@ function automatic int decode_time(int k, int iters, int lanes);
   return 2 * iters * (half_steps + 24) + 40;
 endfunction
 
-// Check word of an input request
-function automatic int check_word_of(int epoch, int id);
+// Check word of an input request from its number since reset, whose low byte is the ID
+function automatic int check_word_of(int epoch, int number);
   int reversed;
   reversed = 0;
-  for (int b = 0; b < 8; b++) if (id[b]) reversed |= 1 << (7 - b);
-  return (epoch ^ reversed ^ ALF_CHECK_SALT) & 'hFF;
+  for (int b = 0; b < 8; b++) if (number[b]) reversed |= 1 << (7 - b);
+  return (epoch ^ reversed ^ ALF_CHECK_SALT ^ (number >> 8)) & 'hFF;
 endfunction
 
 function automatic bit decoded_status(int status);

@@ -34,6 +34,7 @@ class alf_llr_src;
   int answered;
   int packets_drained;
   int requests_total;
+  int requests_since_reset;
 
   // Request order and inputs not yet ended, for the latency rule
   longint req_offer = -1;
@@ -109,6 +110,7 @@ class alf_llr_src;
         last_req_job = null;
         open_inputs.delete();
         prev_end_count = ready_count;
+        requests_since_reset = 0;
         was_reset = 1'b1;
         vif.llr_req_ready <= 1'b0;
         continue;
@@ -134,15 +136,17 @@ class alf_llr_src;
     requests_total++;
     req_log_queue.push_back(q);
     req_log_tag.push_back(tag);
-    if (check != check_word_of(epoch, id))
+    if (id != (requests_since_reset & 'hFF) || check != check_word_of(epoch, requests_since_reset))
       alf_log::fail($sformatf(
-                    "request ID %0d carries check word 0x%02h, expected 0x%02h",
+                    "request %0d carries ID %0d and check word 0x%02h, expected 0x%02h",
+                    requests_since_reset,
                     id,
                     check,
                     check_word_of(
-                        epoch, id
+                        epoch, requests_since_reset
                     )
                     ));
+    requests_since_reset++;
     foreach (reqs[i])
     if (reqs[i].id == id) alf_log::fail($sformatf("request ID %0d issued twice", id));
     if (busy && current.id == id) alf_log::fail($sformatf("request ID %0d issued twice", id));

@@ -42,6 +42,7 @@ package alf_pkg;
   localparam int AXIL_ADDR_W = 16;
   localparam int AXIL_DATA_W = 32;
   localparam int REQ_ID_W = 8;
+  localparam int REQ_NUM_W = 2 * REQ_ID_W;
   localparam int TAG_W = 32;
   localparam int COUNT_W = 16;
   localparam int TIME_W = 16;
@@ -304,11 +305,14 @@ package alf_pkg;
     return (TIME_W + 4)'(iters) * half_time * 2 + (TIME_W + 4)'(BLOCK_OVH);
   endfunction
 
-  // Check word of an input request
-  function automatic logic [REQ_ID_W-1:0] check_word(logic [7:0] epoch, logic [REQ_ID_W-1:0] id);
+  // Check word of an input request from its request number, whose low half is the ID. The high
+  // half changes the check word every 256 requests, so an ID repeats with the same check word
+  // only after 65,536 requests.
+  function automatic logic [REQ_ID_W-1:0] check_word(logic [7:0] epoch,
+                                                     logic [REQ_NUM_W-1:0] number);
     logic [REQ_ID_W-1:0] reversed;
-    for (int b = 0; b < REQ_ID_W; b++) reversed[b] = id[REQ_ID_W-1-b];
-    return epoch ^ reversed ^ 8'h5A;
+    for (int b = 0; b < REQ_ID_W; b++) reversed[b] = number[REQ_ID_W-1-b];
+    return epoch ^ reversed ^ 8'h5A ^ number[REQ_NUM_W-1:REQ_ID_W];
   endfunction
 
 endpackage

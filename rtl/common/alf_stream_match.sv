@@ -114,7 +114,7 @@ module alf_stream_match
   logic       [    PTR_W-1:0] issue_ptr;
   logic       [    PTR_W-1:0] head_ptr;
   logic       [    PTR_W-1:0] free_ptr;
-  logic       [ REQ_ID_W-1:0] alloc_id;
+  logic       [REQ_NUM_W-1:0] alloc_number;
   logic       [ REQ_ID_W-1:0] issue_id;
   logic       [ REQ_ID_W-1:0] head_id;
 
@@ -396,7 +396,7 @@ module alf_stream_match
       issue_ptr <= '0;
       head_ptr <= '0;
       free_ptr <= '0;
-      alloc_id <= '0;
+      alloc_number <= '0;
       issue_id <= '0;
       head_id <= '0;
       job_room <= 1'b0;
@@ -413,7 +413,7 @@ module alf_stream_match
     end else begin
       if (job_fire) begin
         alloc_ptr <= ptr_inc(alloc_ptr);
-        alloc_id  <= alloc_id + REQ_ID_W'(1);
+        alloc_number <= alloc_number + REQ_NUM_W'(1);
       end
       if (fill_valid) fill_ptr <= ptr_inc(fill_ptr);
       if (req_fire) begin
@@ -448,7 +448,7 @@ module alf_stream_match
   // Entry payload and beat registers
   always_ff @(posedge clk) begin
     if (job_fire) begin
-      entry_check[alloc_slot] <= check_word(epoch, alloc_id);
+      entry_check[alloc_slot] <= check_word(epoch, alloc_number);
       entry_qid[alloc_slot] <= job_qid;
       entry_tag[alloc_slot] <= job_tag;
       entry_payload[alloc_slot] <= job_entry;
@@ -513,7 +513,10 @@ module alf_stream_match
   assert property (@(posedge clk) disable iff (!rst_n) pkt_state == PKT_OWN |-> head_ptr != issue_ptr);
   a_slot_of_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !ID_SLOTS || SLOT_W'(head_id) == head_slot && SLOT_W'(alloc_id) == alloc_slot);
+                   !ID_SLOTS || SLOT_W'(head_id) == head_slot && SLOT_W'(alloc_number) == alloc_slot);
+  a_data_in_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   item_valid && item_data |-> (LEN_W + 1)'(front.count) <= {1'b0, left_cur});
   a_left_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pkt_state == PKT_OWN |-> items_left <= entry_len[head_slot]);
