@@ -302,7 +302,7 @@ The schedule that lets HARQ end marks leave before their sum responses, sends st
 Review of the common stream matcher
 -----------------------------------
 
-The change folds the two stream matchers into one, with a registered ready and a beat stage, and states the timeout cycle once for both streams. The review read only the requirements and the changed specification. Rows MR-1, MR-4 and MR-6 are wording faults of the microarchitecture's ready rule, which the RTL does not share: it holds ``s_tready`` low while the second register holds a beat and while an idle cycle is owed behind a waiting beat, as three assertions check. The other rows have not yet been worked through against the RTL, and the Known issues document lists them.
+The change folds the two stream matchers into one, with a registered ready and a beat stage, and states the timeout cycle once for both streams. The review read only the requirements and the changed specification. Rows MR-1, MR-4 and MR-6 are wording faults of the microarchitecture's ready rule, which the RTL does not share: it holds ``s_tready`` low while the second register holds a beat and while an idle cycle is owed behind a waiting beat, as three assertions check. The other rows were then worked through against the RTL, each with a directed test. MR-3 changed the check word, and the others changed only the text.
 
 .. list-table::
    :header-rows: 1
@@ -321,13 +321,13 @@ The change folds the two stream matchers into one, with a registered ready and a
    * - MR-2
      - An owed idle cycle and a new idle cycle in one cycle could step the timer past INPUT_TIMEOUT without the equality flag firing, so the head would never time out.
      - major
-     - No fix yet. A hang is ruled out by the unbounded proof that the head is answered within INPUT_TIMEOUT + 1 quiet cycles, but the exact cycle in that case has not been checked against the interface.
-     - ``make formal`` (``stream_match``) and the timeout sweep and corners of the rate-recovery unit test.
+     - Not a fault of the RTL. One event is classified per cycle, so the timer steps by at most one, and the limit flag compares with greater-or-equal. The microarchitecture states this and the one-cycle lag of an owed cycle.
+     - ``make formal`` (``stream_match``), and the rate-recovery unit phase ``timeout with held output``: beats after INPUT_TIMEOUT - 1 and INPUT_TIMEOUT counted cycles at INPUT_TIMEOUT = 1, 2, 3 and 7 with the group output held, good before and INPUT_TIMEOUT at the limit.
    * - MR-3
      - A request ID is eight bits, so 256 requests after a request failed a late packet for it carries the same TUSER as a new request and is taken as its input.
      - major
-     - Not fixed. The interface does not bound how late a packet of a failed request may arrive. Software can advance EPOCH, which changes the check word.
-     - No test.
+     - A 16-bit request number, whose low byte is the ID and whose high byte enters the check word. An ID comes back after 256 requests with another check word, so the late packet is drained. ID and check word repeat after 65,536 requests under one EPOCH, which the interface states as the limit.
+     - Rate-recovery unit phase ``request ID reuse``: a packet of a timed-out request, sent when its ID is in use again 256 requests later, is drained, and the new request takes its own packet. Every unit and top-level test checks the check word against the request number.
    * - MR-4
      - One owed-idle flag could lose a second ready cycle without a beat while the front register waits, so the timeout would fire later than the interface counts.
      - minor
@@ -336,8 +336,8 @@ The change folds the two stream matchers into one, with a registered ready and a
    * - MR-5
      - A beat in the last counted cycle that answers a later request or cuts the packet meets the timeout in one classification, and the microarchitecture gives no priority.
      - minor
-     - Not settled. The interface says the beat decides, and the RTL has not been checked against it in this case.
-     - No directed test.
+     - The beat decides, as the interface says. A beat that fails the head with its own status is not a counted event, so the timeout does not fire with it, which the microarchitecture now states.
+     - Rate-recovery unit phase ``last counted cycle``: the next request's first beat inside and before the head's packet, in the last counted cycle (INPUT_SHORT, INPUT_LABEL) and one counted cycle later (INPUT_TIMEOUT), the next job good in each case.
    * - MR-6
      - The ready pattern of the interface (reasons) and the microarchitecture (cycles) differed.
      - minor
@@ -346,10 +346,10 @@ The change folds the two stream matchers into one, with a registered ready and a
    * - MR-7
      - A packet that carries every LLR without TLAST and then ends by a TUSER change, or by a TLAST beat with no TKEEP bit set, has no stated status.
      - minor
-     - Not settled.
-     - No test.
+     - Both end with INPUT_SHORT, because the packet did not end on its last LLR, as the RTL did. The interface states it for both streams.
+     - Rate-recovery unit phase ``every LLR without TLAST`` (a TUSER change and an empty TLAST beat) and encoder unit phase ``end without TLAST and long packets``.
    * - MR-8
      - The INPUT_LONG beat of the bit stream could be read as a data item written at row K/64 of the job's buffer.
      - minor
-     - Not settled in the text. Each input buffer of the encoder is its own RAM, so such a row cannot reach another job's buffer.
-     - No directed test.
+     - The beat that gives INPUT_LONG is a failure item without data and is never written. The microarchitecture states it.
+     - Encoder unit phase ``end without TLAST and long packets`` at K up to 8,192, with every buffer write checked against its job's rows, and assertions ``a_data_in_length`` and ``a_row_no_wrap``.

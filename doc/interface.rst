@@ -247,7 +247,7 @@ Code   Name             Meaning
 4      PSET_INVALID     parameter set or rate entry check failed
 5      K_INVALID        K check failed
 6      INPUT_LABEL      a packet for a later request arrived first
-7      INPUT_SHORT      the packet ended before the block was complete
+7      INPUT_SHORT      the packet ended before the block was complete or without TLAST
 8      INPUT_LONG       the packet carried more LLRs than the block needs
 9      INPUT_TIMEOUT    no beat of the packet arrived within INPUT_TIMEOUT
 10     HARQ_MISMATCH    the source HARQ header did not match
@@ -315,7 +315,7 @@ Input requests and the LLR stream
 
 Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID, the check word, the queue and the TAG. The block numbers the requests of the stream from 0 after reset with a 16-bit request number N, which wraps to 0 after 65,535. The ID is bits 7:0 of N, so it is unique among outstanding requests, and the check word is EPOCH xor bitreverse(ID) xor (bits 15:8 of N) xor 0x5A. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
 
-A request is outstanding from its handshake on the request channel until its job's input completes or fails. The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
+A request is outstanding from the cycle after its handshake on the request channel until its job's input completes or fails, so a beat taken in the handshake cycle is matched without it. The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
 
 - if its ID and check word match the oldest outstanding request, the packet is that job's input;
 - if they match a later outstanding request, every older outstanding request fails with INPUT_LABEL, and the packet is the input of the matched job;
@@ -325,14 +325,15 @@ The job that owns a packet completes its input as follows:
 
 - exactly as many LLRs as the rate entry gives for K, with TLAST on the beat of the last one: the input is good;
 - TLAST or a TUSER change before the last LLR: INPUT_SHORT;
+- the last LLR on a beat without TLAST, and then a TUSER change or a TLAST beat with no TKEEP bit set: INPUT_SHORT, because the packet did not end on its last LLR;
 - one LLR more than needed: INPUT_LONG at once, and the rest of the packet is drained;
 - INPUT_TIMEOUT counted cycles without a beat of the packet (see Input timeout): INPUT_TIMEOUT, and the rest of the packet, if any, is drained.
 
 A beat that carries the ID of a request that has already failed is part of a drained packet. In particular, beats that arrive after a timeout with the same TUSER start a new packet, which is drained and counted in DROP_COUNT. A failed job releases its buffers without decoding.
 
-Input timeout
 An ID comes back every 256 requests, but with another check word, because bits 15:8 of N have changed. While EPOCH is unchanged, the ID and check word of a request repeat only 65,536 requests later. A late packet of a failed request is therefore drained, and never taken as the input of another request, as long as it starts before 65,536 further requests of its stream have been issued. A change of EPOCH can make the check word of a later request equal to that of an earlier one, so you should change EPOCH only while no packet of a failed request can still arrive.
 
+Input timeout
 ~~~~~~~~~~~~~
 
 The timeout runs for the oldest outstanding request, also before its packet starts. A cycle is counted when ``s_llr_tready`` is high and no beat of that request's packet is taken in it. A beat of any other packet (a drained one, for example) does not stop the count, and cycles with ``s_llr_tready`` low are not counted. The count starts with the cycle after the request's handshake, or after the cycle in which the input of the request before it ends if that is later, and starts again with the cycle after each beat of the packet. The job fails with the INPUT_TIMEOUT-th counted cycle. Every beat taken after that cycle is matched against the requests that remain.
@@ -349,6 +350,7 @@ An encode job (OP = 2) reads K information bits u(0) to u(K-1) from the bit stre
 Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder can take one. It can take one whenever it has a free input buffer and fewer than eight encode jobs are dispatched and not yet completed. Each one issues one request on the bit request channel, in dispatch order. The bit stream numbers its own requests, and the ID and the check word are formed from its request number N as on the LLR stream. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT and timeout rules of the LLR stream apply unchanged, counted in beats:
 
 - TLAST or a TUSER change before beat K/64: INPUT_SHORT;
+- beat K/64 without TLAST, and then a TUSER change: INPUT_SHORT;
 - a beat after beat K/64 of the packet (beat K/64 without TLAST is not yet an error): INPUT_LONG at once, and the rest of the packet is drained;
 - INPUT_TIMEOUT counted cycles without a beat of the packet, counted as under Input timeout with ``s_bit_tready`` in place of ``s_llr_tready``: INPUT_TIMEOUT.
 

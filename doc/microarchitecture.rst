@@ -258,11 +258,13 @@ Payload          reorder entry, engine, HARQ flag     buffer, completion entry
 
 The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. The request number beside the alloc pointer is 16 bits wide. Its low byte is the ID, and its high byte enters the check word, which is stored with the entry when the job is taken. A late packet of a failed request therefore never matches the request that takes its ID 256 requests later, because the check words differ. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
 
-Every beat taken is written into the front register, or into the second register while the front one waits. The items of a TLAST beat (its TKEEP bits set) are counted as it is captured, and every beat records the issue pointer of its cycle, so it is matched only against requests that were outstanding when it arrived. In the next cycle the front register is classified: its TUSER is compared with the head entry and with every later outstanding entry, its item count with the items still owed (the length at the first beat of a packet, else a running count), and the outcome moves the packet state and retires the head. The classification starts from flip-flops only, and ``s_tready`` is a flip-flop too. It is low in every cycle in which the second register holds a beat, and in every cycle in which a ready cycle without a beat is owed while the front register holds a beat, so the second register never overflows and no idle cycle is lost. In steady state one beat is classified per cycle.
+Every beat taken is written into the front register, or into the second register while the front one waits. The items of a TLAST beat (its TKEEP bits set) are counted as it is captured, and every beat records the issue pointer of its cycle, so it is matched only against requests that were outstanding when it arrived. In the next cycle the front register is classified: its TUSER is compared with the head entry and with every later outstanding entry, its item count with the items still owed (the length at the first beat of a packet, else a running count), and the outcome moves the packet state and retires the head. A TLAST beat is good only when it carries exactly the items owed and at least one. A TLAST beat with no TKEEP bit set therefore ends the packet with INPUT_SHORT, also when no item is owed, and so does a beat of another TUSER after the last item of a packet without TLAST. The classification starts from flip-flops only, and ``s_tready`` is a flip-flop too. It is low in every cycle in which the second register holds a beat, and in every cycle in which a ready cycle without a beat is owed while the front register holds a beat, so the second register never overflows and no idle cycle is lost. In steady state one beat is classified per cycle.
 
 A beat of another TUSER that fails the head (INPUT_SHORT on a TUSER change, or INPUT_LABEL when it answers a later request) stays in the front register and is classified again in the next cycle against the new head. A beat that answers the k-th later request therefore fails the k older ones in k cycles, one at a time.
 
-The timer follows the stream in order. Each beat and each ready cycle without a beat is one event. A ready cycle without a beat is owed in a flag until the front register is empty, which orders it behind the beats taken before it. A beat of the head's packet, a retired head or an event without an outstanding request clears the timer, and a beat of another packet or an owed cycle adds one (a beat classified a second time adds nothing). A registered flag marks that the next count reaches INPUT_TIMEOUT. It is computed from the timer and the register value alone, and the timeout fires on that event. When an owed cycle reaches the limit while ``run`` is low, a timeout mark takes the place of a beat in the front register and fails the head once ``run`` returns, so the item that reports the failure is never lost.
+The timer follows the stream in order. Each beat and each ready cycle without a beat is one event. A ready cycle without a beat is owed in a flag until the front register is empty, which orders it behind the beats taken before it. A beat of the head's packet, a retired head or an event without an outstanding request clears the timer, and a beat of another packet or an owed cycle adds one (a beat classified a second time adds nothing). A registered flag marks that the next count reaches INPUT_TIMEOUT. It is computed from the timer and the register value alone, and the timeout fires on that event. One event is classified per cycle, so the timer never steps by more than one, and the flag compares with greater-or-equal, so it is also set when INPUT_TIMEOUT is lowered below the count. An owed cycle is classified in the cycle after it at the earliest, while a new ready cycle without a beat can be owed in the same cycle. The timeout therefore reaches the items one cycle after its counted cycle, and a beat taken in that later cycle is already matched against the next request.
+
+A beat that fails the head with its own status (INPUT_SHORT on a TUSER change, or INPUT_LABEL) is not a counted event, so when the flag is set it decides the status and the timeout does not fire. A drained beat is counted, and with the flag set it fires the timeout in the same classification as its drop. When an owed cycle reaches the limit while ``run`` is low, a timeout mark takes the place of a beat in the front register and fails the head once ``run`` returns, so the item that reports the failure is never lost.
 
 Every beat that belongs to a job and every failure leaves as one item in the cycle it is classified, with its flags (first item of the job, data, good last beat, failed end) and its status. A failure before the packet starts, or a timeout, is an item without data. The bit stream writes its data items into the job's buffer and reports its failures from the retired entries. Rate recovery sends its items down the depuncturing pipeline and reports from the retired entries only the jobs without HARQ flags.
 
@@ -376,7 +378,7 @@ Every job taken gets the next entry of the completion table, which reports stric
 Bit stream
 ~~~~~~~~~~
 
-``alf_enc_match`` instantiates the stream matcher (see Stream matcher under Rate recovery and loader) for 64-bit beats without TKEEP, with a length of K/64 beats and three entries. Its payload holds the buffer number and the completion entry of each request. The matcher issues the requests in intake order, and the data beats it classifies are written into the job's buffer, at a row that counts from 0 at the first beat of the packet. A failed request is reported from the retired entries in the cycle it reaches them, and a good one leaves without a report. ``run`` is tied high, so ``s_bit_tready`` is lowered only for a beat that is classified again. The stream is never held back by the encoder itself, because a request exists only for a job that already owns a buffer.
+``alf_enc_match`` instantiates the stream matcher (see Stream matcher under Rate recovery and loader) for 64-bit beats without TKEEP, with a length of K/64 beats and three entries. Its payload holds the buffer number and the completion entry of each request. The matcher issues the requests in intake order, and only its data items are written into the job's buffer, at a row that counts from 0 at the first beat of the packet. The beat that gives INPUT_LONG is a failure item without data, so no row at or past K/64 is written, which assertion ``a_row_no_wrap`` checks at K = 8,192. A failed request is reported from the retired entries in the cycle it reaches them, and a good one leaves without a report. ``run`` is tied high, so ``s_bit_tready`` is lowered only for a beat that is classified again. The stream is never held back by the encoder itself, because a request exists only for a job that already owns a buffer.
 
 Input buffers
 ~~~~~~~~~~~~~

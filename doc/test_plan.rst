@@ -19,9 +19,9 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - Memory model
      - AXI4 slave with sparse 64-byte lines, a configurable read latency (200 cycles for the targets), random backpressure on every channel, reordering of read data across IDs, delayed write responses and error responses by address range. It has no limit on outstanding reads and records every write beat for the scoreboard.
    * - LLR source
-     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also send packets with unknown IDs and, after a reset, packets of the old epoch.
+     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also send packets with unknown IDs and, after a reset, packets of the old epoch. It checks the ID and the check word of every request against the request's number since reset.
    * - Bit-stream source
-     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST or not answer, and it can send packets with unknown IDs.
+     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST or not answer, and it can send packets with unknown IDs. It checks every request as the LLR-stream source does.
    * - Coded-stream sink
      - Holds TREADY low at random (or for a set time) and checks every coded beat against the model: data, the bit count in TUSER bits 39:32, TLAST, and that the beats of one block are not interleaved with another.
    * - Host model
@@ -472,7 +472,7 @@ The figures below were taken on the shared 8-core machine under a load of 15 to 
 Encoder unit test
 -----------------
 
-``make -f dv/unit/enc/enc.mk enc-test`` drives ``alf_encoder`` through its ports with seeds 1 and 2. Every coded beat (data, valid-bit count, tag and TLAST) is compared with the reference model's encoder, every report with the expected status and with intake order, and the count of drained packets with the packets the source sent unmatched. The phases run in this order.
+``make -f dv/unit/enc/enc.mk enc-test`` drives ``alf_encoder`` through its ports with seeds 1 and 2. Every coded beat (data, valid-bit count, tag and TLAST) is compared with the reference model's encoder, every report with the expected status and with intake order, every request's ID and check word with its request number since reset, and the count of drained packets with the packets the source sent unmatched. The phases run in this order.
 
 .. list-table::
    :header-rows: 1
@@ -500,6 +500,8 @@ Encoder unit test
      - A stall mid-packet shorter than INPUT_TIMEOUT (good), a longer one (INPUT_TIMEOUT, the rest drained as a new packet) and a TUSER change mid-packet (INPUT_SHORT, the rest drained)
    * - Protocol errors
      - A wrong check word and an unknown ID ahead of the right packet, a short packet, a long one, K/64 beats without TLAST followed by one more, and a skipped packet (INPUT_LABEL)
+   * - End without TLAST and long packets
+     - K/64 beats without TLAST followed by a beat of another ID (INPUT_SHORT), then long packets with and without TLAST at K = 384, 1,024 and 8,192. A monitor on the buffer write port checks in every phase that each write lands in a row below K/64 of its own job, and in this phase every job must write its last row.
    * - Random
      - 40 jobs of random K, rate and kind, with gaps on the bit stream and random backpressure on the request, coded and report channels
    * - Reset
@@ -543,11 +545,28 @@ HARQ combiner unit test
 
 The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A write request offered without its data beat fails the test. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
 
-The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported.
+The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported. The ID and check word of every request are checked against the request's number since reset.
 
 Its timeout sweep runs at INPUT_TIMEOUT = 1, 2 and 4 with K of 128 or 256 and no other traffic. The first beat of each job comes d cycles after the request's handshake, with d from INPUT_TIMEOUT - 1 (at least 1) to INPUT_TIMEOUT + 2. A job must be good for d up to INPUT_TIMEOUT and fail with INPUT_TIMEOUT above it, and its late packet must be drained.
 
 Two timeout corners follow the sweep. At INPUT_TIMEOUT = 10 a good job is followed by a job whose packet never comes, and the loader holds the group output from the good job's last beat for 80 cycles, so the second job reaches its limit while no item can leave. At INPUT_TIMEOUT = 4 a job sees a drained packet of four beats in the four cycles after its request's handshake, so its limit falls on a drained beat. Both jobs must fail with INPUT_TIMEOUT, and the drained packet must be counted once.
+
+Four directed phases of the stream matcher come next. The testbench counts the cycles with ``s_tready`` high in which it offers no beat, which are the counted cycles of the interface, and places its beats by that count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Phase
+     - What it does
+   * - Timeout with held output
+     - At INPUT_TIMEOUT = 1, 2, 3 and 7, a job of K up to 2,048 whose beats each follow INPUT_TIMEOUT - 1 counted cycles after the beat before, and a job in which one beat follows INPUT_TIMEOUT counted cycles. The loader holds the group output in 70% of cycles, so owed and new ready cycles without a beat meet, and the phase fails unless they meet at least once. The first job must be good, the second must fail with INPUT_TIMEOUT and the rest of its packet must be drained.
+   * - Last counted cycle
+     - At INPUT_TIMEOUT = 60, after a good job, the next request's first beat comes after INPUT_TIMEOUT - 1 counted cycles, once inside the head's packet (INPUT_SHORT) and once before it (INPUT_LABEL), and then after INPUT_TIMEOUT counted cycles (INPUT_TIMEOUT in both cases). The next job must be good every time.
+   * - Every LLR without TLAST
+     - A job at R = 1/3, whose LLRs fill whole beats, sends every LLR without TLAST and then the next job's packet, or a TLAST beat with no TKEEP bit set. It must fail with INPUT_SHORT, and the next job must be good.
+   * - Request ID reuse
+     - A job times out without a packet, 255 good jobs follow, and the 256th takes its ID. Its packet is sent after the first job's packet, which carries the same ID and must be drained.
 
 Formal proofs
 -------------
@@ -681,9 +700,9 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 70,000
      - 4.1
    * - ``enc-test``
-     - 22,703
+     - 23,357
      - 100,000
-     - 4.4
+     - 4.3
    * - ``engine-test``
      - 32,564
      - 100,000
@@ -713,8 +732,8 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 120,000
      - 4.3
    * - ``rate-rec-test``
-     - 12,108
-     - 50,000
+     - 15,732
+     - 64,000
      - 4.1
    * - ``sched-test``, shipped configuration
      - 169,149

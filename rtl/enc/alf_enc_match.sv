@@ -129,6 +129,8 @@ module alf_enc_match
 `ifndef SYNTHESIS
   a_table_bound :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> entries_used < USED_W'(NUM_BUFS));
+  a_row_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_first |-> next_row != '0);
   a_beats_known :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_beats != '0);
 `endif

@@ -20,7 +20,8 @@ module tb_enc;
     KIND_SKIP,
     KIND_STALL,
     KIND_TIMEOUT,
-    KIND_COLLIDE
+    KIND_COLLIDE,
+    KIND_END_CHANGE
   } kind_e;
 
   class tb_job;
@@ -113,7 +114,12 @@ module tb_enc;
   tb_job outputs[$];
   alf_in_req_t requests[$];
   longint request_cycles[$];
+  int request_numbers[$];
+  int requests_since_reset;
+  tb_job writers[$];
+  tb_job writing;
   bit sweep_active;
+  int written_last;
   longint last_beat_cycles[$];
 
   // Record one check
@@ -125,16 +131,16 @@ module tb_enc;
     end
   endfunction
 
-  // Compute the check word independently of the package helper
-  function automatic logic [7:0] tb_check_word(logic [7:0] ep, logic [7:0] id);
+  // Compute the check word of a request number independently of the package helper
+  function automatic logic [7:0] tb_check_word(logic [7:0] ep, int number);
     logic [7:0] reversed;
-    for (int b = 0; b < 8; b++) reversed[b] = id[7-b];
-    return ep ^ reversed ^ 8'h5A;
+    for (int b = 0; b < 8; b++) reversed[b] = number[7-b];
+    return ep ^ reversed ^ 8'h5A ^ 8'(number >> 8);
   endfunction
 
   function automatic logic [7:0] expected_status(tb_job t);
     case (t.kind)
-      KIND_SHORT, KIND_CHANGE: return ST_INPUT_SHORT;
+      KIND_SHORT, KIND_CHANGE, KIND_END_CHANGE: return ST_INPUT_SHORT;
       KIND_LONG, KIND_LONG_LAST: return ST_INPUT_LONG;
       KIND_SKIP: return ST_INPUT_LABEL;
       KIND_TIMEOUT: return ST_INPUT_TIMEOUT;
@@ -270,9 +276,14 @@ module tb_enc;
 
   // Request channel
   always @(posedge clk) begin
-    if (rst_n && monitors_on && req_valid && req_ready) begin
-      requests.push_back(req);
-      request_cycles.push_back(cycle);
+    if (!rst_n) requests_since_reset <= 0;
+    else if (req_valid && req_ready) begin
+      if (monitors_on) begin
+        requests.push_back(req);
+        request_cycles.push_back(cycle);
+        request_numbers.push_back(requests_since_reset);
+      end
+      requests_since_reset <= requests_since_reset + 1;
     end
     req_ready <= ($urandom_range(0, 99) >= req_stall_percent);
   end
@@ -351,6 +362,21 @@ module tb_enc;
     if (rst_n && monitors_on && drop_event) drops_seen++;
   end
 
+  // Every buffer write lands in the rows of its own job, so a beat past K/64 is never written
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && u_dut.wr_valid) begin
+      if (u_dut.wr_first) begin
+        if (writers.size() == 0) check(1'b0, "buffer write without a packet");
+        else writing = writers.pop_front();
+      end
+      if (writing != null) begin
+        check(int'(u_dut.wr_row) < writing.beats, $sformatf(
+              "job %0d writes row %0d of its %0d", writing.index, u_dut.wr_row, writing.beats));
+        if (int'(u_dut.wr_row) == writing.beats - 1) written_last++;
+      end
+    end
+  end
+
   // Outputs stay low in reset and in the first cycle after it
   logic rst_q;
   always @(posedge clk) begin
@@ -390,6 +416,14 @@ module tb_enc;
     end
   endtask
 
+  // Check a request against its job and its number since reset
+  function automatic void check_request(tb_job t, alf_in_req_t r, int number);
+    check(r.id == 8'(number) && r.check == tb_check_word(epoch, number) && r.tag == t.job.tag &&
+          r.qid == t.job.qid, $sformatf(
+          "request %0d of job %0d: id %0d check %02x tag %08x", number, t.index, r.id, r.check,
+          r.tag));
+  endfunction
+
   // Answer every request with the packet its job's kind calls for
   task automatic drive_stream();
     forever begin
@@ -404,9 +438,8 @@ module tb_enc;
       t = sources.pop_front();
       r = requests.pop_front();
       void'(request_cycles.pop_front());
-      check(r.check == tb_check_word(epoch, r.id) && r.tag == t.job.tag && r.qid == t.job.qid,
-            $sformatf(
-            "request of job %0d: id %0d check %02x tag %08x", t.index, r.id, r.check, r.tag));
+      check_request(t, r, request_numbers.pop_front());
+      if (t.kind != KIND_SKIP && !(t.kind == KIND_SHORT && t.cut == 1)) writers.push_back(t);
       user = {r.check, r.id};
       case (t.kind)
         KIND_GOOD: send_range(t, 0, t.beats, 1'b1, user);
@@ -427,7 +460,7 @@ module tb_enc;
           send_range(t, 0, t.beats, 1'b1, user);
         end
         KIND_UNKNOWN: begin
-          send_range(t, 0, 2, 1'b1, {tb_check_word(epoch, r.id + 8'd100), r.id + 8'd100});
+          send_range(t, 0, 2, 1'b1, {tb_check_word(epoch, int'(r.id + 8'd100)), r.id + 8'd100});
           drops_expected++;
           send_range(t, 0, t.beats, 1'b1, user);
         end
@@ -441,6 +474,11 @@ module tb_enc;
           send_range(t, 0, t.cut, 1'b0, user);
           stream_idle(TIMEOUT_CYCLES + 20);
           send_range(t, t.cut, t.beats - t.cut, 1'b1, user);
+          drops_expected++;
+        end
+        KIND_END_CHANGE: begin
+          send_range(t, 0, t.beats, 1'b0, user);
+          send_range(t, 0, 1, 1'b1, {r.check, r.id + 8'd77});
           drops_expected++;
         end
         default: ;
@@ -547,6 +585,18 @@ module tb_enc;
     add(make_job(128, 2, KIND_GOOD));
     drain("protocol errors");
 
+    $display("phase: every beat without TLAST, then a TUSER change; beats past K/64 are not written");
+    add(make_job(512, 0, KIND_END_CHANGE));
+    add(make_job(256, 1, KIND_GOOD));
+    add(make_job(1024, 2, KIND_LONG));
+    add(make_job(384, 0, KIND_LONG_LAST));
+    add(make_job(8192, 0, KIND_LONG_LAST));
+    add(make_job(8192, 1, KIND_LONG));
+    add(make_job(128, 0, KIND_GOOD));
+    written_last = 0;
+    drain("end without TLAST and long packets");
+    check(written_last == 7, $sformatf("%0d of 7 jobs wrote their last row", written_last));
+
     $display("phase: random jobs with gaps and backpressure");
     gap_percent = 15;
     cod_stall_percent = 40;
@@ -581,6 +631,9 @@ module tb_enc;
     outputs.delete();
     requests.delete();
     request_cycles.delete();
+    request_numbers.delete();
+    writers.delete();
+    writing = null;
     s_tvalid <= 1'b0;
     job_valid <= 1'b0;
     epoch <= epoch + 8'd1;
@@ -659,6 +712,8 @@ module tb_enc;
     t = sources.pop_front();
     r = requests.pop_front();
     handshake = request_cycles.pop_front();
+    check_request(t, r, request_numbers.pop_front());
+    if (first_delay <= limit) writers.push_back(t);
     user = {r.check, r.id};
 
     if (junk && first_delay > 1) begin
@@ -737,6 +792,9 @@ module tb_enc;
     req_stall_percent = 0;
     monitors_on = 1'b1;
     sweep_active = 1'b0;
+    requests_since_reset = 0;
+    written_last = 0;
+    writing = null;
     epoch = 8'h3C;
     input_timeout = 24'(TIMEOUT_CYCLES);
     job_valid = 1'b0;

@@ -110,6 +110,8 @@ module tb_rate_rec;
   int rep_stall_percent;
   int session_base;
   bit monitors_on;
+  bit count_owed;
+  int owed_meets;
 
   // Clock
   initial clk = 1'b0;
@@ -124,11 +126,11 @@ module tb_rate_rec;
     end
   endfunction
 
-  // Compute the check word independently of the package helper
-  function automatic logic [7:0] tb_check_word(logic [7:0] ep, logic [7:0] id);
+  // Compute the check word of a request number independently of the package helper
+  function automatic logic [7:0] tb_check_word(logic [7:0] ep, int number);
     logic [7:0] reversed;
-    for (int b = 0; b < 8; b++) reversed[b] = id[7-b];
-    return ep ^ reversed ^ 8'h5A;
+    for (int b = 0; b < 8; b++) reversed[b] = number[7-b];
+    return ep ^ reversed ^ 8'h5A ^ 8'(number >> 8);
   endfunction
 
   // Draw a rate entry: the reference ones or random masks with garbage above the period
@@ -158,7 +160,7 @@ module tb_rate_rec;
   endfunction
 
   // Build one job and its reference channel values
-  function automatic tb_job make_job(int index, kind_e kind, int max_k);
+  function automatic tb_job make_job(int index, kind_e kind, int max_k, int rate_choice = -1);
     tb_job t;
     int k;
     int mode;
@@ -177,7 +179,7 @@ module tb_rate_rec;
     t.job.max_iter = 5'd1;
     t.job.llr_scale = 8'($urandom);
     if ($urandom_range(0, 4) == 0) t.job.llr_scale = 8'd16;
-    t.job.rate = draw_rate($urandom_range(0, 5));
+    t.job.rate = draw_rate((rate_choice < 0) ? $urandom_range(0, 5) : rate_choice);
     t.job.p = 13'd9;
     t.job.s = {13'd5, 13'd27, 13'd13, 13'd3};
     t.job.ext_scale = 4'd6;
@@ -255,8 +257,9 @@ module tb_rate_rec;
       if (req_count - session_base < jobs.size()) begin
         tb_job t;
         t = jobs[req_count-session_base];
-        check(req.id == 8'(req_count - session_base) && req.check == tb_check_word(epoch, req.id
-              ) && req.qid == t.job.qid && req.tag == t.job.tag, $sformatf(
+        check(req.id == 8'(req_count - session_base) && req.check == tb_check_word(
+              epoch, req_count - session_base) && req.qid == t.job.qid && req.tag == t.job.tag,
+              $sformatf(
               "request %0d: id %0d check %02x queue %0d tag %08x, expected queue %0d tag %08x",
               t.index,
               req.id,
@@ -266,7 +269,7 @@ module tb_rate_rec;
               t.job.qid,
               t.job.tag
               ));
-        t.id = int'(req.id);
+        t.id = req_count - session_base;
         t.id_known = 1'b1;
       end else check(1'b0, "request without a job");
       req_count++;
@@ -368,6 +371,11 @@ module tb_rate_rec;
     grp_ready <= ($urandom_range(0, 99) >= grp_stall_percent);
   end
 
+  // Count cycles that classify an owed ready cycle without a beat while owing a new one
+  always @(posedge clk) begin
+    if (rst_n && count_owed && dut.u_match.idle_event && s_tready && !s_tvalid) owed_meets++;
+  end
+
   // No valid or ready output during reset; the first edge applies the reset to random state
   always @(posedge clk) begin
     cycle_count++;
@@ -447,13 +455,17 @@ module tb_rate_rec;
     end
   endtask
 
-  function automatic logic [15:0] user_of(tb_job t);
-    return {tb_check_word(epoch, 8'(t.id)), 8'(t.id)};
+  function automatic logic [15:0] user_of_number(int number);
+    return {tb_check_word(epoch, number), 8'(number)};
   endfunction
 
-  // Drive the stream in job order
-  task automatic drive_stream(int from);
-    for (int n = from; n < jobs.size(); n++) begin
+  function automatic logic [15:0] user_of(tb_job t);
+    return user_of_number(t.id);
+  endfunction
+
+  // Drive the stream in job order, up to job last (all jobs when negative)
+  task automatic drive_stream(int from, int last = -1);
+    for (int n = from; n < ((last < 0) ? jobs.size() : last + 1); n++) begin
       tb_job t;
       t = jobs[n];
       if (!t.id_known) stream_idle();
@@ -509,6 +521,7 @@ module tb_rate_rec;
     check(cycles < WATCHDOG, $sformatf(
           "%s finished (%0d owners, %0d reports left)", phase, owners.size(), failures.size()));
     repeat (20) @(posedge clk);
+    $display("%s: %0d packets drained, %0d expected", phase, drops_seen, drops_expected);
   endtask
 
   // Choose a kind that keeps the expected outcome well defined
@@ -619,7 +632,7 @@ module tb_rate_rec;
 
             // Hold the first beat back from the request's handshake
             do @(posedge clk); while (!(req_valid && req_ready));
-            user = {tb_check_word(epoch, req.id), req.id};
+            user = user_of_number(t.index);
             repeat (delay - 1) @(posedge clk);
             send_llrs(t, 0, t.tx_len, 1'b1, user);
             stream_idle();
@@ -686,7 +699,7 @@ module tb_rate_rec;
         do @(posedge clk); while (!(req_valid && req_ready));
         other = req.id + 8'd100;
         for (int b = 0; b < 4; b++) begin
-          send_beat({16{$urandom}}, '1, b == 3, {tb_check_word(epoch, other), other});
+          send_beat({16{$urandom}}, '1, b == 3, user_of_number(int'(other)));
         end
         stream_idle();
       end
@@ -697,6 +710,205 @@ module tb_rate_rec;
     gap_percent = saved_gap;
     grp_stall_percent = saved_grp;
     req_stall_percent = saved_req;
+  endtask
+
+  // Offer nothing for a number of cycles with s_tready high
+  task automatic wait_ready(int count);
+    int seen;
+    stream_idle();
+    seen = 0;
+    while (seen < count) begin
+      @(posedge clk);
+      if (s_tready) seen++;
+    end
+  endtask
+
+  // Send beat b of a job, with TLAST on the job's last beat
+  task automatic send_beat_of(tb_job t, int b, logic [15:0] user);
+    int first;
+    first = LLR_PER_BEAT * b;
+    if (first + LLR_PER_BEAT >= t.tx_len) send_llrs(t, first, t.tx_len - first, 1'b1, user);
+    else send_llrs(t, first, LLR_PER_BEAT, 1'b0, user);
+  endtask
+
+  // Space the beats of a packet by INPUT_TIMEOUT - 1 counted cycles, or once by INPUT_TIMEOUT,
+  // while the group output is held, so that owed and new ready cycles without a beat meet
+  task automatic run_timeout_held();
+    int limits[4] = '{1, 2, 3, 7};
+    int saved_gap;
+    int saved_grp;
+    int saved_req;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    saved_req = req_stall_percent;
+    gap_percent = 0;
+    req_stall_percent = 0;
+    grp_stall_percent = 70;
+    owed_meets = 0;
+    count_owed = 1'b1;
+    foreach (limits[n]) begin
+      for (int late = 0; late < 2; late++) begin
+        tb_job t;
+        int from;
+        int beats;
+        int stop;
+        input_timeout = 24'(limits[n]);
+        from = jobs.size();
+        t = make_job(jobs.size(), late ? KIND_STALL : KIND_GOOD, 2048);
+        beats = (t.tx_len + LLR_PER_BEAT - 1) / LLR_PER_BEAT;
+        stop = late ? $urandom_range(1, beats - 1) : beats;
+        t.send_rest = late;
+        add_job(t);
+        $display("timeout with held output: INPUT_TIMEOUT %0d, %0d beats, %s", limits[n], beats,
+                 late ? $sformatf("beat %0d after %0d counted cycles", stop, limits[n]) :
+                 "every beat in the last counted cycle");
+        fork
+          drive_jobs(from);
+          begin
+            do @(posedge clk); while (!(req_valid && req_ready));
+            send_beat_of(t, 0, user_of_number(t.index));
+            for (int b = 1; b < beats; b++) begin
+              wait_ready((b == stop) ? limits[n] : limits[n] - 1);
+              send_beat_of(t, b, user_of_number(t.index));
+            end
+            stream_idle();
+          end
+        join
+        drain("timeout with held output");
+      end
+    end
+    count_owed = 1'b0;
+    $display("timeout with held output: an owed and a new idle cycle met in %0d cycles",
+             owed_meets);
+    check(owed_meets > 0, "an owed and a new ready cycle without a beat meet");
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
+    req_stall_percent = saved_req;
+  endtask
+
+  // A beat in the last counted cycle that cuts the packet or answers the next request decides
+  // the status, and the same beat one counted cycle later meets a job that has timed out
+  task automatic run_last_cycle();
+    int limit;
+    int saved_gap;
+    int saved_grp;
+    int saved_req;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    saved_req = req_stall_percent;
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    req_stall_percent = 0;
+    limit = 60;
+    input_timeout = 24'(limit);
+    for (int cut = 0; cut < 2; cut++) begin
+      for (int late = 0; late < 2; late++) begin
+        tb_job lead;
+        tb_job head;
+        tb_job next;
+        kind_e kind;
+        int from;
+        from = jobs.size();
+        if (late) kind = cut ? KIND_STALL : KIND_SILENT;
+        else kind = cut ? KIND_CHANGE : KIND_SKIP;
+        lead = make_job(jobs.size(), KIND_GOOD, 256);
+        add_job(lead);
+        head = make_job(jobs.size(), kind, 1024);
+        head.send_rest = 1'b0;
+        add_job(head);
+        next = make_job(jobs.size(), KIND_GOOD, 1024);
+        add_job(next);
+        $display("last counted cycle: next job's first beat after %0d counted cycles %s",
+                 late ? limit : limit - 1, cut ? "inside a packet" : "before the packet");
+        fork
+          drive_jobs(from);
+          begin
+            while (!next.id_known) @(posedge clk);
+            send_llrs(lead, 0, lead.tx_len, 1'b1, user_of(lead));
+            if (cut) send_llrs(head, 0, head.cut, 1'b0, user_of(head));
+            wait_ready(late ? limit : limit - 1);
+            send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
+            stream_idle();
+          end
+        join
+        drain("last counted cycle");
+      end
+    end
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
+    req_stall_percent = saved_req;
+  endtask
+
+  // Every LLR without TLAST, then a TUSER change or a TLAST beat without a TKEEP bit
+  task automatic run_end_without_last();
+    for (int empty_last = 0; empty_last < 2; empty_last++) begin
+      tb_job t;
+      tb_job next;
+      int from;
+      from = jobs.size();
+      t = make_job(jobs.size(), KIND_CHANGE, 2048, 2);
+      check(t.tx_len % LLR_PER_BEAT == 0, $sformatf(
+            "job %0d carries whole beats (%0d LLRs)", t.index, t.tx_len));
+      add_job(t);
+      next = make_job(jobs.size(), KIND_GOOD, 1024);
+      add_job(next);
+      $display("every LLR without TLAST, then %s",
+               empty_last ? "a TLAST beat without TKEEP" : "the next packet");
+      fork
+        drive_jobs(from);
+        begin
+          while (!t.id_known) @(posedge clk);
+          send_llrs(t, 0, t.tx_len, 1'b0, user_of(t));
+          if (empty_last) send_beat({16{$urandom}}, '0, 1'b1, user_of(t));
+          while (!next.id_known) @(posedge clk);
+          send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
+          stream_idle();
+        end
+      join
+      drain("every LLR without TLAST");
+    end
+  endtask
+
+  // A packet of a request that timed out arrives after 256 more requests, when its ID is in use
+  // again. Its check word differs, so it is drained and the new request takes its own packet.
+  task automatic run_id_wrap();
+    tb_job lost;
+    tb_job again;
+    int from;
+    int saved_gap;
+    int saved_grp;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    input_timeout = 24'(40);
+    from = jobs.size();
+    lost = make_job(jobs.size(), KIND_SILENT, 256);
+    add_job(lost);
+    for (int n = 0; n < 255; n++) add_job(make_job(jobs.size(), KIND_GOOD, 128));
+    again = make_job(jobs.size(), KIND_GOOD, 256);
+    add_job(again);
+    drops_expected++;
+    $display("request ID reuse: job %0d times out, job %0d reuses ID %0d", lost.index, again.index,
+             again.index % 256);
+    fork
+      drive_jobs(from);
+      begin
+        drive_stream(from, again.index - 1);
+        while (!again.id_known) @(posedge clk);
+        check(8'(again.id) == 8'(lost.id) && user_of(again) != user_of(lost), $sformatf(
+              "job %0d reuses ID %0d with another check word", again.index, 8'(lost.id)));
+        send_llrs(lost, 0, lost.tx_len, 1'b1, user_of(lost));
+        send_llrs(again, 0, again.tx_len, 1'b1, user_of(again));
+        stream_idle();
+      end
+    join
+    drain("request ID reuse");
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
   endtask
 
   // Reset in mid-packet, then a packet of the old epoch must be drained
@@ -735,7 +947,7 @@ module tb_rate_rec;
       drive_jobs(0);
       begin
         while (!t.id_known) @(posedge clk);
-        send_llrs(stale, 0, stale.tx_len, 1'b1, {tb_check_word(8'h00, 8'(t.id)), 8'(t.id)});
+        send_llrs(stale, 0, stale.tx_len, 1'b1, {tb_check_word(8'h00, t.id), 8'(t.id)});
         send_llrs(t, 0, t.tx_len, 1'b1, user_of(t));
         stream_idle();
       end
@@ -754,6 +966,8 @@ module tb_rate_rec;
     drops_seen = 0;
     drops_expected = 0;
     monitors_on = 1'b1;
+    count_owed = 1'b0;
+    owed_meets = 0;
     gap_percent = 10;
     grp_stall_percent = 10;
     req_stall_percent = 20;
@@ -792,6 +1006,14 @@ module tb_rate_rec;
 
     run_timeout_corners();
 
+    run_timeout_held();
+
+    run_last_cycle();
+
+    run_end_without_last();
+
+    run_id_wrap();
+
     run_reset();
 
     check(drops_seen == drops_expected, $sformatf(
@@ -801,7 +1023,7 @@ module tb_rate_rec;
   end
 
   // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
-  localparam int WATCHDOG_CYCLES = 50_000;
+  localparam int WATCHDOG_CYCLES = 64_000;
   int watchdog_count;
   initial begin
     for (watchdog_count = 0; watchdog_count < WATCHDOG_CYCLES; watchdog_count++) @(posedge clk);
