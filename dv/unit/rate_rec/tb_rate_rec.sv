@@ -899,7 +899,7 @@ module tb_rate_rec;
         drive_stream(from, again.index - 1);
         while (!again.id_known) @(posedge clk);
         check(8'(again.id) == 8'(lost.id) && user_of(again) != user_of(lost), $sformatf(
-              "job %0d reuses ID %0d with another check word", again.index, 8'(lost.id)));
+              "job %0d reuses ID %0d with another check word", again.index, lost.id % 256));
         send_llrs(lost, 0, lost.tx_len, 1'b1, user_of(lost));
         send_llrs(again, 0, again.tx_len, 1'b1, user_of(again));
         stream_idle();
