@@ -327,7 +327,7 @@ The change folds the two stream matchers into one, with a registered ready and a
      - A request ID is eight bits, so 256 requests after a request failed a late packet for it carries the same TUSER as a new request and is taken as its input.
      - major
      - A 16-bit request number, whose low byte is the ID and whose high byte enters the check word. An ID comes back after 256 requests with another check word, so the late packet is drained. ID and check word repeat after 65,536 requests under one EPOCH, which the interface states as the limit.
-     - Rate-recovery unit phase ``request ID reuse``: a packet of a timed-out request, sent when its ID is in use again 256 requests later, is drained, and the new request takes its own packet. Every unit and top-level test checks the check word against the request number.
+     - Rate-recovery unit phase ``request ID reuse``: a packet of a timed-out request, sent when its ID is in use again 256 requests later, is drained, and the new request takes its own packet. The rate-recovery and encoder unit tests and the top-level stream sources check every request's ID and check word against its number.
    * - MR-4
      - One owed-idle flag could lose a second ready cycle without a beat while the front register waits, so the timeout would fire later than the interface counts.
      - minor
