@@ -19,9 +19,9 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - Memory model
      - AXI4 slave with sparse 64-byte lines, a configurable read latency (200 cycles for the targets), random backpressure on every channel, reordering of read data across IDs, delayed write responses and error responses by address range. It has no limit on outstanding reads and records every write beat for the scoreboard.
    * - LLR source
-     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also send packets with unknown IDs and, after a reset, packets of the old epoch.
+     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also send packets with unknown IDs and, after a reset, packets of the old epoch. It checks the ID and the check word of every request against the request's number since reset.
    * - Bit-stream source
-     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST or not answer, and it can send packets with unknown IDs.
+     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST or not answer, and it can send packets with unknown IDs. It checks every request as the LLR-stream source does.
    * - Coded-stream sink
      - Holds TREADY low at random (or for a set time) and checks every coded beat against the model: data, the bit count in TUSER bits 39:32, TLAST, and that the beats of one block are not interleaved with another.
    * - Host model
@@ -82,7 +82,7 @@ Tests
 
 Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no value in phase 8, which the rule of the algorithm specification (section "Puncturing and transmission order") allows once per period. Rate entry 3 is a second 8/9 entry without an empty phase (data 0xFEFE, parity 0x0101, period 16).
 
-The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` and ``throughput_harq_bresp`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
 .. list-table::
    :header-rows: 1
@@ -283,6 +283,9 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - throughput_harq
      - As ``throughput``, with every job combining a valid source HARQ buffer and storing a destination buffer. Expected sums, decisions and counts follow the combining rule of the HARQ combiner. Printed beside the plain figure
      - HARQ throughput
+   * - throughput_harq_bresp
+     - As ``throughput_harq``, with every write response returned 200 cycles after the last data beat of its burst (``+b_latency=N`` sets another latency). Fails below 9 Gb/s
+     - HARQ throughput with write latency
    * - campaign
      - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
@@ -324,8 +327,8 @@ These are the results of the targets as last run on the merged design, one after
      - ``ship_smoke``, ``throughput`` (9.63 Gb/s) and the campaign of 200 jobs pass
      - 35 seconds
    * - ``tb-ship-harq``
-     - ``throughput_harq`` passes, 9.92 Gb/s (16 blocks in 7,042 cycles)
-     - 18 seconds
+     - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,051 cycles). ``throughput_harq_bresp`` fails at 7.27 Gb/s (16 blocks in 9,613 cycles) and is reported as a known failure. Run with ``+b_latency``, it gives 9.92 Gb/s at 64 cycles, 9.94 at 128, 9.49 at 144, 8.91 at 160 and 8.18 at 176
+     - 55 seconds, both tests side by side
 
 Cover points
 ------------
@@ -492,7 +495,7 @@ The figures below were taken on the shared 8-core machine under a load of 15 to 
 Encoder unit test
 -----------------
 
-``make -f dv/unit/enc/enc.mk enc-test`` drives ``alf_encoder`` through its ports with seeds 1 and 2. Every coded beat (data, valid-bit count, tag and TLAST) is compared with the reference model's encoder, every report with the expected status and with intake order, and the count of drained packets with the packets the source sent unmatched. The phases run in this order.
+``make -f dv/unit/enc/enc.mk enc-test`` drives ``alf_encoder`` through its ports with seeds 1 and 2. Every coded beat (data, valid-bit count, tag and TLAST) is compared with the reference model's encoder, every report with the expected status and with intake order, every request's ID and check word with its request number since reset, and the count of drained packets with the packets the source sent unmatched. The phases run in this order.
 
 .. list-table::
    :header-rows: 1
@@ -520,6 +523,8 @@ Encoder unit test
      - A stall mid-packet shorter than INPUT_TIMEOUT (good), a longer one (INPUT_TIMEOUT, the rest drained as a new packet) and a TUSER change mid-packet (INPUT_SHORT, the rest drained)
    * - Protocol errors
      - A wrong check word and an unknown ID ahead of the right packet, a short packet, a long one, K/64 beats without TLAST followed by one more, and a skipped packet (INPUT_LABEL)
+   * - End without TLAST and long packets
+     - K/64 beats without TLAST followed by a beat of another ID (INPUT_SHORT), then long packets with and without TLAST at K = 384, 1,024 and 8,192. A monitor on the buffer write port checks in every phase that each write lands in a row below K/64 of its own job, and in this phase every job must write its last row.
    * - Random
      - 40 jobs of random K, rate and kind, with gaps on the bit stream and random backpressure on the request, coded and report channels
    * - Reset
@@ -557,17 +562,34 @@ HARQ combiner unit test
    * - Random
      - 40 jobs of random K, flags, header case, input outcome and bus errors, with backpressure on every port and channel
    * - Full rate
-     - Eight K = 8,192 combining and storing jobs back to back. The test fails at 768 cycles per job or more, or with fewer than 13 read bursts in flight.
+     - Eight K = 8,192 combining and storing jobs back to back. The test fails at 768 cycles per job or more, with fewer than 13 read bursts in flight, or when a job's sums do not take exactly one burst per 1 KB block they touch. In every phase, a HARQ write that crosses a 1 KB boundary fails the test.
    * - Reset
      - Three resets in mid-job, each followed by jobs offered from the first cycle after reset
 
 The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A write request offered without its data beat fails the test. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
 
-The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported.
+The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported. The ID and check word of every request are checked against the request's number since reset.
 
 Its timeout sweep runs at INPUT_TIMEOUT = 1, 2 and 4 with K of 128 or 256 and no other traffic. The first beat of each job comes d cycles after the request's handshake, with d from INPUT_TIMEOUT - 1 (at least 1) to INPUT_TIMEOUT + 2. A job must be good for d up to INPUT_TIMEOUT and fail with INPUT_TIMEOUT above it, and its late packet must be drained.
 
 Two timeout corners follow the sweep. At INPUT_TIMEOUT = 10 a good job is followed by a job whose packet never comes, and the loader holds the group output from the good job's last beat for 80 cycles, so the second job reaches its limit while no item can leave. At INPUT_TIMEOUT = 4 a job sees a drained packet of four beats in the four cycles after its request's handshake, so its limit falls on a drained beat. Both jobs must fail with INPUT_TIMEOUT, and the drained packet must be counted once.
+
+Four directed phases of the stream matcher come next. The testbench counts the cycles with ``s_tready`` high in which it offers no beat, which are the counted cycles of the interface, and places its beats by that count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Phase
+     - What it does
+   * - Timeout with held output
+     - At INPUT_TIMEOUT = 1, 2, 3 and 7, a job of K up to 2,048 whose beats each follow INPUT_TIMEOUT - 1 counted cycles after the beat before, and a job in which one beat follows INPUT_TIMEOUT counted cycles. The loader holds the group output in 70% of cycles, so owed and new ready cycles without a beat meet, and the phase fails unless they meet at least once. The first job must be good, the second must fail with INPUT_TIMEOUT and the rest of its packet must be drained.
+   * - Last counted cycle
+     - At INPUT_TIMEOUT = 60, after a good job, the next request's first beat comes after INPUT_TIMEOUT - 1 counted cycles, once inside the head's packet (INPUT_SHORT) and once before it (INPUT_LABEL), and then after INPUT_TIMEOUT counted cycles (INPUT_TIMEOUT in both cases). The next job must be good every time.
+   * - Every LLR without TLAST
+     - A job at R = 1/3, whose LLRs fill whole beats, sends every LLR without TLAST and then the next job's packet, or a TLAST beat with no TKEEP bit set. It must fail with INPUT_SHORT, and the next job must be good.
+   * - Request ID reuse
+     - A job times out without a packet, 255 good jobs follow, and the 256th takes its ID. Its packet is sent after the first job's packet, which carries the same ID and must be drained.
 
 Formal proofs
 -------------
@@ -743,17 +765,17 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 70,000
      - 4.1
    * - ``enc-test``
-     - 22,703
+     - 23,357
      - 100,000
-     - 4.4
+     - 4.3
    * - ``engine-test``
      - 32,564
      - 100,000
      - 3.1
    * - ``harq-test``
-     - 33,457
-     - 130,000
-     - 3.9
+     - 44,747
+     - 180,000
+     - 4.0
    * - ``host-test``
      - 294,934
      - 1,200,000
@@ -775,8 +797,8 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 120,000
      - 4.3
    * - ``rate-rec-test``
-     - 12,108
-     - 50,000
+     - 15,732
+     - 64,000
      - 4.1
    * - ``sched-test``, shipped configuration
      - 169,149
