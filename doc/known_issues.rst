@@ -42,12 +42,10 @@ Checks that fail or have not run
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M69 (``make mutants``)
      - Survives ``engine-test`` and ``engine-test-32`` and is listed with its reason in ``dv/mutants/survivors.tsv``, which the run reports without failing. The fault stops zeroing lane m of a rotated channel row in a block of m windows, a lane whose step valids stay low and whose outputs are masked before every memory write. This is argued and not proven, and it cannot be waived, because both waivers are taken (M49 and M56, each with a finished eqy proof).
-   * - Lane netlist equivalence (``make lane-lec``)
-     - Undecided, so failed. ABC ``dprove`` on the miter of the lane RTL and its synthesized netlist (7,387 flip-flops, 139,494 AND nodes) found no difference in three cycles but had not finished after 15 minutes. It was run on the lane before its area cuts. ``make lane-gate`` passes on the same netlist, which is simulation, not proof.
    * - Gate-level lane test on the routed netlist (``make lane-gate``)
      - Not run, because no lane layout finished detailed route. The test passes on the synthesized netlist of the lane before its area cuts.
-   * - Reset from unknown state on a netlist
-     - Not run on a netlist. The Icarus build of the elaborated netlist of the reduced configuration (17 MB of Verilog) did not finish in 25 minutes and was stopped. The reset check runs on the RTL instead: ``tb-test`` runs smoke from six random initial states and fails unless all six leave the same signature of every output port (Test plan, section Reset).
+   * - Reset from unknown state in four-state simulation
+     - Run on the lane only. ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). The reduced top is not run in four-state simulation, because Icarus cannot read the RTL packages or the class-based testbench. At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset), which never shows an unknown value.
    * - Synthesis and timing
      - Every unit except the engine and the HARQ combiner is timed after global placement (``make synth``). The engine was timed on its synthesized netlist only, before its hard-decision and boundary stores were changed, and has not been synthesized since. The HARQ combiner has not been synthesized with its present schedule. The channel loader was not timed again after its stalled row was made to read again in every cycle. The fast corner and hold timing have been checked only in the lane layout runs.
    * - Timing between units (``make synth-top``)
@@ -56,8 +54,6 @@ Checks that fail or have not run
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Completion latency of a collision found after dispatch
      - The testbench times a job that issues no request from its descriptor read, except a job that fails its HARQ header check. If the block finds ILV_COLLISION of a decode job only after it has waited for an engine, a low-priority queue kept waiting by busier queues would fail this stricter check although its real dispatch meets the bound. No campaign has shown it yet.
-   * - Stream matcher review findings MR-2, MR-3, MR-5, MR-7 and MR-8
-     - Not settled. The review of the common stream matcher (design review) found a timer case whose exact timeout cycle has not been checked, request IDs that repeat after 256 requests so that a very late packet of a failed request can be taken by a new one, an undecided priority between a timeout and a label in one cycle, two packet endings with no stated status, and an INPUT_LONG beat of the bit stream that the text lets be written. None has a directed test yet.
    * - Completion-latency proof at the top level
      - Not set up. ``make formal`` proves ordering, progress and ownership properties of single units only.
    * - CI time on two cores
@@ -80,8 +76,6 @@ Weaknesses found
      - The four RAMs of the scheduler are flip-flop arrays (69,747 of its 109,824 cells). On register files it shrank to 60,409 cells but missed timing by 183.5 ps, because the dispatch nets then also drive the macro read pins. Registering the read address at dispatch would let it use them.
    * - Encoder area
      - 135,135 of the encoder's 199,463 cells are the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold.
-   * - HARQ write alignment
-     - Sum write requests start at HARQ_DST + 64 and are not aligned to 1 KB, so about one in four is split at a 4 KB boundary, and the 9 Gb/s figure with HARQ was measured with write responses returned at once (finding HS-3 of the design review).
    * - Overlapping buffers
      - Output and HARQ buffers that overlap, or HARQ buffers whose ranges overlap under different bases, have an undefined outcome and no check (finding HS-12 of the design review).
    * - Decode bound under output backpressure
