@@ -247,6 +247,9 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - cov_sweep
      - Decode jobs without early termination at K = 128, 256, 1,152 and 4,224, rate entries 0, 1, 2, 3 and 5, and MAX_ITER of 1, 2 and 5, one K at a time
      - Cover points
+   * - cov_crc_miss
+     - One decode job at K = 4,224, R = 8/9 (rate entry 2 of parameter set 0, 16-bit CRC), MAX_ITER = 5 and Es/N0 of 5 dB, with the block seed 625639372, whose decoded block passes the CRC with 287 wrong bytes in the design and the model alike
+     - CRC check
    * - cov_early_stop
      - Three rounds of eleven K = 1,024 decode jobs with early termination and MAX_ITER = 16, at Es/N0 from -0.4 to 1.7 dB, then 21 more at R = 1/3 from -0.3 to 0.3 dB in steps of 0.03 dB, so blocks stop at different iterations, then a block with MAX_ITER = 1
      - Cover points

@@ -18,6 +18,17 @@
     end
   endtask
 
+  // Rebuild from its seed the sweep block that the 16-bit CRC of parameter set 0 passes with
+  // 287 wrong bytes, so the miss stays in the suite when the sweep's random draws move
+  task test_cov_crc_miss();
+    alf_job j;
+    bring_up();
+    j = job(1, 4224, 0, 2, 5, 0, 500);
+    j.seed = 625639372;
+    host.submit(j);
+    wait_done();
+  endtask
+
   // Early termination across the SNR range, so blocks stop at different iterations
   task test_cov_early_stop();
     alf_job j;
@@ -270,6 +281,7 @@
     found = 1'b1;
     case (test_name)
       "cov_sweep": test_cov_sweep();
+      "cov_crc_miss": test_cov_crc_miss();
       "cov_early_stop": test_cov_early_stop();
       "cov_reset_busy": test_cov_reset_busy();
       "cov_harq_kinds": test_cov_harq_kinds();

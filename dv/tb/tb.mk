@@ -11,7 +11,7 @@ TB_QUICK_TESTS += enc_mixed enc_full_beats enc_closed_loop enc_stall enc_tuser_c
 	enc_short enc_long enc_backpressure enc_reset enc_collision enc_throughput harq_chase harq_ir harq_saturation \
 	harq_mismatch harq_dr4 harq_dr5 harq_back_to_back harq_order harq_bus_error harq_backpressure \
 	harq_reset
-TB_QUICK_TESTS += cov_sweep cov_early_stop cov_reset_busy cov_harq_kinds cov_regs_checks
+TB_QUICK_TESTS += cov_sweep cov_crc_miss cov_early_stop cov_reset_busy cov_harq_kinds cov_regs_checks
 TB_SEED ?= 1
 
 # Seeds of the random initial state for the reset check, beside the one of the quick tests
