@@ -225,7 +225,26 @@ Dispatch takes at most one job every two cycles, so every count and flag it chan
 - an encode job needs ``enc_job_ready`` high and a free ``enc_job`` register;
 - a failed descriptor needs only the report path.
 
-The lowest queue number among the heads that may leave is taken. ``enc_job`` carries an ``alf_job_t`` with ``engine`` 0 and the same fields as a decode job. ``enc_job_ready`` means that the encoder can take a job (see Job intake and ordering under Encoder), so an encode job does not wait in the scheduler's register behind a busy encoder.
+The lowest queue number among the heads that may leave is taken. A job takes three cycles from that choice to its port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Action
+   * - 0
+     - The head leaves its queue, and its reorder entry, engine assignment and HARQ hazard entry are taken. The slot is registered.
+   * - 1
+     - The descriptor store and the parameter-set snapshot are read at the registered slot. A failed descriptor is loaded into the report register.
+   * - 2
+     - The job is built from the read data and loaded into ``job`` or ``enc_job``, and the reorder entry's descriptor fields are written.
+   * - 3
+     - ``job_valid`` or ``enc_job_valid`` is high, and a failed descriptor's report has been offered since cycle 2.
+
+The RAMs are read from the registered slot, so the choice logic drives no RAM pin. A job in cycles 1 and 2 already holds its output register, which is free for a choice only when it is empty and no job of its kind is being built.
+
+``enc_job`` carries an ``alf_job_t`` with ``engine`` 0 and the same fields as a decode job. ``enc_job_ready`` means that the encoder can take a job (see Job intake and ordering under Encoder), so an encode job does not wait in the scheduler's register behind a busy encoder.
 
 The HARQ hazard table has sixteen entries, enough for two assigned jobs of every engine and one more in each packer, so that storing on every job does not hold back dispatch. Each holds the reorder entry and the HARQ_DST of a STORE job, from its dispatch until its report. The hazard flag of each queue head is registered. It is set when the head has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. A head with a HARQ flag may leave only when its flag is current, which means that the flag was computed in the previous cycle for the same checked head and that no entry was added in that cycle. A current bit per queue records this. It is cleared when the queue's head leaves and on every add, so a HARQ head waits at least one cycle after it reaches the front of its queue and after every dispatch of a STORE job. A head without HARQ flags does not wait for its flag. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks. An assertion compares every dispatched head with the table as it stands in the dispatch cycle.
 

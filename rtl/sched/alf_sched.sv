@@ -86,8 +86,8 @@ module alf_sched
   logic pop_valid;
   logic [QUEUE_W-1:0] pop_queue;
   alf_sched_desc_t pop_desc;
-  logic snap_re;
-  logic [SLOT_ID_W-1:0] snap_raddr;
+  logic read_valid;
+  logic [SLOT_ID_W-1:0] read_slot;
   alf_sched_snap_t snap_rdata;
 
   logic [NUM_QUEUES-1:0] room;
@@ -169,6 +169,8 @@ module alf_sched
       .head_harq   (head_harq),
       .pop_valid   (pop_valid),
       .pop_queue   (pop_queue),
+      .desc_re     (read_valid),
+      .desc_raddr  (read_slot),
       .pop_desc    (pop_desc)
   );
 
@@ -188,8 +190,8 @@ module alf_sched
       .done_slot  (done_slot),
       .done_status(done_status),
       .done_bound (done_bound),
-      .snap_re    (snap_re),
-      .snap_raddr (snap_raddr),
+      .snap_re    (read_valid),
+      .snap_raddr (read_slot),
       .snap_rdata (snap_rdata)
   );
 
@@ -209,9 +211,9 @@ module alf_sched
       .head_hazard   (head_hazard),
       .pop_valid     (pop_valid),
       .pop_queue     (pop_queue),
+      .read_valid    (read_valid),
+      .read_slot     (read_slot),
       .pop_desc      (pop_desc),
-      .snap_re       (snap_re),
-      .snap_raddr    (snap_raddr),
       .snap_rdata    (snap_rdata),
       .room          (room),
       .rob_tail      (rob_tail),

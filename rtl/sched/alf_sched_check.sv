@@ -195,7 +195,8 @@ module alf_sched_check
   // Snapshots wait here for dispatch
   alf_ram_1r1w #(
       .WIDTH($bits(alf_sched_snap_t)),
-      .DEPTH(NUM_SLOTS)
+      .DEPTH(NUM_SLOTS),
+      .FORCE_MACRO(1'b1)
   ) u_snap_ram (
       .clk  (clk),
       .re   (snap_re),

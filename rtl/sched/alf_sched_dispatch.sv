@@ -22,9 +22,9 @@ module alf_sched_dispatch
     input  logic            [NUM_QUEUES-1:0]                 head_hazard,
     output logic                                             pop_valid,
     output logic            [   QUEUE_W-1:0]                 pop_queue,
+    output logic                                             read_valid,
+    output logic            [ SLOT_ID_W-1:0]                 read_slot,
     input  alf_sched_desc_t                                  pop_desc,
-    output logic                                             snap_re,
-    output logic            [ SLOT_ID_W-1:0]                 snap_raddr,
     input  alf_sched_snap_t                                  snap_rdata,
 
     input  logic             [NUM_QUEUES-1:0]            room,
@@ -61,14 +61,31 @@ module alf_sched_dispatch
   logic [1:0] engine;
   logic fire;
 
+  logic job_busy;
+  logic enc_job_busy;
+
   logic stage_valid;
+  logic [SLOT_ID_W-1:0] stage_slot;
   logic [QUEUE_W-1:0] stage_queue;
   logic [ROB_W-1:0] stage_rob;
   logic [STATUS_W-1:0] stage_status;
   logic [1:0] stage_engine;
   logic [RING_IDX_W-1:0] stage_index;
   logic stage_encode;
-  alf_job_t stage_job;
+
+  logic build_valid;
+  logic build_job;
+  logic build_enc_job;
+  logic [QUEUE_W-1:0] build_queue;
+  logic [ROB_W-1:0] build_rob;
+  logic [1:0] build_engine;
+  logic [RING_IDX_W-1:0] build_index;
+  logic build_encode;
+  alf_job_t built_job;
+
+  // A job being built holds its output register
+  assign job_busy = job_valid || build_job;
+  assign enc_job_busy = enc_job_valid || build_enc_job;
 
   // Heads that may leave this cycle
   always_comb begin
@@ -76,8 +93,8 @@ module alf_sched_dispatch
       head_good[q] = (head_status[q] == ST_OK);
       head_encode[q] = head_harq[q].encode;
       if (!head_good[q]) go[q] = !fail_valid;
-      else if (head_encode[q]) go[q] = !enc_job_valid && enc_job_ready;
-      else go[q] = !job_valid && (|eng_eligible) && !head_hazard[q];
+      else if (head_encode[q]) go[q] = !enc_job_busy && enc_job_ready;
+      else go[q] = !job_busy && (|eng_eligible) && !head_hazard[q];
       go[q] = go[q] && enable[q] && head_valid[q] && room[q];
     end
     queue = '0;
@@ -101,8 +118,6 @@ module alf_sched_dispatch
   always_comb begin
     pop_valid = fire;
     pop_queue = queue;
-    snap_re = fire;
-    snap_raddr = {queue, head_slot[queue]};
     alloc_valid = fire;
     alloc_queue = queue;
     alloc_external = head_good[queue];
@@ -112,9 +127,12 @@ module alf_sched_dispatch
     assign_bound = head_bound[queue];
   end
 
+  // Register the chosen slot. Both RAMs are read from this register in the next cycle, so that
+  // head_slot and fire drive no macro pin.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
+      stage_slot <= '0;
       stage_queue <= '0;
       stage_rob <= '0;
       stage_status <= '0;
@@ -124,6 +142,7 @@ module alf_sched_dispatch
     end else begin
       stage_valid <= fire;
       if (fire) begin
+        stage_slot <= {queue, head_slot[queue]};
         stage_queue <= queue;
         stage_rob <= rob_tail[queue];
         stage_status <= head_status[queue];
@@ -134,40 +153,68 @@ module alf_sched_dispatch
     end
   end
 
+  assign read_valid = stage_valid;
+  assign read_slot  = stage_slot;
+
+  // Build stage, in the cycle after the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_valid <= 1'b0;
+      build_job <= 1'b0;
+      build_enc_job <= 1'b0;
+      build_queue <= '0;
+      build_rob <= '0;
+      build_engine <= '0;
+      build_index <= '0;
+      build_encode <= 1'b0;
+    end else begin
+      build_valid <= stage_valid;
+      build_job <= stage_valid && (stage_status == ST_OK) && !stage_encode;
+      build_enc_job <= stage_valid && (stage_status == ST_OK) && stage_encode;
+      if (stage_valid) begin
+        build_queue <= stage_queue;
+        build_rob <= stage_rob;
+        build_engine <= stage_engine;
+        build_index <= stage_index;
+        build_encode <= stage_encode;
+      end
+    end
+  end
+
   // Reorder entry fields
   always_comb begin
-    entry_valid = stage_valid;
-    entry_id = {stage_queue, stage_rob};
+    entry_valid = build_valid;
+    entry_id = {build_queue, build_rob};
     entry.tag = pop_desc.tag;
     entry.k = pop_desc.k;
-    entry.desc_index = stage_index;
-    entry.encode = stage_encode;
+    entry.desc_index = build_index;
+    entry.encode = build_encode;
   end
 
   // Job fields from the descriptor store and the snapshot
   always_comb begin
-    stage_job = '0;
-    stage_job.qid = stage_queue;
-    stage_job.rob_idx = stage_rob;
-    stage_job.desc_index = stage_index;
-    stage_job.tag = pop_desc.tag;
-    stage_job.engine = stage_encode ? 2'd0 : stage_engine;
-    stage_job.pset = pop_desc.pset;
-    stage_job.k = K_W'(pop_desc.k);
-    stage_job.max_iter = pop_desc.max_iter;
-    stage_job.et_en = pop_desc.et_en;
-    stage_job.llr_scale = pop_desc.llr_scale;
-    stage_job.rate = snap_rdata.rate;
-    stage_job.p = snap_rdata.p;
-    stage_job.s = snap_rdata.s;
-    stage_job.ext_scale = snap_rdata.ext_scale;
-    stage_job.crc_poly = snap_rdata.crc_poly;
-    stage_job.crc_len = snap_rdata.crc_len;
-    stage_job.out_addr = pop_desc.out_addr;
-    stage_job.harq_combine = pop_desc.harq_combine;
-    stage_job.harq_store = pop_desc.harq_store;
-    stage_job.harq_src_addr = pop_desc.harq_src_addr;
-    stage_job.harq_dst_addr = pop_desc.harq_dst_addr;
+    built_job = '0;
+    built_job.qid = build_queue;
+    built_job.rob_idx = build_rob;
+    built_job.desc_index = build_index;
+    built_job.tag = pop_desc.tag;
+    built_job.engine = build_encode ? 2'd0 : build_engine;
+    built_job.pset = pop_desc.pset;
+    built_job.k = K_W'(pop_desc.k);
+    built_job.max_iter = pop_desc.max_iter;
+    built_job.et_en = pop_desc.et_en;
+    built_job.llr_scale = pop_desc.llr_scale;
+    built_job.rate = snap_rdata.rate;
+    built_job.p = snap_rdata.p;
+    built_job.s = snap_rdata.s;
+    built_job.ext_scale = snap_rdata.ext_scale;
+    built_job.crc_poly = snap_rdata.crc_poly;
+    built_job.crc_len = snap_rdata.crc_len;
+    built_job.out_addr = pop_desc.out_addr;
+    built_job.harq_combine = pop_desc.harq_combine;
+    built_job.harq_store = pop_desc.harq_store;
+    built_job.harq_src_addr = pop_desc.harq_src_addr;
+    built_job.harq_dst_addr = pop_desc.harq_dst_addr;
   end
 
   // Job and failure registers
@@ -180,16 +227,16 @@ module alf_sched_dispatch
       fail_valid <= 1'b0;
       fail_report <= '0;
     end else begin
-      if (stage_valid && (stage_status == ST_OK) && !stage_encode) begin
+      if (build_job) begin
         job_valid <= 1'b1;
-        job <= stage_job;
+        job <= built_job;
       end else if (job_ready) begin
         job_valid <= 1'b0;
       end
 
-      if (stage_valid && (stage_status == ST_OK) && stage_encode) begin
+      if (build_enc_job) begin
         enc_job_valid <= 1'b1;
-        enc_job <= stage_job;
+        enc_job <= built_job;
       end else if (enc_job_ready) begin
         enc_job_valid <= 1'b0;
       end
@@ -218,9 +265,11 @@ module alf_sched_dispatch
       enc_job
   ));
   a_job_free_at_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_valid && (stage_status == ST_OK) |->
-                   (stage_encode ? !enc_job_valid : !job_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) build_job |-> !job_valid);
+  a_enc_job_free_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) build_enc_job |-> !enc_job_valid);
+  a_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |=> !read_valid);
   a_fail_free_at_load :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid && (stage_status != ST_OK) |-> !fail_valid);

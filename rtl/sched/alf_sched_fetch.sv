@@ -45,6 +45,8 @@ module alf_sched_fetch
     output alf_sched_harq_t                                  head_harq  [NUM_QUEUES],
     input  logic                                             pop_valid,
     input  logic            [   QUEUE_W-1:0]                 pop_queue,
+    input  logic                                             desc_re,
+    input  logic            [ SLOT_ID_W-1:0]                 desc_raddr,
     output alf_sched_desc_t                                  pop_desc
 );
 
@@ -256,11 +258,12 @@ module alf_sched_fetch
 
   alf_ram_1r1w #(
       .WIDTH($bits(alf_sched_desc_t)),
-      .DEPTH(NUM_SLOTS)
+      .DEPTH(NUM_SLOTS),
+      .FORCE_MACRO(1'b1)
   ) u_desc_ram (
       .clk  (clk),
-      .re   (pop_valid),
-      .raddr(pop_slot),
+      .re   (desc_re),
+      .raddr(desc_raddr),
       .rdata(desc_rdata),
       .we   (stage_valid),
       .waddr(stage_slot),
