@@ -35,6 +35,9 @@ module alf_sched_hazard
   logic [HAZARD_DEPTH-1:0] in_use;
   logic full;
   logic insert;
+  logic add_valid;
+  logic [ENTRY_ID_W-1:0] add_entry;
+  logic [AXI_ADDR_W-1:HARQ_ADDR_LSB] add_dst;
   logic [HAZARD_SLOT_W-1:0] free_slot;
   logic [NUM_QUEUES-1:0][HAZARD_DEPTH-1:0] src_match;
   logic [NUM_QUEUES-1:0][HAZARD_DEPTH-1:0] dst_match;
@@ -67,8 +70,8 @@ module alf_sched_hazard
   end
 
   // Register the flags for timing. A flag is current only when it was computed for the head
-  // that is now at the front of its queue and no entry was added since, so a HARQ head waits
-  // one cycle after it arrives and after every add.
+  // that is now at the front of its queue and no entry was taken or added since, so a HARQ head
+  // waits one cycle after it arrives and two after every STORE dispatch.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flag <= '0;
@@ -77,7 +80,8 @@ module alf_sched_hazard
       for (int q = 0; q < NUM_QUEUES; q++) begin
         flag[q] <= (head_harq[q].combine && (src_match[q] != '0)) ||
             (head_harq[q].store && ((dst_match[q] != '0) || full));
-        flag_current[q] <= head_valid[q] && !(pop_valid && (pop_queue == QUEUE_W'(q))) && !insert;
+        flag_current[q] <= head_valid[q] && !(pop_valid && (pop_queue == QUEUE_W'(q))) &&
+            !insert && !add_valid;
       end
     end
   end
@@ -90,7 +94,23 @@ module alf_sched_hazard
     end
   end
 
-  // Add at dispatch, remove on the job's report
+  // Register the dispatched STORE job. It is added in the next cycle, so that the dispatch
+  // choice reaches only these registers and not the write enables of every entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_valid <= 1'b0;
+      add_entry <= '0;
+      add_dst   <= '0;
+    end else begin
+      add_valid <= insert;
+      if (insert) begin
+        add_entry <= take_entry;
+        add_dst   <= head_harq[take_queue].dst;
+      end
+    end
+  end
+
+  // Add after dispatch, remove on the job's report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entries <= '0;
@@ -100,8 +120,8 @@ module alf_sched_hazard
           entries[i].valid <= 1'b0;
         end
       end
-      if (insert) begin
-        entries[free_slot] <= '{valid: 1'b1, entry: take_entry, dst: head_harq[take_queue].dst};
+      if (add_valid) begin
+        entries[free_slot] <= '{valid: 1'b1, entry: add_entry, dst: add_dst};
       end
     end
   end
@@ -128,13 +148,20 @@ module alf_sched_hazard
   end
   a_insert_room :
   assert property (@(posedge clk) disable iff (!rst_n) insert |-> !full);
+  a_add_room :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> !full);
+  a_take_after_add :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> !take_valid);
+  a_release_after_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   add_valid && release_valid |-> release_entry != add_entry);
   a_release_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
                    $onehot0(in_use & {HAZARD_DEPTH{release_valid}} &
                             entry_matches(entries, release_entry)));
   a_insert_new_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   insert |-> entry_matches(entries, take_entry) == '0);
+                   add_valid |-> entry_matches(entries, add_entry) == '0);
 
   function automatic logic [HAZARD_DEPTH-1:0] entry_matches(hazard_entry_t [HAZARD_DEPTH-1:0] t,
                                                             logic [ENTRY_ID_W-1:0] id);
