@@ -49,7 +49,7 @@ The RAM wrappers ``alf_ram_sp`` and ``alf_ram_1r1w`` keep their behavioral array
      - 65 and more
      - ``fakeregfile_128x64``, in banks of 128 words
 
-The arrays below 4,096 bits that are forced onto macros are the four RAMs of the scheduler (descriptors, parameter-set snapshots, and the reorder entries and results) and the row copy of each class in the hard-decision store.
+The arrays below 4,096 bits that are forced onto macros are the row copies of the classes in the hard-decision store. Two RAMs of the scheduler lie just above the threshold and map onto register files without being forced: the descriptor store (16 words of 260 bits, six ``fakeregfile_32x46``) and the reorder entries (64 words of 65 bits, two ``fakeregfile_64x64``). Its snapshots and results stay flip-flop arrays (see Failing paths).
 
 A macro's read data is defined only in the cycle after a read. The behavioral array holds it until the next read, so a user that samples it later passes the plain simulation and fails on silicon. The simulation models in ``dv/ram`` have the macros' own module and port names and follow their Liberty files:
 
@@ -66,7 +66,7 @@ Verilator has no unknown value, so the random word stands in for it and turns a 
      - RAM users with a macro in the build
      - Build time
    * - ``make -f dv/unit/sched/sched.mk sched-test-macro``
-     - descriptor store, snapshots, reorder entries and results
+     - descriptor store and reorder entries
      - 1.5 min (two configurations)
    * - ``make -f dv/unit/engine/engine.mk engine-test-macro`` (4 lanes)
      - channel buffers, extrinsic and reuse memories, metric stacks, hard-decision row copies
@@ -108,8 +108,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - Make target
    * - Scheduler
      - ``alf_sched``
-     - 109,824
-     - +26
+     - 95,327
+     - -19.1
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=sched``
@@ -223,7 +223,7 @@ The lane row is the lane with the area cuts of section Lane area applied. The en
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
-Rate recovery is 215,029 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 109,824 cells, of which 69,747 are its four one-read one-write RAMs built from flip-flops. With the four forced onto register files it was 60,409 cells, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing, so the flip-flop arrays are kept (see Failing paths).
+Rate recovery is 215,029 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 95,327 cells and 13,598 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``) it is 68,465 cells and 10,278 um\ :sup:`2`, 12 of which are the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it misses timing by more (see Failing paths).
 
 Lane area
 ---------
@@ -437,13 +437,42 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table now has positive slack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table has positive slack except the scheduler. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
 Rate recovery now meets timing with +199 ps after placement (``make synth SYNTH_UNITS=rate_rec``). Its worst path runs from the matcher's head pointer through the item and the job RAM read address to the job RAM macros (27 levels), and the next from the front register's valid flag to the stage-1 register of the pipeline (+206 ps, 21 levels).
 
-The scheduler meets timing with its RAMs as flip-flop arrays (+26 ps). With its four RAMs forced onto register files it missed by 183.5 ps after placement (``make synth SYNTH_UNITS=sched`` on that variant). The path ran from the head pointer ``u_fetch`` ``head_slot`` through the head lookup, the dispatch choice and ``fire`` to the HARQ hazard entries (29 levels). About 560 ps of it were repair buffers for wire length and slew on the ``head_slot`` net and 310 ps on the ``fire`` net, which then also drove the read address and enable pins of the descriptor and snapshot register files. To use the register files, the read address and enable must be registered at dispatch and the macros read one cycle later, with the job built one stage later, so that ``head_slot`` and ``fire`` drive only local logic.
+The scheduler misses by 19.1 ps after placement (``make synth SYNTH_UNITS=sched``). Dispatch registers the chosen slot and reads the descriptor store and the snapshot from that register in the next cycle, and the HARQ hazard table adds a STORE job from a register in the cycle after its dispatch (see the Microarchitecture document, section Scheduler), so neither ``u_fetch`` ``head_slot`` nor ``fire`` drives a RAM pin or the write enables of the table. The failing endpoints are the upper bits of that register's HARQ_DST (``u_hazard`` ``add_dst``) and the four ``flag_current`` bits, on paths from ``head_slot`` through the head lookup, the dispatch choice and ``fire`` (20 to 22 levels). The next endpoints are ``head_slot`` itself (+2.7 ps) and the slot flags and reorder entries that ``fire`` clears or sets (+16.5 ps and more), and the read pins of the two register files have +812 ps and more.
+
+The table gives every run of the scheduler with its RAMs on register files, each made with ``make synth SYNTH_UNITS=sched`` on the design of its row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - Design
+     - Cells
+     - Worst setup slack (ps)
+     - Worst path
+   * - Four RAMs forced onto register files, read in the dispatch cycle
+     - 60,409
+     - -183.5
+     - ``head_slot`` through ``fire`` to the hazard entries (29 levels), with about 560 ps of repair buffers on ``head_slot`` and 310 ps on ``fire``, which also drove the read pins of the descriptor and snapshot register files
+   * - Four RAMs forced onto register files, read from the registered slot
+     - 68,326
+     - -119.0
+     - ``head_slot`` through ``fire`` to the hazard entries (26 levels)
+   * - As above, with the hazard add registered
+     - 68,465
+     - -78.4
+     - ``head_slot`` through ``fire`` to ``add_dst`` (24 levels), with about 410 ps of buffers on ``head_slot``. Next the four ``flag_current`` bits (-70.3 ps), then every other endpoint at +49 ps or more
+   * - As above, with only the RAMs above 4,096 bits on register files (as shipped)
+     - 95,327
+     - -19.1
+     - ``head_slot`` through ``fire`` to ``add_dst`` (22 levels)
+
+Both failing endpoints of the last two designs still hang on ``fire``. The enable and the queue select of ``add_dst``, and the dispatch and add terms of ``flag_current``, can be taken from the dispatch stage instead: the added HARQ_DST read from the slot at the registered slot, and the current bit cleared in the cycle after every dispatch. This has not been done or timed.
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
 
@@ -471,7 +500,7 @@ The encoder meets timing after placement without change. Its worst path (+205 ps
 
 Of its 199,463 cells, 135,135 (68 %) are the interleaved copies of the three input buffers. Each copy is 32 banks of 256 bits, below the 4,096-bit macro threshold, so they are built from flip-flops. The 16-entry output queue takes another 14,666 cells. The encoder's area is 28,233 um\ :sup:`2`, with its three natural-copy macros.
 
-The other units have positive slack at the step given in the table. The scheduler is the closest, at +26 ps after placement, on the read of its descriptor RAM (from ``u_fetch`` ``head_slot`` through the 16-entry read multiplexer of the flip-flop array to ``rdata``, 26 levels). Its four RAMs stay flip-flop arrays. With all four forced onto register files (``FORCE_MACRO``) the scheduler shrank to 60,409 cells but missed by 183.5 ps after placement, because ``head_slot`` and ``fire`` then also drive the macro read pins (see the scheduler row above). Registering the read address and enable at dispatch, so that the macros are read one cycle later, is the change that would let it use them. The worst paths of every unit are in the ten-path summary of its timing report.
+The other units have positive slack at the step given in the table. The worst paths of every unit are in the ten-path summary of its timing report.
 
 Timing between units
 --------------------

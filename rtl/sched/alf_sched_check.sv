@@ -195,8 +195,7 @@ module alf_sched_check
   // Snapshots wait here for dispatch
   alf_ram_1r1w #(
       .WIDTH($bits(alf_sched_snap_t)),
-      .DEPTH(NUM_SLOTS),
-      .FORCE_MACRO(1'b1)
+      .DEPTH(NUM_SLOTS)
   ) u_snap_ram (
       .clk  (clk),
       .re   (snap_re),

@@ -129,8 +129,7 @@ module alf_sched_cpl
   // Entry fields from dispatch and from reports
   alf_ram_1r1w #(
       .WIDTH($bits(alf_sched_entry_t)),
-      .DEPTH(NUM_ENTRIES),
-      .FORCE_MACRO(1'b1)
+      .DEPTH(NUM_ENTRIES)
   ) u_entry_ram (
       .clk  (clk),
       .re   (pick),
@@ -143,8 +142,7 @@ module alf_sched_cpl
 
   alf_ram_1r1w #(
       .WIDTH($bits(alf_sched_result_t)),
-      .DEPTH(NUM_ENTRIES),
-      .FORCE_MACRO(1'b1)
+      .DEPTH(NUM_ENTRIES)
   ) u_result_ram (
       .clk  (clk),
       .re   (pick),

@@ -258,8 +258,7 @@ module alf_sched_fetch
 
   alf_ram_1r1w #(
       .WIDTH($bits(alf_sched_desc_t)),
-      .DEPTH(NUM_SLOTS),
-      .FORCE_MACRO(1'b1)
+      .DEPTH(NUM_SLOTS)
   ) u_desc_ram (
       .clk  (clk),
       .re   (desc_re),
