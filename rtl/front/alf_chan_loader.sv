@@ -23,6 +23,7 @@ module alf_chan_loader
 );
 
   localparam int NUM_BUFFERS = 2;
+  localparam int OUT_DEPTH = 2;
   localparam int DEPTH = int'(CFG.k_max) / (2 * NUM_LANES);
   localparam int LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
   localparam int M_W = $clog2(NUM_LANES + 1);
@@ -122,7 +123,6 @@ module alf_chan_loader
   logic                                                  stage_valid;
   logic     [      ROW_W-1:0]                            stage_row;
   row_t                                                  stage_data;
-  logic                                                  out_valid;
   logic                                                  advance;
   logic                                                  issue_read;
   logic                                                  out_fire;
@@ -130,6 +130,20 @@ module alf_chan_loader
   logic     [        ROW_W:0]                            copy_steps;
   alf_job_t                                              copy_job;
   row_t                                                  permuted;
+
+  // Output queue
+  row_t                                                  out_data       [  OUT_DEPTH];
+  logic     [  OUT_DEPTH-1:0][    ROW_W-1:0]             out_row;
+  logic     [  OUT_DEPTH-1:0]                            out_sop;
+  logic     [  OUT_DEPTH-1:0]                            out_eop;
+  logic     [            1:0]                            out_count;
+  logic     [            1:0]                            out_next;
+  logic                                                  out_valid;
+  logic                                                  out_full;
+  logic                                                  out_push;
+  logic                                                  out_write;
+  logic                                                  out_read;
+  logic     [  NUM_LANES-1:0]                            lane_read;
 
   // Hold the incoming group for one cycle
   assign grp_ready = input_enabled && (!hold_valid || hold_take);
@@ -328,9 +342,12 @@ module alf_chan_loader
     for (int e = 0; e < NUM_ENGINES; e++) target_engine[e] = (copy_job.engine == 2'(e));
   end
   assign target_ready = |(ld_ready & target_engine);
-  assign advance = !out_valid || target_ready;
   assign out_fire = out_valid && target_ready;
-  assign issue_read = advance && copy_active && (copy_row < copy_steps) && !(out_fire && ld_eop);
+
+  // Advance the read pipeline while the output queue has room, so ld_ready only moves the queue
+  // pointers and never reaches the wide stage enables or the bank ports
+  assign advance = !out_full;
+  assign issue_read = advance && copy_active && (copy_row < copy_steps);
 
   always_comb begin
     for (int j = 0; j < NUM_LANES; j++) begin
@@ -350,10 +367,6 @@ module alf_chan_loader
       read_pending <= 1'b0;
       read_row <= '0;
       stage_valid <= 1'b0;
-      out_valid <= 1'b0;
-      ld_sop <= 1'b0;
-      ld_eop <= 1'b0;
-      ld_row <= '0;
     end else begin
       if (out_fire && ld_eop) copy_row <= '0;
       else if (issue_read) copy_row <= copy_row + (ROW_W + 1)'(1);
@@ -362,21 +375,60 @@ module alf_chan_loader
         read_row <= ROW_W'(copy_row);
         stage_valid <= read_pending;
         stage_row <= read_row;
-        out_valid <= stage_valid;
-        ld_row <= stage_row;
-        ld_sop <= stage_valid && (stage_row == '0);
-        ld_eop <= stage_valid && ((ROW_W + 1)'(stage_row) == copy_steps - (ROW_W + 1)'(1));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      if (read_pending) stage_data <= rotate_down(bank_rdata[copy_sel], LANE_W'(read_row));
-      if (stage_valid) ld_data <= permuted;
+    if (advance && read_pending) stage_data <= rotate_down(bank_rdata[copy_sel], LANE_W'(read_row));
+  end
+
+  // Queue the permuted rows
+  assign out_push = advance && stage_valid;
+  assign out_next = out_count + 2'(out_push) - 2'(out_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count <= '0;
+      out_valid <= 1'b0;
+      out_full  <= 1'b0;
+      out_write <= 1'b0;
+      out_read  <= 1'b0;
+      lane_read <= '0;
+      out_row   <= '0;
+      out_sop   <= '0;
+      out_eop   <= '0;
+    end else begin
+      out_count <= out_next;
+      out_valid <= (out_next != '0);
+      out_full  <= (out_next == 2'(OUT_DEPTH));
+      if (out_push) begin
+        out_write <= !out_write;
+        out_row[out_write] <= stage_row;
+        out_sop[out_write] <= (stage_row == '0);
+        out_eop[out_write] <= ((ROW_W + 1)'(stage_row) == copy_steps - (ROW_W + 1)'(1));
+      end
+      if (out_fire) begin
+        out_read  <= !out_read;
+        lane_read <= ~lane_read;
+      end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (out_push) out_data[out_write] <= permuted;
+  end
+
+  // Select the head of the queue, with one pointer copy per lane to keep the select fanout low
+  always_comb begin
+    for (int j = 0; j < NUM_LANES; j++) begin
+      ld_data[j*STEP_W+:STEP_W] = out_data[lane_read[j]][j];
+    end
+  end
+
+  assign ld_row   = out_row[out_read];
+  assign ld_sop   = out_sop[out_read];
+  assign ld_eop   = out_eop[out_read];
   assign ld_job   = copy_job;
   assign ld_valid = out_valid ? target_engine : '0;
 
@@ -415,6 +467,17 @@ module alf_chan_loader
   assert property (@(posedge clk) disable iff (!rst_n) write_valid && issue_read |-> write_sel != copy_sel);
   a_read_again_apart :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid && read_again |-> write_sel != copy_sel);
+  a_out_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_count <= 2'(OUT_DEPTH) && out_valid == (out_count != '0) &&
+                   out_full == (out_count == 2'(OUT_DEPTH)));
+  a_out_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_full |-> !out_push);
+  a_lane_read_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_read == {NUM_LANES{out_read}});
+  a_eop_all_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_fire && ld_eop |-> copy_row == copy_steps && !read_pending && !stage_valid);
   a_lanes_pow2 :
   assert property (@(posedge clk) (NUM_LANES & (NUM_LANES - 1)) == 0);
 `endif
