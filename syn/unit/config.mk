@@ -25,6 +25,7 @@ top.enc := alf_encoder
 top.harq := alf_harq
 top.hd_store := alf_hd_store
 top.boundary := alf_boundary
+top.engine_core := alf_engine
 
 params.axi := NUM_RD 2 NUM_WR 6
 params.rr_match := ENTRIES 16 DATA_W 512 ITEMS 64 LEN_W 15
@@ -34,8 +35,16 @@ params.bank_net_write := NUM_LANES 32 WIDTH 8 WRITE 1
 # Time the engine with every lane replaced by a box of registers on its ports. The lane's outputs
 # are registered, so paths out of a lane are exact; paths into a lane end at the box registers and
 # leave out the lane's input logic, which the lane's own run times against its input delay.
+boxed.engine := rtl/lane/alf_siso_lane.sv
 box.engine := syn/unit/alf_siso_lane_box.sv
 keep.engine := 1000
+
+# Time the engine's controller, memories, metric stacks and bank networks with the two stores as
+# boxes as well, so the unit places within an hour; the stores are placed as units of their own
+boxed.engine_core := rtl/lane/alf_siso_lane.sv rtl/engine/alf_hd_store.sv rtl/engine/alf_boundary.sv
+box.engine_core := syn/unit/alf_siso_lane_box.sv syn/unit/alf_hd_store_box.sv \
+                   syn/unit/alf_boundary_box.sv
+keep.engine_core := 1000
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(top.$(UNIT))
@@ -44,7 +53,7 @@ export WORK_HOME = $(ALF_ROOT)/build/synth/$(UNIT)
 
 RTL_FILES := $(shell cat $(addprefix $(ALF_ROOT)/,$(shell sed 's/^-f //' $(ALF_ROOT)/rtl/alf.f)))
 
-export VERILOG_FILES = $(addprefix $(ALF_ROOT)/,$(if $(box.$(UNIT)),$(filter-out rtl/lane/alf_siso_lane.sv,$(RTL_FILES)) $(box.$(UNIT)),$(RTL_FILES)))
+export VERILOG_FILES = $(addprefix $(ALF_ROOT)/,$(filter-out $(boxed.$(UNIT)),$(RTL_FILES)) $(box.$(UNIT)))
 export VERILOG_DEFINES = -D ALF_RAM_MACROS
 export VERILOG_TOP_PARAMS = $(params.$(UNIT))
 export SDC_FILE = $(ALF_ROOT)/syn/unit/constraint.sdc
