@@ -75,6 +75,12 @@ module alf_harq
   logic                                      src_ready;
   logic [ AXI_DATA_W-1:0]                    src_data;
   logic                                      src_err;
+  logic                                      grp_on;
+  logic                                      grp_slice_valid;
+  logic                                      grp_slice_ready;
+  logic                                      comb_grp_valid;
+  logic                                      comb_grp_ready;
+  grp_t                                      comb_grp;
   logic                                      sum_push;
   logic [ AXI_DATA_W-1:0]                    sum_data;
   logic                                      sum_room;
@@ -179,6 +185,29 @@ module alf_harq
       .rd_rsp        (rd_rsp)
   );
 
+  // Register the incoming groups. The job flags of a group select the sums of all 64 values, so
+  // they must start at a flop next to the combine logic and not at the input port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grp_on <= 1'b0;
+    else grp_on <= 1'b1;
+  end
+
+  assign grp_slice_valid = in_grp_valid && grp_on;
+  assign in_grp_ready = grp_slice_ready && grp_on;
+
+  alf_axi_slice #(
+      .T(grp_t)
+  ) u_grp_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grp_slice_valid),
+      .in_ready (grp_slice_ready),
+      .in_data  (in_grp),
+      .out_valid(comb_grp_valid),
+      .out_ready(comb_grp_ready),
+      .out_data (comb_grp)
+  );
+
   // Combine
   alf_harq_comb #(
       .grp_t      (grp_t),
@@ -189,9 +218,9 @@ module alf_harq
   ) u_comb (
       .clk            (clk),
       .rst_n          (rst_n),
-      .in_valid       (in_grp_valid),
-      .in_ready       (in_grp_ready),
-      .in_grp         (in_grp),
+      .in_valid       (comb_grp_valid),
+      .in_ready       (comb_grp_ready),
+      .in_grp         (comb_grp),
       .out_valid      (out_grp_valid),
       .out_ready      (out_grp_ready),
       .out_grp        (out_grp),
@@ -329,7 +358,8 @@ module alf_harq
   end
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_applied |-> !rep_valid && store_valid == '0);
+  assert property (@(posedge clk)
+                   !rst_n && reset_applied |-> !rep_valid && store_valid == '0 && !in_grp_ready);
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_outcome_check
     a_outcome_room :
     assert property (@(posedge clk) disable iff (!rst_n) outcome_push[e] |-> outcome_in_ready[e]);
