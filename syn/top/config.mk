@@ -1,4 +1,4 @@
-# Top timing run on ASAP7: the shipped top with the engines and the HARQ combiner as register boxes
+# Top timing run on ASAP7: the shipped top with the engines as register boxes
 
 ALF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
@@ -9,11 +9,10 @@ export WORK_HOME = $(ALF_ROOT)/build/synth/top
 
 RTL_FILES := $(shell cat $(addprefix $(ALF_ROOT)/,$(shell sed 's/^-f //' $(ALF_ROOT)/rtl/alf.f)))
 
-# Boxes take the place of the engine, so no lane is instantiated, and of the HARQ combiner, whose
-# 256-deep source buffer has no macro in the one-read one-write RAM wrapper
-BOXED := rtl/engine/alf_engine.sv rtl/harq/alf_harq.sv
+# A box takes the place of the engine, so no lane is instantiated
+BOXED := rtl/engine/alf_engine.sv
 export VERILOG_FILES = $(addprefix $(ALF_ROOT)/,$(filter-out $(BOXED),$(RTL_FILES)) \
-                         syn/top/alf_engine_box.sv syn/top/alf_harq_box.sv)
+                         syn/top/alf_engine_box.sv)
 export VERILOG_DEFINES = -D ALF_RAM_MACROS
 export SDC_FILE = $(ALF_ROOT)/syn/top/constraint.sdc
 
