@@ -91,6 +91,8 @@ Engine with lane boxes
 
 For the engine run, ``syn/unit/alf_siso_lane_box.sv`` takes the place of the lane. It has the lane's ports, registers every input and drives every output from a register. All lane outputs are registered in the lane itself, so paths from a lane into the engine are timed exactly. Paths into a lane end at the box registers and leave out the lane's own input logic (the branch-metric adders and the load enables), which the lane run times against its 20 % input delay. The engine's cell count below excludes the 32 boxes.
 
+The engine with lane boxes (475,539 cells) is too large to place within an hour, so it is also split into three units. The hard-decision store (``hd_store``), with its bank network and CRC unit, and the boundary store (``boundary``) run alone. The unit ``engine_core`` is the engine with the lanes and both stores replaced by boxes (``syn/unit/alf_hd_store_box.sv`` and ``syn/unit/alf_boundary_box.sv``, built like the lane box). It holds the engine controller, the channel buffers, the extrinsic memory with the read and write bank networks, the metric stacks, the two address generators and the output stage with its CRC unit. The boundary store drives its start metrics through one AND-OR after its registers, so a path from a store into the rest of the engine is timed in two parts: the store's run times its own output logic against the 20 % output delay, and ``engine_core`` times the rest from the box registers.
+
 Results
 -------
 
@@ -218,8 +220,36 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=enc``
+   * - HARQ combiner, before its input slice
+     - ``alf_harq``
+     - 54,375
+     - -733.5
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=harq``
+   * - Hard-decision store
+     - ``alf_hd_store``
+     - 93,407
+     - not timed
+     -
+     - synthesis only
+     - ``make synth SYNTH_UNITS=hd_store``
+   * - Boundary store
+     - ``alf_boundary``
+     - 90,616
+     - not timed
+     -
+     - synthesis only
+     - ``make synth SYNTH_UNITS=boundary``
+   * - Engine with lanes and stores as boxes
+     - ``alf_engine``
+     - not run
+     - not timed
+     -
+     -
+     - ``make synth SYNTH_UNITS=engine_core``
 
-The lane row is the lane with the area cuts of section Lane area applied. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
+The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is from the loader before its output queue, and the HARQ row from the combiner before its input slice (see Timing between units). Neither has been run again since. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
@@ -478,16 +508,11 @@ Timing between units
 
 Each unit run times its own paths against a 20 % input and output delay, so no path from one unit to another is timed there. ``make synth-top`` synthesizes the shipped top (``alf_top``) once with the stock flow and times the paths between its units on the synthesized netlist with OpenSTA, at the slow corner and without wire load. The top is not placed, because the encoder alone (199,463 cells) took 43 minutes from synthesis through global placement on two cores, and the top holds several times as many cells. Its configuration ``syn/top/config.mk`` and constraint file ``syn/top/constraint.sdc`` follow the unit runs: one clock of 1,876 ps on ``clk``, 20 % of the period as the maximum and 0 as the minimum delay on every data port, and false paths from ``rst_n`` and through the ``rst_n`` pin of every unit, because the reset trees are only built after placement. The run builds in ``build/synth/top``, and its report is ``reports/asap7/alf_top/base/alf_top_timing.rpt`` there. The target fails if synthesis or the report does not finish, or if a path between units has negative slack.
 
-Two units are replaced by register boxes. A box has the unit's ports, registers every input and drives every output from a register.
-
-* The four engines (``syn/top/alf_engine_box.sv``), so no lane is instantiated. One engine is 475,539 cells with its lanes as boxes, so the top with four of them would be at least 2.6 million cells, by the sizes of the unit runs. At the encoder's rate of 199,463 cells in 14 minutes, that is about three hours of synthesis.
-* The HARQ combiner (``syn/top/alf_harq_box.sv``), which has not been synthesized as a unit with its present schedule.
-
-A path into a box ends at its input registers and a path out of a box starts at its output registers. The logic of a boxed unit next to its ports is timed only by the unit's own run.
+The four engines are replaced by register boxes (``syn/top/alf_engine_box.sv``), so no lane is instantiated. A box has the engine's ports, registers every input and drives every output from a register. One engine is 475,539 cells with its lanes as boxes, so the top with four of them would be at least 2.6 million cells, by the sizes of the unit runs. At the encoder's rate of 199,463 cells in 14 minutes, that is about three hours of synthesis. A path into a box ends at its input registers and a path out of a box starts at its output registers, so the engine logic next to its ports is timed only by the engine's own runs. The HARQ combiner is synthesized in full. Its box from the first run was dropped, because its ports no longer matched the combiner, which has had store outcome ports since then.
 
 Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins, and again through its output pins. A path counts as a path between units when it starts in one unit and ends in another, and the report lists the worst such path of every pair of units. Paths from and to the ports of the top are left out, because the unit runs time them.
 
-The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB). The top without the engines' contents and the HARQ combiner is 732,280 cells and 121,209 um\ :sup:`2` after synthesis, and it was timed on that netlist, without placement, wires or buffering of high-fanout nets. Every path between two units has at least +124 ps except one family. The worst path runs from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps). Its few levels point at the unbuffered fanout of that select in the loader, which placement repair buffers in the loader's own run, where the same input meets timing against its 20 % input delay, but it has not been timed after placement here. Registering ``ld_ready`` at the loader's input would remove it at the cost of a cycle in the load handshake.
+The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB), with the HARQ combiner as a box and before the changes below. The top without the engines' contents and the HARQ combiner was 732,280 cells and 121,209 um\ :sup:`2` after synthesis, and it was timed on that netlist, without placement, wires or buffering of high-fanout nets. Every path between two units had at least +124 ps except one family, from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps). The table gives the worst path of each pair in that run. The run has not been repeated since, so no figure between units is given for the present design.
 
 .. list-table::
    :header-rows: 1
@@ -514,6 +539,39 @@ The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB). The top with
    * - Every other pair
      - above +650
      -
+
+Loader output queue
+~~~~~~~~~~~~~~~~~~~
+
+In that run, ``ld_ready`` passed through the target select into the advance signal of the loader's copy pipeline, which enables the read row, the stage registers, the output registers (about 2,300 flip-flops with the row data) and the bank enables and addresses of all 64 staging banks. The fanout, not the logic depth, made the path fail.
+
+The loader now puts its permuted rows into a two-entry output queue. The read pipeline advances while the queue is not full, and that flag is a flip-flop of its own, so ``ld_ready`` no longer reaches any stage enable or bank port. It only moves the queue's read pointer, its count, the copy row and the buffer ring at the end of a block, about 50 flip-flops in all. ``ld_data`` is taken from the queue entry under the read pointer, and each lane has its own copy of the pointer, so that no flip-flop drives the select of more than one lane's 36 bits. The copies toggle together and are asserted equal (``a_lane_read_copies``). Each copy keeps its own toggle loop, so synthesis does not merge them.
+
+The rows, their order and the cycle of every row at the loader's ports are unchanged. The rows of a block are read without a gap, so the previous pipeline offered a row in every cycle from the block's first row to its last, whatever ``ld_ready`` did, and the queue is likewise never empty while rows of the block remain. Its first row still reaches the port in the third cycle after its read is issued. Each of these was run on the new loader:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - Result
+   * - ``make -f dv/unit/loader/loader.mk loader-test loader-test-macro``
+     - 10,354 and 8,590 checks passed, none failed
+   * - The loader unit testbench with the previous loader beside the new one on the same inputs, all outputs compared in every cycle (seeds 1 to 8)
+     - no difference in 37,530 cycles (``grp_ready`` and ``ld_valid`` in every cycle, ``ld_data``, ``ld_row``, ``ld_sop``, ``ld_eop`` and ``ld_job`` while a ``ld_valid`` bit is high)
+   * - ``cov_sweep`` and ``smoke`` of ``make -f dv/tb/tb.mk tb-test`` on the design with only the loader changed
+     - every log line and the output signature (``41f1e0498ffb9fbd`` for ``cov_sweep``) equal to those of the previous design
+
+The comparison testbench is not part of the project. The output queue adds about 1,200 flip-flops and 1,200 two-input selects to the loader, which has not been synthesized again, so the loader row in Results is from the design before the queue.
+
+HARQ input slice
+~~~~~~~~~~~~~~~~
+
+The HARQ combiner, synthesized as a unit for the first time (``make synth SYNTH_UNITS=harq``), missed timing after placement by 733.5 ps. Its ten worst paths all started at ``in_grp`` bit 169, the ``harq_combine`` flag of the group's job, which selects the stored value of all 64 sums and feeds the step, cancel and sum-push decisions. With the 20 % input delay, a chain of nine repair buffers on that net (1.4 ns) and 12 more levels in ``u_comb`` and ``u_rd``, the paths ended at the cancel count and read order registers of ``u_rd`` and at the sum buffer macros (23 levels).
+
+Every group now enters the combiner through a two-entry register slice (``alf_axi_slice``), so the flags start at a flop inside the unit. The slice keeps its ready low until the cycle after reset, as the combiner's other ports do. It adds one cycle to the way of every group and end mark through the combiner and does not change its rate. No output bit changes. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass with 16,477 and 16,513 checks, and the combining and storing job at K = 8,192 still takes 387 cycles.
+
+The extra cycle moves the random draws of the top-level testbench, so ``cov_sweep`` now decodes other blocks. Its block of K = 4,224 under the 16-bit CRC that passed with wrong data (Known issues) no longer occurs, and the test passes, so it was taken off the testbench's list of known failures.
 
 
 Layout
@@ -593,4 +651,6 @@ The following was not run or did not finish:
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
 * Simulation of the netlists of every unit except the lane, with or without the macros, and of the routed lane netlist. The RTL runs with the macro models (see RAM macros).
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
-* Floorplan, placement and timing of the two stores as units of their own. Only their synthesis step was run, for the cell counts.
+* Floorplan, placement and timing of the two stores as units of their own, and any run of ``engine_core``. Only the stores' synthesis step was run, for the cell counts.
+* ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. Its table above is from the run before these changes.
+* ``make synth SYNTH_UNITS=loader`` on the loader with its output queue.
