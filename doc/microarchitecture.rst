@@ -241,6 +241,8 @@ Rate recovery and loader
 
 A group first enters a one-entry input stage, which is free again in any cycle where its group is used up, so the loader accepts one group per cycle. From the input stage, the chunk of the group that falls into the current window (at most L steps), the bank enables and the bank addresses are computed and registered together with the group's steps. The steps are rotated onto their banks and written in the next cycle. The copy of a block starts at the earliest in the second cycle after its end mark leaves the input stage, so it never reads a row before that row is written. Data groups wait in the input stage while both staging buffers hold finished blocks, but a failed end mark leaves it in the cycle after it arrives.
 
+The copy side reads one row of every bank in a cycle, rotates it into window order in the next cycle, moves the p2 values to their lanes, and puts the row into a two-entry output queue that drives the ``ld_`` ports. The reads advance while the queue is not full, so ``ld_ready`` acts on the queue alone. A row is offered in the third cycle after its read, and the rows of a block follow each other without a gap.
+
 Stream matcher
 ~~~~~~~~~~~~~~
 
