@@ -220,10 +220,10 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=enc``
-   * - HARQ combiner, before its input slice
+   * - HARQ combiner
      - ``alf_harq``
-     - 54,375
-     - -733.5
+     - 68,109
+     - -577.1
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=harq``
@@ -249,7 +249,7 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      -
      - ``make synth SYNTH_UNITS=engine_core``
 
-The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is from the loader before its output queue, and the HARQ row from the combiner before its input slice (see Timing between units). Neither has been run again since. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
+The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is from the loader before its output queue (see Timing between units), and it has not been run again since. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
@@ -570,6 +570,8 @@ HARQ input slice
 The HARQ combiner, synthesized as a unit for the first time (``make synth SYNTH_UNITS=harq``), missed timing after placement by 733.5 ps. Its ten worst paths all started at ``in_grp`` bit 169, the ``harq_combine`` flag of the group's job, which selects the stored value of all 64 sums and feeds the step, cancel and sum-push decisions. With the 20 % input delay, a chain of nine repair buffers on that net (1.4 ns) and 12 more levels in ``u_comb`` and ``u_rd``, the paths ended at the cancel count and read order registers of ``u_rd`` and at the sum buffer macros (23 levels).
 
 Every group now enters the combiner through a two-entry register slice (``alf_axi_slice``), so the flags start at a flop inside the unit. The slice keeps its ready low until the cycle after reset, as the combiner's other ports do. It adds one cycle to the way of every group and end mark through the combiner and does not change its rate. No output bit changes. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass with 16,477 and 16,513 checks, and the combining and storing job at K = 8,192 still takes 387 cycles.
+
+With the slice the combiner is 68,109 cells, and it still misses timing after placement, by 577.1 ps (``make synth SYNTH_UNITS=harq``). The ten worst paths now start at the slice's register of the same flag and end at the sum buffer macros and the write pointer of ``u_wr`` (18 to 22 levels). Synthesis builds the flag's fanout of more than 500 selects as a chain of 13 buffers (1.7 ns), so a register next to the logic is not enough. The next step is one copy of the flag per group of eight sums, each with its own toggle or load so that synthesis keeps the copies apart, as the loader does with its read pointer. The slice itself added 13,734 cells, and a one-entry stage for the job flags alone would cost far less.
 
 The extra cycle moves the random draws of the top-level testbench, so ``cov_sweep`` now decodes other blocks. Its block of K = 4,224 under the 16-bit CRC that passed with wrong data (Known issues) no longer occurs, and the test passes, so it was taken off the testbench's list of known failures.
 
