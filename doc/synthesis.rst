@@ -571,7 +571,7 @@ The HARQ combiner, synthesized as a unit for the first time (``make synth SYNTH_
 
 Every group now enters the combiner through a two-entry register slice (``alf_axi_slice``), so the flags start at a flop inside the unit. The slice keeps its ready low until the cycle after reset, as the combiner's other ports do. It adds one cycle to the way of every group and end mark through the combiner and does not change its rate. No output bit changes. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass with 16,477 and 16,513 checks, and the combining and storing job at K = 8,192 still takes 387 cycles.
 
-With the slice the combiner is 68,109 cells, and it still misses timing after placement, by 577.1 ps (``make synth SYNTH_UNITS=harq``). The ten worst paths now start at the slice's register of the same flag and end at the sum buffer macros and the write pointer of ``u_wr`` (18 to 22 levels). Synthesis builds the flag's fanout of more than 500 selects as a chain of 13 buffers (1.7 ns), so a register next to the logic is not enough. The next step is one copy of the flag per group of eight sums, each with its own toggle or load so that synthesis keeps the copies apart, as the loader does with its read pointer. The slice itself added 13,734 cells, and a one-entry stage for the job flags alone would cost far less.
+With the slice the combiner is 68,109 cells, and it still misses timing after placement, by 577.1 ps (``make synth SYNTH_UNITS=harq``). The ten worst paths now start at the slice's register of the same flag and end at the sum buffer macros and the write pointer of ``u_wr`` (18 to 22 levels). Synthesis builds the flag's fanout of more than 500 selects as a chain of 13 buffers (1.7 ns), so a register next to the logic is not enough. The next step is to split that fanout, for example with one registered copy of the flag per group of eight sums, built so that synthesis does not merge the copies. The slice itself added 13,734 cells.
 
 The extra cycle moves the random draws of the top-level testbench, so ``cov_sweep`` now decodes other blocks. Its block of K = 4,224 under the 16-bit CRC that passed with wrong data (Known issues) no longer occurs, and the test passes, so it was taken off the testbench's list of known failures.
 
