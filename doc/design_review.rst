@@ -353,3 +353,63 @@ The change folds the two stream matchers into one, with a registered ready and a
      - minor
      - The beat that gives INPUT_LONG is a failure item without data and is never written. The microarchitecture states it.
      - Encoder unit phase ``end without TLAST and long packets`` at K up to 8,192, with every buffer write checked against its job's rows, and assertions ``a_data_in_length`` and ``a_row_no_wrap``.
+
+Review of the dispatch pipeline, the request number and the aligned sum writes
+------------------------------------------------------------------------------
+
+Three changes were reviewed together from the requirements and the changed specification alone: the scheduler reads its RAMs from a registered slot and builds the job a cycle later, the input requests carry a 16-bit request number whose high byte enters the check word, and the HARQ sum writes are aligned to 1 KB. The review worked two STORE jobs to one HARQ_DST back to back, a combining job behind a STORE to its source, the wrap of the request number, and sum regions that start just below a 4 KB boundary, and found them sound. The rows below are what it found otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - SR-1
+     - EPOCH was said to keep out every packet sent before a reset. With the request number's high byte in the check word, an old packet of request 0x0103 under EPOCH 0 has the check word of the new request 3 under EPOCH 1, and is taken as its input.
+     - major
+     - The interface now says that the stream sources must be reset with the block and that a new EPOCH alone does not keep every old packet out. An 8-bit check word cannot separate both a new EPOCH and a request 256 later, and the late packet of MR-3 was preferred. Listed in the Known issues document.
+     - No test.
+   * - SR-2
+     - The dispatch table said that every head takes an engine assignment and a hazard entry in cycle 0. Read literally, a failed decode descriptor would hold an engine entry forever and stop dispatch.
+     - major
+     - Wording only. The RTL assigns an engine only to a decode job that passed its checks, and adds a STORE job to the hazard table from a register in cycle 1. The table now says so.
+     - Quick test ``k_invalid``: eight descriptors that fail K_INVALID ahead of two decode jobs that complete, on the one engine of the reduced configuration.
+   * - SR-3
+     - A write to INPUT_TIMEOUT while a request is timed has no stated effect at the ports.
+     - minor
+     - Not settled. Listed in the Known issues document.
+     - No test.
+   * - SR-4
+     - The interface did not say which EPOCH value the check word takes, and it is stored when the job is taken, some requests before the request is offered.
+     - minor
+     - The interface now says that the check word takes EPOCH when the job enters the request table, and that EPOCH should change only while no request waits to be issued.
+     - No test.
+   * - SR-5
+     - Whether the rest of a packet after INPUT_LONG counts in DROP_COUNT is not stated.
+     - minor
+     - Not settled. Listed in the Known issues document.
+     - No test.
+   * - SR-6
+     - The last LLR on a beat without TLAST, followed by no beat at all, could be read as INPUT_SHORT from the status table.
+     - minor
+     - The input list now gives INPUT_TIMEOUT for this case.
+     - Quick test ``match_packet_end``, which accepts any input status for the endings it exercises.
+   * - SR-7
+     - A failed descriptor's report may be taken in cycle 2, when its reorder entry's descriptor fields are written, so one entry could see two writes in a cycle.
+     - minor
+     - Not settled in the text. Listed in the Known issues document.
+     - No test.
+   * - SR-8
+     - The condition under which the 9 Gb/s figure with HARQ holds (write responses returned at once) was removed from the text.
+     - minor
+     - The measured figures with late write responses are given in the README and the Known issues document.
+     - ``throughput_harq_bresp`` in ``make -f dv/tb/tb.mk tb-ship-harq``.
+   * - SR-9
+     - The destination header states after a failure left out a reset before the invalidating write, which keeps the previous header, possibly valid.
+     - minor
+     - The interface now includes that case.
+     - Quick test ``harq_reset``, which resets while storing jobs are in flight.

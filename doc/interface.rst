@@ -59,7 +59,7 @@ The AXI4 master always uses INCR bursts of 64-byte beats (awsize and arsize 6), 
 Reset
 -----
 
-The block has one clock domain and one reset. While ``rst_n`` is low, and for two clock edges after it rises (the reset synchronizer), every valid and ready output is low, so no port accepts or offers a transfer. Reset returns every register to its reset value and abandons every job, every queued descriptor and every outstanding bus transaction. The memory model and the stream sources must be reset with the block. The EPOCH register protects the block from stream packets that were meant for requests issued before the reset: software writes a new EPOCH value after reset and before it enables a queue.
+The block has one clock domain and one reset. While ``rst_n`` is low, and for two clock edges after it rises (the reset synchronizer), every valid and ready output is low, so no port accepts or offers a transfer. Reset returns every register to its reset value and abandons every job, every queued descriptor and every outstanding bus transaction. The memory model and the stream sources must be reset with the block. Packets that were meant for requests issued before the reset are kept out by resetting the stream sources with the block. Software should also write a new EPOCH value after reset and before it enables a queue. This changes the check words of the new requests, but because the check word also holds bits 15:8 of the request number, which reset clears, a new EPOCH alone does not keep every old packet out (see Input requests).
 
 AXI4-Lite register port
 -----------------------
@@ -301,7 +301,7 @@ Writing and commit
 
 A storing job first writes the destination header as one all-zero beat (VALID = 0) right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC), no sum write of the job has returned an error, and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
 
-After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error can still issue source reads and sum writes until the failure reaches the HARQ combiner, at most 256 source beats beyond those it has combined and sums only of positions that arrived before the failure. From then on it issues none, and it waits only for those already issued.
+After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write, or a reset before it). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error can still issue source reads and sum writes until the failure reaches the HARQ combiner, at most 256 source beats beyond those it has combined and sums only of positions that arrived before the failure. From then on it issues none, and it waits only for those already issued.
 
 An input failure decides the status of a HARQ job: its completion carries the input status even when a source read or a destination write of the same job also returned an error. Without an input failure, a read error on the source data or a write error on the destination data completes the job with BUS_ERROR. A write error on the destination data can be found only after the job has decoded, and the job then writes nothing to its output buffer. A write error on the committing header write gives BUS_ERROR. Every read and write of a job's HARQ buffers has been answered before the job's completion record is written, also when the job fails.
 
@@ -313,7 +313,7 @@ A job that uses the destination of a storing job in flight waits at dispatch (se
 Input requests and the LLR stream
 ---------------------------------
 
-Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID, the check word, the queue and the TAG. The block numbers the requests of the stream from 0 after reset with a 16-bit request number N, which wraps to 0 after 65,535. The ID is bits 7:0 of N, so it is unique among outstanding requests, and the check word is EPOCH xor bitreverse(ID) xor (bits 15:8 of N) xor 0x5A. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
+Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID, the check word, the queue and the TAG. The block numbers the requests of the stream from 0 after reset with a 16-bit request number N, which wraps to 0 after 65,535. The ID is bits 7:0 of N, so it is unique among outstanding requests, and the check word is EPOCH xor bitreverse(ID) xor (bits 15:8 of N) xor 0x5A. The check word takes EPOCH as it was when the job entered the block's request table (in rate recovery, or in the encoder for the bit stream), which can be some requests before the request is offered, so you should change EPOCH only while no request waits to be issued. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
 
 A request is outstanding from the cycle after its handshake on the request channel until its job's input completes or fails, so a beat taken in the handshake cycle is matched without it. The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
 
@@ -326,6 +326,7 @@ The job that owns a packet completes its input as follows:
 - exactly as many LLRs as the rate entry gives for K, with TLAST on the beat of the last one: the input is good;
 - TLAST or a TUSER change before the last LLR: INPUT_SHORT;
 - the last LLR on a beat without TLAST, and then a TUSER change or a TLAST beat with no TKEEP bit set: INPUT_SHORT, because the packet did not end on its last LLR;
+- the last LLR on a beat without TLAST, and then no further beat: INPUT_TIMEOUT;
 - one LLR more than needed: INPUT_LONG at once, and the rest of the packet is drained;
 - INPUT_TIMEOUT counted cycles without a beat of the packet (see Input timeout): INPUT_TIMEOUT, and the rest of the packet, if any, is drained.
 

@@ -234,7 +234,7 @@ The lowest queue number among the heads that may leave is taken. A job takes thr
    * - Cycle
      - Action
    * - 0
-     - The head leaves its queue, and its reorder entry, engine assignment and HARQ hazard entry are taken. The slot is registered.
+     - The head leaves its queue and takes its reorder entry. A decode job that passed its checks takes its engine assignment, and a STORE job is loaded into the register from which the HARQ hazard table adds it in cycle 1. The slot is registered.
    * - 1
      - The descriptor store and the parameter-set snapshot are read at the registered slot. A failed descriptor is loaded into the report register.
    * - 2
