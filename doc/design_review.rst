@@ -397,7 +397,7 @@ Three changes were reviewed together from the requirements and the changed speci
      - The last LLR on a beat without TLAST, followed by no beat at all, could be read as INPUT_SHORT from the status table.
      - minor
      - The input list now gives INPUT_TIMEOUT for this case.
-     - Quick test ``match_packet_end``, which accepts any input status for the endings it exercises.
+     - Quick test ``match_packet_end``: a packet that carries every LLR without TLAST and then stops ends in INPUT_TIMEOUT.
    * - SR-7
      - A failed descriptor's report may be taken in cycle 2, when its reorder entry's descriptor fields are written, so one entry could see two writes in a cycle.
      - minor
@@ -412,4 +412,4 @@ Three changes were reviewed together from the requirements and the changed speci
      - The destination header states after a failure left out a reset before the invalidating write, which keeps the previous header, possibly valid.
      - minor
      - The interface now includes that case.
-     - Quick test ``harq_reset``, which resets while storing jobs are in flight.
+     - No test.
