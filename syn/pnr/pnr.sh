@@ -14,6 +14,9 @@ fi
 # Lay out each unit in turn, because one routed unit can take most of the memory
 for unit in "${units[@]}"; do
   work=$root/build/pnr/$unit
+
+  # Start from an empty folder, because the flow does not rebuild a step when the configuration changes
+  rm -rf "$work"
   mkdir -p "$work"
   echo "pnr: $unit started $(date +%T)"
   start=$SECONDS
@@ -27,26 +30,50 @@ done
 
 # Summarize every unit; a missing figure fails
 status=0
-printf '%-14s %10s %12s %10s %9s %10s %6s %6s\n' unit setup_wns setup_tns hold_wns cells area_um2 util drc
+printf '%-14s %10s %12s %10s %9s %10s %6s %6s %8s %8s\n' unit setup_wns setup_tns hold_wns cells area_um2 util drc run_min peak_gb
 for unit in "${units[@]}"; do
   nick=alf_$unit
   report=$root/build/pnr/$unit/reports/asap7/$nick/base/alf_pnr.rpt
-  route_log=$root/build/pnr/$unit/logs/asap7/$nick/base/5_2_route.log
+  logs=$root/build/pnr/$unit/logs/asap7/$nick/base
   value() { awk -v key="$1:" '$1 == key {print $2}' "$report" 2>/dev/null; }
   wns=$(value setup_wns_ps)
   tns=$(value setup_tns_ps)
   hold=$(value hold_wns_ps)
+  setup_fast=$(value setup_wns_fast_ps)
+  hold_slow=$(value hold_wns_slow_ps)
   cells=$(value cells)
   area=$(value area_um2)
   util=$(value utilization_pct)
-  drc=$(awk '/Number of violations =/ {n = $NF} END {print n}' "$route_log" 2>/dev/null | tr -d '.')
-  printf '%-14s %10s %12s %10s %9s %10s %6s %6s\n' "$unit" "${wns:-missing}" "${tns:-missing}" \
-    "${hold:-missing}" "${cells:-missing}" "${area:-missing}" "${util:-missing}" "${drc:-missing}"
-  for field in "$wns" "$tns" "$hold" "$cells" "$area" "$util" "$drc"; do
+  drc=$(awk '/Number of violations =/ {n = $NF} END {print n}' "$logs/5_2_route.log" 2>/dev/null | tr -d '.')
+
+  # Add up the elapsed time of every flow step and take the largest peak memory
+  usage=$(cat "$logs"/*.log 2>/dev/null | awk '
+    /^Elapsed time: / {
+      split($3, t, "[:[]")
+      n = (t[3] ~ /^[0-9.]+$/) ? 3 : 2
+      s = (n == 3) ? t[1] * 3600 + t[2] * 60 + t[3] : t[1] * 60 + t[2]
+      total += s
+      split($0, m, "Peak memory: ")
+      kb = m[2] + 0
+      if (kb > peak) peak = kb
+    }
+    END { if (total > 0) printf "%.1f %.1f", total / 60, peak / 1048576 }')
+  run=${usage% *}
+  peak=${usage#* }
+  printf '%-14s %10s %12s %10s %9s %10s %6s %6s %8s %8s\n' "$unit" "${wns:-missing}" "${tns:-missing}" \
+    "${hold:-missing}" "${cells:-missing}" "${area:-missing}" "${util:-missing}" "${drc:-missing}" \
+    "${run:-missing}" "${peak:-missing}"
+  for field in "$wns" "$tns" "$hold" "$setup_fast" "$hold_slow" "$cells" "$area" "$util" "$drc"; do
     [ -n "$field" ] || status=1
   done
-  if [[ ${wns:--} == -* || ${tns:--} == -* || ${hold:--} == -* || ${drc:-1} != 0 ]]; then
-    status=1
+
+  # Fail on negative slack at either corner, not only on the figures in the table
+  for slack in "$wns" "$tns" "$hold" "$setup_fast" "$hold_slow"; do
+    awk -v slack="${slack:--1}" 'BEGIN { exit !(slack + 0 < 0) }' && status=1
+  done
+  [[ ${drc:-1} == 0 ]] || status=1
+  if [[ -n $setup_fast && -n $hold_slow ]]; then
+    echo "pnr: $unit setup WNS at BC $setup_fast ps, hold WNS at WC $hold_slow ps"
   fi
 done
 
