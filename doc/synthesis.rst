@@ -519,11 +519,54 @@ The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB). The top with
 Layout
 ------
 
-``make pnr`` takes each unit named in ``PNR_UNITS`` (``lane`` by default) through the stock flow to detailed route and the final report, one unit at a time, because a routed unit can take most of the memory. It uses ``syn/pnr/config.mk``, which reads the unit table of ``syn/unit/config.mk`` and turns the timing-driven and routability-driven placement passes back on, and the same constraint file as the unit runs. Clock tree synthesis builds a real tree, and hold is repaired at the fast corner with a margin of 20 ps. Each unit builds in ``build/pnr/<unit>``.
+``make pnr`` takes each unit named in ``PNR_UNITS`` (``lane`` by default) through the stock flow to detailed route and the final report, one unit at a time, because a routed unit can take most of the memory. It uses ``syn/pnr/config.mk``, which reads the unit table of ``syn/unit/config.mk`` and turns the timing-driven and routability-driven placement passes back on, and the same constraint file as the unit runs. Clock tree synthesis builds a real tree, and hold is repaired at the fast corner with a margin of 20 ps. Each unit builds in ``build/pnr/<unit>``, which is emptied before the run because the flow does not rebuild a step when only the configuration has changed.
 
 The constraints give every data port a maximum delay of 20 % of the period and a separate minimum delay. An input's minimum is 120 ps, because a neighbouring unit launches it from the same clock tree, so its earliest arrival carries the tree's insertion delay and a clock-to-q. With a minimum of 0 against the ideal port clock, hold repair padded every input of the lane and stopped at the flow's buffer limit. An output's minimum is 0.
 
-After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` beside the flow's reports, and ``syn/pnr/pnr.sh`` prints one line per unit: setup WNS and TNS at the slow corner (WC), hold WNS at the fast corner (BC), cells, area, utilization and the route violations left after detailed route. The target fails on a missing figure, on negative slack at either corner and on any route violation.
+After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` beside the flow's reports, with slack timed on the parasitics that OpenRCX extracts from the routed layout. ``syn/pnr/pnr.sh`` then prints one line per unit: setup WNS and TNS at the slow corner (WC), hold WNS at the fast corner (BC), cells, area, utilization, the route violations left after detailed route, the run time of the flow steps added up and their peak memory. A second line gives the setup WNS at the fast corner and the hold WNS at the slow corner. The target fails on a missing figure, on negative setup or hold slack at either corner and on any route violation. Cells and area leave out filler and tap cells, and they include the tie cells, clock buffers and hold buffers that the flow adds.
+
+Unit results
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Utilization
+     - Setup WNS, WC (ps)
+     - Setup TNS, WC (ps)
+     - Hold WNS, BC (ps)
+     - Route violations
+     - Run time
+     - Peak memory
+     - Make target
+   * - Statistics (``alf_stats``)
+     - 16,769
+     - 2,250
+     - 43.2 %
+     - +314.6
+     - 0
+     - +35.1
+     - 0
+     - 80 min
+     - 5.6 GB
+     - ``make pnr PNR_UNITS=stats``
+
+The statistics unit meets every target of the layout. It also has +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner. Synthesis gives 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. The die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth.
+
+Run times are far above the flow's usual rate of about 30,000 cells an hour. The run used three cores while the machine was loaded by other jobs, and 55 of its 80 minutes went to detailed route and 10 minutes to pin access in global route, which detailed route repeats. Plan for more than an hour for each of the units below.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+The other units of up to about 30,000 cells have no layout yet, because each run took longer than planned and the runs go one at a time. By the Results table, in the order in which they are to be run, they are the encoder's bit-stream matcher (``enc_match``), the interleaver address generator (``agen``), the output packer (``packer``), the CRC (``crc``), the stream matcher with the parameters of rate recovery (``rr_match``), the AXI master (``axi``) and the read and write bank networks (``bank_net_read`` and ``bank_net_write``).
+
+The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
+
+Lane runs
+~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -537,8 +580,6 @@ After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` beside the
      - Passed clock tree synthesis with 4,528 hold buffers on 726 endpoints and no setup violation, and passed global route with no antenna violation. The first detailed-route pass had 2,040 violations at its halfway point after 70 minutes, using about 9.7 GB, and the run was stopped.
    * - Lane with its area cuts
      - Passed clock tree synthesis and global route, and did not finish detailed route in the time available.
-
-No unit has finished ``make pnr``, so no routed figure is given.
 
 Gate-level checks
 -----------------
@@ -587,7 +628,7 @@ The following was not run or did not finish:
 
 * Placement of the engine. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes and was timed on its synthesized netlist only, which leaves out wire delay.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
-* A finished layout of any unit (``make pnr``, see Layout), and with it routed timing at both corners.
+* A finished layout of any unit except the statistics unit (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
