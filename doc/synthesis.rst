@@ -553,15 +553,28 @@ Unit results
      - 80 min
      - 5.6 GB
      - ``make pnr PNR_UNITS=stats``
+   * - Bit-stream matcher of the encoder (``alf_enc_match``)
+     - 3,306
+     - 437
+     - 42.8 %
+     - +216.3
+     - 0
+     - +40.8
+     - 0
+     - 14 min
+     - 2.2 GB
+     - ``make pnr PNR_UNITS=enc_match``
 
-The statistics unit meets every target of the layout. It also has +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner. Synthesis gives 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. The die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth.
+Both units meet every target of the layout. They also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
 
-Run times are far above the flow's usual rate of about 30,000 cells an hour. The run used three cores while the machine was loaded by other jobs, and 55 of its 80 minutes went to detailed route and 10 minutes to pin access in global route, which detailed route repeats. Plan for more than an hour for each of the units below.
+The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher is 3,087 cells after synthesis, as in the Results table, and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
+
+Run time depends strongly on the load of the machine. The statistics unit ran on three cores while the machine was heavily loaded by other jobs, and 55 of its 80 minutes went to detailed route and 10 minutes to pin access in global route, which detailed route repeats. The bit-stream matcher ran on a lighter load, with 53 seconds of pin access and 8 minutes of detailed route.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The other units of up to about 30,000 cells have no layout yet, because each run took longer than planned and the runs go one at a time. By the Results table, in the order in which they are to be run, they are the encoder's bit-stream matcher (``enc_match``), the interleaver address generator (``agen``), the output packer (``packer``), the CRC (``crc``), the stream matcher with the parameters of rate recovery (``rr_match``), the AXI master (``axi``) and the read and write bank networks (``bank_net_read`` and ``bank_net_write``).
+The other units of up to about 30,000 cells have no layout yet, because each run took longer than planned and the runs go one at a time. By the Results table, in the order in which they are to be run, they are the interleaver address generator (``agen``), the output packer (``packer``), the CRC (``crc``), the stream matcher with the parameters of rate recovery (``rr_match``), the AXI master (``axi``) and the read and write bank networks (``bank_net_read`` and ``bank_net_write``).
 
 The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
 
@@ -628,7 +641,7 @@ The following was not run or did not finish:
 
 * Placement of the engine. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes and was timed on its synthesized netlist only, which leaves out wire delay.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
-* A finished layout of any unit except the statistics unit (``make pnr``, see Layout), and with it routed timing at both corners.
+* A finished layout of any unit except the statistics unit and the bit-stream matcher (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
