@@ -574,7 +574,7 @@ Run time depends strongly on the load of the machine. The statistics unit ran on
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The other units of up to about 30,000 cells have no layout yet, because each run took longer than planned and the runs go one at a time. By the Results table, in the order in which they are to be run, they are the interleaver address generator (``agen``), the output packer (``packer``), the CRC (``crc``), the stream matcher with the parameters of rate recovery (``rr_match``), the AXI master (``axi``) and the read and write bank networks (``bank_net_read`` and ``bank_net_write``).
+The other units of up to about 30,000 cells have no layout yet, because each run took longer than planned and the runs go one at a time. By the Results table, in the order in which they are to be run, they are the interleaver address generator (``agen``), the output packer (``packer``), the CRC (``crc``), the stream matcher with the parameters of rate recovery (``rr_match``), the AXI master (``axi``) and the read and write bank networks (``bank_net_read`` and ``bank_net_write``). The address generator run was stopped in detailed route 33 minutes after it started. It had passed clock tree synthesis with 2 hold buffers and global route, and 1 route violation was left after the fourth and fifth passes.
 
 The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
 
