@@ -895,8 +895,8 @@ Four former survivors were settled as follows, each run alone with ``dv/mutants/
      - Waived
      - See above. The eqy proof keeps each wide register array of the fetch stage in one partition, which brings the 1,706 partitions of the earlier, unfinished run down to 260.
    * - M62
-     - Dropped
-     - The fault clamps a sum equal to the negative limit to the same value. Proven equivalent with eqy in 2 minutes 23 seconds, with each wide value array of the combine stage in one partition (62 partitions instead of 3,626). Both waivers are taken, so the row moved to ``dv/mutants/dropped.tsv`` with its proof, and M85 was drawn in its place from the HARQ data-path lines (``dv/mutants/draw.sh 1 85 rtl/harq/ 0``). M85 moves the value index of the groups sent to the loader and is killed by ``harq-test`` (129 s).
+     - Survives, listed
+     - The fault clamps a sum equal to the negative limit to the same value. Proven equivalent with eqy in 2 minutes 23 seconds, with each wide value array of the combine stage in one partition (62 partitions instead of 3,626). Both waivers are taken, so the row stays in the table as a listed survivor (``dv/mutants/survivors.tsv``). M85 was drawn afterwards from the HARQ data-path lines (``dv/mutants/draw.sh 1 85 rtl/harq/ 0``). It moves the value index of the groups sent to the loader and is killed by ``harq-test`` (129 s).
    * - M66
      - Killed by ``enc-test`` (62 s)
      - The fault leaves the puncturing phase at the period instead of 0. The keep masks repeat with the period, so no coded bit changes. The assertion ``a_phase_range`` of pass 2 requires the phase to stay below the period while a block is encoded, and fires as soon as the faulty phase reaches the period.
