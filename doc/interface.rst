@@ -417,7 +417,7 @@ An encode job follows the same rules on the bit stream: ``s_bit_tready`` takes t
 AXI4 master
 -----------
 
-The master issues bursts of at most 16 beats, never across a 4 KB boundary. It keeps up to 16 read bursts outstanding for each read requester (descriptor reads and HARQ reads each have their own 16) and 16 write bursts in all. Each requester has its own ID, so read data of one requester returns in order.
+The master issues bursts of at most 16 beats, never across a 4 KB boundary. It keeps up to 16 read bursts outstanding for each read requester (descriptor reads and HARQ reads each have their own 16) and 32 write bursts in all, which any one write requester can fill. Each requester has its own ID, so read data of one requester returns in order.
 
 =====  ==============================
 ID     Requester

@@ -102,7 +102,7 @@ Jobs of one engine start in dispatch order, but they do not fail in that order: 
 Memory clients
 --------------
 
-A client request (``alf_mem_req_t``) gives a 64-byte aligned address and 1 to 256 beats. For a read, the master returns the beats in order, with ``last`` on the final beat of the request and ``err`` on every beat whose AXI response was an error. For a write, the client presents the data beats of its requests in request order, with ``last`` on the final beat of each request, and receives one response per request, in order, with ``err`` set if any burst of it returned an error. The master splits requests into bursts of at most 16 beats that never cross a 4 KB boundary. Read and write data are not accepted ahead of their request. Each read client has its own 16 bursts in flight, so descriptor prefetch never holds back HARQ reads. Writes share 16 bursts.
+A client request (``alf_mem_req_t``) gives a 64-byte aligned address and 1 to 256 beats. For a read, the master returns the beats in order, with ``last`` on the final beat of the request and ``err`` on every beat whose AXI response was an error. For a write, the client presents the data beats of its requests in request order, with ``last`` on the final beat of each request, and receives one response per request, in order, with ``err`` set if any burst of it returned an error. The master splits requests into bursts of at most 16 beats that never cross a 4 KB boundary. Read and write data are not accepted ahead of their request. Each read client has its own 16 bursts in flight, so descriptor prefetch never holds back HARQ reads. The write clients share one limit on write bursts in flight (see the interface specification, section "AXI4 master"). Its order queue and every client's burst tracker are as deep as that limit, and each client can hold as many requests awaiting their responses, so one client can take every burst while the others are idle. A K = 8,192 block with HARQ storing issues about 45 write bursts, so the deeper limit keeps the writes flowing when responses come 200 cycles late.
 
 ======  =========  ====================================
 Client  AXI ID     Use

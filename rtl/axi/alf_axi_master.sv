@@ -70,9 +70,12 @@ module alf_axi_master
     output logic                  m_axi_rready
 );
 
-  localparam int OUTSTANDING = 16;
+  // Read bursts in flight per read client, write bursts in flight in all
+  localparam int RD_OUTSTANDING = 16;
+  localparam int RD_CNT_W = $clog2(RD_OUTSTANDING + 1);
+  localparam int OUTSTANDING = 32;
   localparam int OUT_W = $clog2(OUTSTANDING + 1);
-  localparam int RD_TOTAL = NUM_RD * OUTSTANDING;
+  localparam int RD_TOTAL = NUM_RD * RD_OUTSTANDING;
   localparam int RD_OUT_W = $clog2(RD_TOTAL + 1);
   localparam int RD_IDX_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1;
   localparam int WR_IDX_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1;
@@ -127,7 +130,7 @@ module alf_axi_master
   logic [  NUM_RD-1:0]                 rd_track_final;
   logic [  NUM_RD-1:0]                 rd_track_pop;
   logic [  NUM_RD-1:0]                 rd_track_ready;
-  logic [  NUM_RD-1:0][     OUT_W-1:0] rd_track_count;
+  logic [  NUM_RD-1:0][  RD_CNT_W-1:0] rd_track_count;
 
   for (genvar c = 0; c < NUM_RD; c++) begin : g_rd_split
     alf_axi_splitter #(
@@ -150,7 +153,7 @@ module alf_axi_master
   // Each read client has its own bursts in flight, so one client never starves the other
   always_comb begin
     for (int c = 0; c < NUM_RD; c++) begin
-      rd_credit[c]  = (rd_track_count[c] < OUT_W'(OUTSTANDING));
+      rd_credit[c]  = (rd_track_count[c] < RD_CNT_W'(RD_OUTSTANDING));
       rd_request[c] = rd_burst_valid[c] && rd_credit[c];
     end
   end
@@ -221,7 +224,7 @@ module alf_axi_master
   for (genvar c = 0; c < NUM_RD; c++) begin : g_rd_track
     alf_fifo #(
         .T    (logic),
-        .DEPTH(OUTSTANDING)
+        .DEPTH(RD_OUTSTANDING)
     ) u_track (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -679,7 +682,7 @@ module alf_axi_master
     a_rd_track_count :
     assert property (@(posedge clk) disable iff (!rst_n)
                      RD_OUT_W'(rd_track_count[c]) <= rd_outstanding &&
-                     rd_track_count[c] <= OUT_W'(OUTSTANDING));
+                     rd_track_count[c] <= RD_CNT_W'(RD_OUTSTANDING));
   end
 
   // Client data ends with the final beat of its request

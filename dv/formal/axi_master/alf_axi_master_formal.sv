@@ -335,8 +335,8 @@ module alf_axi_master_formal
 
   // Write bursts in the order queue and in the write slice against the port counts
   if (CHECK_ORDER) begin : g_order
-    localparam int ORDER_DEPTH = 16;
-    localparam int ORDER_PTR_W = 4;
+    localparam int ORDER_DEPTH = 32;
+    localparam int ORDER_PTR_W = 5;
 
     typedef struct packed {
       logic [WR_IDX_W-1:0] client;
@@ -448,7 +448,7 @@ module alf_axi_master_formal
     a_order_outstanding :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(u_dut.wr_outstanding) == 32'(order_count) + 32'(slice_lasts) +
-        32'(writes_unanswered) + 32'(u_dut.b_valid) && u_dut.wr_outstanding <= 5'd16 &&
+        32'(writes_unanswered) + 32'(u_dut.b_valid) && u_dut.wr_outstanding <= 6'd32 &&
         (!u_dut.b_valid || u_dut.wr_retire));
     a_order_tail :
     assert property (@(posedge clk) disable iff (!rst_n)

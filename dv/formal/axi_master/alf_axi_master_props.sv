@@ -13,7 +13,9 @@ module alf_axi_master_props
     parameter bit CHECK_ORDER = 1'b1,
     localparam int WR_IDX_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1,
     localparam int SEQ_W = (CLIENT_TAG_W > WR_IDX_W) ? CLIENT_TAG_W - WR_IDX_W : 1,
-    localparam int OUTSTANDING = 16,
+    localparam int BURST_BEATS = 16,
+    localparam int RD_OUTSTANDING = 16,
+    localparam int WR_OUTSTANDING = 32,
     localparam int OPEN_W = 6
 ) (
     input logic                  clk,
@@ -92,12 +94,12 @@ module alf_axi_master_props
     // Bursts of at most 16 beats inside one 4 KB page
     a_aw_page :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !m_axi_awvalid || (m_axi_awlen < 8'(OUTSTANDING) &&
+      !m_axi_awvalid || (m_axi_awlen < 8'(BURST_BEATS) &&
       32'(m_axi_awaddr[11:BEAT_LSB]) + 32'(m_axi_awlen) < PAGE_BEATS &&
       m_axi_awaddr[BEAT_LSB-1:0] == '0));
     a_ar_page :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !m_axi_arvalid || (m_axi_arlen < 8'(OUTSTANDING) &&
+      !m_axi_arvalid || (m_axi_arlen < 8'(BURST_BEATS) &&
       32'(m_axi_araddr[11:BEAT_LSB]) + 32'(m_axi_arlen) < PAGE_BEATS &&
       m_axi_araddr[BEAT_LSB-1:0] == '0));
 
@@ -116,7 +118,7 @@ module alf_axi_master_props
 
     for (genvar c = 0; c < NUM_RD; c++) begin : g_read_client
       a_reads_open :
-      assert property (@(posedge clk) disable iff (!rst_n) reads_open[c] <= OPEN_W'(OUTSTANDING));
+      assert property (@(posedge clk) disable iff (!rst_n) reads_open[c] <= OPEN_W'(RD_OUTSTANDING));
     end
   end
 
@@ -134,7 +136,7 @@ module alf_axi_master_props
 
     a_w_after_aw :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !w_fire || (writes_open != '0) && writes_open <= OPEN_W'(OUTSTANDING + 2));
+      !w_fire || (writes_open != '0) && writes_open <= OPEN_W'(WR_OUTSTANDING + 2));
 
     // Follow one burst, picked freely, from its address to its last data beat, then pick again
     logic watch_armed;

@@ -56,6 +56,9 @@ module axi_mem_model
     logic                  err;
   } burst_t;
 
+  // Write bursts in flight at most (interface specification, section "AXI4 master")
+  localparam int WR_BURSTS_MAX = 32;
+
   logic [AXI_DATA_W-1:0] mem[longint unsigned];
   burst_t rd_list[$];
   burst_t aw_list[$];
@@ -311,7 +314,8 @@ module axi_mem_model
       wr_open <= wr_open + wr_delta;
       if (rd_open + rd_delta > max_rd_open) max_rd_open = rd_open + rd_delta;
       if (wr_open + wr_delta > max_wr_open) max_wr_open = wr_open + wr_delta;
-      if (wr_open + wr_delta > 16) protocol_error($sformatf("%0d writes open", wr_open + wr_delta));
+      if (wr_open + wr_delta > WR_BURSTS_MAX)
+        protocol_error($sformatf("%0d writes open", wr_open + wr_delta));
     end
   end
 

@@ -721,7 +721,8 @@ module tb_axi;
     end
     check(u_mem.max_rd_open > 16 && u_mem.max_rd_open <= 16 * NUM_RD, $sformatf(
           "reads open on all IDs peaked at %0d", u_mem.max_rd_open));
-    check(u_mem.max_wr_open == 16, $sformatf("writes open peaked at %0d", u_mem.max_wr_open));
+    check(u_mem.max_wr_open == u_mem.WR_BURSTS_MAX, $sformatf(
+          "writes open peaked at %0d", u_mem.max_wr_open));
     check(u_mem.w_ahead_beats > 0, "no W beat arrived ahead of its AW");
     check(crossing_requests > 50, $sformatf("only %0d requests crossed 4 KB", crossing_requests));
     check(burst_errors == 0, "burst splitting errors");
