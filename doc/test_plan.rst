@@ -327,7 +327,7 @@ These are the results of the targets as last run on the merged design, one after
      - ``ship_smoke``, ``throughput`` (9.63 Gb/s) and the campaign of 200 jobs pass
      - 35 seconds
    * - ``tb-ship-harq``
-     - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,051 cycles). ``throughput_harq_bresp`` fails at 7.27 Gb/s (16 blocks in 9,613 cycles) and is reported as a known failure. Run with ``+b_latency``, it gives 9.92 Gb/s at 64 cycles, 9.94 at 128, 9.49 at 144, 8.91 at 160 and 8.18 at 176
+     - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,051 cycles), and ``throughput_harq_bresp`` passes, 9.93 Gb/s (16 blocks in 7,037 cycles). Run with ``+b_latency``, ``throughput_harq_bresp`` gives 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
      - 55 seconds, both tests side by side
 
 Cover points
