@@ -625,7 +625,7 @@ Every proof starts in reset and lets reset return at any time. Interfaces are co
      - Two read and two write clients. Requests are aligned with 1 to 256 beats. R and B beats carry the ID of a burst in flight, and B follows the last W beat of its burst.
      - smtbmc yices, induction depth 2
    * - ``axi_master``, task ``write_order``
-     - Write data leaves in the order of the write addresses: every W beat follows an AW, each burst has AWLEN + 1 beats with WLAST on the last, its beats come from the client that owns its ID, and every client's beats leave in the order the client gave them.
+     - Write data leaves in the order of the write addresses: every W beat follows an AW, each burst has AWLEN + 1 beats with WLAST on the last, its beats come from the client that owns its ID, and every client's beats leave in the order the client gave them. At most 32 write bursts are in flight in the master, and each of them is counted exactly once: in the order queue, in the write data slice, at the memory or in the response register.
      - As above. Client data carries the client index and a beat count (six bits, modulo 64). One burst, picked freely, is followed from its address to its last beat.
      - smtbmc yices, induction depth 2
    * - ``harq_wr``
@@ -757,9 +757,9 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - Watchdog (cycles)
      - Ratio
    * - ``axi-test``
-     - 76,529
+     - 73,041
      - 300,000
-     - 3.9
+     - 4.1
    * - ``crc-test``
      - 17,106
      - 70,000
