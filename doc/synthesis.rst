@@ -115,8 +115,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=sched``
    * - AXI master
      - ``alf_axi_master``
-     - 23,252
-     - +372
+     - 25,529
+     - +515
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=axi``
