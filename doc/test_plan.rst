@@ -330,7 +330,7 @@ These are the results of the targets as last run on the merged design, one after
      - ``ship_smoke``, ``throughput`` (9.63 Gb/s) and the campaign of 200 jobs pass
      - 35 seconds
    * - ``tb-ship-harq``
-     - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,051 cycles). ``throughput_harq_bresp`` fails at 7.27 Gb/s (16 blocks in 9,613 cycles) and is reported as a known failure. Run with ``+b_latency``, it gives 9.92 Gb/s at 64 cycles, 9.94 at 128, 9.49 at 144, 8.91 at 160 and 8.18 at 176
+     - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,051 cycles), and ``throughput_harq_bresp`` passes, 9.93 Gb/s (16 blocks in 7,037 cycles). Run with ``+b_latency``, ``throughput_harq_bresp`` gives 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
      - 55 seconds, both tests side by side
 
 Cover points
@@ -628,7 +628,7 @@ Every proof starts in reset and lets reset return at any time. Interfaces are co
      - Two read and two write clients. Requests are aligned with 1 to 256 beats. R and B beats carry the ID of a burst in flight, and B follows the last W beat of its burst.
      - smtbmc yices, induction depth 2
    * - ``axi_master``, task ``write_order``
-     - Write data leaves in the order of the write addresses: every W beat follows an AW, each burst has AWLEN + 1 beats with WLAST on the last, its beats come from the client that owns its ID, and every client's beats leave in the order the client gave them.
+     - Write data leaves in the order of the write addresses: every W beat follows an AW, each burst has AWLEN + 1 beats with WLAST on the last, its beats come from the client that owns its ID, and every client's beats leave in the order the client gave them. At most 32 write bursts are in flight in the master, and each of them is counted exactly once: in the order queue, in the write data slice, at the memory or in the response register.
      - As above. Client data carries the client index and a beat count (six bits, modulo 64). One burst, picked freely, is followed from its address to its last beat.
      - smtbmc yices, induction depth 2
    * - ``harq_wr``
@@ -760,9 +760,9 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - Watchdog (cycles)
      - Ratio
    * - ``axi-test``
-     - 76,529
+     - 73,041
      - 300,000
-     - 3.9
+     - 4.1
    * - ``crc-test``
      - 17,106
      - 70,000
