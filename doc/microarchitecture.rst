@@ -333,7 +333,7 @@ Each combining job gets a sequence number when it is queued for its source reads
 Combine
 ~~~~~~~
 
-Every group and end mark from rate recovery first enters a two-entry register slice, so the job flags that select the sums start at a register next to the combine logic. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Groups and end marks of a job without HARQ flags pass through the slice and one more register stage at one per cycle.
+Every group and end mark from rate recovery first enters a two-entry register slice, so the job flags that select the sums start at a register next to the combine logic. The combine flag is registered there in eight more copies, each of which selects the stored values of eight sums. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Groups and end marks of a job without HARQ flags pass through the slice and one more register stage at one per cycle.
 
 Write-back
 ~~~~~~~~~~

@@ -222,8 +222,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=enc``
    * - HARQ combiner
      - ``alf_harq``
-     - 68,109
-     - -577.1
+     - 68,216
+     - -469.8
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=harq``
@@ -467,7 +467,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table has positive slack except the scheduler. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table has positive slack except the scheduler and the HARQ combiner. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -503,6 +503,8 @@ The table gives every run of the scheduler with its RAMs on register files, each
      - ``head_slot`` through ``fire`` to ``add_dst`` (22 levels)
 
 Both failing endpoints of the last two designs still hang on ``fire``. The enable and the queue select of ``add_dst``, and the dispatch and add terms of ``flag_current``, can be taken from the dispatch stage instead: the added HARQ_DST read from the slot at the registered slot, and the current bit cleared in the cycle after every dispatch. This has not been done or timed.
+
+The HARQ combiner misses by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``), with its combine flag in eight registered copies (see section HARQ input slice). The worst paths now start at bit 1 of the beat counter in ``u_comb``, which selects the values of each beat from the group and decides ``in_ready``. They run through five repair buffers on the counter, the ready decision and about nine more buffers on its fanout to the load enables of the skid and output registers of the group slice (21 levels). Outside the slice, the worst path ends at the output group register of ``u_comb`` (-186.4 ps), whose load enable hangs on the same decision. The paths from the flag copies have +701 ps.
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
 
@@ -600,7 +602,11 @@ The HARQ combiner, synthesized as a unit for the first time (``make synth SYNTH_
 
 Every group now enters the combiner through a two-entry register slice (``alf_axi_slice``), so the flags start at a flop inside the unit. The slice keeps its ready low until the cycle after reset, as the combiner's other ports do. It adds one cycle to the way of every group and end mark through the combiner and does not change its rate. No output bit changes. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass with 16,477 and 16,513 checks, and the combining and storing job at K = 8,192 still takes 387 cycles.
 
-With the slice the combiner is 68,109 cells, and it still misses timing after placement, by 577.1 ps (``make synth SYNTH_UNITS=harq``). The ten worst paths now start at the slice's register of the same flag and end at the sum buffer macros and the write pointer of ``u_wr`` (18 to 22 levels). Synthesis builds the flag's fanout of more than 500 selects as a chain of 13 buffers (1.7 ns), so a register next to the logic is not enough. The next step is to split that fanout, for example with one registered copy of the flag per group of eight sums, built so that synthesis does not merge the copies. The slice itself added 13,734 cells.
+With the slice alone the combiner was 68,109 cells and still missed timing after placement, by 577.1 ps (``make synth SYNTH_UNITS=harq``). The ten worst paths started at the slice's register of the same flag and ended at the sum buffer macros and the write pointer of ``u_wr`` (18 to 22 levels). Synthesis built the flag's fanout of more than 500 selects as a chain of 13 buffers (1.7 ns), so a register next to the logic was not enough. The slice itself added 13,734 cells.
+
+The combine flag is now also registered in eight copies, one for each group of eight sums, and each copy selects the stored values of its own sums. A copy is an ``alf_harq_flag_copy`` instance, a one-bit ``alf_axi_slice`` with the valid and ready of the group slice, so it loads in exactly the cycles in which the group slice loads. ``alf_harq_comb`` asserts that every copy equals the flag while a group is valid (``a_combine_copies``), and ``alf_harq`` asserts that the copies keep in step with the group slice (``a_copy_step``). The module carries the ``keep_hierarchy`` attribute, because the flattened copies are equal flip-flops, which synthesis merges back into one register. The flag register of the group slice still drives the step, cancel and end decisions. No output bit and no latency changes. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 15,995 checks, as it does on the design without the copies, and ``harq-test-macro`` with 16,631 checks. In both, the combining and storing job at K = 8,192 still takes 387 cycles.
+
+With the copies the combiner is 68,216 cells and misses by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``). The failing paths now start at the beat counter (see Failing paths).
 
 The extra cycle moves the random draws of the top-level testbench, so ``cov_sweep`` now decodes other blocks. Its block of K = 4,224 under the 16-bit CRC that passed with wrong data (Known issues) no longer occurs, and the test passes, so it was taken off the testbench's list of known failures.
 

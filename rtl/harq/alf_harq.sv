@@ -55,65 +55,69 @@ module alf_harq
   localparam int JOB_SEQ_W = 4;
   localparam int OUTCOME_DEPTH = 4;
   localparam int OUTCOME_CNT_W = $clog2(OUTCOME_DEPTH + 1);
+  localparam int COMBINE_COPIES = 8;
 
-  logic                                      hdr_rd_valid;
-  logic                                      hdr_rd_ready;
-  logic [ AXI_ADDR_W-1:0]                    hdr_rd_addr;
-  logic                                      hdr_beat_valid;
-  logic [ AXI_DATA_W-1:0]                    hdr_beat_data;
-  logic                                      hdr_beat_err;
-  logic                                      hdr_wr_valid;
-  logic                                      hdr_wr_ready;
-  logic [ AXI_ADDR_W-1:0]                    hdr_wr_addr;
-  logic                                      hdr_rsp_valid;
-  logic                                      hdr_rsp_err;
-  logic                                      fetch_valid;
-  logic                                      fetch_ready;
-  logic [ AXI_ADDR_W-1:0]                    fetch_addr;
-  logic [SRC_BEATS_W-1:0]                    fetch_beats;
-  logic                                      src_valid;
-  logic                                      src_ready;
-  logic [ AXI_DATA_W-1:0]                    src_data;
-  logic                                      src_err;
-  logic                                      grp_on;
-  logic                                      grp_slice_valid;
-  logic                                      grp_slice_ready;
-  logic                                      comb_grp_valid;
-  logic                                      comb_grp_ready;
-  grp_t                                      comb_grp;
-  logic                                      sum_push;
-  logic [ AXI_DATA_W-1:0]                    sum_data;
-  logic                                      sum_room;
-  logic [ AXI_ADDR_W-1:0]                    sum_addr;
-  logic                                      sum_clear;
-  logic                                      sum_flush;
-  logic                                      sum_drop;
-  logic [ WBUF_CNT_W-1:0]                    sum_uncommitted;
-  logic                                      sum_pending;
-  logic [SRC_BEATS_W-1:0]                    sum_total;
-  logic [            1:0]                    sum_engine;
-  logic                                      sum_err_clear;
-  logic                                      store_room;
-  logic                                      store_reserve;
-  logic                                      cancel_valid;
-  logic [  JOB_SEQ_W-1:0]                    cancel_seq;
-  logic                                      cancel_current;
-  logic                                      cancel_passed;
-  logic [SRC_BEATS_W-1:0]                    cancel_issued;
-  logic                                      outcome_valid;
-  logic [            1:0]                    outcome_engine;
-  logic                                      outcome_err;
-  logic [NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcomes_owed;
-  logic [NUM_ENGINES-1:0]                    outcome_push;
-  logic [NUM_ENGINES-1:0]                    outcome_in_ready;
-  logic [NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcome_count;
-  logic                                      hdr_rep_valid;
-  logic                                      hdr_rep_ready;
-  rep_t                                      hdr_rep;
-  logic                                      comb_rep_valid;
-  logic                                      comb_rep_ready;
-  rep_t                                      comb_rep;
-  logic                                      rep_load;
+  logic                                         hdr_rd_valid;
+  logic                                         hdr_rd_ready;
+  logic [    AXI_ADDR_W-1:0]                    hdr_rd_addr;
+  logic                                         hdr_beat_valid;
+  logic [    AXI_DATA_W-1:0]                    hdr_beat_data;
+  logic                                         hdr_beat_err;
+  logic                                         hdr_wr_valid;
+  logic                                         hdr_wr_ready;
+  logic [    AXI_ADDR_W-1:0]                    hdr_wr_addr;
+  logic                                         hdr_rsp_valid;
+  logic                                         hdr_rsp_err;
+  logic                                         fetch_valid;
+  logic                                         fetch_ready;
+  logic [    AXI_ADDR_W-1:0]                    fetch_addr;
+  logic [   SRC_BEATS_W-1:0]                    fetch_beats;
+  logic                                         src_valid;
+  logic                                         src_ready;
+  logic [    AXI_DATA_W-1:0]                    src_data;
+  logic                                         src_err;
+  logic                                         grp_on;
+  logic                                         grp_slice_valid;
+  logic                                         grp_slice_ready;
+  logic                                         comb_grp_valid;
+  logic                                         comb_grp_ready;
+  grp_t                                         comb_grp;
+  logic [COMBINE_COPIES-1:0]                    copy_in_ready;
+  logic [COMBINE_COPIES-1:0]                    copy_out_valid;
+  logic [COMBINE_COPIES-1:0]                    comb_combine;
+  logic                                         sum_push;
+  logic [    AXI_DATA_W-1:0]                    sum_data;
+  logic                                         sum_room;
+  logic [    AXI_ADDR_W-1:0]                    sum_addr;
+  logic                                         sum_clear;
+  logic                                         sum_flush;
+  logic                                         sum_drop;
+  logic [    WBUF_CNT_W-1:0]                    sum_uncommitted;
+  logic                                         sum_pending;
+  logic [   SRC_BEATS_W-1:0]                    sum_total;
+  logic [               1:0]                    sum_engine;
+  logic                                         sum_err_clear;
+  logic                                         store_room;
+  logic                                         store_reserve;
+  logic                                         cancel_valid;
+  logic [     JOB_SEQ_W-1:0]                    cancel_seq;
+  logic                                         cancel_current;
+  logic                                         cancel_passed;
+  logic [   SRC_BEATS_W-1:0]                    cancel_issued;
+  logic                                         outcome_valid;
+  logic [               1:0]                    outcome_engine;
+  logic                                         outcome_err;
+  logic [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcomes_owed;
+  logic [   NUM_ENGINES-1:0]                    outcome_push;
+  logic [   NUM_ENGINES-1:0]                    outcome_in_ready;
+  logic [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcome_count;
+  logic                                         hdr_rep_valid;
+  logic                                         hdr_rep_ready;
+  rep_t                                         hdr_rep;
+  logic                                         comb_rep_valid;
+  logic                                         comb_rep_ready;
+  rep_t                                         comb_rep;
+  logic                                         rep_load;
 
   // Header stage
   alf_harq_hdr #(
@@ -208,19 +212,36 @@ module alf_harq
       .out_data (comb_grp)
   );
 
+  // Copy the combine flag once per eight sums, because one register cannot drive the
+  // stored-value selects of all 64 sums within a cycle
+  for (genvar c = 0; c < COMBINE_COPIES; c++) begin : g_combine
+    alf_harq_flag_copy u_copy (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (grp_slice_valid),
+        .in_ready (copy_in_ready[c]),
+        .in_flag  (in_grp.job.harq_combine),
+        .out_valid(copy_out_valid[c]),
+        .out_ready(comb_grp_ready),
+        .out_flag (comb_combine[c])
+    );
+  end
+
   // Combine
   alf_harq_comb #(
       .grp_t      (grp_t),
       .rep_t      (rep_t),
       .SRC_BEATS_W(SRC_BEATS_W),
       .WBUF_CNT_W (WBUF_CNT_W),
-      .JOB_SEQ_W  (JOB_SEQ_W)
+      .JOB_SEQ_W  (JOB_SEQ_W),
+      .COPIES     (COMBINE_COPIES)
   ) u_comb (
       .clk            (clk),
       .rst_n          (rst_n),
       .in_valid       (comb_grp_valid),
       .in_ready       (comb_grp_ready),
       .in_grp         (comb_grp),
+      .in_combine     (comb_combine),
       .out_valid      (out_grp_valid),
       .out_ready      (out_grp_ready),
       .out_grp        (out_grp),
@@ -367,6 +388,11 @@ module alf_harq
     assert property (@(posedge clk) disable iff (!rst_n)
                      outcome_count[e] <= outcomes_owed[e] && 32'(outcomes_owed[e]) <= OUTCOME_DEPTH);
   end
+
+  a_copy_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   copy_in_ready == {COMBINE_COPIES{grp_slice_ready}} &&
+                       copy_out_valid == {COMBINE_COPIES{comb_grp_valid}});
 
   a_reserve_room :
   assert property (@(posedge clk) disable iff (!rst_n) store_reserve |-> store_room);

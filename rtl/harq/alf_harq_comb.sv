@@ -7,13 +7,15 @@ module alf_harq_comb
     parameter type rep_t = alf_report_t,
     parameter int SRC_BEATS_W = 10,
     parameter int WBUF_CNT_W = 6,
-    parameter int JOB_SEQ_W = 4
+    parameter int JOB_SEQ_W = 4,
+    parameter int COPIES = 8
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   in_valid,
     output logic                   in_ready,
     input  grp_t                   in_grp,
+    input  logic [     COPIES-1:0] in_combine,
     output logic                   out_valid,
     input  logic                   out_ready,
     output grp_t                   out_grp,
@@ -48,6 +50,7 @@ module alf_harq_comb
   localparam int BEATS = 3;
   localparam int SUM_MAX = HARQ_MAX;
   localparam int CLIP_MAX = (1 << (CH_W - 1)) - 1;
+  localparam int COPY_SUMS = VALUES / COPIES;
 
   typedef enum logic {
     S_RUN,
@@ -126,7 +129,7 @@ module alf_harq_comb
     for (int j = 0; j < VALUES; j++) begin
       logic signed [HARQ_W:0] stored;
       logic signed [HARQ_W:0] total;
-      stored = combine ? (HARQ_W + 1)'($signed(src_data[HARQ_W*j+:HARQ_W])) : '0;
+      stored = in_combine[j/COPY_SUMS] ? (HARQ_W + 1)'($signed(src_data[HARQ_W*j+:HARQ_W])) : '0;
       total  = stored + (HARQ_W + 1)'($signed(new_values[j]));
       if (total > (HARQ_W + 1)'(SUM_MAX)) total = (HARQ_W + 1)'(SUM_MAX);
       if (total < -(HARQ_W + 1)'(SUM_MAX)) total = -(HARQ_W + 1)'(SUM_MAX);
@@ -286,6 +289,8 @@ module alf_harq_comb
                    state == S_END |-> in_valid && in_grp.end_mark && active);
   a_src_bound :
   assert property (@(posedge clk) disable iff (!rst_n) src_take |-> src_used < src_total);
+  a_combine_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_combine == {COPIES{combine}});
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) beat <= 2'd2);
   a_fail_status :
