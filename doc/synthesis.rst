@@ -659,8 +659,19 @@ Unit results
      - 14 min
      - 2.2 GB
      - ``make pnr PNR_UNITS=enc_match``
+   * - SISO lane (``alf_siso_lane``)
+     - 36,136
+     - 4,820
+     - 42.7 %
+     - +135.5
+     - 0
+     - +26.6
+     - 0
+     - 170 min
+     - 11.2 GB
+     - ``make pnr PNR_UNITS=lane``
 
-Both units meet every target of the layout. They also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
+The three units meet every target of the layout. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
 
 The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher is 3,087 cells after synthesis, as in the Results table, and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
 
@@ -686,8 +697,10 @@ Lane runs
      - Stopped in clock tree synthesis: hold repair inserted 8,651 buffers, reached the flow's buffer limit and left a hold slack of -64 ps at the fast corner on the lane's input registers.
    * - Lane before its area cuts, minimum input delay 120 ps
      - Passed clock tree synthesis with 4,528 hold buffers on 726 endpoints and no setup violation, and passed global route with no antenna violation. The first detailed-route pass had 2,040 violations at its halfway point after 70 minutes, using about 9.7 GB, and the run was stopped.
-   * - Lane with its area cuts
+   * - Lane with its area cuts, first run
      - Passed clock tree synthesis and global route, and did not finish detailed route in the time available.
+   * - Lane with its area cuts, second run
+     - Finished with no negative slack at either corner and no route violation (Unit results).
 
 Gate-level checks
 -----------------
@@ -728,7 +741,7 @@ The following was not run or did not finish:
 
 * Placement of the engine. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes and was timed on its synthesized netlist only, which leaves out wire delay.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
-* A finished layout of any unit except the statistics unit and the bit-stream matcher (``make pnr``, see Layout), and with it routed timing at both corners.
+* A finished layout of any unit except the lane, the statistics unit and the bit-stream matcher (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
