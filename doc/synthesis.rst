@@ -734,6 +734,8 @@ Every check below was run on the synthesized netlist (``1_2_yosys.v``) of the la
 
 The three netlist checks were also run on the netlist of the same layout run after global route, written from its database with OpenROAD (``write_verilog``) and named with ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST``. It holds the clock tree and the buffers of timing repair (4,621 buffers in all), 1,576 tap cells and 128 tie cells. Every check passed: ``make lane-lec`` in 5 min 36 s in all (195 s of proof, status 1), ``make lane-gate`` with 117,849 checks and none failed, and ``make lane-gate-xstart`` with 16,222 checks and none failed.
 
+Once the layout finished detailed route, the checks were run again from its results, where ``make lane-gate`` and ``make lane-gate-xstart`` take the routed netlist (``6_final.v``) and ``make lane-lec`` the synthesized one. ``make lane-gate`` passed on the routed netlist with 117,849 checks and none failed (4 min 5 s), ``make lane-gate-xstart`` with 16,222 checks and none failed (4 min 2 s), and ``make lane-lec`` proved the synthesized netlist equivalent (status 1, 189 s of proof, 4 min 52 s in all).
+
 What was not run
 ----------------
 
@@ -745,7 +747,7 @@ The following was not run or did not finish:
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
-* Simulation of the netlists of every unit except the lane, with or without the macros, and of the routed lane netlist. The RTL runs with the macro models (see RAM macros).
+* Simulation of the netlists of every unit except the lane, with or without the macros. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane, and of the reduced top.
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
 * Floorplan, placement and timing of the two stores as units of their own, and any run of ``engine_core``. Only the stores' synthesis step was run, for the cell counts.
