@@ -50,6 +50,14 @@
     end
     wait_done();
 
+    // Converge late from a fixed noise seed, so that a stop between iterations 7 and 15 does not
+    // rest on the random draws, which follow the design's timing
+    j = job(0, 1024, 0, 0, 16, 0, -30);
+    j.et = 1'b1;
+    j.seed = 294;
+    host.submit(j);
+    wait_done();
+
     // A block that runs to a bound of one iteration
     j = job(0, 512, 0, 0, 1, 0, 300);
     j.et = 1'b1;
