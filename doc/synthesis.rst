@@ -159,8 +159,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=enc_match``
    * - Channel loader
      - ``alf_chan_loader``
-     - 94,956
-     - +47.7
+     - 101,626
+     - -137.3
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=loader``
@@ -249,7 +249,7 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      -
      - ``make synth SYNTH_UNITS=engine_core``
 
-The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is from the loader before its output queue (see Timing between units), and it has not been run again since. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
+The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units). The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
@@ -467,7 +467,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table has positive slack except the scheduler. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table has positive slack except the scheduler, the channel loader and the HARQ combiner. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -504,7 +504,7 @@ The table gives every run of the scheduler with its RAMs on register files, each
 
 Both failing endpoints of the last two designs still hang on ``fire``. The enable and the queue select of ``add_dst``, and the dispatch and add terms of ``flag_current``, can be taken from the dispatch stage instead: the added HARQ_DST read from the slot at the registered slot, and the current bit cleared in the cycle after every dispatch. This has not been done or timed.
 
-The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
+The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job``. Before the output queue this path had +47.7 ps (13 levels). With the queue the loader misses by 137.3 ps after placement (``make synth SYNTH_UNITS=loader``), and its ten worst endpoints are all ``ld_job`` bits on this path (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis builds that fanout as a chain of 15 buffers and an inverter (1.45 ns) before the job multiplexer and the 20 % output delay. The job select can be driven by a copy of ``copy_sel`` of its own, built so that synthesis does not merge it, like the lane read pointers of the queue. This has not been done or timed.
 
 The encoder meets timing after placement without change. Its worst path (+205 ps, 24 levels) starts a block in pass 2, from the read pointer of the pass-2 queue through the three-way select of the job context and the circulation table to ``init1``. The paths that were expected to be at risk all have more margin at the same step:
 
@@ -591,7 +591,7 @@ The rows, their order and the cycle of every row at the loader's ports are uncha
    * - ``cov_sweep`` and ``smoke`` of ``make -f dv/tb/tb.mk tb-test`` on the design with only the loader changed
      - every log line and the output signature (``41f1e0498ffb9fbd`` for ``cov_sweep``) equal to those of the previous design
 
-The comparison testbench is not part of the project. The output queue adds about 1,200 flip-flops and 1,200 two-input selects to the loader, which has not been synthesized again, so the loader row in Results is from the design before the queue.
+The comparison testbench is not part of the project. With the output queue the loader is 101,626 cells after synthesis, 6,670 more than before, and it misses timing after placement by 137.3 ps on the path from ``copy_sel`` to ``ld_job`` (see Failing paths).
 
 HARQ input slice
 ~~~~~~~~~~~~~~~~
@@ -677,4 +677,3 @@ The following was not run or did not finish:
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
 * Floorplan, placement and timing of the two stores as units of their own, and any run of ``engine_core``. Only the stores' synthesis step was run, for the cell counts.
 * ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. Its table above is from the run before these changes.
-* ``make synth SYNTH_UNITS=loader`` on the loader with its output queue.
