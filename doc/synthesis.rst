@@ -230,9 +230,9 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
    * - Hard-decision store
      - ``alf_hd_store``
      - 93,407
-     - not timed
-     -
-     - synthesis only
+     - -166.0
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=hd_store``
    * - Boundary store
      - ``alf_boundary``
@@ -467,7 +467,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table has positive slack except the scheduler, the channel loader and the HARQ combiner. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table that was placed has positive slack except the scheduler, the channel loader, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -505,6 +505,8 @@ The table gives every run of the scheduler with its RAMs on register files, each
 Both failing endpoints of the last two designs still hang on ``fire``. The enable and the queue select of ``add_dst``, and the dispatch and add terms of ``flag_current``, can be taken from the dispatch stage instead: the added HARQ_DST read from the slot at the registered slot, and the current bit cleared in the cycle after every dispatch. This has not been done or timed.
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job``. Before the output queue this path had +47.7 ps (13 levels). With the queue the loader misses by 137.3 ps after placement (``make synth SYNTH_UNITS=loader``), and its ten worst endpoints are all ``ld_job`` bits on this path (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis builds that fanout as a chain of 15 buffers and an inverter (1.45 ns) before the job multiplexer and the 20 % output delay. The job select can be driven by a copy of ``copy_sel`` of its own, built so that synthesis does not merge it, like the lane read pointers of the queue. This has not been done or timed.
+
+The hard-decision store misses by 166.0 ps after placement (``make synth SYNTH_UNITS=hd_store``). Its ten worst endpoints are bits of the registered head column (``head_col_q``), on paths from the check state (``chk_state``) through the choice of the read user, that user's buffer and window, and the decoded column selects into the AND-OR over the array (25 to 29 levels). Each column select drives the AND-OR of every row of four classes, and synthesis builds that fanout as a chain of 13 buffers (1.0 ns) on the worst path. The selects can be decoded into registers in the cycle before the read, from the next values of the cursors, so that the AND-OR starts at a flip-flop. This has not been done or timed.
 
 The encoder meets timing after placement without change. Its worst path (+205 ps, 24 levels) starts a block in pass 2, from the read pointer of the pass-2 queue through the three-way select of the job context and the circulation table to ``init1``. The paths that were expected to be at risk all have more margin at the same step:
 
@@ -675,5 +677,5 @@ The following was not run or did not finish:
 * Simulation of the netlists of every unit except the lane, with or without the macros, and of the routed lane netlist. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane, and of the reduced top.
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
-* Floorplan, placement and timing of the two stores as units of their own, and any run of ``engine_core``. Only the stores' synthesis step was run, for the cell counts.
+* Floorplan, placement and timing of the boundary store as a unit of its own, and any run of ``engine_core``. Only the boundary store's synthesis step was run, for the cell count.
 * ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. Its table above is from the run before these changes.
