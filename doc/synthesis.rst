@@ -91,7 +91,7 @@ Engine with lane boxes
 
 For the engine run, ``syn/unit/alf_siso_lane_box.sv`` takes the place of the lane. It has the lane's ports, registers every input and drives every output from a register. All lane outputs are registered in the lane itself, so paths from a lane into the engine are timed exactly. Paths into a lane end at the box registers and leave out the lane's own input logic (the branch-metric adders and the load enables), which the lane run times against its 20 % input delay. The engine's cell count below excludes the 32 boxes.
 
-The engine with lane boxes (475,539 cells) is too large to place within an hour, so it is also split into three units. The hard-decision store (``hd_store``), with its bank network and CRC unit, and the boundary store (``boundary``) run alone. The unit ``engine_core`` is the engine with the lanes and both stores replaced by boxes (``syn/unit/alf_hd_store_box.sv`` and ``syn/unit/alf_boundary_box.sv``, built like the lane box). It holds the engine controller, the channel buffers, the extrinsic memory with the read and write bank networks, the metric stacks, the two address generators and the output stage with its CRC unit. The boundary store drives its start metrics through one AND-OR after its registers, so a path from a store into the rest of the engine is timed in two parts: the store's run times its own output logic against the 20 % output delay, and ``engine_core`` times the rest from the box registers.
+The engine with lane boxes (475,539 cells) is too large to place within an hour, so it is also split into three units. The hard-decision store (``hd_store``), with its bank network and CRC unit, and the boundary store (``boundary``) run alone. The unit ``engine_core`` is the engine with the lanes and both stores replaced by boxes (``syn/unit/alf_hd_store_box.sv`` and ``syn/unit/alf_boundary_box.sv``, built like the lane box). It holds the engine controller, the channel buffers, the extrinsic memory with the read and write bank networks, the metric stacks, the two address generators and the output stage with its CRC unit. The boundary store drives its start metrics through one AND-OR after its registers, so a path from a store into the rest of the engine is timed in two parts: the store's run times its own output logic against the 20 % output delay, and ``engine_core`` times the rest from the box registers. In the boundary store's run this output logic is the worst path after placement (+109.1 ps, 10 levels), from the constituent select ``sel_d2`` through the AND-OR to ``fwd_init``, with the 20 % delay at both ends.
 
 Results
 -------
@@ -237,9 +237,9 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
    * - Boundary store
      - ``alf_boundary``
      - 90,616
-     - not timed
-     -
-     - synthesis only
+     - +109
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=boundary``
    * - Engine with lanes and stores as boxes
      - ``alf_engine``
@@ -677,5 +677,5 @@ The following was not run or did not finish:
 * Simulation of the netlists of every unit except the lane, with or without the macros, and of the routed lane netlist. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane, and of the reduced top.
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
-* Floorplan, placement and timing of the boundary store as a unit of its own, and any run of ``engine_core``. Only the boundary store's synthesis step was run, for the cell count.
+* Any run of ``engine_core``.
 * ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. Its table above is from the run before these changes.
