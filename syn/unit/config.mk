@@ -46,6 +46,10 @@ box.engine_core := syn/unit/alf_siso_lane_box.sv syn/unit/alf_hd_store_box.sv \
                    syn/unit/alf_boundary_box.sv
 keep.engine_core := 1000
 
+# Raise the frontend's unroll limit for engine_core, because the boundary box folds more than
+# 4,000 input bits in one loop
+slang.engine_core := --unroll-limit=100000
+
 export PLATFORM = asap7
 export DESIGN_NAME = $(top.$(UNIT))
 export DESIGN_NICKNAME = alf_$(UNIT)
@@ -61,6 +65,7 @@ export POST_RESIZE_TCL = $(ALF_ROOT)/syn/unit/report.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_SLANG_ARGS = $(slang.$(UNIT))
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = $(or $(keep.$(UNIT)),2000)
 export ADDER_MAP_FILE =
