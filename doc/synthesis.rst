@@ -543,7 +543,7 @@ The four engines are replaced by register boxes (``syn/top/alf_engine_box.sv``),
 
 Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins, and again through its output pins. A path counts as a path between units when it starts in one unit and ends in another, and the report lists the worst such path of every pair of units. Paths from and to the ports of the top are left out, because the unit runs time them.
 
-The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB), with the HARQ combiner as a box and before the changes below. The top without the engines' contents and the HARQ combiner was 732,280 cells and 121,209 um\ :sup:`2` after synthesis, and it was timed on that netlist, without placement, wires or buffering of high-fanout nets. Every path between two units had at least +124 ps except one family, from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps). The table gives the worst path of each pair in that run. The run has not been repeated since, so no figure between units is given for the present design.
+The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB), with the HARQ combiner as a box and before the changes below. The top without the engines' contents and the HARQ combiner was 732,280 cells and 121,209 um\ :sup:`2` after synthesis, and it was timed on that netlist, without placement, wires or buffering of high-fanout nets. Every path between two units had at least +124 ps except one family, from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps). The table gives the worst path of each pair in that run. The run has not been repeated on the present design, with the loader's output queue and the HARQ combiner in full, because it takes longer than the time that was available, so no figure between units is given for the present design. Whether the output queue removes the failing ``ld_ready`` paths is therefore not measured.
 
 .. list-table::
    :header-rows: 1
@@ -678,4 +678,4 @@ The following was not run or did not finish:
 * A four-state start from unknown state of any unit but the lane, and of the reduced top.
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
 * Any run of ``engine_core``.
-* ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. Its table above is from the run before these changes.
+* ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. The first run took 1 h 31 min on a smaller netlist, and the run did not fit in the time available. Its table above is from the run before these changes.
