@@ -93,6 +93,8 @@ For the engine run, ``syn/unit/alf_siso_lane_box.sv`` takes the place of the lan
 
 The engine with lane boxes (475,539 cells) is too large to place within an hour, so it is also split into three units. The hard-decision store (``hd_store``), with its bank network and CRC unit, and the boundary store (``boundary``) run alone. The unit ``engine_core`` is the engine with the lanes and both stores replaced by boxes (``syn/unit/alf_hd_store_box.sv`` and ``syn/unit/alf_boundary_box.sv``, built like the lane box). It holds the engine controller, the channel buffers, the extrinsic memory with the read and write bank networks, the metric stacks, the two address generators and the output stage with its CRC unit. The boundary store drives its start metrics through one AND-OR after its registers, so a path from a store into the rest of the engine is timed in two parts: the store's run times its own output logic against the 20 % output delay, and ``engine_core`` times the rest from the box registers. In the boundary store's run this output logic is the worst path after placement (+109.1 ps, 10 levels), from the constituent select ``sel_d2`` through the AND-OR to ``fwd_init``, with the 20 % delay at both ends.
 
+The ``engine_core`` run was stopped in floorplan, because its placement could not finish in the time available, and its synthesized netlist was timed with OpenSTA without wire load. Its worst path (+238.4 ps, 13 levels) runs from the controller's step count (``u_ctrl`` ``blk_steps``) through the address logic of the forward metric stack to the address pins of its macros. Two gates on that path drive about 400 ps each into their unbuffered fanout, which placement repair would buffer, so the figure after placement can be lower.
+
 Results
 -------
 
@@ -243,10 +245,10 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=boundary``
    * - Engine with lanes and stores as boxes
      - ``alf_engine``
-     - not run
-     - not timed
-     -
-     -
+     - 262,005 with the boxes
+     - +238
+     - slow (WC)
+     - synthesized netlist, no placement (OpenSTA, no wire load)
      - ``make synth SYNTH_UNITS=engine_core``
 
 The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units). The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
@@ -677,5 +679,5 @@ The following was not run or did not finish:
 * Simulation of the netlists of every unit except the lane, with or without the macros, and of the routed lane netlist. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane, and of the reduced top.
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
-* Any run of ``engine_core``.
+* Placement of ``engine_core``, which was stopped in floorplan and timed on its synthesized netlist only.
 * ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. The first run took 1 h 31 min on a smaller netlist, and the run did not fit in the time available. Its table above is from the run before these changes.
