@@ -91,7 +91,9 @@ Engine with lane boxes
 
 For the engine run, ``syn/unit/alf_siso_lane_box.sv`` takes the place of the lane. It has the lane's ports, registers every input and drives every output from a register. All lane outputs are registered in the lane itself, so paths from a lane into the engine are timed exactly. Paths into a lane end at the box registers and leave out the lane's own input logic (the branch-metric adders and the load enables), which the lane run times against its 20 % input delay. The engine's cell count below excludes the 32 boxes.
 
-The engine with lane boxes (475,539 cells) is too large to place within an hour, so it is also split into three units. The hard-decision store (``hd_store``), with its bank network and CRC unit, and the boundary store (``boundary``) run alone. The unit ``engine_core`` is the engine with the lanes and both stores replaced by boxes (``syn/unit/alf_hd_store_box.sv`` and ``syn/unit/alf_boundary_box.sv``, built like the lane box). It holds the engine controller, the channel buffers, the extrinsic memory with the read and write bank networks, the metric stacks, the two address generators and the output stage with its CRC unit. The boundary store drives its start metrics through one AND-OR after its registers, so a path from a store into the rest of the engine is timed in two parts: the store's run times its own output logic against the 20 % output delay, and ``engine_core`` times the rest from the box registers.
+The engine with lane boxes (475,539 cells) is too large to place within an hour, so it is also split into three units. The hard-decision store (``hd_store``), with its bank network and CRC unit, and the boundary store (``boundary``) run alone. The unit ``engine_core`` is the engine with the lanes and both stores replaced by boxes (``syn/unit/alf_hd_store_box.sv`` and ``syn/unit/alf_boundary_box.sv``, built like the lane box). It holds the engine controller, the channel buffers, the extrinsic memory with the read and write bank networks, the metric stacks, the two address generators and the output stage with its CRC unit. The boundary store drives its start metrics through one AND-OR after its registers, so a path from a store into the rest of the engine is timed in two parts: the store's run times its own output logic against the 20 % output delay, and ``engine_core`` times the rest from the box registers. In the boundary store's run this output logic is the worst path after placement (+109.1 ps, 10 levels), from the constituent select ``sel_d2`` through the AND-OR to ``fwd_init``, with the 20 % delay at both ends.
+
+The ``engine_core`` run was stopped in floorplan, because its placement could not finish in the time available, and its synthesized netlist was timed with OpenSTA without wire load. Its worst path (+238.4 ps, 13 levels) runs from the controller's step count (``u_ctrl`` ``blk_steps``) through the address logic of the forward metric stack to the address pins of its macros. Two gates on that path drive about 400 ps each into their unbuffered fanout, which placement repair would buffer, so the figure after placement can be lower.
 
 Results
 -------
@@ -159,8 +161,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=enc_match``
    * - Channel loader
      - ``alf_chan_loader``
-     - 94,956
-     - +47.7
+     - 101,626
+     - -137.3
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=loader``
@@ -230,26 +232,26 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
    * - Hard-decision store
      - ``alf_hd_store``
      - 93,407
-     - not timed
-     -
-     - synthesis only
+     - -166.0
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=hd_store``
    * - Boundary store
      - ``alf_boundary``
      - 90,616
-     - not timed
-     -
-     - synthesis only
+     - +109
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=boundary``
    * - Engine with lanes and stores as boxes
      - ``alf_engine``
-     - not run
-     - not timed
-     -
-     -
+     - 262,005 with the boxes
+     - +238
+     - slow (WC)
+     - synthesized netlist, no placement (OpenSTA, no wire load)
      - ``make synth SYNTH_UNITS=engine_core``
 
-The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is from the loader before its output queue (see Timing between units), and it has not been run again since. The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
+The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units). The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
@@ -467,7 +469,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table has positive slack except the scheduler and the HARQ combiner. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table that was placed has positive slack except the scheduler, the channel loader, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -506,7 +508,9 @@ Both failing endpoints of the last two designs still hang on ``fire``. The enabl
 
 The HARQ combiner misses by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``), with its combine flag in eight registered copies (see section HARQ input slice). The worst paths now start at bit 1 of the beat counter in ``u_comb``, which selects the values of each beat from the group and decides ``in_ready``. They run through five repair buffers on the counter, the ready decision and about nine more buffers on its fanout to the load enables of the skid and output registers of the group slice (21 levels). Outside the slice, the worst path ends at the output group register of ``u_comb`` (-186.4 ps), whose load enable hangs on the same decision. The paths from the flag copies have +701 ps.
 
-The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job`` (+47.7 ps, 13 levels).
+The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job``. Before the output queue this path had +47.7 ps (13 levels). With the queue the loader misses by 137.3 ps after placement (``make synth SYNTH_UNITS=loader``), and its ten worst endpoints are all ``ld_job`` bits on this path (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis builds that fanout as a chain of 15 buffers and an inverter (1.45 ns) before the job multiplexer and the 20 % output delay. The job select can be driven by a copy of ``copy_sel`` of its own, built so that synthesis does not merge it, like the lane read pointers of the queue. This has not been done or timed.
+
+The hard-decision store misses by 166.0 ps after placement (``make synth SYNTH_UNITS=hd_store``). Its ten worst endpoints are bits of the registered head column (``head_col_q``), on paths from the check state (``chk_state``) through the choice of the read user, that user's buffer and window, and the decoded column selects into the AND-OR over the array (25 to 29 levels). Each column select drives the AND-OR of every row of four classes, and synthesis builds that fanout as a chain of 13 buffers (1.0 ns) on the worst path. The selects can be decoded into registers in the cycle before the read, from the next values of the cursors, so that the AND-OR starts at a flip-flop. This has not been done or timed.
 
 The encoder meets timing after placement without change. Its worst path (+205 ps, 24 levels) starts a block in pass 2, from the read pointer of the pass-2 queue through the three-way select of the job context and the circulation table to ``init1``. The paths that were expected to be at risk all have more margin at the same step:
 
@@ -543,7 +547,7 @@ The four engines are replaced by register boxes (``syn/top/alf_engine_box.sv``),
 
 Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins, and again through its output pins. A path counts as a path between units when it starts in one unit and ends in another, and the report lists the worst such path of every pair of units. Paths from and to the ports of the top are left out, because the unit runs time them.
 
-The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB), with the HARQ combiner as a box and before the changes below. The top without the engines' contents and the HARQ combiner was 732,280 cells and 121,209 um\ :sup:`2` after synthesis, and it was timed on that netlist, without placement, wires or buffering of high-fanout nets. Every path between two units had at least +124 ps except one family, from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps). The table gives the worst path of each pair in that run. The run has not been repeated since, so no figure between units is given for the present design.
+The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB), with the HARQ combiner as a box and before the changes below. The top without the engines' contents and the HARQ combiner was 732,280 cells and 121,209 um\ :sup:`2` after synthesis, and it was timed on that netlist, without placement, wires or buffering of high-fanout nets. Every path between two units had at least +124 ps except one family, from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps). The table gives the worst path of each pair in that run. The run has not been repeated on the present design, with the loader's output queue and the HARQ combiner in full, because it takes longer than the time that was available, so no figure between units is given for the present design. Whether the output queue removes the failing ``ld_ready`` paths is therefore not measured.
 
 .. list-table::
    :header-rows: 1
@@ -593,7 +597,7 @@ The rows, their order and the cycle of every row at the loader's ports are uncha
    * - ``cov_sweep`` and ``smoke`` of ``make -f dv/tb/tb.mk tb-test`` on the design with only the loader changed
      - every log line and the output signature (``41f1e0498ffb9fbd`` for ``cov_sweep``) equal to those of the previous design
 
-The comparison testbench is not part of the project. The output queue adds about 1,200 flip-flops and 1,200 two-input selects to the loader, which has not been synthesized again, so the loader row in Results is from the design before the queue.
+The comparison testbench is not part of the project. With the output queue the loader is 101,626 cells after synthesis, 6,670 more than before, and it misses timing after placement by 137.3 ps on the path from ``copy_sel`` to ``ld_job`` (see Failing paths).
 
 HARQ input slice
 ~~~~~~~~~~~~~~~~
@@ -761,6 +765,5 @@ The following was not run or did not finish:
 * Simulation of the netlists of every unit except the lane, with or without the macros. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane, and of the reduced top.
 * The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
-* Floorplan, placement and timing of the two stores as units of their own, and any run of ``engine_core``. Only the stores' synthesis step was run, for the cell counts.
-* ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. Its table above is from the run before these changes.
-* ``make synth SYNTH_UNITS=loader`` on the loader with its output queue.
+* Placement of ``engine_core``, which was stopped in floorplan and timed on its synthesized netlist only.
+* ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. The first run took 1 h 31 min on a smaller netlist, and the run did not fit in the time available. Its table above is from the run before these changes.
