@@ -24,8 +24,18 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
-   * - Layout of the lane (``make pnr PNR_UNITS=lane``)
-     - Not finished, so no routed figure. The first run, on the lane before its area cuts, stopped in clock tree synthesis when hold repair reached the flow's buffer limit (8,651 buffers, worst hold -64 ps at the fast corner), because every lane input had a minimum delay of 0 against the ideal port clock. With a 120 ps minimum input delay (Synthesis and timing document, section Layout) the second run passed clock tree synthesis with 4,528 hold buffers and global route, and had 2,040 route violations at the halfway point of the first detailed-route pass after 70 minutes, when it was stopped. A third run, on the lane with its area cuts, passed clock tree synthesis and global route but did not finish detailed route in the time available.
+   * - Scheduler timing at 533 MHz (``make synth SYNTH_UNITS=sched``)
+     - -19.1 ps after global placement at the slow corner (95,327 cells), after two attempts. The first forced all four RAMs onto register files and missed by 183.5 ps, because the dispatch choice also drove the macro read pins. The second reads the RAMs from a slot registered at dispatch and adds STORE jobs to the HARQ hazard table from a register, which takes the RAM pins off the path but still misses, by 78.4 ps with all four RAMs on register files and by 19.1 ps as shipped, with the snapshots and results in flip-flops. The failing endpoints are the hazard table's add register and the four ``flag_current`` bits, on paths from ``head_slot`` through the dispatch choice (``fire``). A third change, taking the added HARQ_DST from the slot store at the registered slot and clearing the current bits in the cycle after every dispatch, is described in the Synthesis and timing document, section Failing paths, and has not been tried.
+   * - HARQ combiner timing at 533 MHz (``make synth SYNTH_UNITS=harq``)
+     - -469.8 ps after global placement at the slow corner (68,216 cells), after two attempts. The first placement missed by 733.5 ps on the ``harq_combine`` flag, which selects all 64 sums. A two-entry input slice brought it to -577.1 ps, and eight registered copies of the flag, each in its own instance, to -469.8 ps. The worst paths now run from the beat counter of ``u_comb`` through the group ready to about 2,800 load enables of the input slice (21 levels). Restructuring the slice's handshake has not been tried.
+   * - Channel loader timing at 533 MHz (``make synth SYNTH_UNITS=loader``)
+     - -137.3 ps after global placement at the slow corner (101,626 cells). The loader met timing (+47.7 ps) until its two-entry output queue was added to take the engines' ``ld_ready`` off its read pipeline. The ten worst endpoints are ``ld_job`` bits, on paths from ``copy_sel``, whose fanout synthesis builds as a chain of 15 buffers and an inverter, through the job multiplexer (18 levels). A separate, unmerged copy of the select for the job multiplexer has not been built.
+   * - Hard-decision store timing at 533 MHz (``make synth SYNTH_UNITS=hd_store``)
+     - -166.0 ps after global placement at the slow corner (93,407 cells), the first placement of the store. The paths run from the check state through the choice of the read user and the column selects into the registered head column (25 to 29 levels), with a chain of 13 buffers on the column-select fanout. Registering the decoded selects a cycle earlier has not been done.
+   * - Layout of every unit of up to about 30,000 cells (``make pnr``)
+     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer and the CRC are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). Two runs of the interleaver address generator were stopped in detailed route, the first with one route violation left after its fifth pass. The stream matcher with the parameters of rate recovery, the AXI master and the two bank networks have not been run, because each layout took 14 to 170 minutes on the shared machine and the runs go one at a time.
+   * - Layout of the units above 30,000 cells
+     - The host registers, the channel loader, the scheduler, rate recovery, the encoder, the engine with its stores and the HARQ combiner are not laid out, so their timing comes from ``make synth`` after global placement only. The whole decoder, with its 128 lanes, is several million cells and does not fit the 24 GB of one machine, so it is not laid out as one.
 
 Checks that fail or have not run
 --------------------------------
@@ -36,28 +46,33 @@ Checks that fail or have not run
 
    * - Check
      - Status
-   * - Quick test ``cov_sweep`` (``make -f dv/tb/tb.mk tb-test`` and ``tb-test-macro``)
-     - Fails one check. A block of K = 4,224 at R = 8/9 with 5 iterations at Es/N0 of 5 dB, decoded under the 16-bit CRC of parameter set 0, completes OK with 358 wrong bits in 287 of its 528 bytes. The design and the model agree on every bit and on the status. Long division of the decoded block by the generator gives its own CRC field (0x7166, against 0x71E7 sent), so this is a chance miss of the 16-bit CRC and not a fault of the check, which agrees with an independent long division on 1,280 random blocks of every K class (``make -f dv/model/model.mk model-test-crc``, which also rebuilds this block). A wrong block passes a 16-bit CRC with a probability of about 2^-16, about 0.2 % per quick run with its 130 failed blocks. A 16-bit CRC alone therefore cannot meet the rule that no bad block is reported good, and a parameter set with a 24-bit CRC lowers that probability to about 2^-24. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run.
+   * - Quick test ``cov_crc_miss`` (``make -f dv/tb/tb.mk tb-test`` and ``tb-test-macro``)
+     - Fails one check. The test rebuilds from its seed a block that the random test ``cov_sweep`` once drew, of K = 4,224 at R = 8/9 with 5 iterations at Es/N0 of 5 dB, decoded under the 16-bit CRC of parameter set 0, completes OK with 358 wrong bits in 287 of its 528 bytes. The design and the model agree on every bit and on the status. Long division of the decoded block by the generator gives its own CRC field (0x7166, against 0x71E7 sent), so this is a chance miss of the 16-bit CRC and not a fault of the check, which agrees with an independent long division on 1,280 random blocks of every K class (``make -f dv/model/model.mk model-test-crc``, which also rebuilds this block). A wrong block passes a 16-bit CRC with a probability of about 2^-16, about 0.2 % per quick run with its 130 failed blocks. A 16-bit CRC alone therefore cannot meet the rule that no bad block is reported good, and a parameter set with a 24-bit CRC lowers that probability to about 2^-24. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run. ``cov_sweep`` itself no longer draws that block, because its random draws follow the design's timing, which has changed since.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
+   * - Surviving mutant M62 (``make mutants``)
+     - Survives ``harq-test`` and is proven equivalent with eqy (``dv/mutants/prove.sh M62``, 2 minutes 23 seconds), because at a sum equal to the negative limit the changed compare assigns the same limit. It stays in the table as a listed survivor in ``dv/mutants/survivors.tsv``, because both waivers are taken and a row leaves the table only when it does not build or its line is gone.
    * - Surviving mutant M69 (``make mutants``)
      - Survives ``engine-test`` and ``engine-test-32`` and is listed with its reason in ``dv/mutants/survivors.tsv``, which the run reports without failing. The fault stops zeroing lane m of a rotated channel row in a block of m windows, a lane whose step valids stay low and whose outputs are masked before every memory write. This is argued and not proven, and it cannot be waived, because both waivers are taken (M49 and M56, each with a finished eqy proof).
-   * - Gate-level lane test on the routed netlist (``make lane-gate``)
-     - Not run, because no lane layout finished detailed route. The test passes on the synthesized netlist of the lane before its area cuts.
    * - Reset from unknown state in four-state simulation
      - Run on the lane only. ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). The reduced top is not run in four-state simulation, because Icarus cannot read the RTL packages or the class-based testbench. At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset), which never shows an unknown value.
-   * - Synthesis and timing
-     - Every unit except the engine and the HARQ combiner is timed after global placement (``make synth``). The engine was timed on its synthesized netlist only, before its hard-decision and boundary stores were changed, and has not been synthesized since. The HARQ combiner has not been synthesized with its present schedule. The channel loader was not timed again after its stalled row was made to read again in every cycle. The fast corner and hold timing have been checked only in the lane layout runs.
+   * - Placement of the engine
+     - The engine is timed in three parts (``make synth``). The hard-decision store (-166.0 ps, see Missed targets) and the boundary store (+109.1 ps) are timed after global placement, and the rest of the engine with its lanes and stores as boxes (``engine_core``, 262,005 cells) only on its synthesized netlist without wires (+238.4 ps), because its placement did not fit in the time available. The fast corner and hold timing are checked only in the layout runs.
    * - Timing between units (``make synth-top``)
-     - Timed once, on the synthesized netlist of the top with the engines and the HARQ combiner as register boxes, without placement. Every pair of units has at least +124 ps except the path from each engine's ``ld_ready`` register to the channel loader's ``stage_row`` registers, at -2,516 ps in 7 levels, which points at unbuffered fanout in the loader. It has not been timed after placement or fixed (Synthesis and timing document, section Timing between units).
+     - Not run on the released design. The one run, on the synthesized netlist of the top with the engines and the HARQ combiner as register boxes and without placement, found every pair of units at +124 ps or more except each engine's ``ld_ready`` to the channel loader's ``stage_row`` registers (-2,516 ps in 7 levels, unbuffered). The loader has since taken ``ld_ready`` off its read pipeline with an output queue, and the top now synthesizes the HARQ combiner in full, but the run, which took 1 h 31 min before these changes, was not repeated (Synthesis and timing document, section Timing between units).
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Completion latency of a collision found after dispatch
      - The testbench times a job that issues no request from its descriptor read, except a job that fails its HARQ header check. If the block finds ILV_COLLISION of a decode job only after it has waited for an engine, a low-priority queue kept waiting by busier queues would fail this stricter check although its real dispatch meets the bound. No campaign has shown it yet.
+   * - Review findings SR-3, SR-5 and SR-7 (design review)
+     - Not settled. The interface does not say when a write to INPUT_TIMEOUT takes effect for a request that is being timed, nor whether the rest of a packet after INPUT_LONG counts in DROP_COUNT, and the microarchitecture does not say how a failed descriptor's report taken in dispatch cycle 2 and the write of its reorder entry's descriptor fields in the same cycle share the entry. None has a directed test.
+   * - Coverage exclusions on simulation assertions
+     - Branches of ``alf_engine_ctrl``, ``alf_sched_engines``, ``alf_harq_rd`` and ``alf_harq_comb`` are excluded as unreachable (``dv/coverage/exclusions.tsv``) under assertions (``a_check_in_half``, ``a_start_after_done``, ``a_second_not_started``, ``a_cancel_fetched`` and others) that hold in every test but have no formal proof.
    * - Completion-latency proof at the top level
      - Not set up. ``make formal`` proves ordering, progress and ownership properties of single units only.
-   * - CI time on two cores
-     - Not measured under ``taskset``. The figure in the README is estimated from the processor time of a run on the eight-core machine.
+   * - CI run on two cores
+     - Measured once under ``taskset``, at 77 minutes, before the fix of the two coverage points that failed in it (README, section Building and testing).
+
 
 Weaknesses found
 ----------------
@@ -73,9 +88,15 @@ Weaknesses found
    * - Rate recovery area
      - 215,029 cells, 62 % of them in the depuncturing pipeline. Three cuts that keep every bit are proposed in the Synthesis and timing document, section Rate recovery area, and none is applied.
    * - Scheduler RAMs
-     - The four RAMs of the scheduler are flip-flop arrays (69,747 of its 109,824 cells). On register files it shrank to 60,409 cells but missed timing by 183.5 ps, because the dispatch nets then also drive the macro read pins. Registering the read address at dispatch would let it use them.
+     - The descriptor store and the reorder entries are register files, and the snapshots and results are flip-flop arrays, because forcing them onto register files as well costs 59 ps of slack (-78.4 ps against -19.1 ps, see Missed targets).
    * - Encoder area
      - 135,135 of the encoder's 199,463 cells are the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold.
+   * - HARQ throughput with late write responses
+     - With every job combining and storing HARQ, the decoded throughput is 9.93 Gb/s with write responses 200 cycles late and 9.72 Gb/s at 256 cycles, and it falls below 9 Gb/s between 256 and 320 cycles (7.70 Gb/s at 320). The cause past 256 cycles has not been found. One likely limit is the 16-entry request queues of the HARQ write path (``make -f dv/tb/tb.mk tb-ship-harq`` with ``+b_latency``).
+   * - Stale packets after a reset
+     - The check word holds bits 15:8 of the request number, which reset clears, so a new EPOCH does not keep out every packet of a request issued before the reset (finding SR-1 of the design review). An 8-bit check word cannot tell apart both a new EPOCH and a request 256 numbers later, and the late packet of MR-3 was preferred. You must reset the stream sources with the block.
+   * - 16-bit CRC
+     - A wrong block passes a 16-bit CRC with a probability of about 2^-16, so a parameter set with a 16-bit polynomial reports about one wrong block in 65,536 wrongly decoded blocks as good (see ``cov_crc_miss`` above). The 24-bit polynomials lower this to about 2^-24.
    * - Overlapping buffers
      - Output and HARQ buffers that overlap, or HARQ buffers whose ranges overlap under different bases, have an undefined outcome and no check (finding HS-12 of the design review).
    * - Decode bound under output backpressure
