@@ -33,7 +33,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
-Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). It misses two timing targets (the scheduler and the HARQ combiner) and has laid out five units, as the Known issues document in `doc/` lists with every other shortfall.
+Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). It misses timing in four units (the scheduler, the HARQ combiner, the channel loader and the hard-decision store), has not timed the paths between units since their last changes, and has laid out five units, as the Known issues document in `doc/` lists with every other shortfall.
 
 ## Layout
 
