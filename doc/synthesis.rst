@@ -612,7 +612,7 @@ The combine flag is now also registered in eight copies, one for each group of e
 
 With the copies the combiner is 68,216 cells and misses by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``). The failing paths now start at the beat counter (see Failing paths).
 
-The extra cycle moves the random draws of the top-level testbench, so ``cov_sweep`` now decodes other blocks. Its block of K = 4,224 under the 16-bit CRC that passed with wrong data (Known issues) no longer occurs, and the test passes, so it was taken off the testbench's list of known failures.
+The extra cycle moves the random draws of the top-level testbench, so ``cov_sweep`` now decodes other blocks. Its block of K = 4,224 under the 16-bit CRC that passed with wrong data no longer occurs there, and ``cov_crc_miss`` rebuilds it from its seed instead (Known issues).
 
 
 Layout
