@@ -71,7 +71,7 @@ Checks that fail or have not run
    * - Completion-latency proof at the top level
      - Not set up. ``make formal`` proves ordering, progress and ownership properties of single units only.
    * - CI run on two cores
-     - Measured once under ``taskset``, at 77 minutes, before the fix of the two coverage points that failed in it (README, section Building and testing).
+     - Measured once under ``taskset``, at 77 minutes, before the fix of the two coverage points that failed in it, and not repeated on the released design (README, section Building and testing).
 
 
 Weaknesses found
