@@ -33,8 +33,9 @@ run_one() {
   name=$(basename "$sby" .sby)${task:+_$task}
   dir=$(dirname "$sby")
   start=$SECONDS
-  # sby adds the task name to the prefix itself
-  (cd "$dir" && timeout "$limit" sby -f --prefix "$out/$(basename "$sby" .sby)" "$(basename "$sby")" $task) \
+  # Give each task its own work folder: with a shared prefix, the tasks of one file share a status
+  # database that each of them removes on start, and two tasks starting together fail
+  (cd "$dir" && timeout "$limit" sby -f -d "$out/$name" "$(basename "$sby")" $task) \
     > "$out/$name.log" 2>&1
   rc=$?
   status=$(cat "$out/$name/status" 2>/dev/null | awk '{ print $1 }')
