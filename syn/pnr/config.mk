@@ -15,4 +15,11 @@ export SKIP_REPORT_METRICS = 0
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
 
+# Give the interleaver address generator a lower utilization: at 40 % one route violation was left
+# after every pass of detailed route
+pnr_util.agen := 30
+ifneq ($(pnr_util.$(UNIT)),)
+export CORE_UTILIZATION = $(pnr_util.$(UNIT))
+endif
+
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/report.tcl
