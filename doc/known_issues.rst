@@ -52,8 +52,6 @@ Checks that fail or have not run
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)
      - Survives ``harq-test`` and is proven equivalent with eqy (``dv/mutants/prove.sh M62``, 2 minutes 23 seconds), because at a sum equal to the negative limit the changed compare assigns the same limit. It stays in the table as a listed survivor in ``dv/mutants/survivors.tsv``, because both waivers are taken and a row leaves the table only when it does not build or its line is gone.
-   * - Surviving mutant M69 (``make mutants``)
-     - Survives ``engine-test`` and ``engine-test-32`` and is listed with its reason in ``dv/mutants/survivors.tsv``, which the run reports without failing. The fault stops zeroing lane m of a rotated channel row in a block of m windows, a lane whose step valids stay low and whose outputs are masked before every memory write. This is argued and not proven, and it cannot be waived, because both waivers are taken (M49 and M56, each with a finished eqy proof).
    * - Reset from unknown state in four-state simulation
      - Run on the lane only. ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). The reduced top is not run in four-state simulation, because Icarus cannot read the RTL packages or the class-based testbench. At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset), which never shows an unknown value.
    * - Placement of the engine

@@ -871,15 +871,12 @@ Every row is killed except those below. M64 and the first M71 left the table bec
    * - M56
      - Survives, waived
      - The fault changes the multiple-of-7 check only for K of 32,768 and above, which fails the upper bound of the same K_INVALID check anyway. Proven equivalent with eqy at the shipped configuration in 6 minutes 18 seconds.
-   * - M69
-     - Survives
-     - The fault stops zeroing lane M of a rotated channel row, which belongs to no window. Lane M is not live in a block of M windows, so its step valids are low, its input registers never take the row and its outputs are masked before every memory write. M is the block's window count, which holds from the block's start until its last step has left the lanes, so every live lane sees the same inputs as in the design. With four lanes every block fills all windows, so ``engine-test`` never applies the fault. It also survives ``engine-test-32``, whose blocks of 128 to 640 bits leave lanes unused. This is argued and not proven.
 
-M48 loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO, so it changes a read only once the high word moves. ``host-test`` preloads the counter's low word near its wrap through the hierarchy, drains packets across 2^32 and reads other registers between the two words, and it kills M48 (``dv/mutants/run.sh M48``, 72 seconds). M69 is not expected to change an output that a test sees. It is listed with its reason in ``dv/mutants/survivors.tsv`` and in the Known issues document, so the run reports it without failing, and a listed row that is killed fails the run until its listing is removed.
+M48 loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO, so it changes a read only once the high word moves. ``host-test`` preloads the counter's low word near its wrap through the hierarchy, drains packets across 2^32 and reads other registers between the two words, and it kills M48 (``dv/mutants/run.sh M48``, 72 seconds). A row listed in ``dv/mutants/survivors.tsv`` is reported by the run without failing it, and a listed row that is killed fails the run until its listing is removed.
 
 Rows whose lines went with later changes left the table for ``dv/mutants/dropped.tsv`` with their reason (M01, M19, M35, M38, M39, M40, M57, M58, M63 and M72), and so did M79 and M80, whose faults do not build. Rows M73 to M78 and M81 to M84 were drawn afterwards in the stream matcher, the lane and the output packer. Only two rows may be waived, and both places are taken.
 
-Four former survivors were settled as follows, each run alone with ``dv/mutants/run.sh ID`` or ``dv/mutants/prove.sh ID``:
+Five former survivors were settled as follows, each run alone with ``dv/mutants/run.sh ID`` or ``dv/mutants/prove.sh ID``:
 
 .. list-table::
    :header-rows: 1
@@ -900,6 +897,9 @@ Four former survivors were settled as follows, each run alone with ``dv/mutants/
    * - M66
      - Killed by ``enc-test`` (62 s)
      - The fault leaves the puncturing phase at the period instead of 0. The keep masks repeat with the period, so no coded bit changes. The assertion ``a_phase_range`` of pass 2 requires the phase to stay below the period while a block is encoded, and fires as soon as the faulty phase reaches the period.
+   * - M69
+     - Killed by ``engine-test-32`` (225 s)
+     - The fault stops zeroing lane M of the channel rows given to the lanes in a block of M windows. Lane M is idle then, so its outputs are masked and no decoded bit changes, and ``engine-test`` with four lanes never has an idle lane. The Microarchitecture document states that idle lanes take zero items in every cycle, so their inputs never toggle. The assertion ``a_idle_lanes_zero`` of the channel buffers checks that at the lane stage, and fires in the first short block of ``engine-test-32``, whose blocks of 128 to 640 bits leave lanes idle.
 
 The table below counts the rows of each unit and how many of them change a control line, as the draw classifies lines.
 

@@ -222,6 +222,29 @@ module alf_chan_buf
         rd_warm ? "warm-up" : "window"
     );
 
+  // Check the idle lanes at the lane stage against the window count of their read
+  logic [WIN_W-1:0] item_windows;
+  logic idle_item_set;
+
+  always_ff @(posedge clk) begin
+    if (rd_en_q) item_windows <= windows;
+  end
+
+  always_comb begin
+    idle_item_set = 1'b0;
+    for (int j = 0; j < NUM_LANES; j++) begin
+      if (WIN_W'(j) >= item_windows && (fwd_item[j] != '0 || bwd_item[j] != '0))
+        idle_item_set = 1'b1;
+    end
+  end
+
+  a_idle_lanes_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rd_en_q) |-> !idle_item_set)
+  else
+    $error(
+        "alf_chan_buf: idle lane at or above window count %0d takes a channel item", item_windows
+    );
+
   a_load_row :
   assert property (@(posedge clk) disable iff (!rst_n) ld_we |-> (ld_addr < K_W'(DEPTH)))
   else $error("alf_chan_buf: load row %0d beyond depth", ld_row);

@@ -108,7 +108,7 @@ Every figure below was measured on the design as released, except where the row 
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 92.3 % of branches (`alf_rr_depunct`); 297 of the 303 covergroup bins hit and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 25 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks) and the encoder request table bound on the whole encoder | `make formal` |
-| Mutants | every row killed, or proved equivalent and waived (at most two) | 63 of 67 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62, proven equivalent with eqy beyond the two waivers, and M69, argued equivalent | `make mutants` |
+| Mutants | every row killed, or proved equivalent and waived (at most two) | 64 of 67 killed, 2 waived with eqy proofs (M49, M56), 1 survivor listed in the known issues: M62, proven equivalent with eqy beyond the two waivers | `make mutants` |
 | CI time | within 45 minutes on eight cores, under 100 minutes on two | eight cores: 32 minutes, every step passed; two cores (`taskset`): 77 minutes, before the fix of two coverage points | `.ci/run` |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. One engine was 445,000 cells with its lanes as boxes before its hard-decision and boundary stores were cut, which took about 66,600 cells off the two stores synthesized alone. With 32 lanes of 33,341 cells, one engine is therefore about 1.45 million cells and four engines about 5.8 million. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,233 um², with its three macros), the scheduler (13,598 um²) and the laid-out units were read.
