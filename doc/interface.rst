@@ -332,6 +332,8 @@ The job that owns a packet completes its input as follows:
 
 A beat that carries the ID of a request that has already failed is part of a drained packet. In particular, beats that arrive after a timeout with the same TUSER start a new packet, which is drained and counted in DROP_COUNT. A failed job releases its buffers without decoding.
 
+DROP_COUNT counts packets, not beats. It advances by one at the first beat of every packet that matches no outstanding request, and never for the later beats of that packet, which are drained up to its TLAST or the first beat with another TUSER, also across a timeout of the oldest request. The rest of a packet after INPUT_LONG is drained in the same way but is not counted, because the packet started as the input of the job that completes with INPUT_LONG. Its beats still count as cycles without a beat for the timeout of the next request.
+
 An ID comes back every 256 requests, but with another check word, because bits 15:8 of N have changed. While EPOCH is unchanged, the ID and check word of a request repeat only 65,536 requests later. A late packet of a failed request is therefore drained, and never taken as the input of another request, as long as it starts before 65,536 further requests of its stream have been issued. A change of EPOCH can make the check word of a later request equal to that of an earlier one, so you should change EPOCH only while no packet of a failed request can still arrive.
 
 Input timeout
@@ -340,6 +342,8 @@ Input timeout
 The timeout runs for the oldest outstanding request, also before its packet starts. A cycle is counted when ``s_llr_tready`` is high and no beat of that request's packet is taken in it. A beat of any other packet (a drained one, for example) does not stop the count, and cycles with ``s_llr_tready`` low are not counted. The count starts with the cycle after the request's handshake, or after the cycle in which the input of the request before it ends if that is later, and starts again with the cycle after each beat of the packet. The job fails with the INPUT_TIMEOUT-th counted cycle. Every beat taken after that cycle is matched against the requests that remain.
 
 The block never lowers ``s_llr_tready`` for the timer, so a beat of the packet offered in what would be the last counted cycle is taken, and the count starts again. With INPUT_TIMEOUT = 1, for example, the first beat must be offered in the cycle after the request's handshake, and every later beat in the cycle after the beat before it. A beat in the last counted cycle that ends the packet short or carries a later request's ID decides the job's status instead of the timeout.
+
+A value written to INPUT_TIMEOUT is in force from the cycle in which the register port offers the write response (``s_axil_bvalid`` rises), also for the request that is being timed. That request keeps the cycles it has already counted, and its job fails with the first counted cycle at which its count, with that cycle, reaches the value in force in that cycle. Raising the value therefore gives the request more time, and lowering it to the count already reached or below fails the job with its next counted cycle, although the request met the value in force before the write. A counted cycle before that cycle is judged against the old value, except that one followed within two cycles by a cycle with ``s_llr_tready`` low may be judged against either value. Because the job fails once its count reaches the value in force, no count exceeds 2^24 - 1.
 
 ``s_llr_tready`` is low during reset. It is also low for one cycle after each request that a beat of another TUSER fails (INPUT_SHORT on a TUSER change, or INPUT_LABEL), because that beat is matched again, and while the block cannot take more LLRs: while a second beat waits behind one not yet classified, and after a ready cycle without a beat while a beat is still unclassified. Otherwise the stream takes one beat per cycle. The same holds for ``s_bit_tready``.
 
@@ -442,6 +446,7 @@ Where requests meet
 - A combining job followed by a storing job whose HARQ_DST is the earlier job's HARQ_SRC: every source read of the earlier job has returned before the first sum write of the later job.
 - An OUT_ADDR or HARQ buffer that overlaps another buffer of a job in flight, its own job included, or two HARQ buffers with different bases whose ranges overlap: you must not submit these. The block compares HARQ base addresses only, so the final memory contents are then undefined.
 - A register read and write in the same cycle: the read returns the old value.
+- A write to INPUT_TIMEOUT while a request is timed: the new value applies to that request, with the cycles it has already counted (see Input timeout).
 - A hardware set and a software clear of one IRQ_STATUS bit in the same cycle: the bit stays set.
 - A statistics update and a clear of the same counter in the same cycle: the update is applied to the cleared value.
 - A drained packet on the LLR stream and one on the bit stream in the same cycle: DROP_COUNT advances by two.

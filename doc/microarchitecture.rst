@@ -244,6 +244,8 @@ The lowest queue number among the heads that may leave is taken. A job takes thr
 
 The RAMs are read from the registered slot, so the choice logic drives no RAM pin. A job in cycles 1 and 2 already holds its output register, which is free for a choice only when it is empty and no job of its kind is being built.
 
+A reorder entry keeps its descriptor fields (TAG, K, DESC_INDEX and the operation) and its report (status, iterations and counts) in two RAMs, each with its own write port, and it is marked done by the report. The descriptor fields are written in cycle 2, and a report is written in the cycle after the arbiter takes it, from the arbiter's output register. The earliest report of an entry is that of a failed descriptor, which the arbiter can take in cycle 2 and which is then written in cycle 3. Every other report comes after the job has left its port in cycle 3. The report of an entry is therefore always written after its descriptor fields, never in the same cycle, and the record, which is read only once the entry is done, holds both. The assertion ``a_fields_before_report`` checks that every report finds the descriptor fields of its entry already written.
+
 ``enc_job`` carries an ``alf_job_t`` with ``engine`` 0 and the same fields as a decode job. ``enc_job_ready`` means that the encoder can take a job (see Job intake and ordering under Encoder), so an encode job does not wait in the scheduler's register behind a busy encoder.
 
 The HARQ hazard table has sixteen entries, enough for two assigned jobs of every engine and one more in each packer, so that storing on every job does not hold back dispatch. Each holds the reorder entry and the HARQ_DST of a STORE job, from the cycle after its dispatch until its report. The dispatched job is registered first and added from that register, so the dispatch choice does not drive the write enables of the table. The hazard flag of each queue head is registered. It is set when the head has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. A head with a HARQ flag may leave only when its flag is current, which means that the flag was computed in the previous cycle for the same checked head and that no STORE job was dispatched or added in that cycle. A current bit per queue records this. It is cleared when the queue's head leaves, on the dispatch of a STORE job and on its add, so a HARQ head waits at least one cycle after it reaches the front of its queue and at least two after every dispatch of a STORE job. A head without HARQ flags does not wait for its flag. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks. An assertion compares every dispatched head with the table as it stands in the dispatch cycle.
