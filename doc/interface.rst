@@ -343,7 +343,7 @@ The timeout runs for the oldest outstanding request, also before its packet star
 
 The block never lowers ``s_llr_tready`` for the timer, so a beat of the packet offered in what would be the last counted cycle is taken, and the count starts again. With INPUT_TIMEOUT = 1, for example, the first beat must be offered in the cycle after the request's handshake, and every later beat in the cycle after the beat before it. A beat in the last counted cycle that ends the packet short or carries a later request's ID decides the job's status instead of the timeout.
 
-A value written to INPUT_TIMEOUT is in force from the cycle in which the register port offers the write response (``s_axil_bvalid`` rises), also for the request that is being timed. That request keeps the cycles it has already counted, and its job fails with the first counted cycle at which its count, with that cycle, reaches the value in force in that cycle. Raising the value therefore gives the request more time, and lowering it to the count already reached or below fails the job with its next counted cycle, although the request met the value in force before the write. A counted cycle before that cycle is judged against the old value, except that one followed within two cycles by a cycle with ``s_llr_tready`` low may be judged against either value. Because the job fails once its count reaches the value in force, no count exceeds 2^24 - 1.
+A value written to INPUT_TIMEOUT is in force from the cycle in which the register port offers the write response (``s_axil_bvalid`` rises), also for the request that is being timed. That request keeps the cycles it has already counted, and its job fails with the first counted cycle at which its count, with that cycle, reaches the value in force in that cycle. Raising the value therefore gives the request more time, and lowering it to the count already reached or below fails the job with its next counted cycle, although the request met the value in force before the write. A counted cycle before the cycle of the write response is judged against the old value, except that one followed within two cycles by a cycle with ``s_llr_tready`` low may be judged against either value. Because the job fails once its count reaches the value in force, no count exceeds 2^24 - 1.
 
 ``s_llr_tready`` is low during reset. It is also low for one cycle after each request that a beat of another TUSER fails (INPUT_SHORT on a TUSER change, or INPUT_LABEL), because that beat is matched again, and while the block cannot take more LLRs: while a second beat waits behind one not yet classified, and after a ready cycle without a beat while a beat is still unclassified. Otherwise the stream takes one beat per cycle. The same holds for ``s_bit_tready``.
 
