@@ -349,6 +349,28 @@ module alf_sched_cpl
   else $error("alf_sched_cpl: record of queue %0d would overwrite an unread slot", pick_queue);
   a_records_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(record_count) <= RECORDS);
+
+  // Track the entries whose descriptor fields are written
+  logic [NUM_ENTRIES-1:0] entry_filled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_filled <= '0;
+    end else begin
+      if (entry_valid) entry_filled[entry_id] <= 1'b1;
+      if (response) entry_filled[release_entry] <= 1'b0;
+    end
+  end
+
+  a_fields_once :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> !entry_filled[entry_id])
+  else $error("alf_sched_cpl: descriptor fields of entry %0d written twice", entry_id);
+  a_fields_before_report :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> entry_filled[result_entry])
+  else
+    $error(
+        "alf_sched_cpl: report for entry %0d before its descriptor fields are written", result_entry
+    );
 `endif
 
 endmodule

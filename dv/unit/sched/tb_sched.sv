@@ -1744,6 +1744,74 @@ module tb_sched;
     finish_case("engine release out of dispatch order", start_errors);
   endtask
 
+  // Count failed descriptors whose report is taken in the cycle that writes their entry's fields
+  int fail_takes;
+  int fail_takes_early;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fail_takes <= 0;
+      fail_takes_early <= 0;
+    end else if (dut.fail_valid && dut.fail_ready) begin
+      fail_takes <= fail_takes + 1;
+      if (dut.entry_valid && dut.entry_id == {dut.fail_report.qid, dut.fail_report.rob_idx})
+        fail_takes_early <= fail_takes_early + 1;
+    end
+  end
+
+  task automatic case_fail_report_cycle2();
+    int start_errors;
+    Job j;
+    int failing;
+    start_errors = errors;
+    $display("[%0d] case: failed descriptors reported in dispatch cycle 2", cycle);
+    reset_all();
+
+    // Fail every check alone, with no other report pending
+    j = Job::create(0, 1024, 4, 0, 0);
+    j.k = 16'd896;
+    post(j);
+    j = Job::create(0, 1024, 4, 0, 0);
+    j.op = 0;
+    post(j);
+    j = Job::create(1, 2048, 4, 2, 0);
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.read_error = 1'b1;
+    post(j);
+    j = Job::create_encode(2, 512, 0, 3);
+    post(j);
+    j = Job::create(3, 4096, 4, 9, 0);
+    post(j);
+    drain("failed descriptors alone");
+    $display("[%0d] failed descriptors alone: %0d reports, %0d taken in cycle 2", cycle,
+             fail_takes, fail_takes_early);
+    if (fail_takes != 6 || fail_takes_early != 6)
+      fail($sformatf("%0d of 6 failed descriptors reported, %0d in cycle 2", fail_takes,
+                     fail_takes_early));
+
+    // Fail descriptors between good jobs, whose reports compete for the arbiter
+    reset_all();
+    failing = 0;
+    for (int n = 0; n < 24; n++) begin
+      j = Job::create(n % 2, 256 << (n % 3), 1 + n % 4, 0, n % 3);
+      if (n % 3 == 1) begin
+        j.k = 16'(7 * 128 * (1 + n % 5));
+        failing++;
+      end else if (n % 6 == 3) begin
+        j.max_iter = 0;
+        failing++;
+      end
+      post(j);
+    end
+    drain("failed descriptors between good jobs");
+    $display("[%0d] failed descriptors between good jobs: %0d reports, %0d taken in cycle 2",
+             cycle, fail_takes, fail_takes_early);
+    if (fail_takes != failing || fail_takes_early == 0)
+      fail($sformatf("%0d of %0d failed descriptors reported, %0d in cycle 2", fail_takes, failing,
+                     fail_takes_early));
+    finish_case("failed descriptors reported in dispatch cycle 2", start_errors);
+  endtask
+
   task automatic case_snapshot();
     int start_errors;
     alf_pset_t changed;
@@ -1929,6 +1997,7 @@ module tb_sched;
     case_hazard_arrival();
     case_hazard_full_arrival();
     case_engine_release();
+    case_fail_report_cycle2();
     case_snapshot();
     case_ring_full();
     case_failures();
