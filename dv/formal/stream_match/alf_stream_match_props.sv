@@ -38,9 +38,21 @@ module alf_stream_match_props #(
     else quiet <= '0;
   end
 
+  // Bound the count by the largest INPUT_TIMEOUT since it started. A value lowered below the
+  // count fails the request with its next counted cycle, no later than the old value would.
+  logic [23:0] limit_held;
+  logic [23:0] limit;
+
+  assign limit = (quiet != '0 && limit_held > input_timeout) ? limit_held : input_timeout;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) limit_held <= '0;
+    else limit_held <= limit;
+  end
+
   a_answer_open :
   assert property (@(posedge clk) disable iff (!rst_n) !answer || open != '0);
   a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(quiet) <= 32'(input_timeout) + SLACK);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(quiet) <= 32'(limit) + SLACK);
 
 endmodule

@@ -615,6 +615,26 @@ module tb_host;
             "a valid or ready output is high during reset");
   end
 
+  // INPUT_TIMEOUT moves only in the first cycle of the response to a write of it
+  logic [23:0] timeout_before;
+  logic bvalid_before;
+  logic in_reset_before;
+  logic [AXIL_ADDR_W-1:0] written_addr;
+  int timeout_moves;
+  initial timeout_moves = 0;
+  always @(posedge clk) begin
+    if (clocked && rst_n && !in_reset_before && input_timeout !== timeout_before) begin
+      timeout_moves++;
+      check(bvalid && !bvalid_before && written_addr == AXIL_ADDR_W'('h01C), $sformatf(
+            "INPUT_TIMEOUT output moved from %0d to %0d outside the first cycle of its write response",
+            timeout_before, input_timeout));
+    end
+    if (awvalid && awready) written_addr <= awaddr;
+    timeout_before <= input_timeout;
+    bvalid_before <= bvalid;
+    in_reset_before <= !rst_n;
+  end
+
   task automatic apply_reset();
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -952,6 +972,26 @@ module tb_host;
             "read of %h with a write in the same cycle: %h, expected old %h", addr, data, old_value
             ));
       reg_check(addr);
+    end
+
+    // Each INPUT_TIMEOUT write moves the output with its response, and a write of 0 does not
+    $display("[%0t] INPUT_TIMEOUT writes", $time);
+    begin
+      int moves_before;
+      logic [23:0] value;
+      moves_before = timeout_moves;
+      for (int n = 0; n < 12; n++) begin
+        value = input_timeout + 24'(1 + $urandom % 5000);
+        if (value == '0) value = 24'd1;
+        reg_write('h01C, 32'(value), 4'hF);
+        check(input_timeout === value, $sformatf(
+              "INPUT_TIMEOUT output %0d after a write of %0d", input_timeout, value));
+      end
+      reg_write('h01C, 32'h0, 4'hF);
+      check(input_timeout === value, "INPUT_TIMEOUT output after a write of 0");
+      check(timeout_moves - moves_before == 12, $sformatf(
+            "INPUT_TIMEOUT output moved %0d times for 12 writes", timeout_moves - moves_before));
+      reg_check('h01C);
     end
 
     // Reset in mid-traffic, then an access in the first cycle after reset

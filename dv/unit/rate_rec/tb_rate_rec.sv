@@ -841,6 +841,178 @@ module tb_rate_rec;
     req_stall_percent = saved_req;
   endtask
 
+  // INPUT_TIMEOUT written while a request is timed: the value in force in a counted cycle
+  // decides it, and the request keeps the cycles it has counted
+  typedef struct {
+    int old_limit;
+    int write_at;
+    int new_limit;
+    int delay;
+    bit good;
+  } timeout_write_t;
+
+  task automatic run_timeout_write();
+    timeout_write_t cases[9] = '{
+        '{20, 20, 40, 21, 1'b1},
+        '{20, 21, 40, 21, 1'b0},
+        '{20, 20, 40, 40, 1'b1},
+        '{20, 20, 40, 41, 1'b0},
+        '{40, 30, 10, 30, 1'b1},
+        '{40, 30, 10, 31, 1'b0},
+        '{40, 10, 25, 25, 1'b1},
+        '{40, 10, 25, 26, 1'b0},
+        '{40, 39, 1, 40, 1'b0}
+    };
+    int saved_gap;
+    int saved_grp;
+    int saved_req;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    saved_req = req_stall_percent;
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    req_stall_percent = 0;
+    repeat (4) @(posedge clk);
+    foreach (cases[n]) begin
+      tb_job t;
+      int from;
+      input_timeout = 24'(cases[n].old_limit);
+      from = jobs.size();
+      t = make_job(jobs.size(), cases[n].good ? KIND_GOOD : KIND_SILENT, 256);
+      add_job(t);
+      if (!cases[n].good) drops_expected++;
+      $display("timeout write: INPUT_TIMEOUT %0d, %0d from cycle %0d, first beat in cycle %0d, %s",
+               cases[n].old_limit, cases[n].new_limit, cases[n].write_at, cases[n].delay,
+               cases[n].good ? "good" : "INPUT_TIMEOUT");
+      fork
+        drive_jobs(from);
+        begin
+          logic [15:0] user;
+
+          // Place the write and the first beat by cycles after the request's handshake
+          do @(posedge clk); while (!(req_valid && req_ready));
+          user = user_of_number(t.index);
+          fork
+            begin
+              repeat (cases[n].write_at - 1) @(posedge clk);
+              input_timeout <= 24'(cases[n].new_limit);
+            end
+            begin
+              repeat (cases[n].delay - 1) @(posedge clk);
+              send_llrs(t, 0, t.tx_len, 1'b1, user);
+              stream_idle();
+            end
+          join
+        end
+      join
+      drain("timeout write");
+    end
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
+    req_stall_percent = saved_req;
+  endtask
+
+  // Send a packet that fails with INPUT_LONG and carries rest full beats after that beat
+  task automatic send_long(tb_job t, int rest);
+    int long_beat;
+    long_beat = t.tx_len / LLR_PER_BEAT;
+    send_llrs(t, 0, (long_beat + 1 + rest) * LLR_PER_BEAT, 1'b1, user_of(t));
+  endtask
+
+  // The rest of a packet after INPUT_LONG is drained without a count in DROP_COUNT, also while
+  // the next request times out on its beats, and a drained packet counts once whatever its length
+  task automatic run_long_rest();
+    tb_job long_job;
+    tb_job next;
+    tb_job silent;
+    int from;
+    int drops_before;
+    int saved_gap;
+    int saved_grp;
+    int saved_req;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    saved_req = req_stall_percent;
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    req_stall_percent = 0;
+
+    $display("rest after INPUT_LONG: six beats, then the next job");
+    drops_before = drops_seen;
+    from = jobs.size();
+    long_job = make_job(jobs.size(), KIND_LONG, 1024);
+    add_job(long_job);
+    next = make_job(jobs.size(), KIND_GOOD, 1024);
+    add_job(next);
+    fork
+      drive_jobs(from);
+      begin
+        while (!next.id_known) @(posedge clk);
+        send_long(long_job, 6);
+        send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
+        stream_idle();
+      end
+    join
+    drain("rest after INPUT_LONG");
+    check(drops_seen == drops_before, $sformatf(
+          "rest after INPUT_LONG: %0d drained packets counted, expected none",
+          drops_seen - drops_before));
+
+    // At INPUT_TIMEOUT = 6 the next request fails on the sixth beat of an eight-beat rest, which
+    // is drained on, and the job after it counts the last two beats
+    $display("rest after INPUT_LONG: eight beats, the next request times out on the sixth");
+    input_timeout = 24'(6);
+    drops_before = drops_seen;
+    from = jobs.size();
+    long_job = make_job(jobs.size(), KIND_LONG, 1024);
+    add_job(long_job);
+    silent = make_job(jobs.size(), KIND_SILENT, 1024);
+    add_job(silent);
+    next = make_job(jobs.size(), KIND_GOOD, 1024);
+    add_job(next);
+    fork
+      drive_jobs(from);
+      begin
+        while (!next.id_known) @(posedge clk);
+        send_long(long_job, 8);
+        send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
+        stream_idle();
+      end
+    join
+    drain("rest after INPUT_LONG with a timeout");
+    check(drops_seen == drops_before, $sformatf(
+          "rest after INPUT_LONG with a timeout: %0d drained packets counted, expected none",
+          drops_seen - drops_before));
+    input_timeout = 24'(TIMEOUT_CYCLES);
+
+    // A packet of an unknown ID counts once for all its beats
+    $display("rest after INPUT_LONG: a five-beat packet of an unknown ID");
+    drops_before = drops_seen;
+    from = jobs.size();
+    next = make_job(jobs.size(), KIND_GOOD, 1024);
+    add_job(next);
+    drops_expected++;
+    fork
+      drive_jobs(from);
+      begin
+        logic [15:0] unknown;
+        while (!next.id_known) @(posedge clk);
+        unknown = {8'($urandom), 8'(next.id + 100)};
+        for (int b = 0; b < 5; b++) send_beat({16{$urandom}}, '1, b == 4, unknown);
+        send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
+        stream_idle();
+      end
+    join
+    drain("five-beat drained packet");
+    check(drops_seen == drops_before + 1, $sformatf(
+          "five-beat drained packet: %0d drained packets counted, expected 1",
+          drops_seen - drops_before));
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
+    req_stall_percent = saved_req;
+  endtask
+
   // Every LLR without TLAST, then a TUSER change or a TLAST beat without a TKEEP bit
   task automatic run_end_without_last();
     for (int empty_last = 0; empty_last < 2; empty_last++) begin
@@ -1010,6 +1182,10 @@ module tb_rate_rec;
 
     run_last_cycle();
 
+    run_timeout_write();
+
+    run_long_rest();
+
     run_end_without_last();
 
     run_id_wrap();
@@ -1023,7 +1199,7 @@ module tb_rate_rec;
   end
 
   // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
-  localparam int WATCHDOG_CYCLES = 64_000;
+  localparam int WATCHDOG_CYCLES = 68_000;
   int watchdog_count;
   initial begin
     for (watchdog_count = 0; watchdog_count < WATCHDOG_CYCLES; watchdog_count++) @(posedge clk);
