@@ -381,8 +381,8 @@ Three changes were reviewed together from the requirements and the changed speci
    * - SR-3
      - A write to INPUT_TIMEOUT while a request is timed has no stated effect at the ports.
      - minor
-     - Not settled. Listed in the Known issues document.
-     - No test.
+     - The RTL applies a new value at once, which is sound. The limit is compared greater-or-equal with the count, so a raised value gives the request more time, a value lowered to its count or below fails the job with its next counted cycle, and no count passes the value in force. The interface now states the cycle from which a written value is in force and that the request keeps the cycles it has counted (section Input timeout).
+     - Rate-recovery unit phase ``timeout write`` (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``): the value raised in the last counted cycle of the old one and one cycle too late, and lowered below and above the count, each with the first beat in the last cycle that meets the limit and one cycle later. Host register unit phase ``INPUT_TIMEOUT writes`` (``make -f dv/unit/host/host.mk host-test``), with a check in every cycle that the register output moves only in the first cycle of its write response.
    * - SR-4
      - The interface did not say which EPOCH value the check word takes, and it is stored when the job is taken, some requests before the request is offered.
      - minor
@@ -391,8 +391,8 @@ Three changes were reviewed together from the requirements and the changed speci
    * - SR-5
      - Whether the rest of a packet after INPUT_LONG counts in DROP_COUNT is not stated.
      - minor
-     - Not settled. Listed in the Known issues document.
-     - No test.
+     - The RTL counts a drained packet at its first beat only, and a packet that started as a job's input is not counted, so the rest after INPUT_LONG is drained without a count. The interface now states that DROP_COUNT counts packets and that this rest is not counted (section Input requests and the LLR stream).
+     - Rate-recovery unit phase ``rest after INPUT_LONG`` (``rate-rec-test``): rests of six and of eight beats, the second across a timeout of the next request, count nothing, and a five-beat packet of an unknown ID counts once.
    * - SR-6
      - The last LLR on a beat without TLAST, followed by no beat at all, could be read as INPUT_SHORT from the status table.
      - minor
@@ -401,8 +401,8 @@ Three changes were reviewed together from the requirements and the changed speci
    * - SR-7
      - A failed descriptor's report may be taken in cycle 2, when its reorder entry's descriptor fields are written, so one entry could see two writes in a cycle.
      - minor
-     - Not settled in the text. Listed in the Known issues document.
-     - No test.
+     - No change to the logic. The descriptor fields and the report are kept in two RAMs with their own write ports, and a report is written in the cycle after the arbiter takes it, so a report taken in cycle 2 is written in cycle 3, after the fields. The microarchitecture states the rule (section Scheduler), and the assertion ``a_fields_before_report`` of ``alf_sched_cpl`` checks it. The completion unit proof assumes that the two writes never meet on one entry, which the assertion now checks in every simulation.
+     - Scheduler unit case ``failed descriptors reported in dispatch cycle 2`` (``make -f dv/unit/sched/sched.mk sched-test``): six descriptors that fail each check with no other report pending, all six reports taken in cycle 2, and twelve failures among good jobs, with every record equal to the expected one. The assertion runs in every scheduler and top-level test.
    * - SR-8
      - The condition under which the 9 Gb/s figure with HARQ holds (write responses returned at once) was removed from the text.
      - minor

@@ -577,7 +577,7 @@ Its timeout sweep runs at INPUT_TIMEOUT = 1, 2 and 4 with K of 128 or 256 and no
 
 Two timeout corners follow the sweep. At INPUT_TIMEOUT = 10 a good job is followed by a job whose packet never comes, and the loader holds the group output from the good job's last beat for 80 cycles, so the second job reaches its limit while no item can leave. At INPUT_TIMEOUT = 4 a job sees a drained packet of four beats in the four cycles after its request's handshake, so its limit falls on a drained beat. Both jobs must fail with INPUT_TIMEOUT, and the drained packet must be counted once.
 
-Four directed phases of the stream matcher come next. The testbench counts the cycles with ``s_tready`` high in which it offers no beat, which are the counted cycles of the interface, and places its beats by that count.
+Six directed phases of the stream matcher come next. The testbench counts the cycles with ``s_tready`` high in which it offers no beat, which are the counted cycles of the interface, and places its beats by that count.
 
 .. list-table::
    :header-rows: 1
@@ -589,10 +589,16 @@ Four directed phases of the stream matcher come next. The testbench counts the c
      - At INPUT_TIMEOUT = 1, 2, 3 and 7, a job of K up to 2,048 whose beats each follow INPUT_TIMEOUT - 1 counted cycles after the beat before, and a job in which one beat follows INPUT_TIMEOUT counted cycles. The loader holds the group output in 70% of cycles, so owed and new ready cycles without a beat meet, and the phase fails unless they meet at least once. The first job must be good, the second must fail with INPUT_TIMEOUT and the rest of its packet must be drained.
    * - Last counted cycle
      - At INPUT_TIMEOUT = 60, after a good job, the next request's first beat comes after INPUT_TIMEOUT - 1 counted cycles, once inside the head's packet (INPUT_SHORT) and once before it (INPUT_LABEL), and then after INPUT_TIMEOUT counted cycles (INPUT_TIMEOUT in both cases). The next job must be good every time.
+   * - Timeout write
+     - INPUT_TIMEOUT changes while a request without a packet is timed, with the new value in force from cycle w after the request's handshake and the first beat in cycle d: 20 to 40 at w = 20 (d = 21, 40 and 41) and at w = 21 (d = 21), 40 to 10 at w = 30 (d = 30 and 31), 40 to 25 at w = 10 (d = 25 and 26), and 40 to 1 at w = 39 (d = 40). The job must be good when no counted cycle before d reaches the value in force in it, and fail with INPUT_TIMEOUT otherwise, its late packet drained.
+   * - Rest after INPUT_LONG
+     - A packet that fails with INPUT_LONG and carries six more beats, then the next job's packet. At INPUT_TIMEOUT = 6, a packet with eight more beats, on whose sixth the next request, which has no packet, times out, and the job after it. Neither rest may count in DROP_COUNT, and the jobs after it must be good. A five-beat packet of an unknown ID must count once.
    * - Every LLR without TLAST
      - A job at R = 1/3, whose LLRs fill whole beats, sends every LLR without TLAST and then the next job's packet, or a TLAST beat with no TKEEP bit set. It must fail with INPUT_SHORT, and the next job must be good.
    * - Request ID reuse
      - A job times out without a packet, 255 good jobs follow, and the 256th takes its ID. Its packet is sent after the first job's packet, which carries the same ID and must be drained.
+
+The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares every completion record with the one it computes from the descriptor and its own order of the checks. Its case ``failed descriptors reported in dispatch cycle 2`` posts six descriptors that fail different checks, with no other report pending, and requires that the report of each is taken in the cycle that writes its reorder entry's descriptor fields. It then posts twelve failing descriptors among twelve good jobs and requires at least one such report. The host register unit test (``make -f dv/unit/host/host.mk host-test``) checks in every cycle that the INPUT_TIMEOUT output changes only in the first cycle of the response to a write of the register, and its phase ``INPUT_TIMEOUT writes`` makes twelve such writes and one of 0, which must leave the output unchanged.
 
 Formal proofs
 -------------
@@ -636,7 +642,7 @@ Every proof starts in reset and lets reset return at any time. Interfaces are co
      - The HARQ write path alone, shipped widths, at most 384 sums per job. The combine stage holds the sum address for a job, pushes only with room, and starts a job only when the buffer is idle and no sum write is pending. Write responses follow accepted requests.
      - smtbmc yices, induction depth 2
    * - ``stream_match``, tasks ``bit`` and ``llr``
-     - While a request is outstanding and the downstream takes items, the matcher moves the packet of its oldest request (a beat of it is taken, or the request retires) at least once in every INPUT_TIMEOUT + 1 cycles for the LLR stream and every INPUT_TIMEOUT cycles for the bit stream. Both bounds are tight: one cycle less fails. The LLR stream needs the extra cycle because it lowers ``s_llr_tready`` at the limit and fails the job in the next cycle.
+     - While a request is outstanding and the downstream takes items, the matcher moves the packet of its oldest request (a beat of it is taken, or the request retires) at least once in every INPUT_TIMEOUT + 1 cycles for the LLR stream and every INPUT_TIMEOUT cycles for the bit stream. Both bounds are tight: one cycle less fails. The LLR stream needs the extra cycle because it lowers ``s_llr_tready`` at the limit and fails the job in the next cycle. The property bounds the count by the largest INPUT_TIMEOUT since the count started, which is the held value in the proof, and which keeps it true in ``rate-rec-test`` when a value is lowered below a count already reached.
      - Shipped sizes of both matchers (16 LLR and 4 bit-stream table entries), INPUT_TIMEOUT from 1 to 6 and held, any stream traffic, bit-stream jobs of at least one beat. For the LLR stream, job and report room are held and ``run`` is free, and a cycle with ``run`` low restarts the count.
      - abc pdr
    * - ``host_regs``
@@ -650,7 +656,7 @@ Every proof starts in reset and lets reset return at any time. Interfaces are co
 
 The following are not covered by these proofs:
 
-* the completion record contents, which come from the entry and result RAMs, and the record address, which are checked by ``sched-test`` and the top-level scoreboard;
+* the completion record contents, which come from the entry and result RAMs, and the record address, which are checked by ``sched-test`` and the top-level scoreboard. The proof of ``sched_cpl`` assumes that a report and the descriptor fields never reach one entry in the same cycle, which the assertion ``a_fields_before_report`` checks in every simulation;
 * read data routing, error responses and the response order of write requests in the AXI master, and backpressure on R and B;
 * the register contents and the address decode of the host registers;
 * a scheduler head that waits because the write channel or the record queue stalls, and the dispatch, fetch and check stages of the scheduler;
@@ -780,7 +786,7 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 180,000
      - 4.0
    * - ``host-test``
-     - 294,934
+     - 295,066
      - 1,200,000
      - 4.1
    * - ``ilv-test``
@@ -800,15 +806,15 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 120,000
      - 4.3
    * - ``rate-rec-test``
-     - 15,732
-     - 64,000
+     - 16,609
+     - 68,000
      - 4.1
    * - ``sched-test``, shipped configuration
-     - 169,149
+     - 168,949
      - 700,000
      - 4.1
    * - ``sched-test``, reduced configuration
-     - 491,789
+     - 486,001
      - 2,000,000
      - 4.1
 
