@@ -402,7 +402,7 @@ Three changes were reviewed together from the requirements and the changed speci
      - A failed descriptor's report may be taken in cycle 2, when its reorder entry's descriptor fields are written, so one entry could see two writes in a cycle.
      - minor
      - No change to the logic. The descriptor fields and the report are kept in two RAMs with their own write ports, and a report is written in the cycle after the arbiter takes it, so a report taken in cycle 2 is written in cycle 3, after the fields. The microarchitecture states the rule (section Scheduler), and the assertion ``a_fields_before_report`` of ``alf_sched_cpl`` checks it. The completion unit proof assumes that the two writes never meet on one entry, which the assertion now checks in every simulation.
-     - Scheduler unit case ``failed descriptors reported in dispatch cycle 2`` (``make -f dv/unit/sched/sched.mk sched-test``): six descriptors that fail each check with no other report pending, all six reports taken in cycle 2, and twelve failures among good jobs, with every record equal to the expected one. The assertion runs in every scheduler and top-level test.
+     - Scheduler unit case ``failed descriptors reported in dispatch cycle 2`` (``make -f dv/unit/sched/sched.mk sched-test``): six descriptors that fail their checks (BUS_ERROR, DESC_INVALID, K_INVALID and three PSET_INVALID cases) with no other report pending, all six reports taken in cycle 2, and twelve failures among good jobs, with every record equal to the expected one. The assertion runs in every scheduler and top-level test.
    * - SR-8
      - The condition under which the 9 Gb/s figure with HARQ holds (write responses returned at once) was removed from the text.
      - minor
