@@ -62,8 +62,6 @@ Checks that fail or have not run
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Completion latency of a collision found after dispatch
      - The testbench times a job that issues no request from its descriptor read, except a job that fails its HARQ header check. If the block finds ILV_COLLISION of a decode job only after it has waited for an engine, a low-priority queue kept waiting by busier queues would fail this stricter check although its real dispatch meets the bound. No campaign has shown it yet.
-   * - Review findings SR-3, SR-5 and SR-7 (design review)
-     - Not settled. The interface does not say when a write to INPUT_TIMEOUT takes effect for a request that is being timed, nor whether the rest of a packet after INPUT_LONG counts in DROP_COUNT, and the microarchitecture does not say how a failed descriptor's report taken in dispatch cycle 2 and the write of its reorder entry's descriptor fields in the same cycle share the entry. None has a directed test.
    * - Coverage exclusions on simulation assertions
      - Branches of ``alf_engine_ctrl``, ``alf_sched_engines``, ``alf_harq_rd`` and ``alf_harq_comb`` are excluded as unreachable (``dv/coverage/exclusions.tsv``) under assertions (``a_check_in_half``, ``a_start_after_done``, ``a_second_not_started``, ``a_cancel_fetched`` and others) that hold in every test but have no formal proof.
    * - Completion-latency proof at the top level
