@@ -66,8 +66,6 @@ Checks that fail or have not run
      - Branches of ``alf_engine_ctrl``, ``alf_sched_engines``, ``alf_harq_rd`` and ``alf_harq_comb`` are excluded as unreachable (``dv/coverage/exclusions.tsv``) under assertions (``a_check_in_half``, ``a_start_after_done``, ``a_second_not_started``, ``a_cancel_fetched`` and others) that hold in every test but have no formal proof.
    * - Completion-latency proof at the top level
      - Not set up. ``make formal`` proves ordering, progress and ownership properties of single units only.
-   * - CI run on two cores
-     - Measured once under ``taskset``, at 77 minutes, before the fix of the two coverage points that failed in it, and not repeated on the released design (README, section Building and testing).
 
 
 Weaknesses found
