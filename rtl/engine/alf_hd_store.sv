@@ -50,10 +50,18 @@ module alf_hd_store
   localparam int USER_OUT = 1;
   localparam int R_W = $clog2(DEPTH + NUM_SLOTS) + 1;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
-  localparam int LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
   localparam int CFG_WAIT = 2;
   localparam int MIN_QUADS = 8;
   localparam int SECOND_ROWS = NUM_SLOTS - 1 - MIN_QUADS;
+  localparam int NUM_WINDOWS_READ = 3;
+  localparam int LAST_LANE = NUM_LANES - 1;
+
+  // Lane selects of a cursor at window 0, clamped to the last lane
+  localparam logic [NUM_WINDOWS_READ-1:0][NUM_LANES-1:0] FIRST_LANES = {
+    NUM_LANES'(1) << ((LAST_LANE < 2) ? LAST_LANE : 2),
+    NUM_LANES'(1) << ((LAST_LANE < 1) ? LAST_LANE : 1),
+    NUM_LANES'(1)
+  };
 
   typedef enum logic [2:0] {
     C_IDLE,
@@ -64,15 +72,14 @@ module alf_hd_store
   } chk_state_e;
 
   logic [1:0][3:0][DEPTH-1:0][NUM_LANES-1:0] hd_mem;
-  logic [2:0][1:0][NUM_LANES-1:0] col_sel;
+  logic [NUM_WINDOWS_READ-1:0][1:0][NUM_LANES-1:0] col_sel;
 
-  logic [3:0][1:0] wr_cls_q;
-  logic [3:0][ADDR_W-1:0] wr_row_q;
   logic wr_buf_q;
   logic net_valid;
   logic [3:0][NUM_LANES-1:0] net_bits;
   logic [3:0] net_we;
   logic [3:0][ADDR_W-1:0] cls_row;
+  logic [1:0][3:0][DEPTH-1:0] row_we;
   logic [NUM_LANES-1:0] lane_live;
   logic row_diff;
   logic diff_q;
@@ -89,12 +96,16 @@ module alf_hd_store
 
   logic [NUM_USERS-1:0] cur_buf;
   logic [NUM_USERS-1:0][R_W-1:0] cur_quads;
-  logic [NUM_USERS-1:0][WIN_W-1:0] cur_win;
+  logic [NUM_USERS-1:0][NUM_WINDOWS_READ-1:0][NUM_LANES-1:0] cur_lanes;
   logic [NUM_USERS-1:0][R_W-1:0] cur_row;
   logic [NUM_USERS-1:0] cur_init;
   logic [NUM_USERS-1:0] cur_adv;
   logic [NUM_USERS-1:0][K_W-1:0] init_quads;
   logic [NUM_USERS-1:0] init_buf;
+  logic [NUM_USERS-1:0] next_buf;
+  logic [NUM_USERS-1:0][NUM_WINDOWS_READ-1:0][NUM_LANES-1:0] next_lanes;
+  logic next_chk_read;
+  logic next_user;
 
   logic rd_user;
   logic rd_en;
@@ -143,25 +154,7 @@ module alf_hd_store
       .out_we   (net_we)
   );
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      wr_cls_q <= wr_cls;
-      wr_row_q <= wr_row;
-      wr_buf_q <= wr_buf;
-    end
-  end
-
-  // Find the row of each class
-  always_comb begin
-    cls_row = '0;
-    for (int c = 0; c < 4; c++) begin
-      for (int p = 3; p >= 0; p--) begin
-        if (wr_cls_q[p] == 2'(c)) cls_row[c] = wr_row_q[p];
-      end
-    end
-  end
-
-  // Find the row of each class a cycle ahead, for the copy read
+  // Find the row of each class as the rows enter the network
   always_comb begin
     prev_re = '0;
     prev_row_in = '0;
@@ -170,6 +163,30 @@ module alf_hd_store
         if (wr_en && wr_cls[p] == 2'(c)) begin
           prev_re[c] = 1'b1;
           prev_row_in[c] = wr_row[p];
+        end
+      end
+    end
+  end
+
+  // Register the class rows and decode the row write enables of the array in the same cycle,
+  // so that every write enable starts at a flip-flop. A class gets an enable exactly when the
+  // network raises its net_we in the next cycle.
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      cls_row  <= prev_row_in;
+      wr_buf_q <= wr_buf;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_we <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        for (int c = 0; c < 4; c++) begin
+          for (int r = 0; r < DEPTH; r++) begin
+            row_we[b][c][r] <= prev_re[c] && (wr_buf == 1'(b)) && (prev_row_in[c] == ADDR_W'(r));
+          end
         end
       end
     end
@@ -220,8 +237,12 @@ module alf_hd_store
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < 4; c++) begin
-      if (net_we[c]) hd_mem[wr_buf_q][c][cls_row[c]] <= net_bits[c];
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < 4; c++) begin
+        for (int r = 0; r < DEPTH; r++) begin
+          if (row_we[b][c][r]) hd_mem[b][c][r] <= net_bits[c];
+        end
+      end
     end
   end
 
@@ -245,21 +266,37 @@ module alf_hd_store
   assign cur_adv[USER_OUT] = out_adv && (chk_state != C_READ);
   assign out_grant = cur_adv[USER_OUT];
 
+  // Advance the cursors
+  always_comb begin
+    for (int u = 0; u < NUM_USERS; u++) begin
+      next_buf[u]   = cur_buf[u];
+      next_lanes[u] = cur_lanes[u];
+      if (cur_init[u]) begin
+        next_buf[u]   = init_buf[u];
+        next_lanes[u] = FIRST_LANES;
+      end else if (cur_adv[u]) begin
+        for (int n = 0; n < NUM_WINDOWS_READ; n++) begin
+          next_lanes[u][n] =
+              advance_lanes(cur_lanes[u][n], next_win_step(cur_row[u], cur_quads[u]));
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_buf   <= '0;
       cur_quads <= '0;
-      cur_win   <= '0;
+      cur_lanes <= {NUM_USERS{FIRST_LANES}};
       cur_row   <= '0;
     end else begin
+      cur_buf   <= next_buf;
+      cur_lanes <= next_lanes;
       for (int u = 0; u < NUM_USERS; u++) begin
         if (cur_init[u]) begin
-          cur_buf[u]   <= init_buf[u];
           cur_quads[u] <= R_W'(init_quads[u]);
-          cur_win[u]   <= '0;
           cur_row[u]   <= '0;
         end else if (cur_adv[u]) begin
-          cur_win[u] <= cur_win[u] + next_win_step(cur_row[u], cur_quads[u]);
           cur_row[u] <= next_row(cur_row[u], cur_quads[u]);
         end
       end
@@ -275,36 +312,62 @@ module alf_hd_store
     return sum;
   endfunction
 
-  function automatic logic [WIN_W-1:0] next_win_step(logic [R_W-1:0] row, logic [R_W-1:0] quads);
-    logic [  R_W-1:0] sum;
-    logic [WIN_W-1:0] step;
+  function automatic logic [1:0] next_win_step(logic [R_W-1:0] row, logic [R_W-1:0] quads);
+    logic [R_W-1:0] sum;
+    logic [    1:0] step;
     sum  = row + R_W'(NUM_SLOTS);
     step = '0;
     if (sum >= quads) begin
       sum  = sum - quads;
-      step = WIN_W'(1);
+      step = 2'd1;
     end
-    if (sum >= quads) step = WIN_W'(2);
+    if (sum >= quads) step = 2'd2;
     return step;
+  endfunction
+
+  // Move a one-hot lane select up by the window step, holding at the last lane
+  function automatic logic [NUM_LANES-1:0] advance_lanes(logic [NUM_LANES-1:0] lanes,
+                                                         logic [1:0] step);
+    logic [NUM_LANES-1:0] moved;
+    moved = lanes;
+    for (int s = 0; s < 2; s++) begin
+      if (step > 2'(s)) begin
+        moved = (moved << 1) | (NUM_LANES'(moved[NUM_LANES-1]) << (NUM_LANES - 1));
+      end
+    end
+    return moved;
+  endfunction
+
+  // Decode one buffer and the three lane selects into column selects
+  function automatic logic [NUM_WINDOWS_READ-1:0][1:0][NUM_LANES-1:0] column_selects(
+      logic buffer, logic [NUM_WINDOWS_READ-1:0][NUM_LANES-1:0] lanes);
+    logic [NUM_WINDOWS_READ-1:0][1:0][NUM_LANES-1:0] selects;
+    for (int n = 0; n < NUM_WINDOWS_READ; n++) begin
+      for (int b = 0; b < 2; b++) selects[n][b] = (buffer == 1'(b)) ? lanes[n] : '0;
+    end
+    return selects;
   endfunction
 
   // Shared read port, the check pass first
   assign rd_user = (chk_state == C_READ) ? 1'(USER_CHK) : 1'(USER_OUT);
-  assign rd_en   = cur_adv[USER_CHK] || cur_adv[USER_OUT];
+  assign rd_en = cur_adv[USER_CHK] || cur_adv[USER_OUT];
+
+  // Register the column selects of the user that reads in the next cycle, so that the AND-OR
+  // over the array starts at a flip-flop. The check pass owns the port from the cycle after
+  // C_START through its last beat.
+  assign next_chk_read = (chk_state == C_START) || ((chk_state == C_READ) && (chk_left != K_W'(1)));
+  assign next_user = next_chk_read ? 1'(USER_CHK) : 1'(USER_OUT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) col_sel <= column_selects(1'b0, FIRST_LANES);
+    else col_sel <= column_selects(next_buf[next_user], next_lanes[next_user]);
+  end
 
   // Select the window of the first quad whole, and the first rows of the next two windows. A
   // window holds at least MIN_QUADS rows, so a beat never takes a row past SECOND_ROWS - 1 from
-  // the second one. Each column is an AND-OR over one-hot buffer and lane selects, which maps to
-  // fewer cells than a multiplexer tree.
+  // the second one. Each column is an AND-OR over the one-hot selects, which maps to fewer cells
+  // than a multiplexer tree.
   always_comb begin
-    for (int n = 0; n < 3; n++) begin
-      for (int b = 0; b < 2; b++) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          col_sel[n][b][l] = (cur_buf[rd_user] == 1'(b)) &&
-              (lane_index(cur_win[rd_user], 2'(n)) == LANE_W'(l));
-        end
-      end
-    end
     head_col = '0;
     next_col = '0;
     for (int c = 0; c < 4; c++) begin
@@ -324,12 +387,6 @@ module alf_hd_store
       end
     end
   end
-
-  function automatic logic [LANE_W-1:0] lane_index(logic [WIN_W-1:0] win, logic [1:0] offset);
-    logic [WIN_W:0] sum;
-    sum = (WIN_W + 1)'(win) + (WIN_W + 1)'(offset);
-    return (sum >= (WIN_W + 1)'(NUM_LANES)) ? LANE_W'(NUM_LANES - 1) : LANE_W'(sum);
-  endfunction
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
@@ -457,6 +514,28 @@ module alf_hd_store
   a_cfg_not_during_pass :
   assert property (@(posedge clk) disable iff (!rst_n) chk_cfg_load |-> (chk_state == C_IDLE))
   else $error("alf_hd_store: CRC set up during a check pass");
+
+  for (genvar c = 0; c < 4; c++) begin : g_row_we_check
+    a_row_we_class :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        {row_we[1][c], row_we[0][c]}
+    ) == int'(net_we[c]))
+    else $error("alf_hd_store: row write enables of class %0d apart from the network", c);
+  end
+
+  a_col_sel_cursor :
+  assert property (@(posedge clk) disable iff (!rst_n) col_sel == column_selects(
+      cur_buf[rd_user], cur_lanes[rd_user]
+  ))
+  else $error("alf_hd_store: column selects apart from the cursor of the read user");
+
+  for (genvar u = 0; u < NUM_USERS; u++) begin : g_cursor_check
+    for (genvar n = 0; n < NUM_WINDOWS_READ; n++) begin : g_window
+      a_lanes_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot(cur_lanes[u][n]))
+      else $error("alf_hd_store: lane select %0d of user %0d not one-hot", n, u);
+    end
+  end
 
   a_window_rows :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> cur_quads[rd_user] >= R_W'(MIN_QUADS))
