@@ -231,8 +231,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=harq``
    * - Hard-decision store
      - ``alf_hd_store``
-     - 93,407
-     - -166.0
+     - 93,062
+     - +329.1
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=hd_store``
@@ -389,7 +389,7 @@ The boundary store holds 12,288 bits (two constituents, forward and backward, 32
      - 90,616
      - ``make synth SYNTH_UNITS=boundary``, synthesis step
 
-The figures before come from the engine's hierarchy in ``make synth SYNTH_UNITS=engine``, and the figures after from each store synthesized as a unit of its own. Both leave out the kept submodules of the hard-decision store, its bank network (4,195 cells) and its CRC unit (9,258 cells), so the unit's total is 93,407 cells. The engine has not been synthesized again with the new stores. The engine tests at 4 and 32 lanes (``make -f dv/unit/engine/engine.mk engine-test engine-test-32``) still match the model on every bit, with a half-iteration of 151 cycles and a block of 1,813 cycles at K = 8,192.
+The figures before come from the engine's hierarchy in ``make synth SYNTH_UNITS=engine``, and the figures after from each store synthesized as a unit of its own. Both leave out the kept submodules of the hard-decision store, its bank network (4,195 cells) and its CRC unit (9,258 cells), so the unit's total was 93,407 cells. With the registered selects described in section Failing paths it is 93,062 cells. The engine has not been synthesized again with the new stores. The engine tests at 4 and 32 lanes (``make -f dv/unit/engine/engine.mk engine-test engine-test-32``) still match the model on every bit, with a half-iteration of 151 cycles and a block of 1,813 cycles at K = 8,192.
 
 Rate recovery area
 ------------------
@@ -469,7 +469,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table that was placed has positive slack except the scheduler, the channel loader, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table that was placed has positive slack except the scheduler, the channel loader and the HARQ combiner. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -510,7 +510,11 @@ The HARQ combiner misses by 469.8 ps after placement (``make synth SYNTH_UNITS=h
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job``. Before the output queue this path had +47.7 ps (13 levels). With the queue the loader misses by 137.3 ps after placement (``make synth SYNTH_UNITS=loader``), and its ten worst endpoints are all ``ld_job`` bits on this path (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis builds that fanout as a chain of 15 buffers and an inverter (1.45 ns) before the job multiplexer and the 20 % output delay. The job select can be driven by a copy of ``copy_sel`` of its own, built so that synthesis does not merge it, like the lane read pointers of the queue. This has not been done or timed.
 
-The hard-decision store misses by 166.0 ps after placement (``make synth SYNTH_UNITS=hd_store``). Its ten worst endpoints are bits of the registered head column (``head_col_q``), on paths from the check state (``chk_state``) through the choice of the read user, that user's buffer and window, and the decoded column selects into the AND-OR over the array (25 to 29 levels). Each column select drives the AND-OR of every row of four classes, and synthesis builds that fanout as a chain of 13 buffers (1.0 ns) on the worst path. The selects can be decoded into registers in the cycle before the read, from the next values of the cursors, so that the AND-OR starts at a flip-flop. This has not been done or timed.
+The hard-decision store missed by 166.0 ps after placement (``make synth SYNTH_UNITS=hd_store``, 93,407 cells), in its first run and again in a repeated run of the same design. Its ten worst endpoints were bits of the registered head column (``head_col_q``), on paths from the check state (``chk_state``) through the choice of the read user, that user's buffer and window, and the decoded column selects into the AND-OR over the array (25 to 29 levels). Each column select drives the AND-OR of every row of four classes, and synthesis built that fanout as a chain of 13 buffers (1.0 ns) on the worst path.
+
+The column selects (``col_sel``) are now flip-flops. In every cycle they are loaded with the selects of the user that reads in the next cycle, taken from that user's next buffer and lane selects. The check pass owns the read port from the cycle after its start through its last beat, so that user is known one cycle ahead. Each cursor keeps the lanes of its first window and of the next two as one-hot selects (``cur_lanes``) instead of a window number, and a beat shifts them by zero to two lanes, held at the last lane. The row write enables of the array (``row_we``) are also flip-flops, decoded from the class rows in the cycle in which the rows enter the bank network and the row copies are read. No output bit and no latency at the ports changes. The assertions ``a_col_sel_cursor`` and ``a_row_we_class`` check the registered selects against the cursor of the read user and the write enables against those of the bank network.
+
+The store now meets timing with +329.1 ps after placement (``make synth SYNTH_UNITS=hd_store``, 93,062 cells). Its ten worst endpoints are still bits of ``head_col_q``, all on paths from one column select register through a chain of 18 buffers (1.2 ns) on its fanout and the AND-OR (19 to 23 levels). The placed netlist of that run was also timed with OpenSTA against every register and output outside the two column registers (``head_col_q`` and ``next_col_q``). The worst of these paths has +433.2 ps, from ``wr_en`` with the 20 % input delay through the search of the class rows and the address compare of the row copy to the forwarded row (``prev_forward_bits``, 13 levels). The array's write paths from the bank network have +1,167 ps and more. On the changed store, the engine tests at 4 and 32 lanes and the 4-lane test on the macro models match the model on every bit (``make -f dv/unit/engine/engine.mk engine-test engine-test-32 engine-test-macro``), with a half-iteration of 151 cycles and a block of 1,813 cycles at K = 8,192 as before. Both quick top-level runs (``make -f dv/tb/tb.mk tb-test tb-test-macro``) pass with 3,664 checks each, apart from the listed failure of ``cov_crc_miss``, and leave one output signature from six initial states.
 
 The encoder meets timing after placement without change. Its worst path (+205 ps, 24 levels) starts a block in pass 2, from the read pointer of the pass-2 queue through the three-way select of the job context and the circulation table to ``init1``. The paths that were expected to be at risk all have more margin at the same step:
 
