@@ -30,8 +30,6 @@ Missed targets
      - -469.8 ps after global placement at the slow corner (68,216 cells), after two attempts. The first placement missed by 733.5 ps on the ``harq_combine`` flag, which selects all 64 sums. A two-entry input slice brought it to -577.1 ps, and eight registered copies of the flag, each in its own instance, to -469.8 ps. The worst paths now run from the beat counter of ``u_comb`` through the group ready to about 2,800 load enables of the input slice (21 levels). Restructuring the slice's handshake has not been tried.
    * - Channel loader timing at 533 MHz (``make synth SYNTH_UNITS=loader``)
      - -137.3 ps after global placement at the slow corner (101,626 cells). The loader met timing (+47.7 ps) until its two-entry output queue was added to take the engines' ``ld_ready`` off its read pipeline. The ten worst endpoints are ``ld_job`` bits, on paths from ``copy_sel``, whose fanout synthesis builds as a chain of 15 buffers and an inverter, through the job multiplexer (18 levels). A separate, unmerged copy of the select for the job multiplexer has not been built.
-   * - Hard-decision store timing at 533 MHz (``make synth SYNTH_UNITS=hd_store``)
-     - -166.0 ps after global placement at the slow corner (93,407 cells), the first placement of the store. The paths run from the check state through the choice of the read user and the column selects into the registered head column (25 to 29 levels), with a chain of 13 buffers on the column-select fanout. Registering the decoded selects a cycle earlier has not been done.
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
      - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer and the CRC are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). Two runs of the interleaver address generator were stopped in detailed route, the first with one route violation left after its fifth pass. The stream matcher with the parameters of rate recovery, the AXI master and the two bank networks have not been run, because each layout took 14 to 170 minutes on the shared machine and the runs go one at a time.
    * - Layout of the units above 30,000 cells
@@ -55,7 +53,7 @@ Checks that fail or have not run
    * - Reset from unknown state in four-state simulation
      - Run on the lane only. ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). The reduced top is not run in four-state simulation, because Icarus cannot read the RTL packages or the class-based testbench. At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset), which never shows an unknown value.
    * - Placement of the engine
-     - The engine is timed in three parts (``make synth``). The hard-decision store (-166.0 ps, see Missed targets) and the boundary store (+109.1 ps) are timed after global placement, and the rest of the engine with its lanes and stores as boxes (``engine_core``, 262,005 cells) only on its synthesized netlist without wires (+238.4 ps), because its placement did not fit in the time available. The fast corner and hold timing are checked only in the layout runs.
+     - The engine is timed in three parts (``make synth``). The hard-decision store (+329.1 ps) and the boundary store (+109.1 ps) are timed after global placement, and the rest of the engine with its lanes and stores as boxes (``engine_core``, 262,005 cells) only on its synthesized netlist without wires (+238.4 ps), because its placement did not fit in the time available. The fast corner and hold timing are checked only in the layout runs.
    * - Timing between units (``make synth-top``)
      - Not run on the released design. The one run, on the synthesized netlist of the top with the engines and the HARQ combiner as register boxes and without placement, found every pair of units at +124 ps or more except each engine's ``ld_ready`` to the channel loader's ``stage_row`` registers (-2,516 ps in 7 levels, unbuffered). The loader has since taken ``ld_ready`` off its read pipeline with an output queue, and the top now synthesizes the HARQ combiner in full, but the run, which took 1 h 31 min before these changes, was not repeated (Synthesis and timing document, section Timing between units).
    * - Yosys elaboration of the shipped configuration
