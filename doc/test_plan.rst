@@ -274,6 +274,15 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - match_enc_long
      - Encode jobs with one and five bit-stream beats beyond K/64, at K = 8,192, 1,024 and 128, each between good encode jobs that hold the other input buffers, must fail with INPUT_LONG while every good job sends exactly the model's coded beats. Then a packet of K/64 beats without TLAST, which must fail with INPUT_TIMEOUT
      - MR-8
+   * - sr4_epoch
+     - EPOCH changed with no request waiting, then while an LLR request and a bit request are offered and held, then before further jobs are taken. Every request must carry the check word of the EPOCH in force when its job was taken, so the two held requests keep the old one. Ahead of each job's own packet, a packet with its ID and the check word of the other EPOCH must be drained and counted in DROP_COUNT, and every job must decode or encode as the model says
+     - SR-4
+   * - sr9_reset_store
+     - Three storing jobs (store only, combine and store, store only) whose destinations hold valid earlier commits, each reset while its invalidating header write is held on the write address channel or, after the address was taken, on the write data channel. No input request may be issued before that write has its response. After the reset the destination must still hold its earlier commit and the source its contents, byte for byte, and retransmissions that combine with both kept commits must match the model
+     - SR-9, reset
+   * - hs12_overlap
+     - Eleven decode jobs whose buffers overlap: an output inside its own destination and one inside its own source, two destinations under different bases whose ranges overlap, a source stored into under another base, an output over another job's source header, two outputs at one address and a destination over them. Any status is taken and their buffers are not compared, but each job must complete exactly once, in ring order and within the latency bound, with every write inside a buffer of a job in flight. A combining and storing job, a decode job and an encode job on fresh buffers must then match the model
+     - HS-12, no hang
    * - smoke (initial states 2 to 6)
      - The smoke test from five further random initial states
      - Reset from any state

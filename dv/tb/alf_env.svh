@@ -997,6 +997,7 @@ class alf_env;
 `include "alf_tests_harq.svh"
 `include "alf_tests_cov.svh"
 `include "alf_tests_match.svh"
+`include "alf_tests_review.svh"
 
   // Test selection
   task run();
@@ -1071,6 +1072,7 @@ class alf_env;
         run_codec_test(found);
         if (!found) run_cov_test(found);
         if (!found) run_match_test(found);
+        if (!found) run_review_test(found);
         if (!found) alf_log::fail({"unknown test ", test_name});
       end
     endcase

@@ -280,7 +280,7 @@ class alf_host;
     if (job.out_addr == 0) job.out_addr = alloc_buffer(64 + job.k / 8);
     prepare(job);
     job.slot = dq_prod[q];
-    if (job.buf_bytes > 0) mem.fill(job.out_addr, job.buf_bytes, 8'hA5);
+    if (job.buf_bytes > 0 && !job.undefined_outcome) mem.fill(job.out_addr, job.buf_bytes, 8'hA5);
     if (job.read_error)
       mem.add_read_error(dq_base[q] + 64 * longint'(job.slot),
                          dq_base[q] + 64 * longint'(job.slot) + 64);

@@ -289,6 +289,21 @@ class alf_host_ext extends alf_host;
     image_k[addr] = k;
   endfunction
 
+  // Copy of the expected image of a buffer, to expect it again after a job that never wrote it
+  function chandle copy_image(longint unsigned addr);
+    chandle img = alf_dpi_harq_buf_new();
+    for (int i = 0; i < 64 + 3 * image_k[addr]; i++)
+      alf_dpi_harq_buf_set_byte(img, i, alf_dpi_harq_buf_byte(images[addr], i));
+    return img;
+  endfunction
+
+  function void restore_image(longint unsigned addr, chandle img, bit valid, int k);
+    if (images.exists(addr)) alf_dpi_harq_buf_free(images[addr]);
+    images[addr] = img;
+    image_valid[addr] = valid;
+    image_k[addr] = k;
+  endfunction
+
   // HARQ buffer, 64-byte aligned with room for K = 8192
   function longint unsigned alloc_harq();
     return alloc_buffer(64 + 3 * 8192);

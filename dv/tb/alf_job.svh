@@ -66,6 +66,9 @@ class alf_job;
   bit out_error;
   bit sum_write_error;
 
+  // Buffers that overlap another buffer in flight, whose contents and status are undefined
+  bit undefined_outcome;
+
   // Expectation
   int slot;
   pset_t ps;

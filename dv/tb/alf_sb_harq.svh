@@ -14,6 +14,7 @@ class alf_sb_harq extends alf_scoreboard;
   region_t src_regions[$];
   int harq_reads;
   int harq_writes;
+  int undefined_writes;
   longint first_harq_write = -1;
 
   function new(alf_axi_mem mem, int lanes, int engines);
@@ -70,6 +71,10 @@ class alf_sb_harq extends alf_scoreboard;
   endfunction
 
   virtual function void on_write(longint unsigned addr, bit [511:0] data, bit [63:0] strb, int id);
+    if (strb != '0 && in_undefined_buffer(addr)) begin
+      undefined_writes++;
+      return;
+    end
     foreach (dst_regions[i]) begin
       if (addr >= dst_regions[i].base && addr < dst_regions[i].base + dst_regions[i].bytes) begin
         bit packer = id >= 2 && id < 2 + engines;

@@ -191,6 +191,20 @@ class alf_scoreboard extends alf_mem_monitor;
     end
   endfunction
 
+  // Buffers of jobs in flight that were submitted overlapping, written in any order
+  function bit in_undefined_buffer(longint unsigned addr);
+    foreach (expected[q])
+    foreach (expected[q][i]) begin
+      alf_job job = expected[q][i];
+      if (!job.undefined_outcome) continue;
+      if (in_region(addr, job.out_addr, 64 + longint'(job.k / 8))) return 1'b1;
+      if (job.harq_store && in_region(addr, job.harq_dst, 64 + 3 * longint'(job.k))) return 1'b1;
+      if (job.harq_combine && in_region(addr, job.harq_src, 64 + 3 * longint'(job.k)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // HARQ buffers: a source is never written, a destination only by its own store job. Returns
   // 0 when the write was judged here.
   function bit harq_write_allowed(longint unsigned addr, int id);
@@ -388,17 +402,29 @@ class alf_scoreboard extends alf_mem_monitor;
                      bad_bytes);
   endfunction
 
+  // TAG, K, QUEUE, DESC_INDEX and reserved bits of a record
+  function string check_record_fields(alf_job job, int q, int status, bit [511:0] record);
+    string problems = "";
+    if (record[31:0] != (job.read_error ? 32'd0 : 32'(job.tag)))
+      problems = {problems, $sformatf(" TAG 0x%08h;", record[31:0])};
+    if (int'(record[111:96]) != (job.read_error ? 0 : (job.k & 'hFFFF)))
+      problems = {problems, $sformatf(" K %0d;", int'(record[111:96]))};
+    if (int'(record[47:46]) != q) problems = {problems, $sformatf(" QUEUE %0d;", record[47:46])};
+    if (int'(record[63:48]) != job.slot)
+      problems = {problems, $sformatf(" DESC_INDEX %0d;", record[63:48])};
+    if (record[45] || record[127:112] != '0 || record[511:128] != '0)
+      problems = {problems, " reserved bits set;"};
+    return problems;
+  endfunction
+
   // Check one completion record, read from its slot when CQ_PROD moved
   function void check_completion(int q, int slot, bit [511:0] record);
     alf_job job;
     string problems;
     int status;
     int iterations;
-    int queue_field;
-    int desc_index;
     int clip;
     int nonzero;
-    int k;
     bit decoded;
 
     completions++;
@@ -435,15 +461,33 @@ class alf_scoreboard extends alf_mem_monitor;
 
     status = int'(record[39:32]);
     iterations = int'(record[44:40]);
-    queue_field = int'(record[47:46]);
-    desc_index = int'(record[63:48]);
     clip = int'(record[79:64]);
     nonzero = int'(record[95:80]);
-    k = int'(record[111:96]);
     decoded = decoded_status(status);
     job.seen_status = status;
     if (status < 16) status_count[status]++;
     problems = "";
+
+    // Overlapping buffers leave the status and the memory undefined, and only the record
+    // itself and the latency are checked
+    if (job.undefined_outcome) begin
+      problems = {problems, check_record_fields(job, q, status, record)};
+      if (!decoded && (iterations != 0 || clip != 0 || nonzero != 0))
+        problems = {problems, " ITERATIONS or counts nonzero on a failed job;"};
+      problems = {problems, check_latency(job, q, slot, status)};
+      count_completion(job, q, status, clip);
+      done_cycles.push_back(longint'(now_cycle));
+      if (problems == "")
+        alf_log::pass($sformatf(
+                      "q%0d slot %0d tag 0x%08h with overlapping buffers completed, status %0d",
+                      q,
+                      slot,
+                      job.tag,
+                      status
+                      ));
+      else alf_log::fail({job.describe(), ":", problems});
+      return;
+    end
 
     if (status > 15 || !job.allowed[status])
       problems = {
@@ -451,14 +495,7 @@ class alf_scoreboard extends alf_mem_monitor;
       };
     if (decoded && status != job.model_status)
       problems = {problems, $sformatf(" status %0d, model %0d;", status, job.model_status)};
-    if (record[31:0] != (job.read_error ? 32'd0 : 32'(job.tag)))
-      problems = {problems, $sformatf(" TAG 0x%08h;", record[31:0])};
-    if (k != (job.read_error ? 0 : (job.k & 'hFFFF)))
-      problems = {problems, $sformatf(" K %0d;", k)};
-    if (queue_field != q) problems = {problems, $sformatf(" QUEUE %0d;", queue_field)};
-    if (desc_index != job.slot) problems = {problems, $sformatf(" DESC_INDEX %0d;", desc_index)};
-    if (record[45] || record[127:112] != '0 || record[511:128] != '0)
-      problems = {problems, " reserved bits set;"};
+    problems = {problems, check_record_fields(job, q, status, record)};
     if (decoded) begin
       if (iterations != job.iterations)
         problems = {problems, $sformatf(" ITERATIONS %0d, model %0d;", iterations, job.iterations)};

@@ -1,0 +1,291 @@
+// Directed tests of later review findings, included in alf_env
+
+// Wait until the job's request has been accepted on its stream
+task wait_request(alf_job job, output bit ok);
+  int waited = 0;
+  while (job.req_cycle < 0 && job.done_cycle < 0 && waited < 20000) begin
+    @(posedge ctl.clk);
+    waited++;
+  end
+  ok = job.req_cycle >= 0;
+  alf_log::check(ok, $sformatf("request of tag 0x%08h issued", job.tag));
+endtask
+
+// Wait until the request of the stream is offered and held
+task wait_request_offered(bit bit_stream, output bit ok);
+  int waited = 0;
+  while (!(bit_stream ? src.vif.bit_req_valid : src.vif.llr_req_valid) && waited < 20000) begin
+    @(posedge ctl.clk);
+    waited++;
+  end
+  ok = bit_stream ? src.vif.bit_req_valid : src.vif.llr_req_valid;
+  alf_log::check(ok, $sformatf("%s request offered", bit_stream ? "bit" : "LLR"));
+endtask
+
+// Queue a packet with the ID of the last request accepted on the LLR stream and the check word
+// that the given EPOCH would give it
+task inject_llr_epoch(alf_job job, int epoch);
+  alf_llr_src::inject_t packet;
+  packet.id = job.req_id;
+  packet.check = check_word_of(epoch, src.requests_since_reset - 1);
+  packet.llrs = job.tx_len;
+  src.inject_q.push_back(packet);
+endtask
+
+task inject_bit_epoch(alf_job job, int epoch);
+  alf_bit_src::inject_t packet;
+  packet.id = job.req_id;
+  packet.check = check_word_of(epoch, bits.requests_since_reset - 1);
+  packet.beats = job.k / 64;
+  bits.inject_q.push_back(packet);
+endtask
+
+// The check word takes EPOCH when the job enters the request table (SR-4). The stream sources
+// check every request against the EPOCH expected for it, and a packet that carries the check
+// word of another EPOCH ahead of the right one must be drained and counted.
+task test_sr4_epoch();
+  int epochs[3];
+  alf_job decode;
+  alf_job encode;
+  bit ok;
+  bring_up();
+  set_timeout_all(3000);
+  src.valid_pct = 100;
+  bits.valid_pct = 100;
+  epochs[0] = host.epoch;
+  epochs[1] = epochs[0] ^ 'hA5;
+  epochs[2] = epochs[1] ^ 'h3C;
+
+  // Traffic under the first EPOCH
+  host.submit(job(0, 512, 0, 0, 3, 0, 400));
+  host.submit(enc_job(1, 512));
+  finish_enc();
+
+  // Change EPOCH while no request waits, then a packet of the old EPOCH first
+  alf_log::note("EPOCH changed with no request waiting");
+  host.set_epoch(epochs[1]);
+  src.hold = 1'b1;
+  bits.hold = 1'b1;
+  decode = job(0, 512, 0, 1, 3, 0, 400);
+  encode = enc_job(2, 1024, 0, 2);
+  host.submit(decode);
+  host.submit(encode);
+  wait_request(decode, ok);
+  if (ok) inject_llr_epoch(decode, epochs[0]);
+  wait_request(encode, ok);
+  if (ok) inject_bit_epoch(encode, epochs[0]);
+  src.hold  = 1'b0;
+  bits.hold = 1'b0;
+  finish_enc();
+
+  // Change EPOCH while a request of each stream is offered and held. Both requests entered
+  // their tables before the change, so they keep the old EPOCH.
+  alf_log::note("EPOCH changed while both requests are offered");
+  src.req_ready_pct = 0;
+  bits.req_ready_pct = 0;
+  src.hold = 1'b1;
+  bits.hold = 1'b1;
+  decode = job(1, 1024, 0, 2, 3, 0, 600);
+  encode = enc_job(3, 512, 0, 1);
+  host.submit(decode);
+  host.submit(encode);
+  wait_request_offered(1'b0, ok);
+  wait_request_offered(1'b1, ok);
+  host.wr(ALF_REG_EPOCH, epochs[2]);
+  wait_cycles(40);
+  src.req_ready_pct  = 100;
+  bits.req_ready_pct = 100;
+  wait_request(decode, ok);
+  if (ok) inject_llr_epoch(decode, epochs[2]);
+  wait_request(encode, ok);
+  if (ok) inject_bit_epoch(encode, epochs[2]);
+  host.epoch = epochs[2];
+  src.epoch  = epochs[2];
+  bits.epoch = epochs[2];
+  src.hold   = 1'b0;
+  bits.hold  = 1'b0;
+  finish_enc();
+
+  // Jobs taken after the change carry the new EPOCH
+  alf_log::note("jobs after the change");
+  src.hold = 1'b1;
+  bits.hold = 1'b1;
+  decode = job(2, 512, 0, 0, 3, 0, 400);
+  encode = enc_job(0, 256);
+  host.submit(decode);
+  host.submit(encode);
+  wait_request(decode, ok);
+  if (ok) inject_llr_epoch(decode, epochs[1]);
+  wait_request(encode, ok);
+  if (ok) inject_bit_epoch(encode, epochs[1]);
+  src.hold  = 1'b0;
+  bits.hold = 1'b0;
+  finish_enc();
+  expect_all_drops();
+endtask
+
+// A reset before the invalidating header write of a storing job leaves the destination as it
+// was, here a valid earlier commit, and the source untouched (SR-9). The write is held on its
+// address channel, or on its data channel after the address was taken.
+task test_sr9_reset_store();
+  longint unsigned source;
+  longint unsigned dests[2];
+  longint unsigned spare;
+  string cases[3] = '{
+      "store only, address held",
+      "combine and store, address held",
+      "store only, data held"
+  };
+  alf_job j;
+  int drops;
+  bring_up();
+  set_timeout_all(3000);
+  source = hx.alloc_harq();
+  foreach (dests[i]) dests[i] = hx.alloc_harq();
+  spare = hx.alloc_harq();
+  hx.harq_prefill(source, 1, 1024, 0, 2, 0, 111);
+  hx.harq_prefill(dests[0], 1, 1024, 0, 5, 0, 112);
+  hx.harq_prefill(dests[1], 1, 1024, 0, 7, 0, 113);
+
+  foreach (cases[c]) begin
+    longint unsigned dst = dests[c%2];
+    chandle kept_dst = hx.copy_image(dst);
+    chandle kept_src = hx.copy_image(source);
+    int offers = port_mon.header_offer.exists(dst) ? port_mon.header_offer[dst].size() : 0;
+    int waited = 0;
+    alf_log::note({"reset before the invalidating write: ", cases[c]});
+
+    // Hold the write until the reset
+    if (c == 2) mem.w_hold_until = longint'(now_cycle) + 1_000_000;
+    else mem.aw_hold_until = longint'(now_cycle) + 1_000_000;
+    j = harq_tx(c, 1024, c, c == 1 ? source : 0, dst, -1, 300);
+    host.submit(j);
+    while ((!port_mon.header_offer.exists(
+        dst
+    ) || port_mon.header_offer[dst].size() == offers) && waited < 20000) begin
+      @(posedge ctl.clk);
+      waited++;
+    end
+    alf_log::check(waited < 20000, $sformatf("%s: invalidating header write offered", cases[c]));
+    wait_cycles(200);
+    alf_log::check(j.req_cycle < 0, $sformatf(
+                   "%s: no input request before the invalidating write has its response", cases[c]
+                   ));
+    reset_and_touch(drops);
+    mem.aw_hold_until = 0;
+    mem.w_hold_until  = 0;
+
+    // Neither buffer was written
+    hx.restore_image(dst, kept_dst, 1'b1, 1024);
+    hx.restore_image(source, kept_src, 1'b1, 1024);
+    hx.check_harq(dst, $sformatf("%s: destination after reset", cases[c]));
+    hx.check_harq(source, $sformatf("%s: source after reset", cases[c]));
+    wait_cycles(50);
+    host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+    alf_log::check(drop_count == drops, $sformatf(
+                   "DROP_COUNT %0d after one bit-stream packet without a job", drop_count));
+    host.wr(ALF_REG_DROP_COUNT_LO, 0);
+    src.packets_drained  = 0;
+    bits.packets_drained = 0;
+    reprogram();
+    set_timeout_all(3000);
+  end
+
+  // The earlier commits are still valid, so retransmissions combine with them
+  host.submit(harq_tx(0, 1024, 1, dests[0], spare, -1, 300));
+  wait_done();
+  host.submit(harq_tx(1, 1024, 2, dests[1], source, -1, 300));
+  wait_done();
+  hx.check_harq(spare, "destination of a retransmission on the first kept commit");
+  hx.check_harq(source, "destination of a retransmission on the second kept commit");
+  foreach (dests[i]) hx.check_harq(dests[i], $sformatf("kept commit %0d at the end", i));
+  check_counters = 1'b1;
+endtask
+
+// Mark a job whose buffers overlap, and submit it
+task submit_overlapping(alf_job job, ref alf_job jobs[$]);
+  job.undefined_outcome = 1'b1;
+
+  // A combining job whose source header is overwritten may fail its header check, and its
+  // reference point is then its first header access
+  if (job.harq_combine) job.harq_header_fail = 1'b1;
+  host.submit(job);
+  jobs.push_back(job);
+endtask
+
+// Overlapping output and HARQ buffers leave memory undefined (HS-12), but every job completes
+// exactly once within the latency bound, and clean jobs afterwards decode exactly
+task test_hs12_overlap();
+  longint unsigned areas[6];
+  longint unsigned source;
+  longint unsigned dest;
+  alf_job overlapping[$];
+  alf_job j;
+  bring_up();
+  set_timeout_all(4000);
+  foreach (areas[i]) areas[i] = hx.alloc_harq();
+  hx.harq_prefill(areas[1], 1, 1024, 0, 1, 0, 121);
+  hx.harq_prefill(areas[3], 1, 1024, 0, 2, 0, 122);
+  hx.harq_prefill(areas[4], 1, 1024, 0, 3, 0, 123);
+
+  // Output inside the job's own destination, and inside its own source
+  j = harq_tx(0, 1024, 0, 0, areas[0], -1, 300);
+  j.out_addr = areas[0] + 64 * 10;
+  submit_overlapping(j, overlapping);
+  j = harq_tx(1, 1024, 1, areas[1], 0, -1, 300);
+  j.out_addr = areas[1] + 64 * 4;
+  submit_overlapping(j, overlapping);
+
+  // Two destinations under different bases whose ranges overlap
+  submit_overlapping(harq_tx(2, 1024, 2, 0, areas[2], -1, 300), overlapping);
+  submit_overlapping(harq_tx(3, 1024, 0, 0, areas[2] + 64 * 20, -1, 300), overlapping);
+
+  // A source that another job stores into under another base
+  submit_overlapping(harq_tx(0, 1024, 1, areas[3], 0, -1, 300), overlapping);
+  submit_overlapping(harq_tx(1, 1024, 2, 0, areas[3] + 64 * 8, -1, 300), overlapping);
+
+  // An output over another job's source header
+  j = job(2, 256, 0, 0, 3, 0, 400);
+  j.out_addr = areas[4];
+  submit_overlapping(j, overlapping);
+  submit_overlapping(harq_tx(3, 1024, 0, areas[4], 0, -1, 300), overlapping);
+
+  // Two outputs at one address, and a destination over another job's output
+  j = job(0, 512, 0, 1, 3, 0, 400);
+  j.out_addr = areas[5];
+  submit_overlapping(j, overlapping);
+  j = job(1, 1024, 0, 0, 3, 0, 400);
+  j.out_addr = areas[5];
+  submit_overlapping(j, overlapping);
+  submit_overlapping(harq_tx(2, 512, 1, 0, areas[5] + 64, -1, 300), overlapping);
+  wait_done();
+  foreach (overlapping[i])
+    alf_log::note($sformatf(
+                  "overlapping job %0d (tag 0x%08h): status %0d",
+                  i,
+                  overlapping[i].tag,
+                  overlapping[i].seen_status
+                  ));
+  alf_log::note($sformatf("%0d writes landed in overlapping buffers", sbx.undefined_writes));
+
+  // Clean jobs on fresh buffers
+  source = hx.alloc_harq();
+  dest   = hx.alloc_harq();
+  hx.harq_prefill(source, 1, 1024, 0, 4, 0, 124);
+  host.submit(harq_tx(0, 1024, 1, source, dest, -1, 300));
+  host.submit(job(1, 1024, 0, 0, 4, 0, 300));
+  host.submit(enc_job(2, 1024));
+  finish_enc();
+  hx.check_harq(dest, "destination of a clean job after the overlapping ones");
+  hx.check_harq(source, "source of a clean job after the overlapping ones");
+endtask
+
+task run_review_test(output bit found);
+  found = 1'b1;
+  case (test_name)
+    "sr4_epoch": test_sr4_epoch();
+    "sr9_reset_store": test_sr9_reset_store();
+    "hs12_overlap": test_hs12_overlap();
+    default: found = 1'b0;
+  endcase
+endtask
