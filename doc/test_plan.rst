@@ -283,6 +283,15 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - hs12_overlap
      - Eleven decode jobs whose buffers overlap: an output inside its own destination and one inside its own source, two destinations under different bases whose ranges overlap, a source stored into under another base, an output over another job's source header, two outputs at one address and a destination over them. Any status is taken and their buffers are not compared, but each job must complete exactly once, in ring order and within the latency bound, with every write inside a buffer of a job in flight. A combining and storing job, a decode job and an encode job on fresh buffers must then match the model
      - HS-12, no hang
+   * - desc_rewrite
+     - Four decode descriptors fetched while a long job holds the engine, whose slots are then rewritten with other tags, sizes and buffers, an encode OP, a HARQ store and an invalid set. Each job must complete as the descriptor that was read, and no slot may be read again
+     - Descriptor ring
+   * - cq_full
+     - Nine jobs on a queue whose completion ring holds three records, none of them consumed. The block must issue exactly three requests and publish three records without writing a slot twice, and the other six jobs must complete once the records are consumed
+     - Completion ring
+   * - queue_disable
+     - Three descriptors fetched while a long job holds the engine, then ENABLE cleared and two more submitted. While the other queues complete, the disabled queue must issue no request, fetch nothing more and keep BUSY set. Enabled again, it must complete all five in ring order
+     - Dispatch
    * - smoke (initial states 2 to 6)
      - The smoke test from five further random initial states
      - Reset from any state

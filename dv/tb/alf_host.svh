@@ -268,8 +268,12 @@ class alf_host;
     end
   endfunction
 
+  // Submit past the free completion slots, to test that the block waits for them
+  bit ignore_cq_room;
+
   function int room(int q);
-    int capacity = (dq_entries[q] < cq_entries[q] ? dq_entries[q] : cq_entries[q]) - 1;
+    int capacity = (ignore_cq_room || dq_entries[q] < cq_entries[q] ? dq_entries[q] :
+                    cq_entries[q]) - 1;
     return capacity - sb.expected[q].size();
   endfunction
 

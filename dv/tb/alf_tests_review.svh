@@ -280,12 +280,177 @@ task test_hs12_overlap();
   hx.check_harq(source, "source of a clean job after the overlapping ones");
 endtask
 
+// Wait until DQ_CONS of the queue has moved past every slot submitted so far
+task wait_fetched(int q, output bit ok);
+  int unsigned value;
+  int waited = 0;
+  do begin
+    wait_cycles(20);
+    waited += 20;
+    host.rd(alf_q_reg(q, ALF_Q_DQ_CONS), value);
+  end while (int'(value) != host.dq_prod[q] && waited < 20000);
+  ok = int'(value) == host.dq_prod[q];
+  alf_log::check(ok, $sformatf(
+                 "queue %0d DQ_CONS %0d reaches DQ_PROD %0d", q, value, host.dq_prod[q]));
+endtask
+
+// Hold the one engine of the reduced build with a long job, so that later decode jobs are
+// fetched and wait at the head of their queues
+task hold_engine(int q, output alf_job long_job);
+  host.wr(ALF_REG_LEAD_TIME, 0);
+  long_job = job(q, 4096, 0, 0, 8, 0, 300);
+  host.submit(long_job);
+  while (long_job.req_cycle < 0 && long_job.done_cycle < 0) @(posedge ctl.clk);
+endtask
+
+// A descriptor slot rewritten after DQ_CONS passed it: the block uses the contents it read.
+// The rewritten descriptors name other tags, sizes, buffers and operations, so any use of
+// them shows in the records or as a write outside every buffer.
+task test_desc_rewrite();
+  alf_job long_job;
+  alf_job waiting[$];
+  alf_job other;
+  bit ok;
+  bring_up();
+  hold_engine(3, long_job);
+  for (int i = 0; i < 4; i++) begin
+    alf_job j = job(i % 2, i < 3 ? 512 + 128 * i : 1024, 0, i % 3, 3, 0, 400);
+    waiting.push_back(j);
+    host.submit(j);
+  end
+  wait_fetched(0, ok);
+  wait_fetched(1, ok);
+  alf_log::check(long_job.done_cycle < 0, "descriptors fetched while the engine is busy");
+
+  // Rewrite every fetched slot
+  foreach (waiting[i]) begin
+    other = host.new_job(waiting[i].q);
+    other.k = 1024;
+    other.max_iter = 2;
+    other.out_addr = host.alloc_buffer(64 + 1024 / 8);
+    case (i)
+      0: other.op = ALF_OP_ENCODE;
+      1: begin
+        other.harq_store = 1'b1;
+        other.harq_dst   = hx.alloc_harq();
+      end
+      2: other.rate = 1;
+      default: other.pset = 5;
+    endcase
+    mem.write_line(host.dq_base[waiting[i].q] + 64 * longint'(waiting[i].slot), other.encode());
+  end
+  host.wr(ALF_REG_LEAD_TIME, ALF_LEAD_TIME_RESET);
+  wait_done();
+  foreach (waiting[i])
+    alf_log::check(decoded_status(waiting[i].seen_status), $sformatf(
+                   "rewritten slot %0d of queue %0d decoded as read, status %0d",
+                   waiting[i].slot,
+                   waiting[i].q,
+                   waiting[i].seen_status
+                   ));
+endtask
+
+// With every completion slot reserved the block dispatches nothing more and never writes a
+// slot that software has not consumed, and it resumes once software consumes the records
+task test_cq_full();
+  alf_job jobs[$];
+  int unsigned value;
+  int requests;
+  bring_up(4, 2);
+  host.stop_polling();
+  host.ignore_cq_room = 1'b1;
+  requests = src.requests_total;
+  for (int i = 0; i < 8; i++) begin
+    alf_job j = job(0, 256, 0, i % 3, 2, 0, 400);
+    jobs.push_back(j);
+    host.submit(j);
+  end
+  host.submit(enc_job(0, 256));
+  wait_cycles(20000);
+  host.rd(alf_q_reg(0, ALF_Q_CQ_PROD), value);
+  alf_log::check(value == 3, $sformatf("CQ_PROD %0d with a ring of 4 records never consumed", value
+                 ));
+  alf_log::check(src.requests_total - requests == 3, $sformatf(
+                 "%0d requests issued with 3 completion slots free", src.requests_total - requests
+                 ));
+  host.poll_enable = 1'b1;
+  finish_enc();
+  host.ignore_cq_room = 1'b0;
+  foreach (jobs[i])
+    alf_log::check(decoded_status(jobs[i].seen_status), $sformatf(
+                   "job %0d decoded after the ring drained, status %0d", i, jobs[i].seen_status));
+endtask
+
+// Clearing ENABLE stops fetch and dispatch of the queue, and its fetched descriptors stay
+// queued while the other queues run on
+task test_queue_disable();
+  alf_job long_job;
+  alf_job fetched[$];
+  alf_job later[$];
+  alf_job others[$];
+  int unsigned value;
+  bit ok;
+  bring_up();
+  hold_engine(3, long_job);
+  for (int i = 0; i < 3; i++) begin
+    alf_job j = job(1, 512, 0, i, 3, 0, 400);
+    fetched.push_back(j);
+    host.submit(j);
+  end
+  wait_fetched(1, ok);
+  host.enable_queue(1, 1'b0);
+  for (int i = 0; i < 2; i++) begin
+    alf_job j = job(1, 256, 0, 0, 2, 0, 400);
+    later.push_back(j);
+    host.submit(j);
+  end
+  host.wr(ALF_REG_LEAD_TIME, ALF_LEAD_TIME_RESET);
+  for (int i = 0; i < 3; i++) begin
+    alf_job j = job(2, 512, 0, i, 3, 0, 400);
+    others.push_back(j);
+    host.submit(j);
+  end
+  host.submit(enc_job(0, 512));
+
+  // The other queues complete, and queue 1 does not move
+  for (int waited = 0; waited < 100_000; waited += 100) begin
+    if (sb.expected[0].size() == 0 && sb.expected[2].size() == 0 && sb.expected[3].size() == 0)
+      break;
+    wait_cycles(100);
+  end
+  alf_log::check(
+      sb.expected[0].size() == 0 && sb.expected[2].size() == 0 && sb.expected[3].size() == 0,
+      "the enabled queues complete");
+  wait_cycles(3000);
+  foreach (fetched[i])
+    alf_log::check(fetched[i].req_cycle < 0, $sformatf(
+                   "fetched descriptor %0d of the disabled queue not dispatched", i));
+  foreach (later[i])
+    alf_log::check(later[i].fetch_cycle < 0, $sformatf(
+                   "descriptor %0d written while the queue is disabled not fetched", i));
+  host.rd(alf_q_reg(1, ALF_Q_DQ_CONS), value);
+  alf_log::check(int'(value) == fetched[2].slot + 1, $sformatf(
+                 "DQ_CONS %0d of the disabled queue", value));
+  host.rd(alf_q_reg(1, ALF_Q_STATUS), value);
+  alf_log::check(value == ALF_Q_STATUS_BUSY, $sformatf(
+                 "Q_STATUS 0x%0h of the disabled queue with descriptors queued", value));
+
+  // Enabled again, the queue completes in ring order
+  host.enable_queue(1, 1'b1);
+  finish_enc();
+  host.rd(alf_q_reg(1, ALF_Q_STATUS), value);
+  alf_log::check(value == 0, $sformatf("Q_STATUS 0x%0h once the queue is empty", value));
+endtask
+
 task run_review_test(output bit found);
   found = 1'b1;
   case (test_name)
     "sr4_epoch": test_sr4_epoch();
     "sr9_reset_store": test_sr9_reset_store();
     "hs12_overlap": test_hs12_overlap();
+    "desc_rewrite": test_desc_rewrite();
+    "cq_full": test_cq_full();
+    "queue_disable": test_queue_disable();
     default: found = 1'b0;
   endcase
 endtask
