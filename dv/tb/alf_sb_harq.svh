@@ -15,6 +15,12 @@ class alf_sb_harq extends alf_scoreboard;
   int harq_reads;
   int harq_writes;
   int undefined_writes;
+
+  // Keep a destination that its store job still writes when a later job names it
+  bit keep_busy_dst;
+
+  // VALID bit of every header write of each destination, in memory order
+  int dst_header_valid[longint unsigned][$];
   longint first_harq_write = -1;
 
   function new(alf_axi_mem mem, int lanes, int engines);
@@ -32,6 +38,7 @@ class alf_sb_harq extends alf_scoreboard;
     r.users = 1;
     foreach (dst_regions[i]) begin
       if (dst_regions[i].base == base) begin
+        if (keep_busy_dst && dst_regions[i].users > 0 && !dst_regions[i].armed) return;
         dst_regions[i] = r;
         return;
       end
@@ -80,6 +87,8 @@ class alf_sb_harq extends alf_scoreboard;
         bit packer = id >= 2 && id < 2 + engines;
         harq_writes++;
         if (first_harq_write < 0) first_harq_write = longint'(now_cycle);
+        if (addr == dst_regions[i].base && strb != '0)
+          dst_header_valid[addr].push_back(int'(data[0]));
         if (id != ALF_AXI_ID_HARQ_WR && !(packer && addr == dst_regions[i].base))
           alf_log::fail($sformatf("HARQ buffer 0x%0h written at 0x%0h with ID %0d",
                                   dst_regions[i].base, addr, id));

@@ -442,6 +442,203 @@ task test_queue_disable();
   alf_log::check(value == 0, $sformatf("Q_STATUS 0x%0h once the queue is empty", value));
 endtask
 
+// Two STORE jobs with one destination run one after the other: the second is dispatched only
+// after the first has left flight, so the first's commit reaches memory before the second's
+// invalidating header, and the buffer ends with the second job's commit
+task test_store_same_dst();
+  longint unsigned dest;
+  longint unsigned source;
+  alf_job first;
+  alf_job second;
+  int expected[$] = '{0, 1, 0, 1};
+  int seen[$];
+  bring_up();
+  dest   = hx.alloc_harq();
+  source = hx.alloc_harq();
+  hx.harq_prefill(source, 1, 2048, 0, 3, 0, 131);
+  sbx.keep_busy_dst = 1'b1;
+
+  // The later job sits on a higher-priority queue and also combines
+  first = harq_tx(2, 2048, 2, 0, dest, -1, 300);
+  host.submit(first);
+  while (first.req_cycle < 0 && first.done_cycle < 0) @(posedge ctl.clk);
+  second = harq_tx(1, 2048, 0, source, dest, -1, 300);
+  host.submit(second);
+  wait_done();
+  sbx.keep_busy_dst = 1'b0;
+  if (sbx.dst_header_valid.exists(dest)) seen = sbx.dst_header_valid[dest];
+  alf_log::check(seen == expected, $sformatf(
+                 "header writes of the destination in memory order %p, expected %p", seen, expected
+                 ));
+  hx.check_harq(dest, "destination written by two STORE jobs in turn");
+  hx.check_harq(source, "source of the second STORE job");
+endtask
+
+// Packets without a job drained on both streams in the same cycles: DROP_COUNT advances by
+// two for each such pair, so it ends at the number of packets sent on both streams
+task test_drop_both();
+  bring_up();
+  set_timeout_all(2000);
+  src.valid_pct  = 100;
+  bits.valid_pct = 100;
+  for (int round = 0; round < 16; round++) begin
+    int beats = 1 + round % 4;
+    src.inject_unknown(40 + round, 64 * beats);
+    bits.inject_unknown(40 + round, beats);
+    while (src.inject_q.size() > 0 || bits.inject_q.size() > 0) @(posedge ctl.clk);
+    wait_cycles(10);
+  end
+  wait_cycles(50);
+  expect_all_drops();
+
+  // Both streams still serve jobs afterwards
+  host.submit(job(0, 512, 0, 0, 3, 0, 400));
+  host.submit(enc_job(1, 512));
+  finish_enc();
+  expect_all_drops();
+endtask
+
+// Wait until the stream has been ready for the given count since the job's request
+task wait_counted_since(alf_job job, int cycles);
+  while (src.ready_count - job.req_ready_count < longint'(cycles)) @(posedge ctl.clk);
+endtask
+
+// Write INPUT_TIMEOUT while the job's request is timed, and time the job by the new value
+task write_timeout_now(alf_job job, int cycles);
+  host.wr(ALF_REG_INPUT_TIMEOUT, cycles);
+  host.timeout_cycles = cycles;
+  src.timeout_cycles  = cycles;
+  bits.timeout_cycles = cycles;
+  job.timeout_at_req  = cycles;
+endtask
+
+// Leave a request unanswered until its job completes, then let the source go on
+task drop_unanswered(alf_job job);
+  while (job.done_cycle < 0 && sb.pending() > 0) @(posedge ctl.clk);
+  if (src.reqs.size() > 0 && src.reqs[0].tag == job.tag) void'(src.reqs.pop_front());
+  src.hold = 1'b0;
+endtask
+
+// A write to INPUT_TIMEOUT while a request is timed takes effect for that request (SR-3).
+// Lowered below the count, the job fails at once, lowered above it the job fails at the new
+// limit, and raised, a packet after the old limit is taken.
+task test_sr3_timeout_write();
+  alf_job j;
+  bit ok;
+  longint limit_cycle;
+  longint count;
+  bring_up();
+  set_timeout_all(20000);
+  src.valid_pct = 100;
+
+  alf_log::note("INPUT_TIMEOUT lowered below the count");
+  src.hold = 1'b1;
+  j = job(0, 512, 0, 0, 3, 0, 400);
+  j.fault = FAULT_UNANSWERED;
+  host.submit(j);
+  wait_request(j, ok);
+  wait_counted_since(j, 1000);
+
+  // The count has passed the new limit, so the reference point is the write
+  count = src.ready_count - j.req_ready_count;
+  write_timeout_now(j, 200);
+  j.timeout_at_req = int'(count);
+  drop_unanswered(j);
+  host.submit(job(0, 512, 0, 1, 3, 0, 400));
+  wait_done();
+
+  alf_log::note("INPUT_TIMEOUT lowered above the count");
+  set_timeout_all(20000);
+  src.hold = 1'b1;
+  j = job(1, 512, 0, 0, 3, 0, 400);
+  j.fault = FAULT_UNANSWERED;
+  host.submit(j);
+  wait_request(j, ok);
+  wait_counted_since(j, 300);
+  write_timeout_now(j, 1000);
+  drop_unanswered(j);
+  limit_cycle = port_mon.ready_deadline(j.req_cycle, 1000);
+  alf_log::check(limit_cycle >= 0 && j.cpl_cycle > limit_cycle, $sformatf(
+                 "record offered at %0d, after the new limit at %0d", j.cpl_cycle, limit_cycle));
+  host.submit(job(1, 512, 0, 2, 3, 0, 400));
+  wait_done();
+
+  alf_log::note("INPUT_TIMEOUT raised");
+  set_timeout_all(300);
+  src.hold = 1'b1;
+  j = job(2, 512, 0, 2, 3, 0, 400);
+  host.submit(j);
+  wait_request(j, ok);
+  wait_counted_since(j, 100);
+  write_timeout_now(j, 4000);
+  wait_counted_since(j, 1000);
+  src.hold = 1'b0;
+  wait_done();
+  alf_log::check(decoded_status(j.seen_status), $sformatf(
+                 "packet sent after the old limit decoded, status %0d", j.seen_status));
+  host.submit(job(3, 512, 0, 0, 3, 0, 400));
+  wait_done();
+endtask
+
+// Packets drained after INPUT_LONG, by the settled rule for the rest of the packet
+function int long_rest_drops(bit beats_follow);
+  return 0;
+endfunction
+
+// DROP_COUNT across one faulty job and a good one behind it
+task long_case(string name, alf_job bad, alf_job good, bit beats_follow);
+  longint unsigned drops_at_start;
+  longint unsigned drops_at_end;
+  host.read_counter(ALF_REG_DROP_COUNT_LO, drops_at_start);
+  host.submit(bad);
+  host.submit(good);
+  finish_enc();
+  host.read_counter(ALF_REG_DROP_COUNT_LO, drops_at_end);
+  alf_log::check(bad.seen_status == ALF_ST_INPUT_LONG, $sformatf(
+                 "%s: status %0d", name, bad.seen_status));
+  alf_log::check(drops_at_end - drops_at_start == longint'(long_rest_drops(beats_follow)),
+                 $sformatf(
+                 "%s: DROP_COUNT advanced by %0d, expected %0d",
+                 name,
+                 drops_at_end - drops_at_start,
+                 long_rest_drops(
+                     beats_follow
+                 )
+                 ));
+endtask
+
+// The rest of a packet after INPUT_LONG and DROP_COUNT (SR-5), on both streams, with the
+// extra value in the TLAST beat, on a beat of its own, and with further beats behind it
+task test_sr5_long_rest();
+  alf_job bad;
+  bring_up();
+  set_timeout_all(2000);
+  src.valid_pct = 100;
+  bits.valid_pct = 100;
+
+  bad = job(0, 640, 0, 2, 3, 0, 400);
+  bad.fault = FAULT_LONG;
+  bad.fault_amount = 1;
+  long_case("one LLR too many in the TLAST beat", bad, job(0, 640, 0, 2, 3, 0, 400), 1'b0);
+  bad = job(1, 512, 0, 0, 3, 0, 400);
+  bad.fault = FAULT_LONG;
+  bad.fault_amount = 1;
+  long_case("one LLR too many on a beat of its own", bad, job(1, 512, 0, 0, 3, 0, 400), 1'b0);
+  bad = job(2, 512, 0, 0, 3, 0, 400);
+  bad.fault = FAULT_LONG;
+  bad.fault_amount = 200;
+  long_case("200 LLRs too many", bad, job(2, 512, 0, 1, 3, 0, 400), 1'b1);
+
+  bad = enc_job(3, 512);
+  bad.fault = FAULT_LONG;
+  bad.fault_amount = 1;
+  long_case("one bit-stream beat too many", bad, enc_job(3, 512, 0, 1), 1'b0);
+  bad = enc_job(0, 1024);
+  bad.fault = FAULT_LONG;
+  bad.fault_amount = 5;
+  long_case("five bit-stream beats too many", bad, enc_job(0, 1024, 0, 2), 1'b1);
+endtask
+
 task run_review_test(output bit found);
   found = 1'b1;
   case (test_name)
@@ -451,6 +648,10 @@ task run_review_test(output bit found);
     "desc_rewrite": test_desc_rewrite();
     "cq_full": test_cq_full();
     "queue_disable": test_queue_disable();
+    "store_same_dst": test_store_same_dst();
+    "drop_both": test_drop_both();
+    "sr3_timeout_write": test_sr3_timeout_write();
+    "sr5_long_rest": test_sr5_long_rest();
     default: found = 1'b0;
   endcase
 endtask
