@@ -299,10 +299,10 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - Sixteen pairs of packets with unknown IDs, one to four beats long, sent on the LLR and the bit stream in the same cycles. DROP_COUNT must end at 32, and a decode and an encode job must then complete as the model says
      - DROP_COUNT
    * - sr3_timeout_write
-     - INPUT_TIMEOUT written while an unanswered request is timed. Lowered from 20,000 to 200 after 1,000 counted cycles, the job must fail with INPUT_TIMEOUT within the latency bound taken from the write. Lowered to 1,000 after 300 counted cycles, it must fail after the 1,000th counted cycle and within the bound. Raised from 300 to 4,000 after 100 counted cycles, a packet sent after 1,000 counted cycles must decode as the model says
+     - INPUT_TIMEOUT written while an unanswered request is timed. Lowered from 20,000 to 200 after 1,000 counted cycles, the job must fail with INPUT_TIMEOUT within the latency bound taken from the write. Lowered to 1,000 after 300 counted cycles, it must fail after the 1,000th counted cycle and within the bound. Raised from 300 to 4,000 after 100 counted cycles, a packet sent after 1,000 counted cycles must decode as the model says. An unanswered bit request, with INPUT_TIMEOUT lowered from 20,000 to 200 after 1,000 counted cycles of the bit stream, must fail in the same way
      - SR-3
    * - sr5_long_rest
-     - INPUT_LONG packets with one LLR too many in the TLAST beat, one LLR too many on a beat of its own, 200 LLRs too many, and one and five bit-stream beats too many, each followed by a good job. Each must fail with INPUT_LONG, and DROP_COUNT must not advance for the rest of the packet
+     - INPUT_LONG packets with one LLR too many in the TLAST beat, one LLR too many on a beat of its own, 200 LLRs too many, and one and five bit-stream beats too many, each followed by a good job. Each must fail with INPUT_LONG, and DROP_COUNT must not advance for the rest of the packet. Then, with INPUT_TIMEOUT = 16, a packet 40 beats too long with the next request outstanding. The drained rest counts for that request's timeout, so the next job must fail with INPUT_TIMEOUT, and its own packet, which starts after the failure, must be drained and counted once
      - SR-5
    * - smoke (initial states 2 to 6)
      - The smoke test from five further random initial states

@@ -503,6 +503,12 @@ task wait_counted_since(alf_job job, int cycles);
   while (src.ready_count - job.req_ready_count < longint'(cycles)) @(posedge ctl.clk);
 endtask
 
+// Counted cycles of the bit stream since the job's request handshake
+function longint bit_counted_since(alf_job job);
+  return longint'(port_mon.bit_ready_total) -
+      longint'(port_mon.ready_at(port_mon.index_of(job.req_cycle), 1'b1));
+endfunction
+
 // Write INPUT_TIMEOUT while the job's request is timed, and time the job by the new value
 task write_timeout_now(alf_job job, int cycles);
   host.wr(ALF_REG_INPUT_TIMEOUT, cycles);
@@ -519,9 +525,10 @@ task drop_unanswered(alf_job job);
   src.hold = 1'b0;
 endtask
 
-// A write to INPUT_TIMEOUT while a request is timed takes effect for that request (SR-3).
-// Lowered below the count, the job fails at once, lowered above it the job fails at the new
-// limit, and raised, a packet after the old limit is taken.
+// A write to INPUT_TIMEOUT while a request is timed applies to that request from the write
+// response on, with the cycles it has already counted (SR-3). Lowered below the count, the job
+// fails at once, lowered above it the job fails at the new limit, and raised, a packet after
+// the old limit is taken.
 task test_sr3_timeout_write();
   alf_job j;
   bit ok;
@@ -578,15 +585,31 @@ task test_sr3_timeout_write();
                  "packet sent after the old limit decoded, status %0d", j.seen_status));
   host.submit(job(3, 512, 0, 0, 3, 0, 400));
   wait_done();
+
+  // The bit stream is timed by the same register
+  alf_log::note("INPUT_TIMEOUT lowered below the count of a bit request");
+  set_timeout_all(20000);
+  bits.hold = 1'b1;
+  j = enc_job(3, 512);
+  j.fault = FAULT_UNANSWERED;
+  host.submit(j);
+  wait_request(j, ok);
+  while (bit_counted_since(j) < 1000) @(posedge ctl.clk);
+  count = bit_counted_since(j);
+  write_timeout_now(j, 200);
+  j.timeout_at_req = int'(count);
+  while (j.done_cycle < 0 && sb.pending() > 0) @(posedge ctl.clk);
+  if (bits.reqs.size() > 0 && bits.reqs[0].tag == j.tag) void'(bits.reqs.pop_front());
+  bits.hold = 1'b0;
+  alf_log::check(j.seen_status == ALF_ST_INPUT_TIMEOUT, $sformatf(
+                 "encode job failed with status %0d", j.seen_status));
+  host.submit(enc_job(3, 512, 0, 1));
+  finish_enc();
 endtask
 
-// Packets drained after INPUT_LONG, by the settled rule for the rest of the packet
-function int long_rest_drops(bit beats_follow);
-  return 0;
-endfunction
-
-// DROP_COUNT across one faulty job and a good one behind it
-task long_case(string name, alf_job bad, alf_job good, bit beats_follow);
+// DROP_COUNT across one faulty job and a good one behind it. The rest of a packet after
+// INPUT_LONG is drained without being counted.
+task long_case(string name, alf_job bad, alf_job good);
   longint unsigned drops_at_start;
   longint unsigned drops_at_end;
   host.read_counter(ALF_REG_DROP_COUNT_LO, drops_at_start);
@@ -596,21 +619,18 @@ task long_case(string name, alf_job bad, alf_job good, bit beats_follow);
   host.read_counter(ALF_REG_DROP_COUNT_LO, drops_at_end);
   alf_log::check(bad.seen_status == ALF_ST_INPUT_LONG, $sformatf(
                  "%s: status %0d", name, bad.seen_status));
-  alf_log::check(drops_at_end - drops_at_start == longint'(long_rest_drops(beats_follow)),
-                 $sformatf(
-                 "%s: DROP_COUNT advanced by %0d, expected %0d",
-                 name,
-                 drops_at_end - drops_at_start,
-                 long_rest_drops(
-                     beats_follow
-                 )
-                 ));
+  alf_log::check(drops_at_end == drops_at_start, $sformatf(
+                 "%s: DROP_COUNT advanced by %0d", name, drops_at_end - drops_at_start));
 endtask
 
-// The rest of a packet after INPUT_LONG and DROP_COUNT (SR-5), on both streams, with the
-// extra value in the TLAST beat, on a beat of its own, and with further beats behind it
+// The rest of a packet after INPUT_LONG is drained and not counted in DROP_COUNT (SR-5), on
+// both streams, with the extra value in the TLAST beat, on a beat of its own and with further
+// beats behind it
 task test_sr5_long_rest();
   alf_job bad;
+  alf_job following;
+  longint unsigned drops_at_start;
+  longint unsigned drops_at_end;
   bring_up();
   set_timeout_all(2000);
   src.valid_pct = 100;
@@ -619,24 +639,52 @@ task test_sr5_long_rest();
   bad = job(0, 640, 0, 2, 3, 0, 400);
   bad.fault = FAULT_LONG;
   bad.fault_amount = 1;
-  long_case("one LLR too many in the TLAST beat", bad, job(0, 640, 0, 2, 3, 0, 400), 1'b0);
+  long_case("one LLR too many in the TLAST beat", bad, job(0, 640, 0, 2, 3, 0, 400));
   bad = job(1, 512, 0, 0, 3, 0, 400);
   bad.fault = FAULT_LONG;
   bad.fault_amount = 1;
-  long_case("one LLR too many on a beat of its own", bad, job(1, 512, 0, 0, 3, 0, 400), 1'b0);
+  long_case("one LLR too many on a beat of its own", bad, job(1, 512, 0, 0, 3, 0, 400));
   bad = job(2, 512, 0, 0, 3, 0, 400);
   bad.fault = FAULT_LONG;
   bad.fault_amount = 200;
-  long_case("200 LLRs too many", bad, job(2, 512, 0, 1, 3, 0, 400), 1'b1);
+  long_case("200 LLRs too many", bad, job(2, 512, 0, 1, 3, 0, 400));
 
   bad = enc_job(3, 512);
   bad.fault = FAULT_LONG;
   bad.fault_amount = 1;
-  long_case("one bit-stream beat too many", bad, enc_job(3, 512, 0, 1), 1'b0);
+  long_case("one bit-stream beat too many", bad, enc_job(3, 512, 0, 1));
   bad = enc_job(0, 1024);
   bad.fault = FAULT_LONG;
   bad.fault_amount = 5;
-  long_case("five bit-stream beats too many", bad, enc_job(0, 1024, 0, 2), 1'b1);
+  long_case("five bit-stream beats too many", bad, enc_job(0, 1024, 0, 2));
+
+  // The drained rest counts as cycles without a beat for the next request, which times out
+  // while it goes by. Its own packet then starts after the failure and is drained and counted.
+  set_timeout_all(16);
+  bad = job(1, 512, 0, 0, 3, 0, 400);
+  bad.fault = FAULT_LONG;
+  bad.fault_amount = 64 * 40;
+  following = job(1, 128, 0, 2, 1, 0, 800);
+  host.read_counter(ALF_REG_DROP_COUNT_LO, drops_at_start);
+  host.submit(bad);
+  host.submit(following);
+  following.allowed = '0;
+  following.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+  src.packets_drained++;
+  wait_done();
+  host.read_counter(ALF_REG_DROP_COUNT_LO, drops_at_end);
+  alf_log::check(
+      bad.seen_status == ALF_ST_INPUT_LONG && following.seen_status == ALF_ST_INPUT_TIMEOUT,
+      $sformatf(
+      "long packet status %0d, next job status %0d", bad.seen_status, following.seen_status));
+  alf_log::check(drops_at_end - drops_at_start == 1, $sformatf(
+                 "DROP_COUNT advanced by %0d across the drained rest and the late packet",
+                 drops_at_end - drops_at_start
+                 ));
+  set_timeout_all(2000);
+  host.submit(job(2, 512, 0, 0, 3, 0, 400));
+  wait_done();
+  expect_all_drops();
 endtask
 
 task run_review_test(output bit found);
