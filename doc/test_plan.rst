@@ -274,6 +274,36 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - match_enc_long
      - Encode jobs with one and five bit-stream beats beyond K/64, at K = 8,192, 1,024 and 128, each between good encode jobs that hold the other input buffers, must fail with INPUT_LONG while every good job sends exactly the model's coded beats. Then a packet of K/64 beats without TLAST, which must fail with INPUT_TIMEOUT
      - MR-8
+   * - sr4_epoch
+     - EPOCH changed with no request waiting, then while an LLR request and a bit request are offered and held, then before further jobs are taken. Every request must carry the check word of the EPOCH in force when its job was taken, so the two held requests keep the old one. Ahead of each job's own packet, a packet with its ID and the check word of the other EPOCH must be drained and counted in DROP_COUNT, and every job must decode or encode as the model says
+     - SR-4
+   * - sr9_reset_store
+     - Three storing jobs (store only, combine and store, store only) whose destinations hold valid earlier commits, each reset while its invalidating header write is held on the write address channel or, after the address was taken, on the write data channel. No input request may be issued before that write has its response. After the reset the destination must still hold its earlier commit and the source its contents, byte for byte, and retransmissions that combine with both kept commits must match the model
+     - SR-9, reset
+   * - hs12_overlap
+     - Eleven decode jobs whose buffers overlap: an output inside its own destination and one inside its own source, two destinations under different bases whose ranges overlap, a source stored into under another base, an output over another job's source header, two outputs at one address and a destination over them. Any status is taken and their buffers are not compared, but each job must complete exactly once, in ring order and within the latency bound, with every write inside a buffer of a job in flight. A combining and storing job, a decode job and an encode job on fresh buffers must then match the model
+     - HS-12, no hang
+   * - desc_rewrite
+     - Four decode descriptors fetched while a long job holds the engine, whose slots are then rewritten with other tags, sizes and buffers, an encode OP, a HARQ store and an invalid set. Each job must complete as the descriptor that was read, and no slot may be read again
+     - Descriptor ring
+   * - cq_full
+     - Nine jobs on a queue whose completion ring holds three records, none of them consumed. The block must issue exactly three requests and publish three records without writing a slot twice, and the other six jobs must complete once the records are consumed
+     - Completion ring
+   * - queue_disable
+     - Three descriptors fetched while a long job holds the engine, then ENABLE cleared and two more submitted. While the other queues complete, the disabled queue must issue no request, fetch nothing more and keep BUSY set. Enabled again, it must complete all five in ring order
+     - Dispatch
+   * - store_same_dst
+     - A STORE job, and while it is in flight a combining STORE job with the same destination on a higher-priority queue. The header writes of the destination must reach memory in the order invalid, commit, invalid, commit, and the buffer must end with the second job's sums and header from the model
+     - Buffer hazards
+   * - drop_both
+     - Sixteen pairs of packets with unknown IDs, one to four beats long, sent on the LLR and the bit stream in the same cycles. DROP_COUNT must end at 32, and a decode and an encode job must then complete as the model says
+     - DROP_COUNT
+   * - sr3_timeout_write
+     - INPUT_TIMEOUT written while an unanswered request is timed. Lowered from 20,000 to 200 after 1,000 counted cycles, the job must fail with INPUT_TIMEOUT within the latency bound taken from the write. Lowered to 1,000 after 300 counted cycles, it must fail after the 1,000th counted cycle and within the bound. Raised from 300 to 4,000 after 100 counted cycles, a packet sent after 1,000 counted cycles must decode as the model says. An unanswered bit request, with INPUT_TIMEOUT lowered from 20,000 to 200 after 1,000 counted cycles of the bit stream, must fail in the same way
+     - SR-3
+   * - sr5_long_rest
+     - INPUT_LONG packets with one LLR too many in the TLAST beat, one LLR too many on a beat of its own, 200 LLRs too many, and one and five bit-stream beats too many, each followed by a good job. Each must fail with INPUT_LONG, and DROP_COUNT must not advance for the rest of the packet. Then, with INPUT_TIMEOUT = 16, a packet 40 beats too long with the next request outstanding. The drained rest counts for that request's timeout, so the next job must fail with INPUT_TIMEOUT, and its own packet, which starts after the failure, must be drained and counted once
+     - SR-5
    * - smoke (initial states 2 to 6)
      - The smoke test from five further random initial states
      - Reset from any state

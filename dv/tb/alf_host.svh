@@ -268,8 +268,12 @@ class alf_host;
     end
   endfunction
 
+  // Submit past the free completion slots, to test that the block waits for them
+  bit ignore_cq_room;
+
   function int room(int q);
-    int capacity = (dq_entries[q] < cq_entries[q] ? dq_entries[q] : cq_entries[q]) - 1;
+    int capacity = (ignore_cq_room || dq_entries[q] < cq_entries[q] ? dq_entries[q] :
+                    cq_entries[q]) - 1;
     return capacity - sb.expected[q].size();
   endfunction
 
@@ -280,7 +284,7 @@ class alf_host;
     if (job.out_addr == 0) job.out_addr = alloc_buffer(64 + job.k / 8);
     prepare(job);
     job.slot = dq_prod[q];
-    if (job.buf_bytes > 0) mem.fill(job.out_addr, job.buf_bytes, 8'hA5);
+    if (job.buf_bytes > 0 && !job.undefined_outcome) mem.fill(job.out_addr, job.buf_bytes, 8'hA5);
     if (job.read_error)
       mem.add_read_error(dq_base[q] + 64 * longint'(job.slot),
                          dq_base[q] + 64 * longint'(job.slot) + 64);
