@@ -297,7 +297,7 @@ The schedule that lets HARQ end marks leave before their sum responses, sends st
      - Output and HARQ buffers that overlap each other, or HARQ buffers whose ranges overlap under different bases, had no stated outcome, and commits can now follow later outputs.
      - minor
      - You must not submit such buffers, and the outcome is undefined.
-     - No test, as the outcome is left undefined.
+     - Quick test ``hs12_overlap``: jobs with overlapping output and HARQ buffers each complete once within the latency bound, and clean jobs match the model afterwards. Memory contents are not checked, as the outcome is undefined.
 
 Review of the common stream matcher
 -----------------------------------
@@ -382,17 +382,17 @@ Three changes were reviewed together from the requirements and the changed speci
      - A write to INPUT_TIMEOUT while a request is timed has no stated effect at the ports.
      - minor
      - The RTL applies a new value at once, which is sound. The limit is compared greater-or-equal with the count, so a raised value gives the request more time, a value lowered to its count or below fails the job with its next counted cycle, and no count passes the value in force. The interface now states the cycle from which a written value is in force and that the request keeps the cycles it has counted (section Input timeout).
-     - Rate-recovery unit phase ``timeout write`` (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``): the value raised in the last counted cycle of the old one and one cycle too late, and lowered below and above the count, each with the first beat in the last cycle that meets the limit and one cycle later. Host register unit phase ``INPUT_TIMEOUT writes`` (``make -f dv/unit/host/host.mk host-test``), with a check in every cycle that the register output moves only in the first cycle of its write response.
+     - Rate-recovery unit phase ``timeout write`` (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``): the value raised in the last counted cycle of the old one and one cycle too late, and lowered below and above the count, each with the first beat in the last cycle that meets the limit and one cycle later. Host register unit phase ``INPUT_TIMEOUT writes`` (``make -f dv/unit/host/host.mk host-test``), with a check in every cycle that the register output moves only in the first cycle of its write response. Quick test ``sr3_timeout_write``: INPUT_TIMEOUT lowered below and above the count of an unanswered LLR request, raised before a late packet, and lowered below the count of an unanswered bit request.
    * - SR-4
      - The interface did not say which EPOCH value the check word takes, and it is stored when the job is taken, some requests before the request is offered.
      - minor
      - The interface now says that the check word takes EPOCH when the job enters the request table, and that EPOCH should change only while no request waits to be issued.
-     - No test.
+     - Quick test ``sr4_epoch``: EPOCH changed with no request waiting and while an LLR and a bit request are offered and held. A packet with the other EPOCH's check word is drained and counted ahead of each job's own packet.
    * - SR-5
      - Whether the rest of a packet after INPUT_LONG counts in DROP_COUNT is not stated.
      - minor
      - The RTL counts a drained packet at its first beat only, and a packet that started as a job's input is not counted, so the rest after INPUT_LONG is drained without a count. The interface now states that DROP_COUNT counts packets and that this rest is not counted (section Input requests and the LLR stream).
-     - Rate-recovery unit phase ``rest after INPUT_LONG`` (``rate-rec-test``): rests of six and of eight beats, the second across a timeout of the next request, count nothing, and a five-beat packet of an unknown ID counts once.
+     - Rate-recovery unit phase ``rest after INPUT_LONG`` (``rate-rec-test``): rests of six and of eight beats, the second across a timeout of the next request, count nothing, and a five-beat packet of an unknown ID counts once. Quick test ``sr5_long_rest``: INPUT_LONG on both streams, with the extra value in the TLAST beat, on a beat of its own and with beats behind it, counts nothing. A rest that covers the next request's timeout fails that request, and its late packet counts once.
    * - SR-6
      - The last LLR on a beat without TLAST, followed by no beat at all, could be read as INPUT_SHORT from the status table.
      - minor
@@ -412,4 +412,4 @@ Three changes were reviewed together from the requirements and the changed speci
      - The destination header states after a failure left out a reset before the invalidating write, which keeps the previous header, possibly valid.
      - minor
      - The interface now includes that case.
-     - No test.
+     - Quick test ``sr9_reset_store``: resets while the invalidating header write of store-only and combine-and-store jobs is held on AW or W. The destinations keep their valid commits and the source its contents, and both commits are combined again afterwards.

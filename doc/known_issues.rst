@@ -90,7 +90,7 @@ Weaknesses found
    * - 16-bit CRC
      - A wrong block passes a 16-bit CRC with a probability of about 2^-16, so a parameter set with a 16-bit polynomial reports about one wrong block in 65,536 wrongly decoded blocks as good (see ``cov_crc_miss`` above). The 24-bit polynomials lower this to about 2^-24.
    * - Overlapping buffers
-     - Output and HARQ buffers that overlap, or HARQ buffers whose ranges overlap under different bases, have an undefined outcome and no check (finding HS-12 of the design review).
+     - Output and HARQ buffers that overlap, or HARQ buffers whose ranges overlap under different bases, have an undefined outcome and no check (finding HS-12 of the design review). The quick test ``hs12_overlap`` checks that such jobs complete within the latency bound and that clean jobs decode afterwards, but not the memory contents.
    * - Decode bound under output backpressure
      - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. The campaign holds the AXI write channels for long stretches and found no violation of the completion-latency bound, in which those held cycles count as H, but no test bounds the start delay itself.
    * - Encoder intake
