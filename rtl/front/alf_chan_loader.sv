@@ -63,6 +63,7 @@ module alf_chan_loader
   // Buffer ring
   logic                                                  fill_sel;
   logic                                                  copy_sel;
+  logic                                                  job_sel;
   logic     [            1:0]                            full_count;
   alf_job_t                                              buffer_job     [NUM_BUFFERS];
   logic                                                  fill_started;
@@ -126,6 +127,7 @@ module alf_chan_loader
   logic                                                  advance;
   logic                                                  issue_read;
   logic                                                  out_fire;
+  logic                                                  block_sent;
   logic     [        M_W-1:0]                            copy_windows;
   logic     [        ROW_W:0]                            copy_steps;
   alf_job_t                                              copy_job;
@@ -334,7 +336,18 @@ module alf_chan_loader
   logic [NUM_ENGINES-1:0] target_engine;
   logic target_ready;
 
-  assign copy_job = buffer_job[copy_sel];
+  // Select the job with a register of its own, because copy_sel also drives the banks, the maps and
+  // the read data, and its buffer chain delayed the job multiplexer
+  assign block_sent = out_fire && ld_eop;
+
+  alf_loader_sel_copy u_job_sel (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .toggle(block_sent),
+      .sel   (job_sel)
+  );
+
+  assign copy_job = buffer_job[job_sel];
   assign copy_windows = windows_of_k(copy_job.k);
   assign copy_steps = steps_of_k(copy_job.k);
   assign copy_active = (full_count != '0) && map_done[copy_sel];
@@ -475,6 +488,8 @@ module alf_chan_loader
   assert property (@(posedge clk) disable iff (!rst_n) out_full |-> !out_push);
   a_lane_read_copies :
   assert property (@(posedge clk) disable iff (!rst_n) lane_read == {NUM_LANES{out_read}});
+  a_job_sel_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) job_sel == copy_sel);
   a_eop_all_read :
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_fire && ld_eop |-> copy_row == copy_steps && !read_pending && !stage_valid);

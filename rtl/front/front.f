@@ -4,4 +4,5 @@ rtl/front/alf_rr_scale.sv
 rtl/front/alf_rr_depunct.sv
 rtl/front/alf_rate_rec.sv
 rtl/front/alf_loader_map.sv
+rtl/front/alf_loader_sel_copy.sv
 rtl/front/alf_chan_loader.sv

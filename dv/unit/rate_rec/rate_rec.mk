@@ -21,7 +21,8 @@ rate-rec-lint:
 	@echo "rate-rec-lint: verilator and slang"
 	verilator --lint-only -Wall dv/unit/rate_rec/lint.vlt $(RATE_REC_RTL) --top-module alf_rate_rec
 	verilator --lint-only -Wall dv/unit/rate_rec/lint.vlt rtl/common/alf_pkg.sv rtl/common/alf_ram_sp.sv \
-	  rtl/front/alf_loader_map.sv rtl/front/alf_chan_loader.sv --top-module alf_chan_loader
+	  rtl/front/alf_loader_map.sv rtl/front/alf_loader_sel_copy.sv rtl/front/alf_chan_loader.sv \
+	  --top-module alf_chan_loader
 	slang -q $(RATE_REC_RTL) --top alf_rate_rec --top alf_chan_loader
 
 $(RATE_REC_BUILD)/Vtb_rate_rec: $(RATE_REC_RTL) $(RATE_REC_TB) $(RATE_REC_C) dv/unit/rate_rec/rate_rec.mk
