@@ -161,8 +161,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=enc_match``
    * - Channel loader
      - ``alf_chan_loader``
-     - 101,626
-     - -137.3
+     - 101,813
+     - +210.5
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=loader``
@@ -251,7 +251,7 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - synthesized netlist, no placement (OpenSTA, no wire load)
      - ``make synth SYNTH_UNITS=engine_core``
 
-The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units). The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
+The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units) and its own select register for the job multiplexer (see Failing paths). The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
@@ -469,7 +469,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table that was placed has positive slack except the scheduler, the channel loader, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table that was placed has positive slack except the scheduler, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -508,7 +508,11 @@ Both failing endpoints of the last two designs still hang on ``fire``. The enabl
 
 The HARQ combiner misses by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``), with its combine flag in eight registered copies (see section HARQ input slice). The worst paths now start at bit 1 of the beat counter in ``u_comb``, which selects the values of each beat from the group and decides ``in_ready``. They run through five repair buffers on the counter, the ready decision and about nine more buffers on its fanout to the load enables of the skid and output registers of the group slice (21 levels). Outside the slice, the worst path ends at the output group register of ``u_comb`` (-186.4 ps), whose load enable hangs on the same decision. The paths from the flag copies have +701 ps.
 
-The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job``. Before the output queue this path had +47.7 ps (13 levels). With the queue the loader misses by 137.3 ps after placement (``make synth SYNTH_UNITS=loader``), and its ten worst endpoints are all ``ld_job`` bits on this path (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis builds that fanout as a chain of 15 buffers and an inverter (1.45 ns) before the job multiplexer and the 20 % output delay. The job select can be driven by a copy of ``copy_sel`` of its own, built so that synthesis does not merge it, like the lane read pointers of the queue. This has not been done or timed.
+The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. With the output queue (see Timing between units) the loader missed by 137.3 ps after placement, and its ten worst endpoints were all ``ld_job`` bits, on paths from ``copy_sel`` through the job multiplexer (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis built that fanout as a chain of 15 buffers and an inverter (1.45 ns) ahead of the job multiplexer and the 20 % output delay. Before the queue the same path had +47.7 ps (13 levels).
+
+The job multiplexer now takes its select from a register of its own (``job_sel``, in the ``alf_loader_sel_copy`` instance ``u_job_sel``). It toggles in the same cycles as ``copy_sel``, at the last row of a block, so ``ld_job`` and the target engine and block size taken from it are unchanged in every cycle. The instance carries the ``keep_hierarchy`` attribute, so that synthesis cannot merge the copy back into ``copy_sel``, and the loader asserts that the two are equal (``a_job_sel_copy``). No port and no latency changes. The loader tests (``make -f dv/unit/loader/loader.mk loader-test loader-test-macro``, 10,354 checks each) and ``make -f dv/tb/tb.mk tb-test tb-test-macro`` pass with the assertion on, with ``cov_crc_miss`` reported as its listed known failure.
+
+The loader now meets timing with +210.5 ps after placement (``make synth SYNTH_UNITS=loader``, 101,813 cells). Its worst path is on the fill side, from the step count of the input stage (``hold_steps``) through the chunk size and the group decision to ``grp_ready`` and the 20 % output delay (18 levels). The next nine endpoints are chip enables of staging banks of buffer 0, on paths from ``copy_sel`` through its buffer chain to the bank enables (+226.0 ps and more, 16 to 18 levels). No ``ld_job`` bit is among the ten worst endpoints, so every ``ld_job`` path has at least +295.7 ps.
 
 The hard-decision store misses by 166.0 ps after placement (``make synth SYNTH_UNITS=hd_store``). Its ten worst endpoints are bits of the registered head column (``head_col_q``), on paths from the check state (``chk_state``) through the choice of the read user, that user's buffer and window, and the decoded column selects into the AND-OR over the array (25 to 29 levels). Each column select drives the AND-OR of every row of four classes, and synthesis builds that fanout as a chain of 13 buffers (1.0 ns) on the worst path. The selects can be decoded into registers in the cycle before the read, from the next values of the cursors, so that the AND-OR starts at a flip-flop. This has not been done or timed.
 
@@ -597,7 +601,7 @@ The rows, their order and the cycle of every row at the loader's ports are uncha
    * - ``cov_sweep`` and ``smoke`` of ``make -f dv/tb/tb.mk tb-test`` on the design with only the loader changed
      - every log line and the output signature (``41f1e0498ffb9fbd`` for ``cov_sweep``) equal to those of the previous design
 
-The comparison testbench is not part of the project. With the output queue the loader is 101,626 cells after synthesis, 6,670 more than before, and it misses timing after placement by 137.3 ps on the path from ``copy_sel`` to ``ld_job`` (see Failing paths).
+The comparison testbench is not part of the project. With the output queue the loader was 101,626 cells after synthesis, 6,670 more than before, and it missed timing after placement by 137.3 ps on the path from ``copy_sel`` to ``ld_job`` until the job multiplexer got a select register of its own (see Failing paths).
 
 HARQ input slice
 ~~~~~~~~~~~~~~~~
