@@ -28,8 +28,6 @@ Missed targets
      - -19.1 ps after global placement at the slow corner (95,327 cells), after two attempts. The first forced all four RAMs onto register files and missed by 183.5 ps, because the dispatch choice also drove the macro read pins. The second reads the RAMs from a slot registered at dispatch and adds STORE jobs to the HARQ hazard table from a register, which takes the RAM pins off the path but still misses, by 78.4 ps with all four RAMs on register files and by 19.1 ps as shipped, with the snapshots and results in flip-flops. The failing endpoints are the hazard table's add register and the four ``flag_current`` bits, on paths from ``head_slot`` through the dispatch choice (``fire``). A third change, taking the added HARQ_DST from the slot store at the registered slot and clearing the current bits in the cycle after every dispatch, is described in the Synthesis and timing document, section Failing paths, and has not been tried.
    * - HARQ combiner timing at 533 MHz (``make synth SYNTH_UNITS=harq``)
      - -469.8 ps after global placement at the slow corner (68,216 cells), after two attempts. The first placement missed by 733.5 ps on the ``harq_combine`` flag, which selects all 64 sums. A two-entry input slice brought it to -577.1 ps, and eight registered copies of the flag, each in its own instance, to -469.8 ps. The worst paths now run from the beat counter of ``u_comb`` through the group ready to about 2,800 load enables of the input slice (21 levels). Restructuring the slice's handshake has not been tried.
-   * - Channel loader timing at 533 MHz (``make synth SYNTH_UNITS=loader``)
-     - -137.3 ps after global placement at the slow corner (101,626 cells). The loader met timing (+47.7 ps) until its two-entry output queue was added to take the engines' ``ld_ready`` off its read pipeline. The ten worst endpoints are ``ld_job`` bits, on paths from ``copy_sel``, whose fanout synthesis builds as a chain of 15 buffers and an inverter, through the job multiplexer (18 levels). A separate, unmerged copy of the select for the job multiplexer has not been built.
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
      - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer and the CRC are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). Two runs of the interleaver address generator were stopped in detailed route, the first with one route violation left after its fifth pass. The stream matcher with the parameters of rate recovery, the AXI master and the two bank networks have not been run, because each layout took 14 to 170 minutes on the shared machine and the runs go one at a time.
    * - Layout of the units above 30,000 cells
