@@ -26,6 +26,12 @@ top.harq := alf_harq
 top.hd_store := alf_hd_store
 top.boundary := alf_boundary
 top.engine_core := alf_engine
+top.engine_ctrl := alf_engine_ctrl
+top.chan_buf := alf_chan_buf
+top.ext_mem := alf_ext_mem
+top.metric_stack := alf_metric_stack
+top.engine_out := alf_engine_out
+top.engine_top := alf_engine
 
 params.axi := NUM_RD 2 NUM_WR 6
 params.rr_match := ENTRIES 16 DATA_W 512 ITEMS 64 LEN_W 15
@@ -46,9 +52,22 @@ box.engine_core := syn/unit/alf_siso_lane_box.sv syn/unit/alf_hd_store_box.sv \
                    syn/unit/alf_boundary_box.sv
 keep.engine_core := 1000
 
-# Raise the frontend's unroll limit for engine_core, because the boundary box folds more than
-# 4,000 input bits in one loop
+# Time the engine's own logic with every submodule that has a unit of its own as a box, so the unit
+# places within an hour
+boxed.engine_top := rtl/lane/alf_siso_lane.sv rtl/engine/alf_hd_store.sv rtl/engine/alf_boundary.sv \
+                    rtl/ilv/alf_ilv_agen.sv rtl/engine/alf_engine_ctrl.sv rtl/engine/alf_chan_buf.sv \
+                    rtl/engine/alf_ext_mem.sv rtl/engine/alf_metric_stack.sv rtl/engine/alf_engine_out.sv
+box.engine_top := syn/unit/alf_siso_lane_box.sv syn/unit/alf_hd_store_box.sv \
+                  syn/unit/alf_boundary_box.sv syn/unit/alf_ilv_agen_box.sv \
+                  syn/unit/alf_engine_ctrl_box.sv syn/unit/alf_chan_buf_box.sv \
+                  syn/unit/alf_ext_mem_box.sv syn/unit/alf_metric_stack_box.sv \
+                  syn/unit/alf_engine_out_box.sv
+keep.engine_top := 1000
+
+# Raise the frontend's unroll limit for engine_core and engine_top, because the boundary box folds
+# more than 4,000 input bits in one loop
 slang.engine_core := --unroll-limit=100000
+slang.engine_top := --unroll-limit=100000
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(top.$(UNIT))
