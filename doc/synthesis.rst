@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-Every unit is synthesized and timed on its own with the stock OpenROAD flow on ASAP7, at 533 MHz (a period of 1,876 ps) and the slow corner. A unit runs through synthesis, floorplan and global placement, and its setup timing is then read with parasitics estimated from the placement. The full decoder holds 128 lanes and is several million cells, which does not fit the memory of a timing run, so the lane and the engine are each synthesized once and the engine is timed with its lanes replaced by boxes (see below).
+Every unit is synthesized and timed on its own with the stock OpenROAD flow on ASAP7, at 533 MHz (a period of 1,876 ps) and the slow corner. A unit runs through synthesis, floorplan and global placement, and its setup timing is then read with parasitics estimated from the placement. The full decoder holds 128 lanes and is several million cells, which does not fit the memory of a timing run, so the lane is synthesized once and the engine is timed in parts, with its submodules replaced by boxes (see Engine parts).
 
 Running it
 ----------
@@ -86,19 +86,89 @@ Verilator has no unknown value, so the random word stands in for it and turns a 
 
 In these tests the channel loader was the only user that sampled late. When its output stage was held, a row read from a bank waited in the pipeline and was taken from the bank outputs in a later cycle. The loader now reads a held row again in every cycle of the hold, so its data is always from the cycle before. No latency changed.
 
-Engine with lane boxes
-----------------------
+Engine parts
+------------
 
-For the engine run, ``syn/unit/alf_siso_lane_box.sv`` takes the place of the lane. It has the lane's ports, registers every input and drives every output from a register. All lane outputs are registered in the lane itself, so paths from a lane into the engine are timed exactly. Paths into a lane end at the box registers and leave out the lane's own input logic (the branch-metric adders and the load enables), which the lane run times against its 20 % input delay. The engine's cell count below excludes the 32 boxes.
+The engine with its lanes as boxes is about 445,000 cells, too large to place within an hour, so it is timed in parts. Each submodule of more than about 2,000 cells is placed as a unit of its own, and the unit ``engine_top`` is the engine with every one of those submodules replaced by a box. The table gives the parts. The bank networks of the extrinsic memory and the CRC unit of the output stage stay inside their units and also run alone.
 
-The engine with lane boxes (475,539 cells) is too large to place within an hour, so it is also split into three units. The hard-decision store (``hd_store``), with its bank network and CRC unit, and the boundary store (``boundary``) run alone. The unit ``engine_core`` is the engine with the lanes and both stores replaced by boxes (``syn/unit/alf_hd_store_box.sv`` and ``syn/unit/alf_boundary_box.sv``, built like the lane box). It holds the engine controller, the channel buffers, the extrinsic memory with the read and write bank networks, the metric stacks, the two address generators and the output stage with its CRC unit. The boundary store drives its start metrics through one AND-OR after its registers, so a path from a store into the rest of the engine is timed in two parts: the store's run times its own output logic against the 20 % output delay, and ``engine_core`` times the rest from the box registers. In the boundary store's run this output logic is the worst path after placement (+109.1 ps, 10 levels), from the constituent select ``sel_d2`` through the AND-OR to ``fwd_init``, with the 20 % delay at both ends.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
 
-The ``engine_core`` run was stopped in floorplan, because its placement could not finish in the time available, and its synthesized netlist was timed with OpenSTA without wire load. Its worst path (+238.4 ps, 13 levels) runs from the controller's step count (``u_ctrl`` ``blk_steps``) through the address logic of the forward metric stack to the address pins of its macros. Two gates on that path drive about 400 ps each into their unbuffered fanout, which placement repair would buffer, so the figure after placement can be lower.
+   * - Unit
+     - Top module
+     - Contents
+   * - ``engine_top``
+     - ``alf_engine``
+     - The engine's own logic: the branch inputs of every lane (a-priori plus systematic values), the masks of idle lanes, the address pipeline to the write-back and the selection of the active address generator, with all the submodules below as boxes
+   * - ``lane``
+     - ``alf_siso_lane``
+     - One of the 32 SISO lanes
+   * - ``engine_ctrl``
+     - ``alf_engine_ctrl``
+     - The engine controller
+   * - ``chan_buf``
+     - ``alf_chan_buf``
+     - The two channel buffers (20 ``fakeram7_64x256``) and the rotation of their rows onto the lanes
+   * - ``ext_mem``
+     - ``alf_ext_mem``
+     - The four extrinsic class memories, the a-priori reuse memory (8 ``fakeram7_64x256`` in all) and the read and write bank networks
+   * - ``metric_stack``
+     - ``alf_metric_stack``
+     - One metric stack. The forward and backward stacks are the same module with the same parameters, so one run times both.
+   * - ``agen``
+     - ``alf_ilv_agen``
+     - One of the two interleaver address generators
+   * - ``hd_store``
+     - ``alf_hd_store``
+     - The hard-decision store with its bank network and CRC unit
+   * - ``boundary``
+     - ``alf_boundary``
+     - The boundary store
+   * - ``engine_out``
+     - ``alf_engine_out``
+     - The result queue, the reader of the hard-decision store and the output CRC unit
+
+A box (``syn/unit/*_box.sv``) has the ports of the module that it replaces, registers every input and drives every output from a register. The boxes of the lane and the two stores fold the input registers onto the outputs with an XOR. The other boxes also feed each output register from its neighbour. Where a box has more output bits than input bits, this keeps every output register distinct and not constant, because synthesis would otherwise merge or remove the engine logic that it drives.
+
+A path that crosses a box is timed in two parts. The submodule's own run times its part against the 20 % input or output delay, and ``engine_top`` times the rest from or to the box registers. All lane outputs are registered in the lane itself, so paths from a lane into the engine are timed exactly. Paths into a lane end at the box registers and leave out the lane's own input logic (the branch-metric adders and the load enables), which the lane run times against its input delay. The boundary store drives its start metrics through one AND-OR after its registers. In the boundary store's run this output logic is the worst path after placement (+109.1 ps, 10 levels), from the constituent select ``sel_d2`` through the AND-OR to ``fwd_init``, with the 20 % delay at both ends.
+
+Before this split, the engine was timed as ``engine`` (the engine with its lanes as boxes, 475,539 cells with the boxes) and as ``engine_core`` (the engine with its lanes and both stores as boxes, 262,005 cells). Neither placement finished within an hour, so both were timed on their synthesized netlists with OpenSTA and without wire load (+264 ps and +238.4 ps). The worst path of ``engine_core`` ran from the controller's step count (``u_ctrl`` ``blk_steps``) through the address logic of the forward metric stack to the address pins of its macros (13 levels). These two units stay in the configuration for their hierarchy reports, and neither has been placed.
+
+Every part was placed, each on two cores in 3 to 19 minutes. The table gives the worst path of each new part after placement. The lane, the address generator, the two stores and the bank networks have their own rows in the Results table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Unit
+     - Worst setup slack (ps)
+     - Worst path
+   * - ``engine_top``
+     - +928.9
+     - From the controller's window count (a box register) through the compare that marks idle lanes and the masking of the lanes' hard decisions to the inputs of the hard-decision store (6 levels)
+   * - ``engine_ctrl``
+     - +502.1
+     - From ``rec_space`` through the start decision to ``eng_start`` (8 levels), with the 20 % delay at both ends
+   * - ``chan_buf``
+     - +348.3
+     - From ``windows`` through the rotation of a row onto the lanes to the registered ``fwd_item`` (14 levels)
+   * - ``ext_mem``
+     - +157.4
+     - From ``wr_cls`` through the class select of the write bank network to its output register (20 levels)
+   * - ``metric_stack``
+     - -36.9
+     - From ``blk_quads`` through the top-row compare to the bypass register (19 levels, see Failing paths)
+   * - ``engine_out``
+     - +602.8
+     - From the read pointer of the result queue through the CRC set-up to the CRC unit's inject register (16 levels)
+
+The parts other than ``engine_top`` add up to 1,474,188 cells for one engine: 32 lanes, two address generators, two metric stacks and one of every other part. The own logic of ``engine_top`` comes on top and was not separated from its boxes.
 
 Results
 -------
 
-The table gives the cells after synthesis (with the RAM macros counted as one cell each) and the worst setup slack of each unit at the slow corner, with the step at which the slack was read. Where a unit's placement did not finish in the time available, its synthesized netlist was timed with OpenSTA without wire load, which is optimistic, and the step says so. Every row is reproduced by its make target.
+The table gives the cells after synthesis (with the RAM macros counted as one cell each) and the worst setup slack of each unit at the slow corner, with the step at which the slack was read. Every unit in the table was placed, and every row is reproduced by its make target.
 
 .. list-table::
    :header-rows: 1
@@ -166,13 +236,48 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=loader``
-   * - Engine controller and memories, lanes as boxes
+   * - Engine top, submodules as boxes
      - ``alf_engine``
-     - about 445,000 (475,539 with the 32 boxes)
-     - +264
+     - 82,144 with the boxes
+     - +929
      - slow (WC)
-     - synthesized netlist, no placement (OpenSTA, no wire load)
-     - ``make synth SYNTH_UNITS=engine``
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=engine_top``
+   * - Engine controller
+     - ``alf_engine_ctrl``
+     - 7,437
+     - +502
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=engine_ctrl``
+   * - Channel buffers
+     - ``alf_chan_buf``
+     - 46,211
+     - +348
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=chan_buf``
+   * - Extrinsic memory with its bank networks
+     - ``alf_ext_mem``
+     - 58,743
+     - +157
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=ext_mem``
+   * - Metric stack
+     - ``alf_metric_stack``
+     - 37,875
+     - -36.9
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=metric_stack``
+   * - Engine output stage with its CRC unit
+     - ``alf_engine_out``
+     - 21,298
+     - +603
+     - slow (WC)
+     - global placement and placement repair (``3_4_place_resized``)
+     - ``make synth SYNTH_UNITS=engine_out``
    * - Interleaver address generator
      - ``alf_ilv_agen``
      - 6,907
@@ -243,15 +348,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=boundary``
-   * - Engine with lanes and stores as boxes
-     - ``alf_engine``
-     - 262,005 with the boxes
-     - +238
-     - slow (WC)
-     - synthesized netlist, no placement (OpenSTA, no wire load)
-     - ``make synth SYNTH_UNITS=engine_core``
 
-The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units). The engine's hierarchy gives the sizes of the units inside it: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
+The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units). The hierarchy of the earlier ``engine`` run, made before the changes of section Engine stores, gave the sizes of the units inside the engine: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
@@ -469,7 +567,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table that was placed has positive slack except the scheduler, the channel loader, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table has positive slack except the scheduler, the channel loader, the HARQ combiner, the hard-decision store and the metric stack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -511,6 +609,8 @@ The HARQ combiner misses by 469.8 ps after placement (``make synth SYNTH_UNITS=h
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job``. Before the output queue this path had +47.7 ps (13 levels). With the queue the loader misses by 137.3 ps after placement (``make synth SYNTH_UNITS=loader``), and its ten worst endpoints are all ``ld_job`` bits on this path (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis builds that fanout as a chain of 15 buffers and an inverter (1.45 ns) before the job multiplexer and the 20 % output delay. The job select can be driven by a copy of ``copy_sel`` of its own, built so that synthesis does not merge it, like the lane read pointers of the queue. This has not been done or timed.
 
 The hard-decision store misses by 166.0 ps after placement (``make synth SYNTH_UNITS=hd_store``). Its ten worst endpoints are bits of the registered head column (``head_col_q``), on paths from the check state (``chk_state``) through the choice of the read user, that user's buffer and window, and the decoded column selects into the AND-OR over the array (25 to 29 levels). Each column select drives the AND-OR of every row of four classes, and synthesis builds that fanout as a chain of 13 buffers (1.0 ns) on the worst path. The selects can be decoded into registers in the cycle before the read, from the next values of the cursors, so that the AND-OR starts at a flip-flop. This has not been done or timed.
+
+The metric stack misses by 36.9 ps after placement (``make synth SYNTH_UNITS=metric_stack``), and three of its ten worst endpoints fail. They are bits of the bypass register (``bypass_q``), on paths from ``blk_quads`` through the subtraction and the compare that pick the top row (``rd_row == blk_quads - 1``) to the select of all 3,072 bits of the register (19 levels). Synthesis builds that fanout as a chain of ten buffers (about 700 ps). In the engine, ``rd_row`` is itself a subtraction in the engine top from the controller's registers, so the 20 % input delay stands for real logic. The compares can be made a cycle earlier from the next values of ``blk_quads`` and the pop row, so that the select starts at a register, with one copy of it per group of bits. This has not been done or timed.
 
 The encoder meets timing after placement without change. Its worst path (+205 ps, 24 levels) starts a block in pass 2, from the read pointer of the pass-2 queue through the three-way select of the job context and the circulation table to ``init1``. The paths that were expected to be at risk all have more margin at the same step:
 
@@ -767,7 +867,7 @@ What was not run
 
 The following was not run or did not finish:
 
-* Placement of the engine. The engine (475,539 cells with the boxes) was stopped during floorplan after 10 minutes and was timed on its synthesized netlist only, which leaves out wire delay.
+* Placement of the engine as one unit, or of ``engine`` and ``engine_core`` (see Engine parts). The engine is placed in the parts of section Engine parts instead.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
 * A finished layout of any unit except the lane, the statistics unit, the bit-stream matcher, the output packer and the CRC (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
@@ -775,6 +875,5 @@ The following was not run or did not finish:
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
 * Simulation of the netlists of every unit except the lane, with or without the macros. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane, and of the reduced top.
-* The engine with the new hard-decision and boundary stores. Its row above comes from the run before those changes.
-* Placement of ``engine_core``, which was stopped in floorplan and timed on its synthesized netlist only.
+* Paths through the logic of a submodule and the engine top in one piece. Each part times its side of a box boundary against the 20 % port delay.
 * ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. The first run took 1 h 31 min on a smaller netlist, and the run did not fit in the time available. Its table above is from the run before these changes.
