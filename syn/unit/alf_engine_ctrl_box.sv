@@ -147,8 +147,8 @@ module alf_engine_ctrl
     };
   end
 
-  // Fold the registered inputs onto the output width. Each output bit also takes its neighbour, so
-  // that no output register is constant or equal to another and none of the logic it drives is lost.
+  // Fold the registered inputs onto the output width. Each output also takes its neighbour, so that
+  // no output register is constant or a copy of another and the logic behind it is kept.
   always_comb begin
     for (int o = 0; o < OUT_W; o++) folded[o] = out_q[(o+1)%OUT_W];
     for (int i = 0; i < FOLD_W; i++) folded[i%OUT_W] ^= in_q[i%IN_W];
@@ -159,6 +159,37 @@ module alf_engine_ctrl
     out_q <= folded;
   end
 
-  assign {ld_ready, ld_we, ld_slot, ld_quads, setup_start, slot_job, agen_hi_start, agen_hi_d2, agen_adv, act_slot, blk_windows, blk_steps, blk_quads, blk_ext_scale, blk_hd_buf, ctl, capture, capture_d2, capture_shift, diff_clear, chk_cfg_load, chk_poly, chk_len, chk_req, chk_beats, rec_valid, rec, eng_start, eng_done, eng_remaining} = out_q;
+  assign {
+    ld_ready,
+    ld_we,
+    ld_slot,
+    ld_quads,
+    setup_start,
+    slot_job,
+    agen_hi_start,
+    agen_hi_d2,
+    agen_adv,
+    act_slot,
+    blk_windows,
+    blk_steps,
+    blk_quads,
+    blk_ext_scale,
+    blk_hd_buf,
+    ctl,
+    capture,
+    capture_d2,
+    capture_shift,
+    diff_clear,
+    chk_cfg_load,
+    chk_poly,
+    chk_len,
+    chk_req,
+    chk_beats,
+    rec_valid,
+    rec,
+    eng_start,
+    eng_done,
+    eng_remaining
+  } = out_q;
 
 endmodule

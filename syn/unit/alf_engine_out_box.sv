@@ -65,8 +65,8 @@ module alf_engine_out
     in_q <= {rec_valid, rec_in, out_grant, out_data_valid, out_data, res_ready, hd_ready};
   end
 
-  // Fold the registered inputs onto the output width. Each output bit also takes its neighbour, so
-  // that no output register is constant or equal to another and none of the logic it drives is lost.
+  // Fold the registered inputs onto the output width. Each output also takes its neighbour, so that
+  // no output register is constant or a copy of another and the logic behind it is kept.
   always_comb begin
     for (int o = 0; o < OUT_W; o++) folded[o] = out_q[(o+1)%OUT_W];
     for (int i = 0; i < FOLD_W; i++) folded[i%OUT_W] ^= in_q[i%IN_W];
@@ -77,6 +77,18 @@ module alf_engine_out
     out_q <= folded;
   end
 
-  assign {rec_space, out_init, out_buf, out_quads, out_adv, hd_release, hd_release_buf, res_valid, res, hd_valid, hd} = out_q;
+  assign {
+    rec_space,
+    out_init,
+    out_buf,
+    out_quads,
+    out_adv,
+    hd_release,
+    hd_release_buf,
+    res_valid,
+    res,
+    hd_valid,
+    hd
+  } = out_q;
 
 endmodule

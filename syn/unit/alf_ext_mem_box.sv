@@ -91,8 +91,8 @@ module alf_ext_mem
     };
   end
 
-  // Fold the registered inputs onto the output width. Each output bit also takes its neighbour, so
-  // that no output register is constant or equal to another and none of the logic it drives is lost.
+  // Fold the registered inputs onto the output width. Each output also takes its neighbour, so that
+  // no output register is constant or a copy of another and the logic behind it is kept.
   always_comb begin
     for (int o = 0; o < OUT_W; o++) folded[o] = out_q[(o+1)%OUT_W];
     for (int i = 0; i < FOLD_W; i++) folded[i%OUT_W] ^= in_q[i%IN_W];

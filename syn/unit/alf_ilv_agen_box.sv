@@ -43,8 +43,8 @@ module alf_ilv_agen
     in_q <= {setup_start, k, p, s, hi_start, hi_d2, adv};
   end
 
-  // Fold the registered inputs onto the output width. Each output bit also takes its neighbour, so
-  // that no output register is constant or equal to another and none of the logic it drives is lost.
+  // Fold the registered inputs onto the output width. Each output also takes its neighbour, so that
+  // no output register is constant or a copy of another and the logic behind it is kept.
   always_comb begin
     for (int o = 0; o < OUT_W; o++) folded[o] = out_q[(o+1)%OUT_W];
     for (int i = 0; i < FOLD_W; i++) folded[i%OUT_W] ^= in_q[i%IN_W];
@@ -55,6 +55,16 @@ module alf_ilv_agen
     out_q <= folded;
   end
 
-  assign {setup_done, windows, win_len, p_mod_m, addr_valid, addr_cls, addr_row, addr_rot, collision} = out_q;
+  assign {
+    setup_done,
+    windows,
+    win_len,
+    p_mod_m,
+    addr_valid,
+    addr_cls,
+    addr_row,
+    addr_rot,
+    collision
+  } = out_q;
 
 endmodule
