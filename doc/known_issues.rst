@@ -28,6 +28,8 @@ Missed targets
      - -19.1 ps after global placement at the slow corner (95,327 cells), after two attempts. The first forced all four RAMs onto register files and missed by 183.5 ps, because the dispatch choice also drove the macro read pins. The second reads the RAMs from a slot registered at dispatch and adds STORE jobs to the HARQ hazard table from a register, which takes the RAM pins off the path but still misses, by 78.4 ps with all four RAMs on register files and by 19.1 ps as shipped, with the snapshots and results in flip-flops. The failing endpoints are the hazard table's add register and the four ``flag_current`` bits, on paths from ``head_slot`` through the dispatch choice (``fire``). A third change, taking the added HARQ_DST from the slot store at the registered slot and clearing the current bits in the cycle after every dispatch, is described in the Synthesis and timing document, section Failing paths, and has not been tried.
    * - HARQ combiner timing at 533 MHz (``make synth SYNTH_UNITS=harq``)
      - -469.8 ps after global placement at the slow corner (68,216 cells), after two attempts. The first placement missed by 733.5 ps on the ``harq_combine`` flag, which selects all 64 sums. A two-entry input slice brought it to -577.1 ps, and eight registered copies of the flag, each in its own instance, to -469.8 ps. The worst paths now run from the beat counter of ``u_comb`` through the group ready to about 2,800 load enables of the input slice (21 levels). Restructuring the slice's handshake has not been tried.
+   * - Metric stack timing at 533 MHz (``make synth SYNTH_UNITS=metric_stack``)
+     - -36.9 ps after global placement at the slow corner (37,875 cells), the first placement of the stack. Three ``bypass_q`` endpoints fail, on paths from ``blk_quads`` through the top-row compare to the select of all 3,072 bits (19 levels, with a chain of ten buffers). Making the compares a cycle earlier, so that the select starts at a register, has not been done.
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
      - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer and the CRC are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). Two runs of the interleaver address generator were stopped in detailed route, the first with one route violation left after its fifth pass. The stream matcher with the parameters of rate recovery, the AXI master and the two bank networks have not been run, because each layout took 14 to 170 minutes on the shared machine and the runs go one at a time.
    * - Layout of the units above 30,000 cells
@@ -51,7 +53,7 @@ Checks that fail or have not run
    * - Reset from unknown state in four-state simulation
      - Run on the lane only. ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). The reduced top is not run in four-state simulation, because Icarus cannot read the RTL packages or the class-based testbench. At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset), which never shows an unknown value.
    * - Placement of the engine
-     - The engine is timed in three parts (``make synth``). The hard-decision store (+329.1 ps) and the boundary store (+109.1 ps) are timed after global placement, and the rest of the engine with its lanes and stores as boxes (``engine_core``, 262,005 cells) only on its synthesized netlist without wires (+238.4 ps), because its placement did not fit in the time available. The fast corner and hold timing are checked only in the layout runs.
+     - The engine is placed in parts (``make synth``), its top (``engine_top``, 82,144 cells with boxes, +928.9 ps) holding every submodule that has a row of its own as a box. Paths across a box are timed in two parts, each against the 20 % port delay, and never in one piece. The fast corner and hold timing are checked only in the layout runs.
    * - Timing between units (``make synth-top``)
      - Not run on the released design. The one run, on the synthesized netlist of the top with the engines and the HARQ combiner as register boxes and without placement, found every pair of units at +124 ps or more except each engine's ``ld_ready`` to the channel loader's ``stage_row`` registers (-2,516 ps in 7 levels, unbuffered). The loader has since taken ``ld_ready`` off its read pipeline with an output queue, and the top now synthesizes the HARQ combiner in full, but the run, which took 1 h 31 min before these changes, was not repeated (Synthesis and timing document, section Timing between units).
    * - Yosys elaboration of the shipped configuration
