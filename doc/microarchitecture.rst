@@ -234,9 +234,9 @@ The lowest queue number among the heads that may leave is taken. A job takes thr
    * - Cycle
      - Action
    * - 0
-     - The head leaves its queue and takes its reorder entry. A decode job that passed its checks takes its engine assignment, and a STORE job is loaded into the register from which the HARQ hazard table adds it in cycle 1. The slot is registered.
+     - The head leaves its queue and takes its reorder entry. A decode job that passed its checks takes its engine assignment. The slot is registered.
    * - 1
-     - The descriptor store and the parameter-set snapshot are read at the registered slot. A failed descriptor is loaded into the report register.
+     - The descriptor store and the parameter-set snapshot are read at the registered slot, and a STORE job is added to the HARQ hazard table. A failed descriptor is loaded into the report register.
    * - 2
      - The job is built from the read data and loaded into ``job`` or ``enc_job``, and the reorder entry's descriptor fields are written.
    * - 3
@@ -246,7 +246,9 @@ The RAMs are read from the registered slot, so the choice logic drives no RAM pi
 
 ``enc_job`` carries an ``alf_job_t`` with ``engine`` 0 and the same fields as a decode job. ``enc_job_ready`` means that the encoder can take a job (see Job intake and ordering under Encoder), so an encode job does not wait in the scheduler's register behind a busy encoder.
 
-The HARQ hazard table has sixteen entries, enough for two assigned jobs of every engine and one more in each packer, so that storing on every job does not hold back dispatch. Each holds the reorder entry and the HARQ_DST of a STORE job, from the cycle after its dispatch until its report. The dispatched job is registered first and added from that register, so the dispatch choice does not drive the write enables of the table. The hazard flag of each queue head is registered. It is set when the head has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. A head with a HARQ flag may leave only when its flag is current, which means that the flag was computed in the previous cycle for the same checked head and that no STORE job was dispatched or added in that cycle. A current bit per queue records this. It is cleared when the queue's head leaves, on the dispatch of a STORE job and on its add, so a HARQ head waits at least one cycle after it reaches the front of its queue and at least two after every dispatch of a STORE job. A head without HARQ flags does not wait for its flag. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks. An assertion compares every dispatched head with the table as it stands in the dispatch cycle.
+The HARQ hazard table has sixteen entries, enough for two assigned jobs of every engine and one more in each packer, so that storing on every job does not hold back dispatch. Each holds the reorder entry and the HARQ_DST of a STORE job, from the cycle after its dispatch until its report. The job is added in cycle 1 from the dispatch stage. Its reorder entry comes from the registered queue and reorder index, and its STORE flag and HARQ_DST from the slot's HARQ fields, which are flip-flops and are read at the registered slot like the descriptor store. The slot is filled again only after a new descriptor read, so these fields still belong to the dispatched job in cycle 1. The dispatch choice therefore drives no register of the table.
+
+The hazard flag of each queue head is registered. It is set when the head has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. A head with a HARQ flag may leave only when its flag is current, which means that the flag was computed in the previous cycle for a checked head and that no STORE job was added in that cycle. A current bit per queue records this, and it is cleared in cycle 1 of every STORE dispatch. The dispatch cycle does not clear it, because no job is dispatched in cycle 1, and the head that a dispatch uncovers has its flag computed in that cycle. A HARQ head therefore waits at least one cycle after it reaches the front of its queue and at least two after every dispatch of a STORE job. A head without HARQ flags does not wait for its flag. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks. Assertions check that no job is dispatched in the cycle after a dispatch and compare every dispatched head with the table and the entry being added.
 
 Statistics
 ----------

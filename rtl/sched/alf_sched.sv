@@ -86,6 +86,8 @@ module alf_sched
   logic pop_valid;
   logic [QUEUE_W-1:0] pop_queue;
   alf_sched_desc_t pop_desc;
+  logic pop_store;
+  logic [AXI_ADDR_W-1:HARQ_ADDR_LSB] pop_dst;
   logic read_valid;
   logic [SLOT_ID_W-1:0] read_slot;
   alf_sched_snap_t snap_rdata;
@@ -112,6 +114,9 @@ module alf_sched
   logic [1:0] assign_engine;
   logic [ENTRY_ID_W-1:0] assign_entry;
   logic [BOUND_W-1:0] assign_bound;
+  logic store_valid;
+  logic [ENTRY_ID_W-1:0] store_entry;
+  logic [AXI_ADDR_W-1:HARQ_ADDR_LSB] store_dst;
   logic release_valid;
   logic [1:0] release_engine;
   logic [ENTRY_ID_W-1:0] release_entry;
@@ -171,7 +176,9 @@ module alf_sched
       .pop_queue   (pop_queue),
       .desc_re     (read_valid),
       .desc_raddr  (read_slot),
-      .pop_desc    (pop_desc)
+      .pop_desc    (pop_desc),
+      .pop_store   (pop_store),
+      .pop_dst     (pop_dst)
   );
 
   // Shared checker
@@ -214,6 +221,8 @@ module alf_sched
       .read_valid    (read_valid),
       .read_slot     (read_slot),
       .pop_desc      (pop_desc),
+      .pop_store     (pop_store),
+      .pop_dst       (pop_dst),
       .snap_rdata    (snap_rdata),
       .room          (room),
       .rob_tail      (rob_tail),
@@ -232,6 +241,9 @@ module alf_sched
       .assign_engine (assign_engine),
       .assign_entry  (assign_entry),
       .assign_bound  (assign_bound),
+      .store_valid   (store_valid),
+      .store_entry   (store_entry),
+      .store_dst     (store_dst),
       .job_valid     (job_valid),
       .job_ready     (job_ready),
       .job           (job),
@@ -251,7 +263,9 @@ module alf_sched
       .pop_queue    (pop_queue),
       .take_valid   (assign_valid),
       .take_queue   (pop_queue),
-      .take_entry   (assign_entry),
+      .add_valid    (store_valid),
+      .add_entry    (store_entry),
+      .add_dst      (store_dst),
       .release_valid(result_valid && result_external),
       .release_entry(result_entry)
   );

@@ -13,19 +13,21 @@ module alf_sched_dispatch
     // verilator lint_on SYNCASYNCNET
     input logic [NUM_QUEUES-1:0] enable,
 
-    input  logic            [NUM_QUEUES-1:0]                 head_valid,
-    input  logic            [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot,
-    input  logic            [NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
-    input  logic            [NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
-    input  logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index,
-    input  alf_sched_harq_t                                  head_harq  [NUM_QUEUES],
-    input  logic            [NUM_QUEUES-1:0]                 head_hazard,
-    output logic                                             pop_valid,
-    output logic            [   QUEUE_W-1:0]                 pop_queue,
-    output logic                                             read_valid,
-    output logic            [ SLOT_ID_W-1:0]                 read_slot,
-    input  alf_sched_desc_t                                  pop_desc,
-    input  alf_sched_snap_t                                  snap_rdata,
+    input  logic            [            NUM_QUEUES-1:0]                 head_valid,
+    input  logic            [            NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot,
+    input  logic            [            NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
+    input  logic            [            NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
+    input  logic            [            NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index,
+    input  alf_sched_harq_t                                              head_harq  [NUM_QUEUES],
+    input  logic            [            NUM_QUEUES-1:0]                 head_hazard,
+    output logic                                                         pop_valid,
+    output logic            [               QUEUE_W-1:0]                 pop_queue,
+    output logic                                                         read_valid,
+    output logic            [             SLOT_ID_W-1:0]                 read_slot,
+    input  alf_sched_desc_t                                              pop_desc,
+    input  logic                                                         pop_store,
+    input  logic            [AXI_ADDR_W-1:HARQ_ADDR_LSB]                 pop_dst,
+    input  alf_sched_snap_t                                              snap_rdata,
 
     input  logic             [NUM_QUEUES-1:0]            room,
     input  logic             [NUM_QUEUES-1:0][ROB_W-1:0] rob_tail,
@@ -45,6 +47,10 @@ module alf_sched_dispatch
     output logic [            1:0] assign_engine,
     output logic [ ENTRY_ID_W-1:0] assign_entry,
     output logic [    BOUND_W-1:0] assign_bound,
+
+    output logic                              store_valid,
+    output logic [            ENTRY_ID_W-1:0] store_entry,
+    output logic [AXI_ADDR_W-1:HARQ_ADDR_LSB] store_dst,
 
     output logic     job_valid,
     input  logic     job_ready,
@@ -155,6 +161,13 @@ module alf_sched_dispatch
 
   assign read_valid = stage_valid;
   assign read_slot  = stage_slot;
+
+  // STORE job for the hazard table, taken from the stage so that fire reaches no table register
+  always_comb begin
+    store_valid = stage_valid && (stage_status == ST_OK) && !stage_encode && pop_store;
+    store_entry = {stage_queue, stage_rob};
+    store_dst   = pop_dst;
+  end
 
   // Build stage, in the cycle after the read
   always_ff @(posedge clk or negedge rst_n) begin

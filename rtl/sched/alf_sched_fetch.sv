@@ -37,17 +37,19 @@ module alf_sched_fetch
     input  logic            [  STATUS_W-1:0]             done_status,
     input  logic            [   BOUND_W-1:0]             done_bound,
 
-    output logic            [NUM_QUEUES-1:0]                 head_valid,
-    output logic            [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot,
-    output logic            [NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
-    output logic            [NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
-    output logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index,
-    output alf_sched_harq_t                                  head_harq  [NUM_QUEUES],
-    input  logic                                             pop_valid,
-    input  logic            [   QUEUE_W-1:0]                 pop_queue,
-    input  logic                                             desc_re,
-    input  logic            [ SLOT_ID_W-1:0]                 desc_raddr,
-    output alf_sched_desc_t                                  pop_desc
+    output logic            [            NUM_QUEUES-1:0]                 head_valid,
+    output logic            [            NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot,
+    output logic            [            NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
+    output logic            [            NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
+    output logic            [            NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index,
+    output alf_sched_harq_t                                              head_harq  [NUM_QUEUES],
+    input  logic                                                         pop_valid,
+    input  logic            [               QUEUE_W-1:0]                 pop_queue,
+    input  logic                                                         desc_re,
+    input  logic            [             SLOT_ID_W-1:0]                 desc_raddr,
+    output alf_sched_desc_t                                              pop_desc,
+    output logic                                                         pop_store,
+    output logic            [AXI_ADDR_W-1:HARQ_ADDR_LSB]                 pop_dst
 );
 
   localparam int COUNT_SLOT_W = $clog2(PREFETCH_DEPTH + 1);
@@ -271,6 +273,10 @@ module alf_sched_fetch
 
   assign pop_desc = alf_sched_desc_t'(desc_rdata);
 
+  // HARQ fields of the slot being read, from the flops
+  assign pop_store = slot_harq[desc_raddr].store;
+  assign pop_dst   = slot_harq[desc_raddr].dst;
+
   // Ring pointers and slot state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,6 +392,8 @@ module alf_sched_fetch
                    done_valid |-> slot_taken[done_slot] && !slot_checked[done_slot]);
   a_pop_checked :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> head_valid[pop_queue]);
+  a_read_not_refilled :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_re |-> !slot_fetched[desc_raddr]);
   a_tags_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_count) <= NUM_SLOTS);
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_checks

@@ -16,11 +16,13 @@ module alf_sched_hazard
     input  logic                             pop_valid,
     input  logic            [   QUEUE_W-1:0] pop_queue,
 
-    input logic                  take_valid,
-    input logic [   QUEUE_W-1:0] take_queue,
-    input logic [ENTRY_ID_W-1:0] take_entry,
-    input logic                  release_valid,
-    input logic [ENTRY_ID_W-1:0] release_entry
+    input logic                              take_valid,
+    input logic [               QUEUE_W-1:0] take_queue,
+    input logic                              add_valid,
+    input logic [            ENTRY_ID_W-1:0] add_entry,
+    input logic [AXI_ADDR_W-1:HARQ_ADDR_LSB] add_dst,
+    input logic                              release_valid,
+    input logic [            ENTRY_ID_W-1:0] release_entry
 );
 
   localparam int HAZARD_SLOT_W = $clog2(HAZARD_DEPTH);
@@ -34,10 +36,6 @@ module alf_sched_hazard
   hazard_entry_t [HAZARD_DEPTH-1:0] entries;
   logic [HAZARD_DEPTH-1:0] in_use;
   logic full;
-  logic insert;
-  logic add_valid;
-  logic [ENTRY_ID_W-1:0] add_entry;
-  logic [AXI_ADDR_W-1:HARQ_ADDR_LSB] add_dst;
   logic [HAZARD_SLOT_W-1:0] free_slot;
   logic [NUM_QUEUES-1:0][HAZARD_DEPTH-1:0] src_match;
   logic [NUM_QUEUES-1:0][HAZARD_DEPTH-1:0] dst_match;
@@ -56,7 +54,6 @@ module alf_sched_hazard
     for (int i = HAZARD_DEPTH - 1; i >= 0; i--) begin
       if (!in_use[i]) free_slot = HAZARD_SLOT_W'(i);
     end
-    insert = take_valid && head_harq[take_queue].store;
   end
 
   // Compare every queue head with every entry
@@ -69,9 +66,9 @@ module alf_sched_hazard
     end
   end
 
-  // Register the flags for timing. A flag is current only when it was computed for the head
-  // that is now at the front of its queue and no entry was taken or added since, so a HARQ head
-  // waits one cycle after it arrives and two after every STORE dispatch.
+  // Register the flags for timing. A flag is current when its head was checked and no entry was
+  // added in the cycle it was computed. The dispatch cycle itself does not clear it, because no
+  // dispatch follows a dispatch, and the head that a pop uncovers is flagged in that gap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flag <= '0;
@@ -80,8 +77,7 @@ module alf_sched_hazard
       for (int q = 0; q < NUM_QUEUES; q++) begin
         flag[q] <= (head_harq[q].combine && (src_match[q] != '0)) ||
             (head_harq[q].store && ((dst_match[q] != '0) || full));
-        flag_current[q] <= head_valid[q] && !(pop_valid && (pop_queue == QUEUE_W'(q))) &&
-            !insert && !add_valid;
+        flag_current[q] <= head_valid[q] && !add_valid;
       end
     end
   end
@@ -94,23 +90,7 @@ module alf_sched_hazard
     end
   end
 
-  // Register the dispatched STORE job. It is added in the next cycle, so that the dispatch
-  // choice reaches only these registers and not the write enables of every entry.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      add_valid <= 1'b0;
-      add_entry <= '0;
-      add_dst   <= '0;
-    end else begin
-      add_valid <= insert;
-      if (insert) begin
-        add_entry <= take_entry;
-        add_dst   <= head_harq[take_queue].dst;
-      end
-    end
-  end
-
-  // Add after dispatch, remove on the job's report
+  // Add in the cycle after dispatch, remove on the job's report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entries <= '0;
@@ -127,12 +107,17 @@ module alf_sched_hazard
   end
 
 `ifndef SYNTHESIS
-  // Compare the dispatched head with the table as it stands, apart from the registered flags
+  // Compare the dispatched head with the table and the entry being added, apart from the
+  // registered flags
   logic take_clear;
+  logic [HAZARD_DEPTH-1:0] pending;
+  assign pending = add_valid ? (HAZARD_DEPTH'(1) << free_slot) : '0;
   assign take_clear = !(head_harq[take_queue].combine &&
-                        (entry_buffers(entries, head_harq[take_queue].src) != '0)) &&
+                        ((entry_buffers(entries, head_harq[take_queue].src) != '0) ||
+                         (add_valid && (add_dst == head_harq[take_queue].src)))) &&
       !(head_harq[take_queue].store &&
-        ((entry_buffers(entries, head_harq[take_queue].dst) != '0) || (&in_use)));
+        ((entry_buffers(entries, head_harq[take_queue].dst) != '0) ||
+         (add_valid && (add_dst == head_harq[take_queue].dst)) || (&(in_use | pending))));
 
   a_take_clear :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> take_clear)
@@ -140,14 +125,32 @@ module alf_sched_hazard
   alf_sched_harq_t [NUM_QUEUES-1:0] head_harq_seen;
   always_comb for (int q = 0; q < NUM_QUEUES; q++) head_harq_seen[q] = head_harq[q];
 
+  // Keep the last dispatched STORE for the add checks
+  logic take_store;
+  logic [AXI_ADDR_W-1:HARQ_ADDR_LSB] take_dst;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_store <= 1'b0;
+      take_dst   <= '0;
+    end else begin
+      take_store <= take_valid && head_harq[take_queue].store;
+      take_dst   <= head_harq[take_queue].dst;
+    end
+  end
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head_checks
     a_checked_head_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
                      head_valid[q] && !(pop_valid && (pop_queue == QUEUE_W'(q))) |=>
                      $stable(head_harq_seen[q]));
   end
-  a_insert_room :
-  assert property (@(posedge clk) disable iff (!rst_n) insert |-> !full);
+  a_dispatch_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |=> !pop_valid)
+  else $error("alf_sched_hazard: dispatch in the cycle after a dispatch sees a stale flag");
+  a_add_follows_store :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid == take_store);
+  a_add_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> add_dst == take_dst);
   a_add_room :
   assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> !full);
   a_take_after_add :
