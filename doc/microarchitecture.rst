@@ -248,7 +248,7 @@ The RAMs are read from the registered slot, so the choice logic drives no RAM pi
 
 The HARQ hazard table has sixteen entries, enough for two assigned jobs of every engine and one more in each packer, so that storing on every job does not hold back dispatch. Each holds the reorder entry and the HARQ_DST of a STORE job, from the cycle after its dispatch until its report. The job is added in cycle 1 from the dispatch stage. Its reorder entry comes from the registered queue and reorder index, and its STORE flag and HARQ_DST from the slot's HARQ fields, which are flip-flops and are read at the registered slot like the descriptor store. The slot is filled again only after a new descriptor read, so these fields still belong to the dispatched job in cycle 1. The dispatch choice therefore drives no register of the table.
 
-The hazard flag of each queue head is registered. It is set when the head has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. A head with a HARQ flag may leave only when its flag is current, which means that the flag was computed in the previous cycle for a checked head and that no STORE job was added in that cycle. A current bit per queue records this, and it is cleared in cycle 1 of every STORE dispatch. The dispatch cycle does not clear it, because no job is dispatched in cycle 1, and the head that a dispatch uncovers has its flag computed in that cycle. A HARQ head therefore waits at least one cycle after it reaches the front of its queue and at least two after every dispatch of a STORE job. A head without HARQ flags does not wait for its flag. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks. Assertions check that no job is dispatched in the cycle after a dispatch and compare every dispatched head with the table and the entry being added.
+Each queue head is compared with the table in every cycle. It is flagged when it has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. The hold of each head is a register. A head with HARQ_COMBINE or HARQ_STORE is held in the next cycle when it is flagged, when it is not yet checked or when a STORE job is added in this cycle, which is cycle 1 of that job's dispatch. The dispatch cycle itself does not hold the head that it uncovers, because no job is dispatched in cycle 1, and that head is compared in cycle 1. A HARQ head therefore waits at least one cycle after it reaches the front of its queue and at least two after every dispatch of a STORE job. A head with neither flag is never held. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks. Assertions check that no job is dispatched in the cycle after a dispatch and that a held head is the head that was compared, unless a dispatch uncovered it. Another compares every dispatched head with the table and the entry being added.
 
 Statistics
 ----------

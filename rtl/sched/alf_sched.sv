@@ -77,6 +77,7 @@ module alf_sched
   logic [BOUND_W-1:0] done_bound;
 
   logic [NUM_QUEUES-1:0] head_valid;
+  logic [NUM_QUEUES-1:0] head_good;
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] head_slot;
   logic [NUM_QUEUES-1:0][STATUS_W-1:0] head_status;
   logic [NUM_QUEUES-1:0][BOUND_W-1:0] head_bound;
@@ -167,6 +168,7 @@ module alf_sched
       .done_status (done_status),
       .done_bound  (done_bound),
       .head_valid  (head_valid),
+      .head_good   (head_good),
       .head_slot   (head_slot),
       .head_status (head_status),
       .head_bound  (head_bound),
@@ -210,6 +212,7 @@ module alf_sched
       .rst_n         (rst_n),
       .enable        (enable),
       .head_valid    (head_valid),
+      .head_good     (head_good),
       .head_slot     (head_slot),
       .head_status   (head_status),
       .head_bound    (head_bound),

@@ -14,6 +14,7 @@ module alf_sched_dispatch
     input logic [NUM_QUEUES-1:0] enable,
 
     input  logic            [            NUM_QUEUES-1:0]                 head_valid,
+    input  logic            [            NUM_QUEUES-1:0]                 head_good,
     input  logic            [            NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot,
     input  logic            [            NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
     input  logic            [            NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
@@ -60,7 +61,6 @@ module alf_sched_dispatch
     output alf_job_t enc_job
 );
 
-  logic [NUM_QUEUES-1:0] head_good;
   logic [NUM_QUEUES-1:0] head_encode;
   logic [NUM_QUEUES-1:0] go;
   logic [QUEUE_W-1:0] queue;
@@ -96,7 +96,6 @@ module alf_sched_dispatch
   // Heads that may leave this cycle
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      head_good[q] = (head_status[q] == ST_OK);
       head_encode[q] = head_harq[q].encode;
       if (!head_good[q]) go[q] = !fail_valid;
       else if (head_encode[q]) go[q] = !enc_job_busy && enc_job_ready;

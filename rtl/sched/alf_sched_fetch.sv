@@ -38,6 +38,7 @@ module alf_sched_fetch
     input  logic            [   BOUND_W-1:0]             done_bound,
 
     output logic            [            NUM_QUEUES-1:0]                 head_valid,
+    output logic            [            NUM_QUEUES-1:0]                 head_good,
     output logic            [            NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot,
     output logic            [            NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
     output logic            [            NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
@@ -72,6 +73,7 @@ module alf_sched_fetch
   logic [NUM_SLOTS-1:0] slot_fetched;
   logic [NUM_SLOTS-1:0] slot_taken;
   logic [NUM_SLOTS-1:0] slot_checked;
+  logic [NUM_SLOTS-1:0] slot_good;
   alf_sched_slot_t slot_info[NUM_SLOTS];
   logic [NUM_SLOTS-1:0][RING_IDX_W-1:0] slot_index;
   logic [NUM_SLOTS-1:0][STATUS_W-1:0] slot_status;
@@ -289,6 +291,7 @@ module alf_sched_fetch
       slot_fetched <= '0;
       slot_taken <= '0;
       slot_checked <= '0;
+      slot_good <= '0;
       slot_status <= '0;
       slot_bound <= '0;
       slot_index <= '0;
@@ -331,6 +334,7 @@ module alf_sched_fetch
       // Record the check result
       if (done_valid) begin
         slot_checked[done_slot] <= 1'b1;
+        slot_good[done_slot]    <= (done_status == ST_OK);
         slot_status[done_slot]  <= done_status;
         slot_bound[done_slot]   <= done_bound;
       end
@@ -360,6 +364,7 @@ module alf_sched_fetch
       cand[q] = slot_info[{QUEUE_W'(q), check_ptr[q]}];
       head_slot[q] = disp_ptr[q];
       head_valid[q] = slot_checked[{QUEUE_W'(q), disp_ptr[q]}];
+      head_good[q] = slot_good[{QUEUE_W'(q), disp_ptr[q]}];
       head_status[q] = slot_status[{QUEUE_W'(q), disp_ptr[q]}];
       head_bound[q] = slot_bound[{QUEUE_W'(q), disp_ptr[q]}];
       head_index[q] = slot_index[{QUEUE_W'(q), disp_ptr[q]}];
@@ -402,6 +407,9 @@ module alf_sched_fetch
     a_idle_pointers :
     assert property (@(posedge clk) disable iff (!rst_n)
                      (alloc_count[q] == '0) |-> (fetch_idx[q] == dq_cons[q]));
+    a_head_good :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     head_valid[q] |-> head_good[q] == (head_status[q] == ST_OK));
   end
 `endif
 

@@ -41,7 +41,6 @@ module alf_sched_hazard
   logic [NUM_QUEUES-1:0][HAZARD_DEPTH-1:0] dst_match;
   logic [NUM_QUEUES-1:0] head_harq_job;
   logic [NUM_QUEUES-1:0] flag;
-  logic [NUM_QUEUES-1:0] flag_current;
 
   always_comb begin
     for (int i = 0; i < HAZARD_DEPTH; i++) in_use[i] = entries[i].valid;
@@ -66,27 +65,26 @@ module alf_sched_hazard
     end
   end
 
-  // Register the flags for timing. A flag is current when its head was checked and no entry was
-  // added in the cycle it was computed. The dispatch cycle itself does not clear it, because no
-  // dispatch follows a dispatch, and the head that a pop uncovers is flagged in that gap.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flag <= '0;
-      flag_current <= '0;
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        flag[q] <= (head_harq[q].combine && (src_match[q] != '0)) ||
-            (head_harq[q].store && ((dst_match[q] != '0) || full));
-        flag_current[q] <= head_valid[q] && !add_valid;
-      end
-    end
-  end
-
-  // Hold back a HARQ head until its flag is current and clear
+  // Flag each head against the table
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       head_harq_job[q] = head_harq[q].combine || head_harq[q].store;
-      head_hazard[q] = head_harq_job[q] && (!flag_current[q] || flag[q]);
+      flag[q] = (head_harq[q].combine && (src_match[q] != '0)) ||
+          (head_harq[q].store && ((dst_match[q] != '0) || full));
+    end
+  end
+
+  // Register the hold for timing. A HARQ head is released only by a clear flag computed in the
+  // previous cycle, while it was checked and no entry was added. The dispatch cycle itself does
+  // not hold it, because no dispatch follows a dispatch, and the head that a pop uncovers is
+  // flagged in that gap.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_hazard <= '1;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        head_hazard[q] <= head_harq_job[q] && (!head_valid[q] || add_valid || flag[q]);
+      end
     end
   end
 
@@ -144,9 +142,31 @@ module alf_sched_hazard
                      head_valid[q] && !(pop_valid && (pop_queue == QUEUE_W'(q))) |=>
                      $stable(head_harq_seen[q]));
   end
+
+  // A held head is the head that was flagged, unless a pop uncovered a new one
+  logic [NUM_QUEUES-1:0] popped;
+  logic [NUM_QUEUES-1:0] harq_job_flagged;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped <= '0;
+      harq_job_flagged <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        popped[q] <= pop_valid && (pop_queue == QUEUE_W'(q));
+      end
+      harq_job_flagged <= head_harq_job;
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_flagged_checks
+    a_flagged_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     head_valid[q] && !popped[q] |-> head_harq_job[q] == harq_job_flagged[q]);
+  end
+
   a_dispatch_spaced :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |=> !pop_valid)
-  else $error("alf_sched_hazard: dispatch in the cycle after a dispatch sees a stale flag");
+  else $error("alf_sched_hazard: dispatch in the cycle after a dispatch uses a stale hold");
   a_add_follows_store :
   assert property (@(posedge clk) disable iff (!rst_n) add_valid == take_store);
   a_add_buffer :
