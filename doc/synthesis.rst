@@ -112,8 +112,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - Make target
    * - Scheduler
      - ``alf_sched``
-     - 95,327
-     - -19.1
+     - 96,702
+     - +189.6
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=sched``
@@ -255,7 +255,7 @@ The lane row is the lane with the area cuts of section Lane area applied. The ch
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
-Rate recovery is 215,029 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 95,327 cells and 13,598 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``) it is 68,465 cells and 10,278 um\ :sup:`2`, 12 of which are the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it misses timing by more (see Failing paths).
+Rate recovery is 215,029 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 96,702 cells and 13,696 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``), the scheduler of release 1.0 was 68,465 cells and 10,278 um\ :sup:`2`, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing by more (see Failing paths). That variant has not been run on the present scheduler.
 
 Lane area
 ---------
@@ -469,13 +469,13 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table that was placed has positive slack except the scheduler, the channel loader, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table that was placed has positive slack except the channel loader, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
 Rate recovery now meets timing with +199 ps after placement (``make synth SYNTH_UNITS=rate_rec``). Its worst path runs from the matcher's head pointer through the item and the job RAM read address to the job RAM macros (27 levels), and the next from the front register's valid flag to the stage-1 register of the pipeline (+206 ps, 21 levels).
 
-The scheduler misses by 19.1 ps after placement (``make synth SYNTH_UNITS=sched``). Dispatch registers the chosen slot and reads the descriptor store and the snapshot from that register in the next cycle, and the HARQ hazard table adds a STORE job from a register in the cycle after its dispatch (see the Microarchitecture document, section Scheduler), so neither ``u_fetch`` ``head_slot`` nor ``fire`` drives a RAM pin or the write enables of the table. The failing endpoints are the upper bits of that register's HARQ_DST (``u_hazard`` ``add_dst``) and the four ``flag_current`` bits, on paths from ``head_slot`` through the head lookup, the dispatch choice and ``fire`` (20 to 22 levels). The next endpoints are ``head_slot`` itself (+2.7 ps) and the slot flags and reorder entries that ``fire`` clears or sets (+16.5 ps and more), and the read pins of the two register files have +812 ps and more.
+The scheduler meets timing with +189.6 ps after placement (``make synth SYNTH_UNITS=sched``). Dispatch registers the chosen slot and reads the descriptor store and the snapshot from that register in the next cycle. In the same cycle the HARQ hazard table adds a STORE job from the registered queue and reorder index, with its HARQ_DST read from the slot's flip-flops at the registered slot. The hold of each queue head is a register, loaded from the table compare of the previous cycle (see the Microarchitecture document, section Scheduler). So neither ``u_fetch`` ``head_slot`` nor ``fire`` drives a RAM pin or any register of the hazard table. The ten worst paths run from ``head_slot`` through the head lookup and the dispatch choice to the engine assignment entries (``u_engines`` ``assigned``, 17 levels, +189.6 ps to +191.7 ps). The timing report lists only these ten endpoints, so the margin of the slot flags and reorder entries that ``fire`` clears or sets was not read from this run.
 
 The table gives every run of the scheduler with its RAMs on register files, each made with ``make synth SYNTH_UNITS=sched`` on the design of its row.
 
@@ -499,12 +499,16 @@ The table gives every run of the scheduler with its RAMs on register files, each
      - 68,465
      - -78.4
      - ``head_slot`` through ``fire`` to ``add_dst`` (24 levels), with about 410 ps of buffers on ``head_slot``. Next the four ``flag_current`` bits (-70.3 ps), then every other endpoint at +49 ps or more
-   * - As above, with only the RAMs above 4,096 bits on register files (as shipped)
+   * - As above, with only the RAMs above 4,096 bits on register files (release 1.0)
      - 95,327
      - -19.1
-     - ``head_slot`` through ``fire`` to ``add_dst`` (22 levels)
+     - ``head_slot`` through ``fire`` to ``add_dst`` (22 levels). Next the four ``flag_current`` bits, then ``head_slot`` itself (+2.7 ps) and the slot flags and reorder entries that ``fire`` clears or sets (+16.5 ps and more)
+   * - As above, with the STORE job added from the dispatch stage, its HARQ_DST read from the slot's flip-flops, the hold of each head registered and the check result of each slot kept as a flag (as shipped)
+     - 96,702
+     - +189.6
+     - ``head_slot`` through the dispatch choice to the engine assignment entries (17 levels)
 
-Both failing endpoints of the last two designs still hang on ``fire``. The enable and the queue select of ``add_dst``, and the dispatch and add terms of ``flag_current``, can be taken from the dispatch stage instead: the added HARQ_DST read from the slot at the registered slot, and the current bit cleared in the cycle after every dispatch. This has not been done or timed.
+The failing endpoints of release 1.0 hung on ``fire``, which selected the HARQ_DST of the added job and enabled its register, and cleared the current bits. The shipped scheduler takes the add from the dispatch stage and loads the hold of each head from the compare alone, relying on the rule that no job is dispatched in the cycle after a dispatch (asserted). Each slot also keeps the outcome of its checks as a flag beside its status, so the dispatch choice no longer compares the 8-bit status of each head. No dispatch moves to another cycle, and the scheduler unit test runs the same number of cycles as on release 1.0 in both of its configurations.
 
 The HARQ combiner misses by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``), with its combine flag in eight registered copies (see section HARQ input slice). The worst paths now start at bit 1 of the beat counter in ``u_comb``, which selects the values of each beat from the group and decides ``in_ready``. They run through five repair buffers on the counter, the ready decision and about nine more buffers on its fanout to the load enables of the skid and output registers of the group slice (21 levels). Outside the slice, the worst path ends at the output group register of ``u_comb`` (-186.4 ps), whose load enable hangs on the same decision. The paths from the flag copies have +701 ps.
 
