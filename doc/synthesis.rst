@@ -503,7 +503,11 @@ The table gives every run of the scheduler with its RAMs on register files, each
      - 95,327
      - -19.1
      - ``head_slot`` through ``fire`` to ``add_dst`` (22 levels). Next the four ``flag_current`` bits, then ``head_slot`` itself (+2.7 ps) and the slot flags and reorder entries that ``fire`` clears or sets (+16.5 ps and more)
-   * - As above, with the STORE job added from the dispatch stage, its HARQ_DST read from the slot's flip-flops, the hold of each head registered and the check result of each slot kept as a flag (as shipped)
+   * - As above, with the STORE job added from the dispatch stage, its HARQ_DST read from the slot's flip-flops, and the current bits cleared by that add
+     - 96,741
+     - +48.5
+     - ``head_slot`` through ``fire`` to the slot flags that dispatch clears (``u_fetch`` ``slot_taken``, 20 levels), then the reorder entries of ``u_cpl`` (+55.0 ps, 22 levels)
+   * - As above, with the hold of each head registered and the check result of each slot kept as a flag (as shipped)
      - 96,702
      - +189.6
      - ``head_slot`` through the dispatch choice to the engine assignment entries (17 levels)
