@@ -37,17 +37,20 @@ module alf_sched_fetch
     input  logic            [  STATUS_W-1:0]             done_status,
     input  logic            [   BOUND_W-1:0]             done_bound,
 
-    output logic            [NUM_QUEUES-1:0]                 head_valid,
-    output logic            [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot,
-    output logic            [NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
-    output logic            [NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
-    output logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index,
-    output alf_sched_harq_t                                  head_harq  [NUM_QUEUES],
-    input  logic                                             pop_valid,
-    input  logic            [   QUEUE_W-1:0]                 pop_queue,
-    input  logic                                             desc_re,
-    input  logic            [ SLOT_ID_W-1:0]                 desc_raddr,
-    output alf_sched_desc_t                                  pop_desc
+    output logic            [            NUM_QUEUES-1:0]                 head_valid,
+    output logic            [            NUM_QUEUES-1:0]                 head_good,
+    output logic            [            NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot,
+    output logic            [            NUM_QUEUES-1:0][  STATUS_W-1:0] head_status,
+    output logic            [            NUM_QUEUES-1:0][   BOUND_W-1:0] head_bound,
+    output logic            [            NUM_QUEUES-1:0][RING_IDX_W-1:0] head_index,
+    output alf_sched_harq_t                                              head_harq  [NUM_QUEUES],
+    input  logic                                                         pop_valid,
+    input  logic            [               QUEUE_W-1:0]                 pop_queue,
+    input  logic                                                         desc_re,
+    input  logic            [             SLOT_ID_W-1:0]                 desc_raddr,
+    output alf_sched_desc_t                                              pop_desc,
+    output logic                                                         pop_store,
+    output logic            [AXI_ADDR_W-1:HARQ_ADDR_LSB]                 pop_dst
 );
 
   localparam int COUNT_SLOT_W = $clog2(PREFETCH_DEPTH + 1);
@@ -70,6 +73,7 @@ module alf_sched_fetch
   logic [NUM_SLOTS-1:0] slot_fetched;
   logic [NUM_SLOTS-1:0] slot_taken;
   logic [NUM_SLOTS-1:0] slot_checked;
+  logic [NUM_SLOTS-1:0] slot_good;
   alf_sched_slot_t slot_info[NUM_SLOTS];
   logic [NUM_SLOTS-1:0][RING_IDX_W-1:0] slot_index;
   logic [NUM_SLOTS-1:0][STATUS_W-1:0] slot_status;
@@ -271,6 +275,10 @@ module alf_sched_fetch
 
   assign pop_desc = alf_sched_desc_t'(desc_rdata);
 
+  // HARQ fields of the slot being read, from the flops
+  assign pop_store = slot_harq[desc_raddr].store;
+  assign pop_dst   = slot_harq[desc_raddr].dst;
+
   // Ring pointers and slot state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,6 +291,7 @@ module alf_sched_fetch
       slot_fetched <= '0;
       slot_taken <= '0;
       slot_checked <= '0;
+      slot_good <= '0;
       slot_status <= '0;
       slot_bound <= '0;
       slot_index <= '0;
@@ -325,6 +334,7 @@ module alf_sched_fetch
       // Record the check result
       if (done_valid) begin
         slot_checked[done_slot] <= 1'b1;
+        slot_good[done_slot]    <= (done_status == ST_OK);
         slot_status[done_slot]  <= done_status;
         slot_bound[done_slot]   <= done_bound;
       end
@@ -354,6 +364,7 @@ module alf_sched_fetch
       cand[q] = slot_info[{QUEUE_W'(q), check_ptr[q]}];
       head_slot[q] = disp_ptr[q];
       head_valid[q] = slot_checked[{QUEUE_W'(q), disp_ptr[q]}];
+      head_good[q] = slot_good[{QUEUE_W'(q), disp_ptr[q]}];
       head_status[q] = slot_status[{QUEUE_W'(q), disp_ptr[q]}];
       head_bound[q] = slot_bound[{QUEUE_W'(q), disp_ptr[q]}];
       head_index[q] = slot_index[{QUEUE_W'(q), disp_ptr[q]}];
@@ -386,6 +397,8 @@ module alf_sched_fetch
                    done_valid |-> slot_taken[done_slot] && !slot_checked[done_slot]);
   a_pop_checked :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> head_valid[pop_queue]);
+  a_read_not_refilled :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_re |-> !slot_fetched[desc_raddr]);
   a_tags_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_count) <= NUM_SLOTS);
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_checks
@@ -394,6 +407,9 @@ module alf_sched_fetch
     a_idle_pointers :
     assert property (@(posedge clk) disable iff (!rst_n)
                      (alloc_count[q] == '0) |-> (fetch_idx[q] == dq_cons[q]));
+    a_head_good :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     head_valid[q] |-> head_good[q] == (head_status[q] == ST_OK));
   end
 `endif
 
