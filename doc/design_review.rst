@@ -376,7 +376,7 @@ Three changes were reviewed together from the requirements and the changed speci
    * - SR-2
      - The dispatch table said that every head takes an engine assignment and a hazard entry in cycle 0. Read literally, a failed decode descriptor would hold an engine entry forever and stop dispatch.
      - major
-     - Wording only. The RTL assigns an engine only to a decode job that passed its checks, and adds a STORE job to the hazard table from a register in cycle 1. The table now says so.
+     - Wording only. The RTL assigns an engine only to a decode job that passed its checks, and adds a STORE job to the hazard table in cycle 1, from the dispatch stage. The table now says so.
      - Quick test ``k_invalid``: eight descriptors that fail K_INVALID ahead of two decode jobs that complete, on the one engine of the reduced configuration.
    * - SR-3
      - A write to INPUT_TIMEOUT while a request is timed has no stated effect at the ports.

@@ -24,8 +24,6 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
-   * - Scheduler timing at 533 MHz (``make synth SYNTH_UNITS=sched``)
-     - -19.1 ps after global placement at the slow corner (95,327 cells), after two attempts. The first forced all four RAMs onto register files and missed by 183.5 ps, because the dispatch choice also drove the macro read pins. The second reads the RAMs from a slot registered at dispatch and adds STORE jobs to the HARQ hazard table from a register, which takes the RAM pins off the path but still misses, by 78.4 ps with all four RAMs on register files and by 19.1 ps as shipped, with the snapshots and results in flip-flops. The failing endpoints are the hazard table's add register and the four ``flag_current`` bits, on paths from ``head_slot`` through the dispatch choice (``fire``). A third change, taking the added HARQ_DST from the slot store at the registered slot and clearing the current bits in the cycle after every dispatch, is described in the Synthesis and timing document, section Failing paths, and has not been tried.
    * - HARQ combiner timing at 533 MHz (``make synth SYNTH_UNITS=harq``)
      - -469.8 ps after global placement at the slow corner (68,216 cells), after two attempts. The first placement missed by 733.5 ps on the ``harq_combine`` flag, which selects all 64 sums. A two-entry input slice brought it to -577.1 ps, and eight registered copies of the flag, each in its own instance, to -469.8 ps. The worst paths now run from the beat counter of ``u_comb`` through the group ready to about 2,800 load enables of the input slice (21 levels). Restructuring the slice's handshake has not been tried.
    * - Metric stack timing at 533 MHz (``make synth SYNTH_UNITS=metric_stack``)
@@ -80,7 +78,7 @@ Weaknesses found
    * - Rate recovery area
      - 215,029 cells, 62 % of them in the depuncturing pipeline. Three cuts that keep every bit are proposed in the Synthesis and timing document, section Rate recovery area, and none is applied.
    * - Scheduler RAMs
-     - The descriptor store and the reorder entries are register files, and the snapshots and results are flip-flop arrays, because forcing them onto register files as well costs 59 ps of slack (-78.4 ps against -19.1 ps, see Missed targets).
+     - The descriptor store and the reorder entries are register files, and the snapshots and results are flip-flop arrays. Before the dispatch changes of the shipped scheduler, forcing them onto register files as well cost 59 ps of slack (-78.4 ps against -19.1 ps). That variant has not been run on the present scheduler (+189.6 ps).
    * - Encoder area
      - 135,135 of the encoder's 199,463 cells are the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold.
    * - HARQ throughput with late write responses
@@ -96,4 +94,4 @@ Weaknesses found
    * - Encoder intake
      - ``job_ready`` also needs room in the encoder's eight-entry completion table, because jobs report in intake order. Eight jobs that fail (ILV_COLLISION or an input status) behind a block held by coded-stream backpressure therefore hold intake low while a buffer is free, until that block's last beat is accepted.
    * - Scheduler hazard tests
-     - The unit-test cases for the registered HARQ hazard flag also pass on the design before its fix, because dispatch never fires in the cycle after a dispatch. They guard the fix against a later change of that timing, and the dispatch assertion checks every dispatched head against the table.
+     - The unit-test cases for the registered HARQ hazard hold also pass on the design before their fix, because dispatch never fires in the cycle after a dispatch. The hold now relies on that rule, which the assertion ``a_dispatch_spaced`` checks in every test, and another assertion checks every dispatched head against the table and the entry being added.
