@@ -413,3 +413,38 @@ Three changes were reviewed together from the requirements and the changed speci
      - minor
      - The interface now includes that case.
      - Quick test ``sr9_reset_store``: resets while the invalidating header write of store-only and combine-and-store jobs is held on AW or W. The destinations keep their valid commits and the source its contents, and both commits are combined again afterwards.
+
+Review of the dispatch-stage HARQ add
+-------------------------------------
+
+The scheduler now adds a STORE job to the HARQ hazard table in cycle 1 from the dispatch stage, and registers the hold of each queue head from the previous cycle's compare. The review read only the requirements and the changed specification, and worked two STORE jobs to one HARQ_DST two to four cycles apart in different queues and back to back in one queue, a combining job two cycles after a STORE to its source, a table filling at the add, a release in the cycle of an add, a reset between dispatch and add, and four HARQ heads at once, and found them sound. The rows below are what it found otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - SD-1
+     - The hold rule named no exception for a descriptor that failed its checks, so a failed descriptor with HARQ_STORE to the buffer of a STORE job in flight would wait for that job's report and could miss its completion-latency bound.
+     - major
+     - Wording. The RTL lets a failed head leave through the report path whatever its HARQ flags, and adds only dispatched decode jobs that passed their checks to the table (assertion ``a_add_follows_store``). The interface and the Microarchitecture document now say so.
+     - No directed test.
+   * - SD-2
+     - The text did not say how a head that becomes checked at the front of an empty queue is compared before it leaves.
+     - minor
+     - Wording. A slot's HARQ fields are written at its fetch, before its check starts, so a head still being checked at the front already shows its flags and is held in its first checked cycle. The Microarchitecture document now says so.
+     - Scheduler unit cases ``HARQ heads arriving around a STORE dispatch`` and ``STORE heads arriving as the HARQ table fills``, and the dispatch assertion ``a_take_clear``, which checks every dispatched head against the table and the entry being added.
+   * - SD-3
+     - The table entry was said to hold from the cycle after the dispatch, but the entry written in cycle 1 is seen by the compare only from cycle 2.
+     - minor
+     - Wording. The add term of the hold covers cycle 1, and the text now gives cycle 2.
+     - Assertion ``a_take_clear`` in every scheduler and top-level test.
+   * - SD-4
+     - A HARQ head is held in the second cycle after any STORE dispatch, whatever its buffers, so a lower-priority queue can dispatch before it although both look ready at the ports.
+     - minor
+     - Kept, because the hold is taken from a register. The interface now states the exception under Where requests meet.
+     - No directed test.

@@ -381,7 +381,7 @@ Dispatch is strict priority, queue 0 first, and in ring order within a queue. A 
 
 An encode job (OP = 2) leaves its queue in the same strict priority and ring order. It needs no engine, but it waits until the encoder can take it (see Encode jobs). A queue whose head waits for an engine, for the encoder or for a HARQ buffer (below) holds back only its own later descriptors, and a lower-priority queue may dispatch in the meantime.
 
-A HARQ job is held back while another job uses its buffer. A STORE job is in flight from its dispatch until its own completion is reported inside the block. That report follows the response of its commit write, or every answer to its HARQ accesses when it fails, and comes no later than the publication of its record. A decode job is not dispatched while its HARQ_SRC (with HARQ_COMBINE) or its HARQ_DST (with HARQ_STORE) equals the HARQ_DST of a STORE job in flight. It waits at the head of its queue until that STORE job has left flight, so a combining job always reads a buffer whose write-back has finished or failed. The block tracks at most sixteen STORE jobs in flight, and a further STORE job waits until one of them has left flight. Two jobs that only read the same source buffer are not held back.
+A HARQ job is held back while another job uses its buffer. A STORE job is in flight from its dispatch until its own completion is reported inside the block. That report follows the response of its commit write, or every answer to its HARQ accesses when it fails, and comes no later than the publication of its record. A decode job is not dispatched while its HARQ_SRC (with HARQ_COMBINE) or its HARQ_DST (with HARQ_STORE) equals the HARQ_DST of a STORE job in flight. It waits at the head of its queue until that STORE job has left flight, so a combining job always reads a buffer whose write-back has finished or failed. The block tracks at most sixteen STORE jobs in flight, and a further STORE job waits until one of them has left flight. Two jobs that only read the same source buffer are not held back. A descriptor that fails its checks is never held back by its HARQ flags and never counts as a STORE job in flight, because it accesses no buffer.
 
 Completion latency
 ------------------
@@ -437,7 +437,7 @@ ID     Requester
 Where requests meet
 -------------------
 
-- Two queues ready in the same cycle: the lower queue number dispatches first.
+- Two queues ready in the same cycle: the lower queue number dispatches first. A head with HARQ_COMBINE or HARQ_STORE is not ready in the second cycle after the dispatch of any STORE job, whatever its buffers, so a lower-priority queue can dispatch in that cycle.
 - A descriptor slot rewritten by software after DQ_CONS passed it: the block uses the contents it read.
 - A parameter set written while a descriptor that names it is checked: the job uses the snapshot taken when its check started.
 - Completions of different queues: their order relative to each other is free, their order within a queue is ring order.

@@ -248,9 +248,9 @@ A reorder entry keeps its descriptor fields (TAG, K, DESC_INDEX and the operatio
 
 ``enc_job`` carries an ``alf_job_t`` with ``engine`` 0 and the same fields as a decode job. ``enc_job_ready`` means that the encoder can take a job (see Job intake and ordering under Encoder), so an encode job does not wait in the scheduler's register behind a busy encoder.
 
-The HARQ hazard table has sixteen entries, enough for two assigned jobs of every engine and one more in each packer, so that storing on every job does not hold back dispatch. Each holds the reorder entry and the HARQ_DST of a STORE job, from the cycle after its dispatch until its report. The job is added in cycle 1 from the dispatch stage. Its reorder entry comes from the registered queue and reorder index, and its STORE flag and HARQ_DST from the slot's HARQ fields, which are flip-flops and are read at the registered slot like the descriptor store. The slot is filled again only after a new descriptor read, so these fields still belong to the dispatched job in cycle 1. The dispatch choice therefore drives no register of the table.
+The HARQ hazard table has sixteen entries, enough for two assigned jobs of every engine and one more in each packer, so that storing on every job does not hold back dispatch. Each holds the reorder entry and the HARQ_DST of a STORE job that passed its checks. The entry is written in cycle 1 and is seen by the compare from cycle 2 until the job's report. The job is added in cycle 1 from the dispatch stage. Its reorder entry comes from the registered queue and reorder index, and its STORE flag and HARQ_DST from the slot's HARQ fields, which are flip-flops and are read at the registered slot like the descriptor store. The slot is filled again only after a new descriptor read, so these fields still belong to the dispatched job in cycle 1. The dispatch choice therefore drives no register of the table.
 
-Each queue head is compared with the table in every cycle. It is flagged when it has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. The hold of each head is a register. A head with HARQ_COMBINE or HARQ_STORE is held in the next cycle when it is flagged, when it is not yet checked or when a STORE job is added in this cycle, which is cycle 1 of that job's dispatch. The dispatch cycle itself does not hold the head that it uncovers, because no job is dispatched in cycle 1, and that head is compared in cycle 1. A HARQ head therefore waits at least one cycle after it reaches the front of its queue and at least two after every dispatch of a STORE job. A head with neither flag is never held. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks. Assertions check that no job is dispatched in the cycle after a dispatch and that a held head is the head that was compared, unless a dispatch uncovered it. Another compares every dispatched head with the table and the entry being added.
+Each queue head is compared with the table in every cycle. It is flagged when it has HARQ_COMBINE and its HARQ_SRC matches a valid entry, or has HARQ_STORE and its HARQ_DST matches a valid entry or the table is full. The hold of each head is a register. A head with HARQ_COMBINE or HARQ_STORE is held in the next cycle when it is flagged, when it is not yet checked or when a STORE job is added in this cycle, which is cycle 1 of that job's dispatch. The dispatch cycle itself does not hold the head that it uncovers, because no job is dispatched in cycle 1, and that head is compared in cycle 1. A HARQ head therefore waits at least one cycle after it reaches the front of its queue and at least two after every dispatch of a STORE job. A head with neither flag is never held, and neither is a head that failed its checks, which leaves through the report path and is not added to the table. The HARQ fields of a slot are written when its descriptor is fetched, before its check starts, so a slot that is still being checked at the front of its queue already shows its flags. A head that becomes checked at the front of its queue is therefore held in its first checked cycle, and a head uncovered by a dispatch is compared in cycle 1, so every head is compared at least once before it can leave. A released entry is seen one cycle late, which only delays the waiting job. The address compares use bits 63:6, as both addresses are 64-byte aligned by the checks. Assertions check that no job is dispatched in the cycle after a dispatch and that a held head is the head that was compared, unless a dispatch uncovered it. Another compares every dispatched head with the table and the entry being added.
 
 Statistics
 ----------
