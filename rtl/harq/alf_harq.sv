@@ -56,68 +56,97 @@ module alf_harq
   localparam int OUTCOME_DEPTH = 4;
   localparam int OUTCOME_CNT_W = $clog2(OUTCOME_DEPTH + 1);
   localparam int COMBINE_COPIES = 8;
+  localparam int POS_PARTS = 8;
+  localparam int PART_POS = POS_PER_GROUP / POS_PARTS;
+  localparam int SLICE_CNT_W = 2;
 
-  logic                                         hdr_rd_valid;
-  logic                                         hdr_rd_ready;
-  logic [    AXI_ADDR_W-1:0]                    hdr_rd_addr;
-  logic                                         hdr_beat_valid;
-  logic [    AXI_DATA_W-1:0]                    hdr_beat_data;
-  logic                                         hdr_beat_err;
-  logic                                         hdr_wr_valid;
-  logic                                         hdr_wr_ready;
-  logic [    AXI_ADDR_W-1:0]                    hdr_wr_addr;
-  logic                                         hdr_rsp_valid;
-  logic                                         hdr_rsp_err;
-  logic                                         fetch_valid;
-  logic                                         fetch_ready;
-  logic [    AXI_ADDR_W-1:0]                    fetch_addr;
-  logic [   SRC_BEATS_W-1:0]                    fetch_beats;
-  logic                                         src_valid;
-  logic                                         src_ready;
-  logic [    AXI_DATA_W-1:0]                    src_data;
-  logic                                         src_err;
-  logic                                         grp_on;
-  logic                                         grp_slice_valid;
-  logic                                         grp_slice_ready;
-  logic                                         comb_grp_valid;
-  logic                                         comb_grp_ready;
-  grp_t                                         comb_grp;
-  logic [COMBINE_COPIES-1:0]                    copy_in_ready;
-  logic [COMBINE_COPIES-1:0]                    copy_out_valid;
-  logic [COMBINE_COPIES-1:0]                    comb_combine;
-  logic                                         sum_push;
-  logic [    AXI_DATA_W-1:0]                    sum_data;
-  logic                                         sum_room;
-  logic [    AXI_ADDR_W-1:0]                    sum_addr;
-  logic                                         sum_clear;
-  logic                                         sum_flush;
-  logic                                         sum_drop;
-  logic [    WBUF_CNT_W-1:0]                    sum_uncommitted;
-  logic                                         sum_pending;
-  logic [   SRC_BEATS_W-1:0]                    sum_total;
-  logic [               1:0]                    sum_engine;
-  logic                                         sum_err_clear;
-  logic                                         store_room;
-  logic                                         store_reserve;
-  logic                                         cancel_valid;
-  logic [     JOB_SEQ_W-1:0]                    cancel_seq;
-  logic                                         cancel_current;
-  logic                                         cancel_passed;
-  logic [   SRC_BEATS_W-1:0]                    cancel_issued;
-  logic                                         outcome_valid;
-  logic [               1:0]                    outcome_engine;
-  logic                                         outcome_err;
-  logic [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcomes_owed;
-  logic [   NUM_ENGINES-1:0]                    outcome_push;
-  logic [   NUM_ENGINES-1:0]                    outcome_in_ready;
-  logic [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcome_count;
-  logic                                         hdr_rep_valid;
-  logic                                         hdr_rep_ready;
-  rep_t                                         hdr_rep;
-  logic                                         comb_rep_valid;
-  logic                                         comb_rep_ready;
-  rep_t                                         comb_rep;
-  logic                                         rep_load;
+  // Fields of a group that decide the combiner's handshakes
+  typedef struct packed {
+    logic           end_mark;
+    logic           fail;
+    logic [7:0]     status;
+    logic           combine;
+    logic           store;
+    logic [K_W-1:0] k;
+  } grp_flags_t;
+
+  typedef logic [PART_POS-1:0][POS_W-1:0] pos_part_t;
+
+  logic                                               hdr_rd_valid;
+  logic                                               hdr_rd_ready;
+  logic       [    AXI_ADDR_W-1:0]                    hdr_rd_addr;
+  logic                                               hdr_beat_valid;
+  logic       [    AXI_DATA_W-1:0]                    hdr_beat_data;
+  logic                                               hdr_beat_err;
+  logic                                               hdr_wr_valid;
+  logic                                               hdr_wr_ready;
+  logic       [    AXI_ADDR_W-1:0]                    hdr_wr_addr;
+  logic                                               hdr_rsp_valid;
+  logic                                               hdr_rsp_err;
+  logic                                               fetch_valid;
+  logic                                               fetch_ready;
+  logic       [    AXI_ADDR_W-1:0]                    fetch_addr;
+  logic       [   SRC_BEATS_W-1:0]                    fetch_beats;
+  logic                                               src_valid;
+  logic                                               src_ready;
+  logic       [    AXI_DATA_W-1:0]                    src_data;
+  logic                                               src_err;
+  logic                                               grp_on;
+  logic                                               grp_slice_valid;
+  logic                                               grp_slice_ready;
+  logic                                               comb_grp_valid;
+  logic                                               comb_grp_ready;
+  grp_t                                               comb_grp;
+  logic       [COMBINE_COPIES-1:0]                    copy_in_ready;
+  logic       [COMBINE_COPIES-1:0]                    copy_out_valid;
+  logic       [COMBINE_COPIES-1:0]                    comb_combine;
+  logic                                               sum_push;
+  logic       [    AXI_DATA_W-1:0]                    sum_data;
+  logic                                               sum_room;
+  logic       [    AXI_ADDR_W-1:0]                    sum_addr;
+  logic                                               sum_clear;
+  logic                                               sum_flush;
+  logic                                               sum_drop;
+  logic       [    WBUF_CNT_W-1:0]                    sum_uncommitted;
+  logic                                               sum_pending;
+  logic       [   SRC_BEATS_W-1:0]                    sum_total;
+  logic       [               1:0]                    sum_engine;
+  logic                                               sum_err_clear;
+  logic                                               store_room;
+  logic                                               store_reserve;
+  logic                                               cancel_valid;
+  logic       [     JOB_SEQ_W-1:0]                    cancel_seq;
+  logic                                               cancel_current;
+  logic                                               cancel_passed;
+  logic       [   SRC_BEATS_W-1:0]                    cancel_issued;
+  logic                                               outcome_valid;
+  logic       [               1:0]                    outcome_engine;
+  logic                                               outcome_err;
+  logic       [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcomes_owed;
+  logic       [   NUM_ENGINES-1:0]                    outcome_push;
+  logic       [   NUM_ENGINES-1:0]                    outcome_in_ready;
+  logic       [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcome_count;
+  logic                                               hdr_rep_valid;
+  logic                                               hdr_rep_ready;
+  rep_t                                               hdr_rep;
+  logic                                               comb_rep_valid;
+  logic                                               comb_rep_ready;
+  rep_t                                               comb_rep;
+  logic                                               rep_load;
+
+  // Input slice parts
+  grp_flags_t                                         in_flags;
+  grp_flags_t                                         comb_flags;
+  job_t                                               comb_job;
+  pos_part_t  [     POS_PARTS-1:0]                    comb_pos;
+  logic       [   SLICE_CNT_W-1:0]                    flags_count;
+  logic                                               job_in_ready;
+  logic                                               job_out_valid;
+  logic       [   SLICE_CNT_W-1:0]                    job_count;
+  logic       [     POS_PARTS-1:0]                    pos_in_ready;
+  logic       [     POS_PARTS-1:0]                    pos_out_valid;
+  logic       [     POS_PARTS-1:0][  SLICE_CNT_W-1:0] pos_count;
+  logic       [COMBINE_COPIES-1:0][  SLICE_CNT_W-1:0] copy_count;
 
   // Header stage
   alf_harq_hdr #(
@@ -199,32 +228,94 @@ module alf_harq
   assign grp_slice_valid = in_grp_valid && grp_on;
   assign in_grp_ready = grp_slice_ready && grp_on;
 
-  alf_axi_slice #(
-      .T(grp_t)
-  ) u_grp_slice (
+  // Split the slice into parts with pointers of their own, so that no pointer selects more than
+  // about 450 bits. The combiner's ready moves only the pointers and counts of the parts.
+  always_comb begin
+    in_flags.end_mark = in_grp.end_mark;
+    in_flags.fail = in_grp.fail;
+    in_flags.status = in_grp.status;
+    in_flags.combine = in_grp.job.harq_combine;
+    in_flags.store = in_grp.job.harq_store;
+    in_flags.k = in_grp.job.k;
+  end
+
+  alf_harq_slice_part #(
+      .T(grp_flags_t)
+  ) u_flags (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (grp_slice_valid),
       .in_ready (grp_slice_ready),
-      .in_data  (in_grp),
+      .in_data  (in_flags),
       .out_valid(comb_grp_valid),
       .out_ready(comb_grp_ready),
-      .out_data (comb_grp)
+      .out_data (comb_flags),
+      .count    (flags_count)
   );
+
+  // Register the rest of the job
+  alf_harq_slice_part #(
+      .T(job_t)
+  ) u_job (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grp_slice_valid),
+      .in_ready (job_in_ready),
+      .in_data  (in_grp.job),
+      .out_valid(job_out_valid),
+      .out_ready(comb_grp_ready),
+      .out_data (comb_job),
+      .count    (job_count)
+  );
+
+  // Register the positions, eight per part
+  for (genvar p = 0; p < POS_PARTS; p++) begin : g_pos
+    alf_harq_slice_part #(
+        .T(pos_part_t)
+    ) u_part (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (grp_slice_valid),
+        .in_ready (pos_in_ready[p]),
+        .in_data  (in_grp.pos[p*PART_POS+:PART_POS]),
+        .out_valid(pos_out_valid[p]),
+        .out_ready(comb_grp_ready),
+        .out_data (comb_pos[p]),
+        .count    (pos_count[p])
+    );
+  end
 
   // Copy the combine flag once per eight sums, because one register cannot drive the
   // stored-value selects of all 64 sums within a cycle
   for (genvar c = 0; c < COMBINE_COPIES; c++) begin : g_combine
-    alf_harq_flag_copy u_copy (
+    alf_harq_slice_part #(
+        .T(logic)
+    ) u_copy (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (grp_slice_valid),
         .in_ready (copy_in_ready[c]),
-        .in_flag  (in_grp.job.harq_combine),
+        .in_data  (in_grp.job.harq_combine),
         .out_valid(copy_out_valid[c]),
         .out_ready(comb_grp_ready),
-        .out_flag (comb_combine[c])
+        .out_data (comb_combine[c]),
+        .count    (copy_count[c])
     );
+  end
+
+  // Join the parts into the group that the combine stage sees
+  always_comb begin
+    comb_grp = '0;
+    comb_grp.end_mark = comb_flags.end_mark;
+    comb_grp.fail = comb_flags.fail;
+    comb_grp.status = comb_flags.status;
+    comb_grp.job = comb_job;
+    comb_grp.job.harq_combine = comb_flags.combine;
+    comb_grp.job.harq_store = comb_flags.store;
+    comb_grp.job.k = comb_flags.k;
+    for (int p = 0; p < POS_PARTS; p++) begin
+      comb_grp.pos[p*PART_POS+:PART_POS] = comb_pos[p];
+    end
   end
 
   // Combine
@@ -389,9 +480,16 @@ module alf_harq
                      outcome_count[e] <= outcomes_owed[e] && 32'(outcomes_owed[e]) <= OUTCOME_DEPTH);
   end
 
-  a_copy_step :
+  a_parts_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   copy_in_ready == {COMBINE_COPIES{grp_slice_ready}} &&
+                   job_count == flags_count && pos_count == {POS_PARTS{flags_count}} &&
+                       copy_count == {COMBINE_COPIES{flags_count}});
+  a_parts_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_in_ready == grp_slice_ready && job_out_valid == comb_grp_valid &&
+                       pos_in_ready == {POS_PARTS{grp_slice_ready}} &&
+                       pos_out_valid == {POS_PARTS{comb_grp_valid}} &&
+                       copy_in_ready == {COMBINE_COPIES{grp_slice_ready}} &&
                        copy_out_valid == {COMBINE_COPIES{comb_grp_valid}});
 
   a_reserve_room :

@@ -63,6 +63,7 @@ module alf_harq_comb
   logic                                 ports_on;
   logic                                 item_valid;
   logic   [            1:0]             beat;
+  logic   [      BEATS-1:0]             beat_sel;
   logic   [SRC_BEATS_W-1:0]             src_used;
   logic   [SRC_BEATS_W-1:0]             src_total;
   logic                                 bad;
@@ -117,11 +118,9 @@ module alf_harq_comb
         beat_values[b][j] = in_grp.pos[(b*VALUES+j)/3][CH_W*((b*VALUES+j)%3)+:CH_W];
       end
     end
-    case (beat)
-      2'd0: new_values = beat_values[0];
-      2'd1: new_values = beat_values[1];
-      default: new_values = beat_values[2];
-    endcase
+    if (beat_sel[0]) new_values = beat_values[0];
+    else if (beat_sel[1]) new_values = beat_values[1];
+    else new_values = beat_values[2];
   end
 
   // Add, saturate and clip. Neither limit is counted, as CLIP_COUNT counts input clips only.
@@ -198,6 +197,7 @@ module alf_harq_comb
     if (!rst_n) begin
       state <= S_RUN;
       beat <= '0;
+      beat_sel <= BEATS'(1);
       src_used <= '0;
       bad <= 1'b0;
       out_valid <= 1'b0;
@@ -214,6 +214,10 @@ module alf_harq_comb
 
       if (step_ok) beat <= (beat == 2'd2) ? '0 : beat + 2'd1;
       else if (drop_group || (step && !step_ok)) beat <= '0;
+
+      // Keep a one-hot copy of the beat for the wide selects, so the counter drives only the step
+      if (step_ok) beat_sel <= {beat_sel[BEATS-2:0], beat_sel[BEATS-1]};
+      else if (drop_group || (step && !step_ok)) beat_sel <= BEATS'(1);
 
       if (step) begin
         sum_addr   <= in_grp.job.harq_dst_addr + AXI_ADDR_W'(HDR_BYTES);
@@ -245,18 +249,19 @@ module alf_harq_comb
     end
   end
 
-  // Output group and the first two beats
+  // Output group and the first two beats. Load these wide registers on flops alone, because the
+  // step decision is too late to enable them. A beat register takes every cycle of its beat and the
+  // output register every free cycle, and only the valid flag waits for the decision.
   always_ff @(posedge clk) begin
-    if (step_ok) begin
-      if (beat == 2'd0) part0 <= part_now;
-      if (beat == 2'd1) part1 <= part_now;
-    end
-    if (pass) out_grp <= in_grp;
-    else if (step_ok && beat == 2'd2) out_grp <= group_out;
-    else if (end_done) begin
-      out_grp <= in_grp;
-      out_grp.fail <= end_fail;
-      out_grp.status <= end_fail ? end_status : '0;
+    if (beat_sel[0]) part0 <= part_now;
+    if (beat_sel[1]) part1 <= part_now;
+    if (out_free) begin
+      if (state == S_END) begin
+        out_grp <= in_grp;
+        out_grp.fail <= end_fail;
+        out_grp.status <= end_fail ? end_status : '0;
+      end else if (active) out_grp <= group_out;
+      else out_grp <= in_grp;
     end
     if (end_done && end_fail) begin
       rep <= '0;
@@ -293,6 +298,8 @@ module alf_harq_comb
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_combine == {COPIES{combine}});
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) beat <= 2'd2);
+  a_beat_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_sel == BEATS'(1) << beat);
   a_fail_status :
   assert property (@(posedge clk) disable iff (!rst_n)
                    to_end && in_grp.fail |-> in_grp.status inside {ST_INPUT_LABEL, ST_INPUT_SHORT,
