@@ -63,7 +63,7 @@ module alf_harq_comb
   logic                                 ports_on;
   logic                                 item_valid;
   logic   [            1:0]             beat;
-  logic   [      BEATS-1:0]             beat_sel;
+  logic   [     COPIES-1:0][ BEATS-1:0] beat_sel;
   logic   [SRC_BEATS_W-1:0]             src_used;
   logic   [SRC_BEATS_W-1:0]             src_total;
   logic                                 bad;
@@ -118,9 +118,11 @@ module alf_harq_comb
         beat_values[b][j] = in_grp.pos[(b*VALUES+j)/3][CH_W*((b*VALUES+j)%3)+:CH_W];
       end
     end
-    if (beat_sel[0]) new_values = beat_values[0];
-    else if (beat_sel[1]) new_values = beat_values[1];
-    else new_values = beat_values[2];
+    for (int j = 0; j < VALUES; j++) begin
+      if (beat_sel[j/COPY_SUMS][0]) new_values[j] = beat_values[0][j];
+      else if (beat_sel[j/COPY_SUMS][1]) new_values[j] = beat_values[1][j];
+      else new_values[j] = beat_values[2][j];
+    end
   end
 
   // Add, saturate and clip. Neither limit is counted, as CLIP_COUNT counts input clips only.
@@ -197,7 +199,7 @@ module alf_harq_comb
     if (!rst_n) begin
       state <= S_RUN;
       beat <= '0;
-      beat_sel <= BEATS'(1);
+      beat_sel <= {COPIES{BEATS'(1)}};
       src_used <= '0;
       bad <= 1'b0;
       out_valid <= 1'b0;
@@ -215,9 +217,12 @@ module alf_harq_comb
       if (step_ok) beat <= (beat == 2'd2) ? '0 : beat + 2'd1;
       else if (drop_group || (step && !step_ok)) beat <= '0;
 
-      // Keep a one-hot copy of the beat for the wide selects, so the counter drives only the step
-      if (step_ok) beat_sel <= {beat_sel[BEATS-2:0], beat_sel[BEATS-1]};
-      else if (drop_group || (step && !step_ok)) beat_sel <= BEATS'(1);
+      // Keep one-hot copies of the beat for the wide selects, one per eight sums, so the counter
+      // drives only the step. Each copy rotates its own bits, so synthesis does not merge them.
+      for (int c = 0; c < COPIES; c++) begin
+        if (step_ok) beat_sel[c] <= {beat_sel[c][BEATS-2:0], beat_sel[c][BEATS-1]};
+        else if (drop_group || (step && !step_ok)) beat_sel[c] <= BEATS'(1);
+      end
 
       if (step) begin
         sum_addr   <= in_grp.job.harq_dst_addr + AXI_ADDR_W'(HDR_BYTES);
@@ -253,8 +258,10 @@ module alf_harq_comb
   // step decision is too late to enable them. A beat register takes every cycle of its beat and the
   // output register every free cycle, and only the valid flag waits for the decision.
   always_ff @(posedge clk) begin
-    if (beat_sel[0]) part0 <= part_now;
-    if (beat_sel[1]) part1 <= part_now;
+    for (int j = 0; j < VALUES; j++) begin
+      if (beat_sel[j/COPY_SUMS][0]) part0[j] <= part_now[j];
+      if (beat_sel[j/COPY_SUMS][1]) part1[j] <= part_now[j];
+    end
     if (out_free) begin
       if (state == S_END) begin
         out_grp <= in_grp;
@@ -299,7 +306,7 @@ module alf_harq_comb
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) beat <= 2'd2);
   a_beat_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_sel == BEATS'(1) << beat);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_sel == {COPIES{BEATS'(1) << beat}});
   a_fail_status :
   assert property (@(posedge clk) disable iff (!rst_n)
                    to_end && in_grp.fail |-> in_grp.status inside {ST_INPUT_LABEL, ST_INPUT_SHORT,
