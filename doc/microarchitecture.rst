@@ -333,7 +333,22 @@ Each combining job gets a sequence number when it is queued for its source reads
 Combine
 ~~~~~~~
 
-Every group and end mark from rate recovery first enters a two-entry register slice, so the job flags that select the sums start at a register next to the combine logic. The combine flag is registered there in eight more copies, each of which selects the stored values of eight sums. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Groups and end marks of a job without HARQ flags pass through the slice and one more register stage at one per cycle.
+Every group and end mark from rate recovery first enters a two-entry input queue, so the job flags that select the sums start at a register next to the combine logic. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Groups and end marks of a job without HARQ flags pass through the queue and one more register stage at one per cycle.
+
+The decision to take a beat arrives late in the cycle, so it never enables a wide register. An entry of the input queue is written on the input valid alone, and the combine stage's ready moves only the queue's read pointer and count. The queue is built from parts that each keep their own pointers and count, so that no pointer selects more than about 450 bits:
+
+================================  =====  ==============================================================
+Part                              Count  Contents
+================================  =====  ==============================================================
+``u_flags``                       1      end mark, fail, status, both HARQ flags and K, which decide the
+                                         handshakes
+``u_job``                         1      the rest of the job
+``g_pos``                         8      eight positions each
+``g_combine``                     8      the combine flag, each copy selecting the stored values of
+                                         eight sums
+================================  =====  ==============================================================
+
+Every part is written and read in the same cycles as ``u_flags`` (assertions ``a_parts_step`` and ``a_parts_handshake``). Behind the queue, the registers of the first two beats load in every cycle of their beat, and the output group register in every cycle in which it is free, so only the output valid flag waits for the decision. Eight one-hot copies of the beat counter, one for each eight sums, select the values of each beat and enable the beat registers, and the counter itself drives only the decision.
 
 Write-back
 ~~~~~~~~~~

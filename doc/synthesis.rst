@@ -224,8 +224,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=enc``
    * - HARQ combiner
      - ``alf_harq``
-     - 68,216
-     - -469.8
+     - 69,296
+     - +230
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=harq``
@@ -469,7 +469,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table that was placed has positive slack except the scheduler, the channel loader, the HARQ combiner and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table that was placed has positive slack except the scheduler, the channel loader and the hard-decision store. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -506,7 +506,7 @@ The table gives every run of the scheduler with its RAMs on register files, each
 
 Both failing endpoints of the last two designs still hang on ``fire``. The enable and the queue select of ``add_dst``, and the dispatch and add terms of ``flag_current``, can be taken from the dispatch stage instead: the added HARQ_DST read from the slot at the registered slot, and the current bit cleared in the cycle after every dispatch. This has not been done or timed.
 
-The HARQ combiner misses by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``), with its combine flag in eight registered copies (see section HARQ input slice). The worst paths now start at bit 1 of the beat counter in ``u_comb``, which selects the values of each beat from the group and decides ``in_ready``. They run through five repair buffers on the counter, the ready decision and about nine more buffers on its fanout to the load enables of the skid and output registers of the group slice (21 levels). Outside the slice, the worst path ends at the output group register of ``u_comb`` (-186.4 ps), whose load enable hangs on the same decision. The paths from the flag copies have +701 ps.
+The HARQ combiner meets timing after placement with +230.0 ps (``make synth SYNTH_UNITS=harq``), after the changes of section HARQ input slice. Its worst path runs from the read pointer of the source buffer's output stage (``u_rd`` ``u_source``) through the select of the stored values, the saturating add and the clip to the output group register of ``u_comb`` (19 levels). The next start at the read pointer of the slice's job part and end at the destination address register ``sum_addr`` (+250.8 ps, 20 levels), and at the data pins of the write buffer's register file (+253.5 ps, 19 levels).
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. Its worst path after placement is on the copy side, from ``copy_sel`` through the job multiplexer to ``ld_job``. Before the output queue this path had +47.7 ps (13 levels). With the queue the loader misses by 137.3 ps after placement (``make synth SYNTH_UNITS=loader``), and its ten worst endpoints are all ``ld_job`` bits on this path (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis builds that fanout as a chain of 15 buffers and an inverter (1.45 ns) before the job multiplexer and the 20 % output delay. The job select can be driven by a copy of ``copy_sel`` of its own, built so that synthesis does not merge it, like the lane read pointers of the queue. This has not been done or timed.
 
@@ -604,15 +604,50 @@ HARQ input slice
 
 The HARQ combiner, synthesized as a unit for the first time (``make synth SYNTH_UNITS=harq``), missed timing after placement by 733.5 ps. Its ten worst paths all started at ``in_grp`` bit 169, the ``harq_combine`` flag of the group's job, which selects the stored value of all 64 sums and feeds the step, cancel and sum-push decisions. With the 20 % input delay, a chain of nine repair buffers on that net (1.4 ns) and 12 more levels in ``u_comb`` and ``u_rd``, the paths ended at the cancel count and read order registers of ``u_rd`` and at the sum buffer macros (23 levels).
 
-Every group now enters the combiner through a two-entry register slice (``alf_axi_slice``), so the flags start at a flop inside the unit. The slice keeps its ready low until the cycle after reset, as the combiner's other ports do. It adds one cycle to the way of every group and end mark through the combiner and does not change its rate. No output bit changes. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass with 16,477 and 16,513 checks, and the combining and storing job at K = 8,192 still takes 387 cycles.
+Every group now enters the combiner through a two-entry slice (at first an ``alf_axi_slice``), so the flags start at a flop inside the unit. The slice keeps its ready low until the cycle after reset, as the combiner's other ports do. It adds one cycle to the way of every group and end mark through the combiner and does not change its rate. No output bit changes. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass with 16,477 and 16,513 checks, and the combining and storing job at K = 8,192 still takes 387 cycles.
 
 With the slice alone the combiner was 68,109 cells and still missed timing after placement, by 577.1 ps (``make synth SYNTH_UNITS=harq``). The ten worst paths started at the slice's register of the same flag and ended at the sum buffer macros and the write pointer of ``u_wr`` (18 to 22 levels). Synthesis built the flag's fanout of more than 500 selects as a chain of 13 buffers (1.7 ns), so a register next to the logic was not enough. The slice itself added 13,734 cells.
 
-The combine flag is now also registered in eight copies, one for each group of eight sums, and each copy selects the stored values of its own sums. A copy is an ``alf_harq_flag_copy`` instance, a one-bit ``alf_axi_slice`` with the valid and ready of the group slice, so it loads in exactly the cycles in which the group slice loads. ``alf_harq_comb`` asserts that every copy equals the flag while a group is valid (``a_combine_copies``), and ``alf_harq`` asserts that the copies keep in step with the group slice (``a_copy_step``). The module carries the ``keep_hierarchy`` attribute, because the flattened copies are equal flip-flops, which synthesis merges back into one register. The flag register of the group slice still drives the step, cancel and end decisions. No output bit and no latency changes. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 15,995 checks, as it does on the design without the copies, and ``harq-test-macro`` with 16,631 checks. In both, the combining and storing job at K = 8,192 still takes 387 cycles.
-
-With the copies the combiner is 68,216 cells and misses by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``). The failing paths now start at the beat counter (see Failing paths).
-
 The extra cycle moves the random draws of the top-level testbench, so ``cov_sweep`` now decodes other blocks. Its block of K = 4,224 under the 16-bit CRC that passed with wrong data no longer occurs there, and ``cov_crc_miss`` rebuilds it from its seed instead (Known issues).
+
+The combine flag is now also registered in eight copies, one for each group of eight sums, and each copy selects the stored values of its own sums. A copy was at first a one-bit ``alf_axi_slice`` with the valid and ready of the group slice, so it loaded in exactly the cycles in which the group slice loaded, and is now one of the slice parts described below. ``alf_harq_comb`` asserts that every copy equals the flag while a group is valid (``a_combine_copies``), and ``alf_harq`` asserts that the copies keep in step with the rest of the slice (``a_parts_step`` and ``a_parts_handshake``). The module carries the ``keep_hierarchy`` attribute, because the flattened copies are equal flip-flops, which synthesis merges back into one register. The flag register of the group slice still drives the step, cancel and end decisions. No output bit and no latency changes. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 15,995 checks, as it does on the design without the copies, and ``harq-test-macro`` with 16,631 checks. In both, the combining and storing job at K = 8,192 still takes 387 cycles.
+
+With the copies the combiner was 68,216 cells and missed by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``). The worst paths started at the beat counter in ``u_comb`` and ran through the decision to take a beat, ``in_ready``, and a chain of buffers to about 2,800 load enables of the skid and output registers of the slice (21 levels).
+
+The slice is now built so that the combiner's ready enables no wide register. Each part of it is a two-entry FIFO (``alf_fifo``) in an ``alf_harq_slice_part`` instance, whose entries are written on the input valid alone and whose read pointer and count are the only flip-flops that the ready moves. The group is split into 18 parts with pointers of their own (see the Microarchitecture document, section Combine), so that no pointer selects more than about 450 bits. Like the flag copies, each part is kept as its own netlist, because synthesis would otherwise merge the equal pointers. Behind the slice, the registers of the first two beats in ``u_comb`` load in every cycle of their beat and the output group register in every cycle in which it is free, so only the valid flag waits for the decision, and a one-hot register of the beat, kept beside the counter, drives the wide selects.
+
+A two-entry FIFO with a registered ready has the same handshake, cycle for cycle, as the register slice, so no output bit and no cycle changes. The unit testbench was run with the previous combiner beside the new one on the same inputs, and every valid and ready output was equal in every cycle and every payload while its valid was high, in 176,000 cycles over seeds 1 to 4. The comparison testbench is not part of the project. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 16,196 checks and ``harq-test-macro`` with 17,032, and the combining and storing job at K = 8,192 still takes 387 cycles. The check counts differ from those of earlier runs although the outputs are the same, because the stalls of the testbench come from one random generator shared by its processes, and the order in which they draw follows the build. Adding the previous combiner beside the new one also changed them.
+
+With this change the combiner was 69,518 cells and missed by 26.9 ps after placement (``make synth SYNTH_UNITS=harq``). The ten worst paths started at the one-hot beat register, which selected the values of the first beat for all 64 sums and enabled the register of that beat. Synthesis built its fanout of about 770 pins as a chain of nine buffers (1.1 ns) ahead of the saturating add and the write buffer's register file (16 levels) or the output group register (-5.0 ps, 17 levels).
+
+The beat register is now kept in eight one-hot copies, one for each eight sums, like the combine flag. Each copy rotates its own bits, so synthesis does not merge them, and ``a_beat_copy`` asserts that every copy follows the beat counter. The comparison with the combiner before both changes was repeated on this design, with the same result over the same 176,000 cycles. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 16,196 checks and ``harq-test-macro`` with 17,032, the same counts as with one beat register. In the shipped configuration, ``make -f dv/tb/tb.mk tb-ship-harq`` gives 9.91 Gb/s for ``throughput_harq`` (16 blocks in 7,051 cycles) and 9.93 Gb/s for ``throughput_harq_bresp`` (7,037 cycles), as before the change. With the copies the combiner is 69,296 cells and meets timing with +230.0 ps after placement (``make synth SYNTH_UNITS=harq``), see Failing paths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - Design
+     - Cells
+     - Worst setup slack (ps)
+     - Worst path
+   * - Input slice of two registers, combine flag from the slice
+     - 68,109
+     - -577.1
+     - slice register of the combine flag to the sum buffer macros and the write pointer of ``u_wr`` (18 to 22 levels)
+   * - As above, with eight copies of the combine flag
+     - 68,216
+     - -469.8
+     - beat counter through ``in_ready`` to the load enables of the slice (21 levels)
+   * - Slice of two-entry FIFOs in 18 parts, beat and output registers loaded on flip-flops
+     - 69,518
+     - -26.9
+     - one-hot beat register through nine buffers to the write buffer's register file (16 levels)
+   * - As above, with eight copies of the beat register (as shipped)
+     - 69,296
+     - +230.0
+     - source buffer's read pointer through the add and clip to the output group register (19 levels)
+
+Each row was measured with ``make synth SYNTH_UNITS=harq`` on the design of its row. The runs of the last two rows took 13 and 16 minutes.
 
 
 Layout
