@@ -24,8 +24,6 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
-   * - HARQ combiner timing at 533 MHz (``make synth SYNTH_UNITS=harq``)
-     - -469.8 ps after global placement at the slow corner (68,216 cells), after two attempts. The first placement missed by 733.5 ps on the ``harq_combine`` flag, which selects all 64 sums. A two-entry input slice brought it to -577.1 ps, and eight registered copies of the flag, each in its own instance, to -469.8 ps. The worst paths now run from the beat counter of ``u_comb`` through the group ready to about 2,800 load enables of the input slice (21 levels). Restructuring the slice's handshake has not been tried.
    * - Metric stack timing at 533 MHz (``make synth SYNTH_UNITS=metric_stack``)
      - -36.9 ps after global placement at the slow corner (37,875 cells), the first placement of the stack. Three ``bypass_q`` endpoints fail, on paths from ``blk_quads`` through the top-row compare to the select of all 3,072 bits (19 levels, with a chain of ten buffers). Making the compares a cycle earlier, so that the select starts at a register, has not been done.
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
