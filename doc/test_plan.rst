@@ -628,7 +628,7 @@ Six directed phases of the stream matcher come next. The testbench counts the cy
    * - Request ID reuse
      - A job times out without a packet, 255 good jobs follow, and the 256th takes its ID. Its packet is sent after the first job's packet, which carries the same ID and must be drained.
 
-The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares every completion record with the one it computes from the descriptor and its own order of the checks. Its case ``failed descriptors reported in dispatch cycle 2`` posts six descriptors that fail different checks, with no other report pending, and requires that the report of each is taken in the cycle that writes its reorder entry's descriptor fields. It then posts twelve failing descriptors among twelve good jobs and requires at least one such report. The host register unit test (``make -f dv/unit/host/host.mk host-test``) checks in every cycle that the INPUT_TIMEOUT output changes only in the first cycle of the response to a write of the register, and its phase ``INPUT_TIMEOUT writes`` makes twelve such writes and one of 0, which must leave the output unchanged.
+The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares every completion record with the one it computes from the descriptor and its own order of the checks. Its case ``failed descriptors reported in dispatch cycle 2`` posts six descriptors that fail different checks, with no other report pending, and requires that the report of each is taken in the cycle that writes its reorder entry's descriptor fields. It then posts twelve failing descriptors among twelve good jobs and requires at least one such report. The case ``failed descriptors on a buffer being stored`` holds the report of a STORE job to one HARQ buffer for 3,000 cycles. Meanwhile another queue gets four descriptors that fail with K_INVALID or DESC_INVALID and name that buffer as HARQ_DST or HARQ_SRC, and behind them a good job that combines from it. Each failed descriptor must complete with its status within 200 cycles of its read data and never reach the job port, and the combining job must not be dispatched before the STORE report. The host register unit test (``make -f dv/unit/host/host.mk host-test``) checks in every cycle that the INPUT_TIMEOUT output changes only in the first cycle of the response to a write of the register, and its phase ``INPUT_TIMEOUT writes`` makes twelve such writes and one of 0, which must leave the output unchanged.
 
 Formal proofs
 -------------

@@ -55,6 +55,8 @@ module tb_sched;
     longint reported_at;
     longint done_at;
     longint started_at;
+    longint read_at;
+    longint completed_at;
     int engine;
     int rob_idx;
     logic write_error;
@@ -96,6 +98,8 @@ module tb_sched;
       j.reported_at = -1;
       j.done_at = -1;
       j.started_at = -1;
+      j.read_at = -1;
+      j.completed_at = -1;
       j.write_error = 1'b0;
       return j;
     endfunction
@@ -732,6 +736,7 @@ module tb_sched;
         int status;
         int clip;
         j = event_list[q].pop_front();
+        j.completed_at = cycle;
         status = j.write_error ? ST_BUS_ERROR : j.final_status;
         clip = (j.write_error || !Job::is_decoded(j.final_status) || j.is_encode()) ? 0 : j.clip;
         if (int'(cpl_event.status) != status || int'(cpl_event.clip_count) != clip ||
@@ -1812,6 +1817,110 @@ module tb_sched;
     finish_case("failed descriptors reported in dispatch cycle 2", start_errors);
   endtask
 
+  // Note when each descriptor's read data is taken
+  always @(posedge clk) begin
+    if (rst_n && rd_rsp_valid && rd_rsp_ready && jobs_by_tag.exists(rd_rsp.data[31:0])) begin
+      if (jobs_by_tag[rd_rsp.data[31:0]].read_at < 0) jobs_by_tag[rd_rsp.data[31:0]].read_at = cycle;
+    end
+  end
+
+  // Failed descriptors that name a buffer being stored complete while the STORE report is held
+  task automatic case_fail_past_store();
+    localparam int FAIL_LIMIT = 200;
+    int start_errors;
+    Job store_x;
+    Job combine_x;
+    Job failed[$];
+    int statuses[$];
+    Job j;
+    longint start;
+    longint latest;
+    start_errors = errors;
+    $display("[%0d] case: failed descriptors on a buffer being stored", cycle);
+    reset_all();
+    lead_time <= 16'hFFFF;
+    hold_packers = 1'b1;
+
+    // Dispatch the STORE to X on queue 0
+    store_x = Job::create(0, 256, 2, 0, 0);
+    store_x.harq_store = 1'b1;
+    store_x.harq_dst = Job::harq_buffer(1);
+    post(store_x);
+    start = cycle;
+    while (store_x.shown_at < 0 && cycle - start < 2000) @(posedge clk);
+    if (store_x.shown_at < 0) fail("the STORE job was not dispatched");
+
+    // Post failing HARQ descriptors on queue 1
+    j = Job::create(1, 256, 2, 0, 0);
+    j.k = 16'd896;
+    j.harq_store = 1'b1;
+    j.harq_dst = Job::harq_buffer(1);
+    failed.push_back(j);
+    statuses.push_back(ST_K_INVALID);
+    j = Job::create(1, 256, 2, 0, 0);
+    j.reserved_bit = 400;
+    j.harq_store = 1'b1;
+    j.harq_dst = Job::harq_buffer(1);
+    failed.push_back(j);
+    statuses.push_back(ST_DESC_INVALID);
+    j = Job::create(1, 256, 2, 0, 0);
+    j.k = 16'd1792;
+    j.harq_combine = 1'b1;
+    j.harq_src = Job::harq_buffer(1);
+    failed.push_back(j);
+    statuses.push_back(ST_K_INVALID);
+    j = Job::create(1, 256, 2, 0, 0);
+    j.harq_combine = 1'b1;
+    j.harq_store = 1'b1;
+    j.harq_src = Job::harq_buffer(1);
+    j.harq_dst = Job::harq_buffer(1);
+    failed.push_back(j);
+    statuses.push_back(ST_DESC_INVALID);
+    foreach (failed[n]) post(failed[n]);
+
+    // Post a good combining job behind them
+    combine_x = Job::create(1, 256, 2, 0, 0);
+    combine_x.harq_combine = 1'b1;
+    combine_x.harq_src = Job::harq_buffer(1);
+    post(combine_x);
+
+    // Hold the STORE report
+    repeat (3000) @(posedge clk);
+    if (store_x.reported_at >= 0) fail("the STORE report was taken while the packers were held");
+    if (combine_x.shown_at >= 0) fail("combining job dispatched onto a buffer being stored");
+    latest = 0;
+    foreach (failed[n]) begin
+      if (failed[n].check != statuses[n])
+        fail($sformatf("failed descriptor %0d checks as %0d, expected %0d", n, failed[n].check,
+                       statuses[n]));
+      if (failed[n].shown_at >= 0 || failed[n].dispatched)
+        fail($sformatf("failed descriptor %0d (tag %h) shown as a job", n, failed[n].tag));
+      if (failed[n].read_at < 0 || failed[n].completed_at < 0) begin
+        fail($sformatf("failed descriptor %0d (tag %h) not completed while the STORE was held", n,
+                       failed[n].tag));
+      end else begin
+        if (failed[n].completed_at - failed[n].read_at > latest)
+          latest = failed[n].completed_at - failed[n].read_at;
+        if (failed[n].completed_at - failed[n].read_at > FAIL_LIMIT)
+          fail($sformatf("failed descriptor %0d completed %0d cycles after its read, limit %0d", n,
+                         failed[n].completed_at - failed[n].read_at, FAIL_LIMIT));
+      end
+    end
+    $display("[%0d] failed descriptors completed at most %0d cycles after their read", cycle, latest);
+
+    // Release the STORE report
+    hold_packers = 1'b0;
+    drain("failed descriptors past a STORE");
+    if (combine_x.shown_at < 0) fail("combining job behind the failed descriptors not dispatched");
+    else if (combine_x.shown_at <= store_x.reported_at)
+      fail("combining job shown before the STORE job reported");
+    foreach (failed[n]) begin
+      if (failed[n].completed_at >= store_x.reported_at)
+        fail($sformatf("failed descriptor %0d completed after the STORE report", n));
+    end
+    finish_case("failed descriptors on a buffer being stored", start_errors);
+  endtask
+
   task automatic case_snapshot();
     int start_errors;
     alf_pset_t changed;
@@ -1998,6 +2107,7 @@ module tb_sched;
     case_hazard_full_arrival();
     case_engine_release();
     case_fail_report_cycle2();
+    case_fail_past_store();
     case_snapshot();
     case_ring_full();
     case_failures();
