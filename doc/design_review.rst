@@ -432,7 +432,7 @@ The scheduler now adds a STORE job to the HARQ hazard table in cycle 1 from the 
      - The hold rule named no exception for a descriptor that failed its checks, so a failed descriptor with HARQ_STORE to the buffer of a STORE job in flight would wait for that job's report and could miss its completion-latency bound.
      - major
      - Wording. The RTL lets a failed head leave through the report path whatever its HARQ flags, and adds only dispatched decode jobs that passed their checks to the table (assertion ``a_add_follows_store``). The interface and the Microarchitecture document now say so.
-     - No directed test.
+     - Scheduler unit case ``failed descriptors on a buffer being stored``: four descriptors that fail K_INVALID or DESC_INVALID and store to or combine from the buffer of a STORE job whose report is held for 3,000 cycles each complete within 200 cycles of their read data, and a good job combining from that buffer waits for the report (``make -f dv/unit/sched/sched.mk sched-test``).
    * - SD-2
      - The text did not say how a head that becomes checked at the front of an empty queue is compared before it leaves.
      - minor
