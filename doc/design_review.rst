@@ -448,3 +448,33 @@ The scheduler now adds a STORE job to the HARQ hazard table in cycle 1 from the 
      - minor
      - Kept, because the hold is taken from a register. The interface now states the exception under Where requests meet.
      - No directed test.
+
+Review of the HARQ input slice parts
+------------------------------------
+
+The HARQ combiner's two-entry input slice was split into 18 two-entry FIFO parts with pointers of their own, and its beat register into eight one-hot copies, with every port and cycle unchanged. The review read only the requirements and the changed specification, and worked a full slice whose head is taken in the same cycle, output stalls of one and many cycles, a combining job followed by one without HARQ flags, a reset in mid-group, a job cancelled in mid-stream and the first beat after an idle period. The rows below are what it found otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - HQ-1
+     - The text said that a part's entry is written on the input valid alone. Read literally, a full part would overwrite its head when a group of the next job arrives at full rate behind a combining group, which mixes the flags of two jobs and loses one group.
+     - major
+     - Wording. A part writes an entry only when the input is valid and its own count shows room, and the assertion ``a_parts_handshake`` keeps every part's ready equal. The Microarchitecture and the Synthesis and timing documents now say so.
+     - HARQ unit test phases ``full rate`` and ``random``, where every sum is compared with the model, and the assertions ``a_no_overflow`` of every part and ``a_parts_handshake`` (``make -f dv/unit/harq/harq.mk harq-test``).
+   * - HQ-2
+     - The beat copies were described only as rotating, without their value at reset or after a dropped group, so a copy could stay at beat 1 or 2 into the next job.
+     - minor
+     - Wording. Every copy resets to beat 0 and returns to beat 0 with the counter, which ``a_beat_copy`` checks in every cycle.
+     - HARQ unit test phase ``failed jobs stop their source reads``, where the good job after each failed one is compared with the model, and the assertion ``a_beat_copy``.
+   * - HQ-3
+     - Two sentences kept the words of the register slice (the input queue's write rule and which flip-flops the ready moves).
+     - minor
+     - Wording only, corrected in both documents.
+     - No test, as no behaviour changed.

@@ -339,7 +339,7 @@ Combine
 
 Every group and end mark from rate recovery first enters a two-entry input queue, so the job flags that select the sums start at a register next to the combine logic. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Groups and end marks of a job without HARQ flags pass through the queue and one more register stage at one per cycle.
 
-The decision to take a beat arrives late in the cycle, so it never enables a wide register. An entry of the input queue is written on the input valid alone, and the combine stage's ready moves only the queue's read pointer and count. The queue is built from parts that each keep their own pointers and count, so that no pointer selects more than about 450 bits:
+The decision to take a beat arrives late in the cycle, so it never enables a wide register. An entry of the input queue is written when the input is valid and the part has room by its own count, which is a flip-flop, and the combine stage's ready moves only the queue's read pointer and count. The queue's ready is the room of its ``u_flags`` part, and every part fills and empties in the same cycles. The queue is built from parts that each keep their own pointers and count, so that no pointer selects more than about 450 bits:
 
 ================================  =====  ==============================================================
 Part                              Count  Contents

@@ -730,13 +730,13 @@ The combine flag is now also registered in eight copies, one for each group of e
 
 With the copies the combiner was 68,216 cells and missed by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``). The worst paths started at the beat counter in ``u_comb`` and ran through the decision to take a beat, ``in_ready``, and a chain of buffers to about 2,800 load enables of the skid and output registers of the slice (21 levels).
 
-The slice is now built so that the combiner's ready enables no wide register. Each part of it is a two-entry FIFO (``alf_fifo``) in an ``alf_harq_slice_part`` instance, whose entries are written on the input valid alone and whose read pointer and count are the only flip-flops that the ready moves. The group is split into 18 parts with pointers of their own (see the Microarchitecture document, section Combine), so that no pointer selects more than about 450 bits. Like the flag copies, each part is kept as its own netlist, because synthesis would otherwise merge the equal pointers. Behind the slice, the registers of the first two beats in ``u_comb`` load in every cycle of their beat and the output group register in every cycle in which it is free, so only the valid flag waits for the decision, and a one-hot register of the beat, kept beside the counter, drives the wide selects.
+The slice is now built so that the combiner's ready enables no wide register. Each part of it is a two-entry FIFO (``alf_fifo``) in an ``alf_harq_slice_part`` instance, whose entries are written when the input is valid and the part's own count shows room, and whose read pointer and count are the only flip-flops that the combiner's ready moves. The group is split into 18 parts with pointers of their own (see the Microarchitecture document, section Combine), so that no pointer selects more than about 450 bits. Like the flag copies, each part is kept as its own netlist, because synthesis would otherwise merge the equal pointers. Behind the slice, the registers of the first two beats in ``u_comb`` load in every cycle of their beat and the output group register in every cycle in which it is free, so only the valid flag waits for the decision, and a one-hot register of the beat, kept beside the counter, drives the wide selects.
 
 A two-entry FIFO with a registered ready has the same handshake, cycle for cycle, as the register slice, so no output bit and no cycle changes. The unit testbench was run with the previous combiner beside the new one on the same inputs, and every valid and ready output was equal in every cycle and every payload while its valid was high, in 176,000 cycles over seeds 1 to 4. The comparison testbench is not part of the project. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 16,196 checks and ``harq-test-macro`` with 17,032, and the combining and storing job at K = 8,192 still takes 387 cycles. The check counts differ from those of earlier runs although the outputs are the same, because the stalls of the testbench come from one random generator shared by its processes, and the order in which they draw follows the build. Adding the previous combiner beside the new one also changed them.
 
 With this change the combiner was 69,518 cells and missed by 26.9 ps after placement (``make synth SYNTH_UNITS=harq``). The ten worst paths started at the one-hot beat register, which selected the values of the first beat for all 64 sums and enabled the register of that beat. Synthesis built its fanout of about 770 pins as a chain of nine buffers (1.1 ns) ahead of the saturating add and the write buffer's register file (16 levels) or the output group register (-5.0 ps, 17 levels).
 
-The beat register is now kept in eight one-hot copies, one for each eight sums, like the combine flag. Each copy rotates its own bits, so synthesis does not merge them, and ``a_beat_copy`` asserts that every copy follows the beat counter. The comparison with the combiner before both changes was repeated on this design, with the same result over the same 176,000 cycles. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 16,196 checks and ``harq-test-macro`` with 17,032, the same counts as with one beat register. In the shipped configuration, ``make -f dv/tb/tb.mk tb-ship-harq`` gives 9.91 Gb/s for ``throughput_harq`` (16 blocks in 7,051 cycles) and 9.93 Gb/s for ``throughput_harq_bresp`` (7,037 cycles), as before the change. With the copies the combiner is 69,296 cells and meets timing with +230.0 ps after placement (``make synth SYNTH_UNITS=harq``), see Failing paths.
+The beat register is now kept in eight one-hot copies, one for each eight sums, like the combine flag. Each copy rotates its own bits, so synthesis does not merge them. Every copy resets to beat 0 and returns to beat 0 with the counter when a group is dropped or a step fails, and ``a_beat_copy`` asserts that every copy follows the beat counter. The comparison with the combiner before both changes was repeated on this design, with the same result over the same 176,000 cycles. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 16,196 checks and ``harq-test-macro`` with 17,032, the same counts as with one beat register. In the shipped configuration, ``make -f dv/tb/tb.mk tb-ship-harq`` gives 9.91 Gb/s for ``throughput_harq`` (16 blocks in 7,051 cycles) and 9.93 Gb/s for ``throughput_harq_bresp`` (7,037 cycles), as before the change. With the copies the combiner is 69,296 cells and meets timing with +230.0 ps after placement (``make synth SYNTH_UNITS=harq``), see Failing paths.
 
 .. list-table::
    :header-rows: 1

@@ -19,7 +19,8 @@ module alf_harq_slice_part #(
     output logic [CNT_W-1:0] count
 );
 
-  // Load an entry on the input valid alone, so the consumer's ready only moves the pointers
+  // Load an entry on the input valid and the part's own room, so the consumer's ready only moves
+  // the pointers
   alf_fifo #(
       .T    (T),
       .DEPTH(DEPTH)
