@@ -726,7 +726,7 @@ With the slice alone the combiner was 68,109 cells and still missed timing after
 
 The extra cycle moves the random draws of the top-level testbench, so ``cov_sweep`` now decodes other blocks. Its block of K = 4,224 under the 16-bit CRC that passed with wrong data no longer occurs there, and ``cov_crc_miss`` rebuilds it from its seed instead (Known issues).
 
-The combine flag is now also registered in eight copies, one for each group of eight sums, and each copy selects the stored values of its own sums. A copy was at first a one-bit ``alf_axi_slice`` with the valid and ready of the group slice, so it loaded in exactly the cycles in which the group slice loaded, and is now one of the slice parts described below. ``alf_harq_comb`` asserts that every copy equals the flag while a group is valid (``a_combine_copies``), and ``alf_harq`` asserts that the copies keep in step with the rest of the slice (``a_parts_step`` and ``a_parts_handshake``). The module carries the ``keep_hierarchy`` attribute, because the flattened copies are equal flip-flops, which synthesis merges back into one register. The flag register of the group slice still drives the step, cancel and end decisions. No output bit and no latency changes. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 15,995 checks, as it does on the design without the copies, and ``harq-test-macro`` with 16,631 checks. In both, the combining and storing job at K = 8,192 still takes 387 cycles.
+The combine flag is now also registered in eight copies, one for each group of eight sums, and each copy selects the stored values of its own sums. A copy was at first a one-bit ``alf_axi_slice`` with the valid and ready of the group slice, so it loaded in exactly the cycles in which the group slice loaded, and is now one of the slice parts described below. ``alf_harq_comb`` asserts that every copy equals the flag while a group is valid (``a_combine_copies``), and ``alf_harq`` asserts that the copies keep in step with the rest of the slice (``a_parts_step`` and ``a_parts_handshake``). The module carries the ``keep_hierarchy`` attribute, because the flattened copies are equal flip-flops, which synthesis merges back into one register. The head entry of the ``u_flags`` part drives the step, cancel and end decisions. No output bit and no latency changes. ``make -f dv/unit/harq/harq.mk harq-test`` passes with 15,995 checks, as it does on the design without the copies, and ``harq-test-macro`` with 16,631 checks. In both, the combining and storing job at K = 8,192 still takes 387 cycles.
 
 With the copies the combiner was 68,216 cells and missed by 469.8 ps after placement (``make synth SYNTH_UNITS=harq``). The worst paths started at the beat counter in ``u_comb`` and ran through the decision to take a beat, ``in_ready``, and a chain of buffers to about 2,800 load enables of the skid and output registers of the slice (21 levels).
 
