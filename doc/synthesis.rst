@@ -157,13 +157,13 @@ Every part was placed, each on two cores in 3 to 19 minutes. The table gives the
      - +157.4
      - From ``wr_cls`` through the class select of the write bank network to its output register (20 levels)
    * - ``metric_stack``
-     - -36.9
-     - From ``blk_quads`` through the top-row compare to the bypass register (19 levels, see Failing paths)
+     - +163.9
+     - From ``blk_quads`` through one copy of the top-row compare to the bypass register (18 levels, see Failing paths)
    * - ``engine_out``
      - +602.8
      - From the read pointer of the result queue through the CRC set-up to the CRC unit's inject register (16 levels)
 
-The parts other than ``engine_top`` add up to 1,474,188 cells for one engine: 32 lanes, two address generators, two metric stacks and one of every other part. The own logic of ``engine_top`` comes on top and was not separated from its boxes.
+The parts other than ``engine_top`` add up to 1,475,766 cells for one engine: 32 lanes, two address generators, two metric stacks and one of every other part. The own logic of ``engine_top`` comes on top and was not separated from its boxes.
 
 Results
 -------
@@ -266,8 +266,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=ext_mem``
    * - Metric stack
      - ``alf_metric_stack``
-     - 37,875
-     - -36.9
+     - 38,664
+     - +163.9
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=metric_stack``
@@ -567,7 +567,7 @@ The cuts below change no output bit. None of them was applied, and their savings
 Failing paths
 -------------
 
-Every unit in the table has positive slack except the scheduler, the HARQ combiner and the metric stack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table has positive slack except the scheduler and the HARQ combiner. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -618,7 +618,11 @@ The column selects (``col_sel``) are now flip-flops. In every cycle they are loa
 
 The store now meets timing with +329.1 ps after placement (``make synth SYNTH_UNITS=hd_store``, 93,062 cells). Its ten worst endpoints are still bits of ``head_col_q``, all on paths from one column select register through a chain of 18 buffers (1.2 ns) on its fanout and the AND-OR (19 to 23 levels). The placed netlist of that run was also timed with OpenSTA against every register and output outside the two column registers (``head_col_q`` and ``next_col_q``). The worst of these paths has +433.2 ps, from ``wr_en`` with the 20 % input delay through the search of the class rows and the address compare of the row copy to the forwarded row (``prev_forward_bits``, 13 levels). The array's write paths from the bank network have +1,167 ps and more. On the changed store, the engine tests at 4 and 32 lanes and the 4-lane test on the macro models match the model on every bit (``make -f dv/unit/engine/engine.mk engine-test engine-test-32 engine-test-macro``), with a half-iteration of 151 cycles and a block of 1,813 cycles at K = 8,192 as before. Both quick top-level runs (``make -f dv/tb/tb.mk tb-test tb-test-macro``) pass with 3,664 checks each, apart from the listed failure of ``cov_crc_miss``, and leave one output signature from six initial states.
 
-The metric stack misses by 36.9 ps after placement (``make synth SYNTH_UNITS=metric_stack``), and three of its ten worst endpoints fail. They are bits of the bypass register (``bypass_q``), on paths from ``blk_quads`` through the subtraction and the compare that pick the top row (``rd_row == blk_quads - 1``) to the select of all 3,072 bits of the register (19 levels). Synthesis builds that fanout as a chain of ten buffers (about 700 ps). In the engine, ``rd_row`` is itself a subtraction in the engine top from the controller's registers, so the 20 % input delay stands for real logic. The compares can be made a cycle earlier from the next values of ``blk_quads`` and the pop row, so that the select starts at a register, with one copy of it per group of bits. This has not been done or timed.
+The metric stack missed by 36.9 ps after placement (``make synth SYNTH_UNITS=metric_stack``, 37,875 cells), and three of its ten worst endpoints failed. They were bits of the bypass register (``bypass_q``), on paths from ``blk_quads`` through the subtraction and the compare that pick the top row (``rd_row == blk_quads - 1``) to the select of all 3,072 bits of the register (19 levels). Synthesis built that fanout as a chain of ten buffers (about 700 ps). In the engine, ``rd_row`` is itself a subtraction in the engine top from the controller's registers, so the 20 % input delay stands for real logic.
+
+The top-row compare is now computed in 12 copies, and each copy selects one slice of 256 bits of ``bypass_q``. With only that change, the placement missed by 67.0 ps on the load enable of the next-row register (``next_reg``), whose compare (``wr_row == blk_quads - 2``) also drives all 3,072 bits. That compare is now copied in the same way, one copy per slice of ``next_reg``. Both compares of a slice sit in one ``alf_stack_sel_copy`` instance, which carries the ``keep_hierarchy`` attribute because synthesis would otherwise merge the equal copies back into one compare. The stack asserts that every copy equals its compare (``a_select_copies``). The compares read the same ports in the same cycle as before, so no output bit and no latency changes. The single compares still drive the RAM enable and ``from_ram_q``.
+
+The stack now meets timing with +163.9 ps after placement (``make synth SYNTH_UNITS=metric_stack``, 38,664 cells). Its worst path runs from ``blk_quads`` through one copy of the top-row compare and five buffers on the select of its slice to ``bypass_q`` (18 levels). The next-row register follows with +248.7 ps (15 levels). The engine tests at 4 and 32 lanes (``make -f dv/unit/engine/engine.mk engine-test engine-test-32``) match the model with the assertion on (19 and 22 results passed, none failed), and ``make lint`` passes.
 
 The encoder meets timing after placement without change. Its worst path (+205 ps, 24 levels) starts a block in pass 2, from the read pointer of the pass-2 queue through the three-way select of the job context and the circulation table to ``init1``. The paths that were expected to be at risk all have more margin at the same step:
 

@@ -7,7 +7,9 @@ module alf_metric_stack
     localparam int NUM_LANES = int'(CFG.num_lanes),
     localparam int DEPTH = int'(CFG.k_max / (4 * CFG.num_lanes)),
     localparam int ADDR_W = $clog2(DEPTH),
-    localparam int DATA_W = NUM_LANES * NUM_STATES * SM_W
+    localparam int DATA_W = NUM_LANES * NUM_STATES * SM_W,
+    localparam int SEL_COPIES = 12,
+    localparam int SLICE_W = DATA_W / SEL_COPIES
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -31,6 +33,8 @@ module alf_metric_stack
   logic [DATA_W-1:0] next_reg;
   logic [DATA_W-1:0] bypass_q;
   logic from_ram_q;
+  logic [SEL_COPIES-1:0] wr_next_copy;
+  logic [SEL_COPIES-1:0] rd_top;
 
   // Keep the two rows nearest the turn in flops, as they are popped before a RAM write could land
   assign wr_top  = (wr_row == blk_quads - K_W'(1));
@@ -49,20 +53,45 @@ module alf_metric_stack
       .rdata(ram_rdata)
   );
 
+  // Compute the row selects once per slice of the two forwarding registers, so that no select
+  // net carries a whole register as its load
+  for (genvar copy = 0; copy < SEL_COPIES; copy++) begin : g_sel
+    alf_stack_sel_copy u_sel (
+        .blk_quads(blk_quads),
+        .wr_row   (wr_row),
+        .rd_row   (rd_row),
+        .wr_next  (wr_next_copy[copy]),
+        .rd_top   (rd_top[copy])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    if (wr_en && wr_next) next_reg <= wr_data;
+    for (int copy = 0; copy < SEL_COPIES; copy++) begin
+      if (wr_en && wr_next_copy[copy]) begin
+        next_reg[copy*SLICE_W+:SLICE_W] <= wr_data[copy*SLICE_W+:SLICE_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) from_ram_q <= (rd_row < blk_quads - K_W'(2));
   end
 
   // Forward the top row from the write of the same cycle
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      from_ram_q <= (rd_row < blk_quads - K_W'(2));
-      if (rd_row == blk_quads - K_W'(1)) bypass_q <= wr_data;
-      else bypass_q <= next_reg;
+      for (int copy = 0; copy < SEL_COPIES; copy++) begin
+        if (rd_top[copy]) bypass_q[copy*SLICE_W+:SLICE_W] <= wr_data[copy*SLICE_W+:SLICE_W];
+        else bypass_q[copy*SLICE_W+:SLICE_W] <= next_reg[copy*SLICE_W+:SLICE_W];
+      end
     end
   end
 
   assign rd_data = from_ram_q ? ram_rdata : bypass_q;
+
+  if (DATA_W % SEL_COPIES != 0) begin : g_slice_check
+    $error("alf_metric_stack: DATA_W must split into SEL_COPIES equal slices");
+  end
 
 `ifndef SYNTHESIS
   a_no_collision :
@@ -74,6 +103,11 @@ module alf_metric_stack
   assert property (@(posedge clk) disable iff (!rst_n)
     (rd_en && rd_row == blk_quads - K_W'(1)) |-> (wr_en && wr_top))
   else $error("alf_metric_stack: top row popped without its push");
+
+  a_select_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_next_copy == {SEL_COPIES{wr_next}} && rd_top == {SEL_COPIES{rd_row == blk_quads - K_W'(1)}})
+  else $error("alf_metric_stack: row select copies disagree");
 
   a_rows :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> (wr_row < blk_quads))
