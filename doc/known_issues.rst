@@ -24,8 +24,6 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
-   * - Metric stack timing at 533 MHz (``make synth SYNTH_UNITS=metric_stack``)
-     - -36.9 ps after global placement at the slow corner (37,875 cells), the first placement of the stack. Three ``bypass_q`` endpoints fail, on paths from ``blk_quads`` through the top-row compare to the select of all 3,072 bits (19 levels, with a chain of ten buffers). Making the compares a cycle earlier, so that the select starts at a register, has not been done.
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
      - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer and the CRC are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). Two runs of the interleaver address generator were stopped in detailed route, the first with one route violation left after its fifth pass. The stream matcher with the parameters of rate recovery, the AXI master and the two bank networks have not been run, because each layout took 14 to 170 minutes on the shared machine and the runs go one at a time.
    * - Layout of the units above 30,000 cells

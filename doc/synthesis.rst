@@ -163,7 +163,7 @@ Every part was placed, each on two cores in 3 to 19 minutes. The table gives the
      - +602.8
      - From the read pointer of the result queue through the CRC set-up to the CRC unit's inject register (16 levels)
 
-The parts other than ``engine_top`` add up to 1,475,766 cells for one engine: 32 lanes, two address generators, two metric stacks and one of every other part. The own logic of ``engine_top`` comes on top and was not separated from its boxes.
+The parts other than ``engine_top`` add up to 1,475,421 cells for one engine: 32 lanes, two address generators, two metric stacks and one of every other part. The own logic of ``engine_top`` comes on top and was not separated from its boxes.
 
 Results
 -------

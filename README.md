@@ -33,7 +33,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
-Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). It misses timing in one unit (the engine's metric stack), has not timed the paths between units since their last changes, and has laid out five units, as the Known issues document in `doc/` lists with every other shortfall.
+Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). It meets timing in every unit after global placement, has not timed the paths between units since their last changes, and has laid out five units, as the Known issues document in `doc/` lists with every other shortfall.
 
 ## Layout
 
@@ -97,7 +97,7 @@ Every figure below was measured on the design as released, except where the row 
 | Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records, smallest margin 2,212 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | metric stack -36.9 ps, which misses (see the known issues); lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +199 ps, encoder +205 ps, every other unit +210 ps or more (scheduler +189.6 ps, channel loader +210.5 ps, HARQ combiner +230.0 ps, hard-decision store +329.1 ps, engine top with its submodules as boxes +928.9 ps) | `make synth` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +199 ps, encoder +205 ps, every other unit +210 ps or more (metric stack +163.9 ps, scheduler +189.6 ps, channel loader +210.5 ps, HARQ combiner +230.0 ps, hard-decision store +329.1 ps, engine top with its submodules as boxes +928.9 ps) | `make synth` |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | not measured on the released design; the one run, before the loader's output queue, gave -2,516 ps from each engine's `ld_ready` to the loader on the netlist without placement, and +124 ps or more between every other pair (see the known issues) | `make synth-top` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um²; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
@@ -111,7 +111,7 @@ Every figure below was measured on the design as released, except where the row 
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 64 of 67 killed, 2 waived with eqy proofs (M49, M56), 1 survivor listed in the known issues: M62, proven equivalent with eqy beyond the two waivers | `make mutants` |
 | CI time | within 45 minutes on eight cores, under 100 minutes on two | eight cores: 32 minutes, every step passed; two cores (`taskset`): 86 minutes, every step passed | `.ci/run` |
 
-The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,474,188 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,233 um², with its three macros), the scheduler (13,598 um²) and the laid-out units were read.
+The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,233 um², with its three macros), the scheduler (13,598 um²) and the laid-out units were read.
 
 The top-level tests run in the reduced configuration, except those of `tb-ship` and `tb-ship-harq`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes. Tests that fail a check and are listed in the Known issues document are reported by `dv/tb/known_failures.tsv` without failing the run.
 
