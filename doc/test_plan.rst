@@ -906,7 +906,7 @@ Every row is killed except those below. M64 and the first M71 left the table bec
      - Proven equivalent with eqy at 4 and 32 lanes in both directions, inside the input ranges that the bank network asserts.
    * - M56
      - Survives, waived
-     - The fault changes the multiple-of-7 check only for K of 32,768 and above, which fails the upper bound of the same K_INVALID check anyway. Proven equivalent with eqy at the shipped configuration in 6 minutes 18 seconds.
+     - The fault changes the multiple-of-7 check only for K of 32,768 and above, which fails the upper bound of the same K_INVALID check anyway. Proven equivalent with eqy at the shipped configuration in 6 minutes 18 seconds, and again on the scheduler with its dispatch-stage HARQ add in 4 minutes 49 seconds.
 
 M48 loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO, so it changes a read only once the high word moves. ``host-test`` preloads the counter's low word near its wrap through the hierarchy, drains packets across 2^32 and reads other registers between the two words, and it kills M48 (``dv/mutants/run.sh M48``, 72 seconds). A row listed in ``dv/mutants/survivors.tsv`` is reported by the run without failing it, and a listed row that is killed fails the run until its listing is removed.
 
@@ -929,7 +929,7 @@ Five former survivors were settled as follows, each run alone with ``dv/mutants/
      - See above. The eqy proof keeps each wide register array of the fetch stage in one partition, which brings the 1,706 partitions of the earlier, unfinished run down to 260.
    * - M62
      - Survives, listed
-     - The fault clamps a sum equal to the negative limit to the same value. Proven equivalent with eqy in 2 minutes 23 seconds, with each wide value array of the combine stage in one partition (62 partitions instead of 3,626). Both waivers are taken, so the row stays in the table as a listed survivor (``dv/mutants/survivors.tsv``). M85 was drawn afterwards from the HARQ data-path lines (``dv/mutants/draw.sh 1 85 rtl/harq/ 0``). It moves the value index of the groups sent to the loader and is killed by ``harq-test`` (129 s).
+     - The fault clamps a sum equal to the negative limit to the same value. Proven equivalent with eqy in 2 minutes 23 seconds, and again in 3 minutes 15 seconds on the combiner with its input slice parts, with each wide value array of the combine stage in one partition (62 partitions instead of 3,626). Both waivers are taken, so the row stays in the table as a listed survivor (``dv/mutants/survivors.tsv``). M85 was drawn afterwards from the HARQ data-path lines (``dv/mutants/draw.sh 1 85 rtl/harq/ 0``). It moves the value index of the groups sent to the loader and is killed by ``harq-test`` (129 s).
    * - M66
      - Killed by ``enc-test`` (62 s)
      - The fault leaves the puncturing phase at the period instead of 0. The keep masks repeat with the period, so no coded bit changes. The assertion ``a_phase_range`` of pass 2 requires the phase to stay below the period while a block is encoded, and fires as soon as the faulty phase reaches the period.
