@@ -25,7 +25,7 @@ Missed targets
    * - Target
      - Best measured figure and reason
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
-     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer and the CRC are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). Two runs of the interleaver address generator were stopped in detailed route, the first with one route violation left after its fifth pass. The stream matcher with the parameters of rate recovery, the AXI master and the two bank networks have not been run, because each layout took 14 to 170 minutes on the shared machine and the runs go one at a time.
+     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC and the interleaver address generator are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The stream matcher with the parameters of rate recovery was stopped in global route and the read bank network in its first detailed-route pass (3,915 violations at its halfway point), because neither could finish in the time available. The AXI master and the write bank network have not been run.
    * - Layout of the units above 30,000 cells
      - The host registers, the channel loader, the scheduler, rate recovery, the encoder, the engine with its stores and the HARQ combiner are not laid out, so their timing comes from ``make synth`` after global placement only. The whole decoder, with its 128 lanes, is several million cells and does not fit the 24 GB of one machine, so it is not laid out as one.
 

@@ -851,8 +851,19 @@ Unit results
      - 170 min
      - 11.2 GB
      - ``make pnr PNR_UNITS=lane``
+   * - Interleaver address generator (``alf_ilv_agen``)
+     - 8,182
+     - 993
+     - 30.5 %
+     - +353.1
+     - 0
+     - +37.3
+     - 0
+     - 148 min
+     - 3.6 GB
+     - ``make pnr PNR_UNITS=agen``
 
-The five units meet every target of the layout. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
+The six units meet every target of the layout. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
 
 The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher is 3,087 cells after synthesis, as in the Results table, and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
 
@@ -861,7 +872,9 @@ Run time depends strongly on the load of the machine. The statistics unit ran on
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The other units of up to about 30,000 cells have no layout yet, because each run took longer than planned and the runs go one at a time. By the Results table, in the order in which they are to be run, they are the interleaver address generator (``agen``), the stream matcher with the parameters of rate recovery (``rr_match``), the AXI master (``axi``) and the read and write bank networks (``bank_net_read`` and ``bank_net_write``). The address generator run was stopped in detailed route 33 minutes after it started. It had passed clock tree synthesis with 2 hold buffers and global route, and 1 route violation was left after the fourth and fifth passes.
+The address generator is laid out at 30 % utilization, set in ``syn/pnr/config.mk``. At 40 % its first two runs were stopped in detailed route, the first with one route violation on M4 left after every pass, and the third run at 30 % also kept one violation through its first stubborn-tiles passes before a later pass cleared it. It also has +1,066.1 ps of setup slack at the fast corner and +32.5 ps of hold slack at the slow corner.
+
+The other units of up to about 30,000 cells have no layout. The stream matcher with the parameters of rate recovery (``rr_match``) was stopped in global route and the read bank network (``bank_net_read``, 41 % utilization, 23 hold buffers after clock tree synthesis) in the first pass of detailed route, with 3,915 violations at its halfway point after about 40 minutes, because neither could finish in the time available on the shared machine. The AXI master (``axi``) and the write bank network (``bank_net_write``) have not been run.
 
 The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
 
