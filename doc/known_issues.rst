@@ -24,6 +24,8 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
+   * - Timing between units at 533 MHz (``make synth-top``)
+     - -50.5 ps on the synthesized netlist of the shipped top with the engines as boxes, without placement, made on the design before the scheduler, HARQ slice, loader, hard-decision store and metric stack changes of the Failing paths (834,657 cells). The failing path runs from the loader's ``hold_steps`` through its group ready into the HARQ combiner's step and the write pointer of its sum buffer (29 levels), and every other pair of units has +433 ps or more. A registered group ready at the loader has not been tried, and the run, which took 3 h 16 min, has not been repeated on the released design.
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
      - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC and the interleaver address generator are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The stream matcher with the parameters of rate recovery was stopped in global route and the read bank network in its first detailed-route pass (3,915 violations at its halfway point), because neither could finish in the time available. The AXI master and the write bank network have not been run.
    * - Layout of the units above 30,000 cells
@@ -48,8 +50,6 @@ Checks that fail or have not run
      - Run on the lane only. ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). The reduced top is not run in four-state simulation, because Icarus cannot read the RTL packages or the class-based testbench. At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset), which never shows an unknown value.
    * - Placement of the engine
      - The engine is placed in parts (``make synth``), its top (``engine_top``, 82,144 cells with boxes, +928.9 ps) holding every submodule that has a row of its own as a box. Paths across a box are timed in two parts, each against the 20 % port delay, and never in one piece. The fast corner and hold timing are checked only in the layout runs.
-   * - Timing between units (``make synth-top``)
-     - Not run on the released design. The one run, on the synthesized netlist of the top with the engines and the HARQ combiner as register boxes and without placement, found every pair of units at +124 ps or more except each engine's ``ld_ready`` to the channel loader's ``stage_row`` registers (-2,516 ps in 7 levels, unbuffered). The loader has since taken ``ld_ready`` off its read pipeline with an output queue, and the top now synthesizes the HARQ combiner in full, but the run, which took 1 h 31 min before these changes, was not repeated (Synthesis and timing document, section Timing between units).
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Completion latency of a collision found after dispatch

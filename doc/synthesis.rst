@@ -667,7 +667,9 @@ The four engines are replaced by register boxes (``syn/top/alf_engine_box.sv``),
 
 Every unit of more than 2,000 cells is kept as its own netlist, which gives each one its own ports in the timed netlist. For each unit, the script takes the 200 worst endpoints of the paths through its input pins, and again through its output pins. A path counts as a path between units when it starts in one unit and ends in another, and the report lists the worst such path of every pair of units. Paths from and to the ports of the top are left out, because the unit runs time them.
 
-The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB), with the HARQ combiner as a box and before the changes below. The top without the engines' contents and the HARQ combiner was 732,280 cells and 121,209 um\ :sup:`2` after synthesis, and it was timed on that netlist, without placement, wires or buffering of high-fanout nets. Every path between two units had at least +124 ps except one family, from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps). The table gives the worst path of each pair in that run. The run has not been repeated on the present design, with the loader's output queue and the HARQ combiner in full, because it takes longer than the time that was available, so no figure between units is given for the present design. Whether the output queue removes the failing ``ld_ready`` paths is therefore not measured.
+The first top run (``make synth-top``, 1 h 31 min, 2.3 GB) had the HARQ combiner as a box and came before the loader's output queue. The top without the engines' contents and the HARQ combiner was 732,280 cells and 121,209 um\ :sup:`2` after synthesis. Every path between two units had at least +124 ps except one family, from each engine's ``ld_ready`` register through 7 levels to the channel loader's ``stage_row`` registers (-2,516 ps).
+
+The second run was made with the loader's output queue and the HARQ combiner in full, on the design before the changes of the scheduler's dispatch stage, the HARQ input slice parts, the loader's job select, the hard-decision store and the metric stack (section Failing paths). Those changes moved no port of a unit. Synthesis took 2 h 46 min on two cores of the loaded machine and timing 30 minutes, with a peak of 2.2 GB. The top without the engines' contents was 834,657 cells and 140,421 um\ :sup:`2`, timed on that netlist without placement, wires or buffering of high-fanout nets. The ``ld_ready`` paths are gone, and one pair fails. The table gives the worst path of each pair in the second run.
 
 .. list-table::
    :header-rows: 1
@@ -676,24 +678,26 @@ The top run was made once (``make synth-top``, 1 h 31 min, 2.3 GB), with the HAR
    * - Worst path of a pair of units
      - Slack (ps)
      - Levels
-   * - Engine ``ld_ready`` to loader ``stage_row`` (each of the four engines)
-     - -2,516
-     - 7
+   * - Channel loader (``hold_steps``) through its group ready and the HARQ combiner's step to the write pointer of the sum buffer
+     - -50.5
+     - 29
    * - Rate recovery (matcher head pointer) to the drop counter of the statistics
-     - +124
-     - 25
-   * - Rate recovery to the encoder's completion table
-     - +428
-     - 30
-   * - Rate recovery to the scheduler's report stage
-     - +514
-     - 27
-   * - Encoder (matcher free pointer) to the scheduler's hazard table
-     - +592
-     - 23
+     - +433.0
+     - 22
+   * - Encoder (matcher valid) to the drop counter of the statistics
+     - +449.4
+     - 21
+   * - HARQ combiner (header read pointer) to the request number of rate recovery's matcher
+     - +481.6
+     - 21
+   * - Rate recovery (matcher free pointer) to the HARQ combiner's report
+     - +556.2
+     - 29
    * - Every other pair
-     - above +650
+     - +607.8 or more
      -
+
+The failing path runs from the loader's fill side, where the chunk of a group decides the group ready (the loader's own worst path, section Failing paths), into the HARQ combiner, which takes a group for the loader in the same cycle and moves its sum buffer's write pointer on it. A registered ready on the loader's group input, with a skid entry, would cut the path at the unit boundary. It has not been done, and the HARQ combiner has since been changed so that its ready enables no wide register, which shortens the HARQ side of this path but has not been timed at the top.
 
 Loader output queue
 ~~~~~~~~~~~~~~~~~~~
@@ -937,11 +941,11 @@ The following was not run or did not finish:
 
 * Placement of the engine as one unit, or of ``engine`` and ``engine_core`` (see Engine parts). The engine is placed in the parts of section Engine parts instead.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
-* A finished layout of any unit except the lane, the statistics unit, the bit-stream matcher, the output packer and the CRC (``make pnr``, see Layout), and with it routed timing at both corners.
+* A finished layout of any unit except the lane, the statistics unit, the bit-stream matcher, the output packer, the CRC and the address generator (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
 * Simulation of the netlists of every unit except the lane, with or without the macros. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane, and of the reduced top.
 * Paths through the logic of a submodule and the engine top in one piece. Each part times its side of a box boundary against the 20 % port delay.
-* ``make synth-top`` on the present design, with the loader's output queue, the HARQ input slice and the HARQ combiner synthesized in full. The first run took 1 h 31 min on a smaller netlist, and the run did not fit in the time available. Its table above is from the run before these changes.
+* ``make synth-top`` on the released design. The second run (section Timing between units) came before the scheduler, HARQ slice, loader, hard-decision store and metric stack changes, which moved no port of a unit.
