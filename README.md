@@ -58,7 +58,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, so `make coverage` only merges and reports what `make test` left. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores with `taskset`, passed every step in 86 minutes (5,176 s: lint 2.8, test 38.7, coverage 4.8, formal 6.5 and mutants 33.5 minutes, with elab beside them). It ran on the eight-core machine while layout runs and other builds kept its other six cores busy, and on the design before M69 was killed, whose row now builds the 32-lane engine test once more. On all eight cores, a run of the released design on a clean clone with an empty HOME passed every step in 32 minutes (1,930 s: lint 2.7, test 15.6, coverage 3.0, formal 2.1 and mutants 8.9 minutes, with elab beside them).
+A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores with `taskset`, passed every step in 86 minutes (5,176 s: lint 2.8, test 38.7, coverage 4.8, formal 6.5 and mutants 33.5 minutes, with elab beside them). It ran on the eight-core machine while layout runs and other builds kept its other six cores busy, and on the design before M69 was killed, whose row now builds the 32-lane engine test once more. On all eight cores, a run of the released design on a clean clone with an empty HOME passed every step in 32 minutes (1,922 s: lint 2.3, test 13.8, coverage 3.3, formal 2.3 and mutants 10.4 minutes, with elab beside them).
 
 | Target | What it does |
 |---|---|
@@ -110,7 +110,7 @@ Every figure below was measured on the design as released, except where the row 
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 92.3 % of branches (`alf_rr_depunct`); 297 of the 303 covergroup bins hit and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 25 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks) and the encoder request table bound on the whole encoder | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 64 of 67 killed, 2 waived with eqy proofs (M49, M56), 1 survivor listed in the known issues: M62, proven equivalent with eqy beyond the two waivers | `make mutants` |
-| CI time | within 45 minutes on eight cores, under 100 minutes on two | eight cores: 32 minutes, every step passed; two cores (`taskset`): 86 minutes, every step passed | `.ci/run` |
+| CI time | within 45 minutes on eight cores, under 100 minutes on two | eight cores: 32 minutes (1,922 s), every step passed; two cores (`taskset`): 86 minutes, every step passed | `.ci/run` |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,233 um², with its three macros), the scheduler (13,598 um²) and the laid-out units were read.
 
