@@ -49,7 +49,7 @@ Checks that fail or have not run
    * - Reset from unknown state in four-state simulation
      - Run on the lane only. ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). The reduced top is not run in four-state simulation, because Icarus cannot read the RTL packages or the class-based testbench. At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset), which never shows an unknown value.
    * - Placement of the engine
-     - The engine is placed in parts (``make synth``), its top (``engine_top``, 82,144 cells with boxes, +928.9 ps) holding every submodule that has a row of its own as a box. Paths across a box are timed in two parts, each against the 20 % port delay, and never in one piece. The fast corner and hold timing are checked only in the layout runs.
+     - The engine is placed in parts (``make synth``), its top (``engine_top``, 82,697 cells with boxes, +938.2 ps) holding every submodule that has a row of its own as a box. Paths across a box are timed in two parts, each against the 20 % port delay, and never in one piece. The fast corner and hold timing are checked only in the layout runs.
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Completion latency of a collision found after dispatch

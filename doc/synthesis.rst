@@ -129,7 +129,7 @@ The engine with its lanes as boxes is about 445,000 cells, too large to place wi
      - ``alf_engine_out``
      - The result queue, the reader of the hard-decision store and the output CRC unit
 
-A box (``syn/unit/*_box.sv``) has the ports of the module that it replaces, registers every input and drives every output from a register. The boxes of the lane and the two stores fold the input registers onto the outputs with an XOR. The other boxes also feed each output register from its neighbour. Where a box has more output bits than input bits, this keeps every output register distinct and not constant, because synthesis would otherwise merge or remove the engine logic that it drives.
+A box (``syn/unit/*_box.sv``) has the ports of the module that it replaces, registers every input and drives every output from a register. The boxes of the lane and the two stores fold the input registers onto the outputs with an XOR. The other boxes share one core (``syn/unit/alf_box_core.sv``), which also feeds each output register from its neighbour. Where a box has more output bits than input bits, this keeps every output register distinct and not constant, because synthesis would otherwise merge or remove the engine logic that it drives.
 
 A path that crosses a box is timed in two parts. The submodule's own run times its part against the 20 % input or output delay, and ``engine_top`` times the rest from or to the box registers. All lane outputs are registered in the lane itself, so paths from a lane into the engine are timed exactly. Paths into a lane end at the box registers and leave out the lane's own input logic (the branch-metric adders and the load enables), which the lane run times against its input delay. The boundary store drives its start metrics through one AND-OR after its registers. In the boundary store's run this output logic is the worst path after placement (+109.1 ps, 10 levels), from the constituent select ``sel_d2`` through the AND-OR to ``fwd_init``, with the 20 % delay at both ends.
 
@@ -145,8 +145,8 @@ Every part was placed, each on two cores in 3 to 19 minutes. The table gives the
      - Worst setup slack (ps)
      - Worst path
    * - ``engine_top``
-     - +928.9
-     - From the controller's window count (a box register) through the compare that marks idle lanes and the masking of the lanes' hard decisions to the inputs of the hard-decision store (6 levels)
+     - +938.2
+     - From a register of the controller's box through 7 levels of the engine's own logic to the input registers of the extrinsic memory's box. The paths into the hard-decision store follow at +948.9 ps (8 levels).
    * - ``engine_ctrl``
      - +502.1
      - From ``rec_space`` through the start decision to ``eng_start`` (8 levels), with the 20 % delay at both ends
@@ -238,8 +238,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=loader``
    * - Engine top, submodules as boxes
      - ``alf_engine``
-     - 82,144 with the boxes
-     - +929
+     - 82,697 with the boxes
+     - +938
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=engine_top``

@@ -54,28 +54,18 @@ module alf_engine_out
         hd
       }
   );
-  localparam int FOLD_W = IN_W > OUT_W ? IN_W : OUT_W;
 
-  logic [ IN_W-1:0] in_q;
   logic [OUT_W-1:0] out_q;
-  logic [OUT_W-1:0] folded;
 
-  // Register every input
-  always_ff @(posedge clk) begin
-    in_q <= {rec_valid, rec_in, out_grant, out_data_valid, out_data, res_ready, hd_ready};
-  end
-
-  // Fold the registered inputs onto the output width. Each output also takes its neighbour, so that
-  // no output register is constant or a copy of another and the logic behind it is kept.
-  always_comb begin
-    for (int o = 0; o < OUT_W; o++) folded[o] = out_q[(o+1)%OUT_W];
-    for (int i = 0; i < FOLD_W; i++) folded[i%OUT_W] ^= in_q[i%IN_W];
-  end
-
-  // Drive every output from a register
-  always_ff @(posedge clk) begin
-    out_q <= folded;
-  end
+  // Register every input and drive every output from a register
+  alf_box_core #(
+      .IN_W (IN_W),
+      .OUT_W(OUT_W)
+  ) u_core (
+      .clk     (clk),
+      .in_bits ({rec_valid, rec_in, out_grant, out_data_valid, out_data, res_ready, hd_ready}),
+      .out_bits(out_q)
+  );
 
   assign {
     rec_space,

@@ -61,7 +61,7 @@ box.engine_top := syn/unit/alf_siso_lane_box.sv syn/unit/alf_hd_store_box.sv \
                   syn/unit/alf_boundary_box.sv syn/unit/alf_ilv_agen_box.sv \
                   syn/unit/alf_engine_ctrl_box.sv syn/unit/alf_chan_buf_box.sv \
                   syn/unit/alf_ext_mem_box.sv syn/unit/alf_metric_stack_box.sv \
-                  syn/unit/alf_engine_out_box.sv
+                  syn/unit/alf_engine_out_box.sv syn/unit/alf_box_core.sv
 keep.engine_top := 1000
 
 # Raise the frontend's unroll limit for engine_core and engine_top, because the boundary box folds
