@@ -26,6 +26,11 @@ Puncturing and transmission order
 
 A rate entry has a data mask D, a parity mask Q and a period T from 1 to 16. Bit j of a mask (bit 0 is the leftmost character of a mask string) applies to every position i with i mod T = j. For each info position i in turn, the coded stream carries s(i) = u(i) if D(j) = 1, then p1(i) if Q(j) = 1, then p2(i) if Q(j) = 1. One parity mask serves both constituents. A phase that keeps no value is allowed once per period (the R = 8/9 masks have one, phase 8), and then the period must keep at least T + 1 values. Phase 0 must keep a value. These rules keep a 64-value beat within 64 positions.
 
+Repetition
+~~~~~~~~~~
+
+A rate entry also has a repetition count REP from 1 to 4. Every value that the masks keep is sent REP times in a row, so a position i whose phase keeps all three values is sent as s(i) REP times, p1(i) REP times, then p2(i) REP times. The code rate is the masks' rate divided by REP, down to 1/12 for REP = 4 on the 1/3 masks. A block that keeps C values at K is REP*C values long, at most 98,304 at K = 8,192. The reference points of the lower rates are R = 1/6 (REP = 2) and R = 1/12 (REP = 4), both on the 1/3 masks.
+
 The reference masks, written as register values, are:
 
 ========  ==========  ===========  ======
@@ -39,7 +44,9 @@ Rate      Data mask   Parity mask  Period
 Rate recovery
 -------------
 
-An input LLR x is a signed 8-bit value, positive for bit 0. With the descriptor's LLR scale s (0 to 255, in sixteenths), the channel value is y = clip(floor((x*s + 8) / 16)), where clip limits to -31..31. The input counts as clipped when the unclipped value lies outside -31..31, and as non-zero when y is not 0. A job's clip and non-zero counts are taken over the LLRs that the job accepted, saturating at 65,535.
+An input LLR is a signed 8-bit value, positive for bit 0. The LLRs of a packet are taken in runs of REP, the first run starting with the packet's first LLR, and the REP LLRs of a run are added exactly into one value x from -512 to 508. With REP = 1, x is the input LLR itself. With the descriptor's LLR scale s (0 to 255, in sixteenths), the channel value is y = clip(floor((x*s + 8) / 16)), where clip limits to -31..31. The value counts as clipped when the unclipped value lies outside -31..31, and as non-zero when y is not 0. A job's clip and non-zero counts are taken over the combined values of the runs that the job accepted in full, saturating at 65,535, and a run cut short by a failed input is dropped with its job.
+
+The scale applies to each LLR, not to each value: a value sent REP times enters x with REP times the weight of one copy, which matches its reliability. Every transmission of one HARQ process should therefore use the same LLR scale whatever its REP, so that the sums in the HARQ buffer weigh each copy alike.
 
 De-puncturing places the channel values of a good packet in transmission order into ys(i), yp1(i) and yp2(i). Every position that the masks puncture gets 0.
 

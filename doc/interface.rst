@@ -166,8 +166,10 @@ Offset        Name        Access  Reset  Fields
 0x14          PS_S3       RW      0      12:0 S(3)
 0x18          PS_CRC      RW      0      23:0 CRC polynomial, bit j the coefficient of x^j
 0x40 + 8r     PS_MASK(r)  RW      0      15:0 data mask, 31:16 parity mask of rate entry r (0 to 7)
-0x44 + 8r     PS_PER(r)   RW      0      4:0 period of rate entry r (1 to 16)
+0x44 + 8r     PS_PER(r)   RW      0      4:0 period of rate entry r (1 to 16), 9:8 REP - 1
 ============  ==========  ======  =====  ============================================================
+
+A rate entry repeats every value that its masks keep REP times in a row, with REP from 1 to 4 in bits 9:8 of PS_PER(r) as REP - 1 (Code and fixed-point algorithm document, section Repetition). A REP field of 0 gives the behavior of a block without repetition, so software that never writes bits 9:8 sees no change. REP has no check of its own.
 
 Software clears VALID before it changes any field of a set and sets it again afterwards. The block takes a snapshot of the set (with the chosen rate entry) in one cycle when it starts checking a descriptor, checks that snapshot, and uses only the snapshot for the job. A later write to the set never reaches that job.
 
@@ -323,7 +325,7 @@ A request is outstanding from the cycle after its handshake on the request chann
 
 The job that owns a packet completes its input as follows:
 
-- exactly as many LLRs as the rate entry gives for K, with TLAST on the beat of the last one: the input is good;
+- exactly as many LLRs as the rate entry gives for K, REP times the values that its masks keep, with TLAST on the beat of the last one: the input is good;
 - TLAST or a TUSER change before the last LLR: INPUT_SHORT;
 - the last LLR on a beat without TLAST, and then a TUSER change or a TLAST beat with no TKEEP bit set: INPUT_SHORT, because the packet did not end on its last LLR;
 - the last LLR on a beat without TLAST, and then no further beat: INPUT_TIMEOUT;
@@ -347,12 +349,23 @@ A value written to INPUT_TIMEOUT is in force from the cycle in which the registe
 
 ``s_llr_tready`` is low during reset. It is also low for one cycle after each request that a beat of another TUSER fails (INPUT_SHORT on a TUSER change, or INPUT_LABEL), because that beat is matched again, and while the block cannot take more LLRs: while a second beat waits behind one not yet classified, and after a ready cycle without a beat while a beat is still unclassified. Otherwise the stream takes one beat per cycle. The same holds for ``s_bit_tready``.
 
+An INPUT_TIMEOUT that the source can meet is one above the longest gap that it leaves, in cycles with ``s_llr_tready`` high, between a request's handshake (or the end of the packet before it) and the packet's first beat, and between two beats of one packet. A source slowed by a fade, or one that sends long packets at a fraction of the stream rate, must be covered by that value, because every gap is counted in full.
+
+Late packets
+~~~~~~~~~~~~
+
+The block keeps the four requests of each stream that failed last with INPUT_TIMEOUT or INPUT_LABEL, with their ID, check word and planned length. The planned length is the number of beats that the request's packet would have had: ceil(REP*C/64) on the LLR stream, for the C values that the rate entry keeps at K, and K/64 on the bit stream. A fifth failure replaces the oldest of the four, and reset empties the table.
+
+A packet that starts with the ID and check word of a kept request is a late packet. It is drained like any packet without a job and counted once in DROP_COUNT, and the kept request leaves the table, so only one packet is excused per failure. Each of its first planned-length beats starts the timeout count of the oldest outstanding request again, in the same way as a beat of that request's own packet. Its later beats, and the beats of every other drained packet, are counted as cycles without a beat, as under Input timeout. A late packet of the expected length therefore costs the requests behind it no time as long as the source keeps its gaps within INPUT_TIMEOUT, and a source that never stops sending still fails each request with INPUT_TIMEOUT.
+
+A beat that matches an outstanding request is never taken as part of a late packet, because the ID and check word of a request repeat only 65,536 requests later (see above).
+
 Encode jobs
 -----------
 
 An encode job (OP = 2) reads K information bits u(0) to u(K-1) from the bit stream and sends the code word of the algorithm specification on the coded stream. Nothing is written to memory except its completion record, which has STATUS OK, ITERATIONS, CLIP_COUNT and NONZERO_COUNT 0, and the TAG and K of the descriptor.
 
-Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder can take one. It can take one whenever it has a free input buffer and fewer than eight encode jobs are dispatched and not yet completed. Each one issues one request on the bit request channel, in dispatch order. The bit stream numbers its own requests, and the ID and the check word are formed from its request number N as on the LLR stream. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT and timeout rules of the LLR stream apply unchanged, counted in beats:
+Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder can take one. It can take one whenever it has a free input buffer and fewer than eight encode jobs are dispatched and not yet completed. Each one issues one request on the bit request channel, in dispatch order. The bit stream numbers its own requests, and the ID and the check word are formed from its request number N as on the LLR stream. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT, timeout and late-packet rules of the LLR stream apply unchanged, counted in beats:
 
 - TLAST or a TUSER change before beat K/64: INPUT_SHORT;
 - beat K/64 without TLAST, and then a TUSER change: INPUT_SHORT;
@@ -361,7 +374,7 @@ Encode jobs are dispatched in the same priority and ring order as decode jobs, w
 
 A job whose permutation is not contention-free, that is, (P*l + S(l)) mod 4 is not one to one over l = 0..3, completes with ILV_COLLISION and issues no request. A job that fails sends nothing on the coded stream.
 
-A good job sends its coded bits in transmission order: for each position i in turn, s(i) when the data mask keeps phase i mod T, then p1(i) and p2(i) when the parity mask keeps it. The bits are packed 128 per beat, the first bit in bit 0 of the first beat.
+A good job sends its coded bits in transmission order: for each position i in turn, s(i) when the data mask keeps phase i mod T, then p1(i) and p2(i) when the parity mask keeps it, each kept bit REP times in a row. The bits are packed 128 per beat, the first bit in bit 0 of the first beat. A block of C kept bits is therefore REP*C bits long, and its last beat carries (REP*C) mod 128 bits, or 128.
 
 =================  ==============================================================
 Field              Value
@@ -372,7 +385,7 @@ m_cod_tuser 39:32  valid bits of the beat, 1 to 127, or 0 for 128
 m_cod_tlast        the last beat of the block, exactly one per block
 =================  ==============================================================
 
-Every beat but the last carries 128 bits. When the block's coded length is a multiple of 128 bits, its last beat is full, with count 0 and TLAST. The beats of one block are contiguous, and blocks follow the dispatch order of their jobs. The completion of an encode job is reported only after its last coded beat has been accepted, and encode jobs complete in the order in which they were dispatched. Backpressure on the coded stream stalls the encoder without loss, and, through its full input buffers or its table of unreported jobs, the dispatch of further encode jobs.
+Every beat but the last carries 128 bits. When the block's coded length REP*C is a multiple of 128 bits, its last beat is full, with count 0 and TLAST. The beats of one block are contiguous, and blocks follow the dispatch order of their jobs. The completion of an encode job is reported only after its last coded beat has been accepted, and encode jobs complete in the order in which they were dispatched. Backpressure on the coded stream stalls the encoder without loss, and, through its full input buffers or its table of unreported jobs, the dispatch of further encode jobs.
 
 Dispatch
 --------

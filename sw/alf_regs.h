@@ -120,6 +120,8 @@ static inline uint64_t alf_read_counter(uint32_t (*read32)(uint32_t offset), uin
 #define ALF_PS_MASK_PARITY_SHIFT 16u
 #define ALF_PS_MASK_PARITY_MASK 0xFFFF0000u
 #define ALF_PS_PER_MASK 0x0000001Fu
+#define ALF_PS_PER_REP_SHIFT 8u
+#define ALF_PS_PER_REP_MASK 0x00000300u
 
 /* Descriptor, 64 bytes, little-endian */
 #define ALF_DESC_BYTES 64u

@@ -119,8 +119,9 @@ package alf_pkg;
     logic [31:0]  tag;             // bytes 0x00-0x03
   } alf_desc_t;
 
-  // One rate entry of a parameter set
+  // One rate entry of a parameter set; rep_code is REP - 1, as in PS_PER
   typedef struct packed {
+    logic [1:0]  rep_code;
     logic [15:0] data_mask;
     logic [15:0] parity_mask;
     logic [4:0]  period;
@@ -134,7 +135,7 @@ package alf_pkg;
     logic [CRC_MAX-1:0]              crc_poly;
     logic [P_W-1:0]                  p;
     logic [3:0][P_W-1:0]             s;
-    logic [NUM_RATES-1:0][36:0]      rates;
+    logic [NUM_RATES-1:0][38:0]      rates;
   } alf_pset_t;
 
   // Job context, built at check time and carried along the decode path

@@ -30,6 +30,7 @@ module alf_host_pset
   logic [    CRC_MAX-1:0]                  crc_poly;
   logic [  NUM_RATES-1:0][AXIL_DATA_W-1:0] masks;
   logic [  NUM_RATES-1:0][            4:0] periods;
+  logic [  NUM_RATES-1:0][            1:0] rep_codes;
   logic [AXIL_DATA_W-1:0]                  merged;
 
   // Merge the written bytes into the current value
@@ -45,7 +46,7 @@ module alf_host_pset
     read_data = '0;
     read_hit  = 1'b1;
     if (read_word >= W_RATES) begin
-      if (read_word[2]) read_data[4:0] = periods[read_word[5:3]];
+      if (read_word[2]) read_data[9:0] = {rep_codes[read_word[5:3]], 3'b000, periods[read_word[5:3]]};
       else read_data = masks[read_word[5:3]];
     end else begin
       case (read_word)
@@ -64,7 +65,9 @@ module alf_host_pset
   always_comb begin
     merged = '0;
     if (write_word >= W_RATES) begin
-      if (write_word[2]) merged = merge(32'(periods[write_word[5:3]]), write_data, write_strb);
+      if (write_word[2])
+        merged = merge(32'({rep_codes[write_word[5:3]], 3'b000, periods[write_word[5:3]]}), write_data,
+                       write_strb);
       else merged = merge(masks[write_word[5:3]], write_data, write_strb);
     end else begin
       case (write_word)
@@ -87,9 +90,13 @@ module alf_host_pset
       crc_poly <= '0;
       masks <= '0;
       periods <= '0;
+      rep_codes <= '0;
     end else if (write_en) begin
       if (write_word >= W_RATES) begin
-        if (write_word[2]) periods[write_word[5:3]] <= merged[4:0];
+        if (write_word[2]) begin
+          periods[write_word[5:3]]   <= merged[4:0];
+          rep_codes[write_word[5:3]] <= merged[9:8];
+        end
         else masks[write_word[5:3]] <= merged;
       end else begin
         case (write_word)
@@ -118,7 +125,7 @@ module alf_host_pset
     pset.p = p_value;
     pset.s = s_value;
     for (int r = 0; r < NUM_RATES; r++) begin
-      pset.rates[r] = {masks[r][15:0], masks[r][31:16], periods[r]};
+      pset.rates[r] = {rep_codes[r], masks[r][15:0], masks[r][31:16], periods[r]};
     end
   end
 

@@ -230,7 +230,7 @@ module tb_sched;
       logic [15:0] data_mask;
       logic [15:0] parity_mask;
       int period;
-      logic [36:0] entry;
+      logic [38:0] entry;
       if (read_error) return 12;
       if ((op != 1 && op != 2) || reserved_bit >= 0) return 3;
       if (op == 1 && (max_iter < 1 || max_iter > 16 || out_addr[5:0] != 0 ||
