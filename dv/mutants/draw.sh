@@ -2,7 +2,7 @@
 # Draw one-line RTL faults and append them to the mutant table
 # Usage: dv/mutants/draw.sh COUNT SEED [PATH_REGEX [CONTROL]]
 # PATH_REGEX limits the draw to matching files, CONTROL sets how many rows come from control lines
-# (half of COUNT by default)
+# (half of COUNT by default), and DRAW_SINCE=REV to the lines added or changed since that commit
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:?count}
@@ -113,8 +113,24 @@ draw_class() {
   echo "$got"
 }
 
+# Keep the lines that a commit range added or changed, as file:line
+changed_since() {
+  git diff -U0 "$1" -- rtl | awk '
+    /^\+\+\+ b\// { file = substr($0, 7); next }
+    /^@@/ {
+      split($3, range, ",")
+      start = substr(range[1], 2) + 0
+      len = (range[2] == "") ? 1 : range[2] + 0
+      for (i = 0; i < len; i++) print file ":" (start + i)
+    }'
+}
+
 # Draw the control rows first and the rest from data-path lines
-tagged=$(candidates | grep -E "^($only)" | classify || true)
+if [ -n "${DRAW_SINCE:-}" ]; then
+  tagged=$(candidates | grep -E "^($only)" | grep -Fxf <(changed_since "$DRAW_SINCE") | classify || true)
+else
+  tagged=$(candidates | grep -E "^($only)" | classify || true)
+fi
 control=$(sed -n 's/^control://p' <<< "$tagged" | shuf --random-source=<(yes "$seed"))
 data=$(sed -n 's/^data://p' <<< "$tagged" | shuf --random-source=<(yes "$seed"))
 before=$(($(wc -l < "$table") - 2))
