@@ -341,7 +341,7 @@ An ID comes back every 256 requests, but with another check word, because bits 1
 Input timeout
 ~~~~~~~~~~~~~
 
-The timeout runs for the oldest outstanding request, also before its packet starts. A cycle is counted when ``s_llr_tready`` is high and no beat of that request's packet is taken in it. A beat of any other packet (a drained one, for example) does not stop the count, and cycles with ``s_llr_tready`` low are not counted. The count starts with the cycle after the request's handshake, or after the cycle in which the input of the request before it ends if that is later, and starts again with the cycle after each beat of the packet. The job fails with the INPUT_TIMEOUT-th counted cycle. Every beat taken after that cycle is matched against the requests that remain.
+The timeout runs for the oldest outstanding request, also before its packet starts. A cycle is counted when ``s_llr_tready`` is high and no beat of that request's packet is taken in it. A beat of any other packet (a drained one, for example) does not stop the count, except an excused beat of a late packet (see Late packets), and cycles with ``s_llr_tready`` low are not counted. The count starts with the cycle after the request's handshake, or after the cycle in which the input of the request before it ends if that is later, and starts again with the cycle after each beat of the packet. The job fails with the INPUT_TIMEOUT-th counted cycle. Every beat taken after that cycle is matched against the requests that remain.
 
 The block never lowers ``s_llr_tready`` for the timer, so a beat of the packet offered in what would be the last counted cycle is taken, and the count starts again. With INPUT_TIMEOUT = 1, for example, the first beat must be offered in the cycle after the request's handshake, and every later beat in the cycle after the beat before it. A beat in the last counted cycle that ends the packet short or carries a later request's ID decides the job's status instead of the timeout.
 
@@ -356,9 +356,11 @@ Late packets
 
 The block keeps the four requests of each stream that failed last with INPUT_TIMEOUT or INPUT_LABEL, with their ID, check word and planned length. The planned length is the number of beats that the request's packet would have had: ceil(REP*C/64) on the LLR stream, for the C values that the rate entry keeps at K, and K/64 on the bit stream. A fifth failure replaces the oldest of the four, and reset empties the table.
 
-A packet that starts with the ID and check word of a kept request is a late packet. It is drained like any packet without a job and counted once in DROP_COUNT, and the kept request leaves the table, so only one packet is excused per failure. Each of its first planned-length beats starts the timeout count of the oldest outstanding request again, in the same way as a beat of that request's own packet. Its later beats, and the beats of every other drained packet, are counted as cycles without a beat, as under Input timeout. A late packet of the expected length therefore costs the requests behind it no time as long as the source keeps its gaps within INPUT_TIMEOUT, and a source that never stops sending still fails each request with INPUT_TIMEOUT.
+A packet that starts with the ID and check word of a kept request is a late packet. It is drained like any packet without a job and counted once in DROP_COUNT, and the kept request leaves the table, so only one packet is excused per failure. Each of its first planned-length beats starts the timeout count of the oldest outstanding request again, in the same way as a beat of that request's own packet. Its later beats, and the beats of every other drained packet, are counted as cycles without a beat, as under Input timeout. A late packet of the expected length therefore costs the requests behind it no time as long as the source keeps its gaps within INPUT_TIMEOUT, and a source that never stops sending still fails each request with INPUT_TIMEOUT. Like every drained packet, a late packet ends only with TLAST or a beat of another TUSER, never with a timeout of the oldest request, so its beats after a long gap are still excused up to its planned length. Each kept request excuses at most its planned length, so the requests behind it are held for at most four planned lengths of excused beats, each up to INPUT_TIMEOUT - 1 cycles apart.
 
-A beat that matches an outstanding request is never taken as part of a late packet, because the ID and check word of a request repeat only 65,536 requests later (see above).
+The packet of an outstanding request is always matched first, and only a packet that matches no outstanding request is compared with the kept ones, so a beat is never taken from a job by the late-packet rule.
+
+The table keeps four failures. A source that falls more than four failed requests behind, for example after a fade during which five or more requests of the stream time out, sends the packet of an evicted request as an ordinary drained packet, whose beats are counted, and the requests behind it can then time out one after another for as long as the source stays behind. You should reset the stream source and the block together, or stop issuing jobs on the stream until the source has sent its backlog, when more than four requests of a stream fail in a row. The rest of a packet after INPUT_LONG is not excused either, so a source must never send more LLRs than its request plans, for example by sending a REP = 4 packet for a REP = 1 rate entry.
 
 Encode jobs
 -----------
@@ -422,7 +424,7 @@ The reference point of a descriptor is the latest of its own event and the end o
    * - Candidate: another packet starts
      - Handshake of the first beat of a packet that answers a later request (INPUT_LABEL), or of any beat with another TUSER once its own packet has started (a packet cut by a TUSER change)
    * - Candidate: timeout
-     - The cycle in which ``s_llr_tready`` has been high for INPUT_TIMEOUT cycles after the latest of its request handshake, the reference point of the request before it and the last beat of its own packet
+     - The cycle in which ``s_llr_tready`` has been high for INPUT_TIMEOUT cycles after the latest of its request handshake, the reference point of the request before it, the last beat of its own packet and the last excused beat of a late packet taken while it was the oldest outstanding request
    * - Issues no request
      - The last data beat of its descriptor read
    * - Fails its HARQ header check (HARQ_MISMATCH, or BUS_ERROR on the header read or the invalidating header write)
