@@ -294,7 +294,7 @@ For every position i and each of its three values (s, p1 and p2) the block forms
 
 where new is the 6-bit channel value after scale, clip and de-puncturing (0 for a punctured value), stored is the source byte when HARQ_COMBINE is set and 0 otherwise, and sat8 limits to -127..127. The decoder uses clip6(sum), which limits to -31..31, and a storing job writes sum to the destination. A job without HARQ_COMBINE therefore decodes and stores its own channel values unchanged.
 
-CLIP_COUNT and NONZERO_COUNT count input LLRs only, with or without HARQ flags. The saturation of a sum to -127..127 and its limit to -31..31 for the decoder are not counted anywhere.
+CLIP_COUNT and NONZERO_COUNT count the combined values of rate recovery only, with or without HARQ flags. The saturation of a sum to -127..127 and its limit to -31..31 for the decoder are not counted anywhere.
 
 The destination COUNT is the source COUNT + 1, saturating at 255, for a combining job, and 1 for a job that only stores.
 
