@@ -15,7 +15,7 @@ typedef struct {
   alf_code_t code;
   int tx_len;
   uint8_t info[ALF_K_MAX];
-  int8_t tx[3 * ALF_K_MAX];
+  int8_t tx[ALF_TX_MAX];
   int8_t ys[ALF_K_MAX];
   int8_t yp1[ALF_K_MAX];
   int8_t yp2[ALF_K_MAX];
@@ -64,9 +64,30 @@ void *alf_dpi_job_new(int k, int lanes, int p, int s0, int s1, int s2, int s3, i
   job->code.max_iter = max_iter;
   job->code.et_en = et_en;
   job->code.llr_scale = llr_scale;
+  job->code.rep = 1;
   job->tx_len = alf_tx_len(&job->code);
   return job;
 }
+
+/* Stop at once on a repetition count outside 1 to 4 */
+static int rep_checked(int rep) {
+  if (rep < 1 || rep > ALF_REP_MAX) {
+    fprintf(stderr, "alf_dpi: repetition count %d outside 1 to %d\n", rep, ALF_REP_MAX);
+    abort();
+  }
+  return rep;
+}
+
+void alf_dpi_job_set_rep(void *handle, int rep) {
+  alf_dpi_job_t *job = job_of(handle);
+
+  job->code.rep = rep_checked(rep);
+  job->tx_len = alf_tx_len(&job->code);
+}
+
+int alf_dpi_job_rep(void *handle) { return alf_rep_of(&job_of(handle)->code); }
+
+int alf_dpi_kept_len(void *handle) { return alf_kept_len(&job_of(handle)->code); }
 
 void alf_dpi_job_free(void *handle) {
   alf_dpi_job_t *job = (alf_dpi_job_t *)handle;
@@ -135,6 +156,21 @@ int alf_dpi_run(void *handle) {
   alf_rate_recover(&job->code, job->tx, chan, &job->clip_count, &job->nonzero_count);
   alf_depuncture(&job->code, chan, job->ys, job->yp1, job->yp2);
   return decode_chan(job);
+}
+
+/* Exact sum of run j of the packet, before scale and clip */
+int alf_dpi_rep_sum(void *handle, int j) {
+  alf_dpi_job_t *job = job_of(handle);
+  return in_range(j, alf_kept_len(&job->code)) ? alf_rep_sum(&job->code, job->tx, j) : 0;
+}
+
+int alf_dpi_scale_clip(int x, int llr_scale) { return alf_scale_clip(x, llr_scale, NULL); }
+
+int alf_dpi_scale_clipped(int x, int llr_scale) {
+  int clipped;
+
+  alf_scale_clip(x, llr_scale, &clipped);
+  return clipped;
 }
 
 int alf_dpi_hd(void *handle, int i) {
@@ -271,7 +307,7 @@ int alf_dpi_crc_pass(void *handle) {
 typedef struct {
   alf_code_t code;
   uint8_t info[ALF_K_MAX];
-  uint8_t coded[3 * ALF_K_MAX];
+  uint8_t coded[ALF_TX_MAX];
   int nbits;
   int status;
 } alf_dpi_enc_t;
@@ -303,9 +339,21 @@ void *alf_dpi_enc_new(int k, int p, int s0, int s1, int s2, int s3, int data_mas
   enc->code.period = period;
   enc->code.crc_poly = (uint32_t)crc_poly;
   enc->code.crc_len = crc_len;
+  enc->code.rep = 1;
   enc->status = -1;
   return enc;
 }
+
+/* A block already encoded is encoded again with the new count */
+void alf_dpi_enc_set_rep(void *handle, int rep) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+
+  enc->code.rep = rep_checked(rep);
+  if (enc->status >= 0)
+    enc->status = alf_enc_block(&enc->code, enc->info, enc->coded, &enc->nbits);
+}
+
+int alf_dpi_enc_rep(void *handle) { return alf_rep_of(&enc_of(handle)->code); }
 
 void alf_dpi_enc_free(void *handle) { free(handle); }
 

@@ -113,6 +113,7 @@ int alf_make_block(const alf_code_t *c, uint64_t seed, double es_n0_db, int mode
                    int8_t *tx) {
   uint64_t state = seed;
   int k = c->k;
+  int kept = alf_kept_len(c);
   int n = alf_tx_len(c);
   uint8_t *s = (uint8_t *)malloc((size_t)k);
   uint8_t *p1 = (uint8_t *)malloc((size_t)k);
@@ -132,6 +133,7 @@ int alf_make_block(const alf_code_t *c, uint64_t seed, double es_n0_db, int mode
     c2[i] = (int8_t)p2[i];
   }
   alf_puncture(c, cs, c1, c2, bits);
+  alf_repeat(c, bits, kept, bits);
 
   switch (mode) {
     case ALF_MODE_AWGN:

@@ -119,12 +119,27 @@ void alf_encode(const alf_code_t *c, const uint8_t *u, uint8_t *s, uint8_t *p1, 
 /* Puncturing */
 static int mask_bit(uint16_t mask, int i, int period) { return (mask >> (i % period)) & 1; }
 
-int alf_tx_len(const alf_code_t *c) {
+/* A code built without a repetition count (rep 0) sends every value once */
+int alf_rep_of(const alf_code_t *c) {
+  return (c->rep >= 1 && c->rep <= ALF_REP_MAX) ? c->rep : 1;
+}
+
+int alf_kept_len(const alf_code_t *c) {
   int n = 0;
 
   for (int i = 0; i < c->k; i++)
     n += mask_bit(c->data_mask, i, c->period) + 2 * mask_bit(c->parity_mask, i, c->period);
   return n;
+}
+
+int alf_tx_len(const alf_code_t *c) { return alf_rep_of(c) * alf_kept_len(c); }
+
+int alf_repeat(const alf_code_t *c, const int8_t *kept, int n, int8_t *tx) {
+  int rep = alf_rep_of(c);
+
+  for (int j = n - 1; j >= 0; j--)
+    for (int r = rep - 1; r >= 0; r--) tx[rep * j + r] = kept[j];
+  return rep * n;
 }
 
 int alf_puncture(const alf_code_t *c, const int8_t *ys, const int8_t *yp1, const int8_t *yp2,
@@ -191,14 +206,23 @@ int alf_scale_clip(int x, int llr_scale, int *clipped) {
   return out;
 }
 
+/* Exact sum of run j, the REP LLRs tx(REP*j) to tx(REP*j + REP - 1) */
+int alf_rep_sum(const alf_code_t *c, const int8_t *tx, int j) {
+  int rep = alf_rep_of(c);
+  int x = 0;
+
+  for (int r = 0; r < rep; r++) x += tx[rep * j + r];
+  return x;
+}
+
 void alf_rate_recover(const alf_code_t *c, const int8_t *tx, int8_t *chan, int *clip_count,
                       int *nonzero_count) {
-  int n = alf_tx_len(c);
+  int n = alf_kept_len(c);
   int clips = 0, nonzero = 0;
 
   for (int j = 0; j < n; j++) {
     int clipped;
-    int y = alf_scale_clip(tx[j], c->llr_scale, &clipped);
+    int y = alf_scale_clip(alf_rep_sum(c, tx, j), c->llr_scale, &clipped);
     chan[j] = (int8_t)y;
     if (clipped && clips < COUNT_MAX) clips++;
     if (y != 0 && nonzero < COUNT_MAX) nonzero++;

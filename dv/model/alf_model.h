@@ -11,6 +11,8 @@ extern "C" {
 #define ALF_K_MAX 8192
 #define ALF_STATES 8
 #define ALF_WARMUP 16
+#define ALF_REP_MAX 4
+#define ALF_TX_MAX (ALF_REP_MAX * 3 * ALF_K_MAX)
 
 /* Code and job parameters */
 typedef struct {
@@ -27,6 +29,7 @@ typedef struct {
   int max_iter;
   int et_en;
   int llr_scale;
+  int rep;
 } alf_code_t;
 
 /* Status codes of the interface specification */
@@ -56,7 +59,10 @@ int alf_trellis_next(int state, int u);
 int alf_trellis_parity(int state, int u);
 int alf_circulation_state(int k, int zero_start_final);
 void alf_encode(const alf_code_t *c, const uint8_t *u, uint8_t *s, uint8_t *p1, uint8_t *p2);
+int alf_rep_of(const alf_code_t *c);
+int alf_kept_len(const alf_code_t *c);
 int alf_tx_len(const alf_code_t *c);
+int alf_repeat(const alf_code_t *c, const int8_t *kept, int n, int8_t *tx);
 int alf_puncture(const alf_code_t *c, const int8_t *ys, const int8_t *yp1, const int8_t *yp2,
                  int8_t *tx);
 
@@ -66,6 +72,7 @@ void alf_crc_attach(uint8_t *bits, int k, uint32_t poly, int len);
 
 /* Rate recovery */
 int alf_scale_clip(int x, int llr_scale, int *clipped);
+int alf_rep_sum(const alf_code_t *c, const int8_t *tx, int j);
 void alf_depuncture(const alf_code_t *c, const int8_t *tx, int8_t *ys, int8_t *yp1, int8_t *yp2);
 
 /* Radix-4 lane arithmetic on exact integer metrics */

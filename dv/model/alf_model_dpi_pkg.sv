@@ -30,6 +30,14 @@ package alf_model_dpi_pkg;
   import "DPI-C" function int alf_dpi_ilv_contention_free(chandle job);
   import "DPI-C" function int alf_dpi_tx_len(chandle job);
 
+  // Repetition count 1 to 4 of a job, 1 when never set
+  import "DPI-C" function void alf_dpi_job_set_rep(
+    chandle job,
+    int rep
+  );
+  import "DPI-C" function int alf_dpi_job_rep(chandle job);
+  import "DPI-C" function int alf_dpi_kept_len(chandle job);
+
   // Stimulus
   // Mode 0 is QPSK over AWGN at es_n0_centi_db (hundredths of a dB), 1 noiseless with
   // magnitude 64, 2 all erasures, 3 saturated with the transmitted sign, 4 saturated with
@@ -61,6 +69,20 @@ package alf_model_dpi_pkg;
     int i
   );
   import "DPI-C" function int alf_dpi_iterations(chandle job);
+
+  // Run sums and the scale stage of rate recovery
+  import "DPI-C" function int alf_dpi_rep_sum(
+    chandle job,
+    int j
+  );
+  import "DPI-C" function int alf_dpi_scale_clip(
+    int x,
+    int llr_scale
+  );
+  import "DPI-C" function int alf_dpi_scale_clipped(
+    int x,
+    int llr_scale
+  );
   import "DPI-C" function int alf_dpi_clip_count(chandle job);
   import "DPI-C" function int alf_dpi_nonzero_count(chandle job);
 
@@ -149,6 +171,11 @@ package alf_model_dpi_pkg;
     int crc_len
   );
   import "DPI-C" function void alf_dpi_enc_free(chandle enc);
+  import "DPI-C" function void alf_dpi_enc_set_rep(
+    chandle enc,
+    int rep
+  );
+  import "DPI-C" function int alf_dpi_enc_rep(chandle enc);
   import "DPI-C" function void alf_dpi_enc_random(
     chandle enc,
     int seed

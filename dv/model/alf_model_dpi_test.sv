@@ -123,6 +123,27 @@ module alf_model_dpi_test;
       check("decode after combining", alf_dpi_decode_chan(job) == 0);
       alf_dpi_harq_buf_free(src);
       alf_dpi_harq_buf_free(dst);
+
+      // Repeat three times on both sides
+      $display("repetition");
+      alf_dpi_enc_set_rep(enc, 3);
+      check("enc_rep", alf_dpi_enc_rep(enc) == 3 && alf_dpi_enc_nbits(enc) == 576);
+      check("enc_rep_beats", alf_dpi_enc_beats(enc) == 5 && alf_dpi_enc_beat_count(enc, 4) == 64);
+      check("enc_rep_bits", alf_dpi_enc_coded_bit(enc, 5) == alf_dpi_enc_coded_bit(enc, 3));
+      alf_dpi_job_set_rep(job, 3);
+      check("job_rep", alf_dpi_job_rep(job) == 3 && alf_dpi_kept_len(job) == 192);
+      check("rep tx_len", alf_dpi_tx_len(job) == 576);
+      check("rep enc_to_job", alf_dpi_enc_to_job(enc, job, 0, 7) == 1);
+      check("rep_sum", alf_dpi_rep_sum(job, 1) == alf_dpi_tx_llr(job, 3) + alf_dpi_tx_llr(job, 4) +
+                                                  alf_dpi_tx_llr(job, 5));
+      status = alf_dpi_run(job);
+      errors = 0;
+      for (int i = 0; i < K; i++) if (alf_dpi_hd(job, i) != alf_dpi_enc_bit(enc, i)) errors++;
+      check("rep closed loop", status == 0 && errors == 0);
+      check("rep yp1", alf_dpi_yp1(job, 0) == alf_dpi_scale_clip(alf_dpi_rep_sum(job, 0), 4));
+      check("scale_clip", alf_dpi_scale_clip(-512, 255) == -31 && alf_dpi_scale_clipped(-512, 255) == 1);
+      alf_dpi_make_block(job, 9, 0, 1);
+      check("rep noiseless", alf_dpi_run(job) == 0 && alf_dpi_nonzero_count(job) == 192);
       alf_dpi_enc_free(enc);
     end
 

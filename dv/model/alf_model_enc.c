@@ -107,6 +107,7 @@ int alf_enc_block(const alf_code_t *c, const uint8_t *u, uint8_t *coded, int *nb
         coded[n++] = p2[i];
       }
     }
+    n = alf_repeat(c, (const int8_t *)coded, n, (int8_t *)coded);
   }
   *nbits = n;
   free(p1);
