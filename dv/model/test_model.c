@@ -359,6 +359,198 @@ static void test_rate_recovery(void) {
   check("non-zero count at scale 16", nonzero == 192);
 }
 
+/* Signature of released results */
+static uint64_t fnv(uint64_t h, const void *data, size_t n) {
+  const uint8_t *p = (const uint8_t *)data;
+
+  for (size_t j = 0; j < n; j++) h = (h ^ p[j]) * 0x100000001B3ull;
+  return h;
+}
+
+/* Hash the stimulus, rate recovery and decode of a few blocks, and one encoded stream */
+static uint64_t release_signature(int rep) {
+  static const struct {
+    int k, lanes;
+    uint16_t data_mask, parity_mask;
+    int period, mode, centi_db, scale;
+  } jobs[] = {{128, 32, 0x7E, 0x83, 8, ALF_MODE_AWGN, 300, 4},
+              {1024, 32, 0x1, 0x1, 1, ALF_MODE_AWGN, -150, 4},
+              {1280, 4, 0xFEFE, 0x5, 16, ALF_MODE_AWGN, 450, 8},
+              {640, 32, 0x1, 0x1, 1, ALF_MODE_SAT_RANDOM, 0, 16},
+              {256, 8, 0x7E, 0x83, 8, ALF_MODE_NOISELESS, 0, 7}};
+  static uint8_t info[ALF_K_MAX], hd[ALF_K_MAX], coded[ALF_TX_MAX];
+  static int8_t tx[ALF_TX_MAX], chan[3 * ALF_K_MAX], ys[ALF_K_MAX], yp1[ALF_K_MAX],
+      yp2[ALF_K_MAX];
+  uint64_t h = 0xCBF29CE484222325ull;
+
+  for (unsigned j = 0; j < sizeof(jobs) / sizeof(jobs[0]); j++) {
+    alf_code_t c = make_code(jobs[j].k, jobs[j].lanes, jobs[j].data_mask, jobs[j].parity_mask,
+                             jobs[j].period);
+    alf_dec_result_t res;
+    int n, counts[2], nbits;
+
+    c.rep = rep;
+    c.llr_scale = jobs[j].scale;
+    n = alf_make_block(&c, 1000 + j, jobs[j].centi_db / 100.0, jobs[j].mode, info, tx);
+    alf_rate_recover(&c, tx, chan, &counts[0], &counts[1]);
+    alf_depuncture(&c, chan, ys, yp1, yp2);
+    alf_decode(&c, ys, yp1, yp2, hd, &res);
+    h = fnv(h, &n, sizeof(n));
+    h = fnv(h, tx, (size_t)n);
+    h = fnv(h, chan, (size_t)n);
+    h = fnv(h, counts, sizeof(counts));
+    h = fnv(h, hd, (size_t)c.k);
+    h = fnv(h, &res.iterations, sizeof(res.iterations));
+    h = fnv(h, &res.status, sizeof(res.status));
+    alf_enc_block(&c, info, coded, &nbits);
+    h = fnv(h, &nbits, sizeof(nbits));
+    h = fnv(h, coded, (size_t)nbits);
+  }
+  return h;
+}
+
+/* Scale and clip written out directly, floor by hand */
+static int direct_scale(int x, int s, int *clipped) {
+  int num = x * s + 8;
+  int y = num >= 0 ? num / 16 : -((-num + 15) / 16);
+  int out = y > 31 ? 31 : (y < -31 ? -31 : y);
+
+  *clipped = out != y;
+  return out;
+}
+
+/* Rate recovery of one packet against runs summed directly, counts included */
+static int check_runs(const alf_code_t *c, int rep, const int8_t *tx) {
+  static int8_t chan[3 * ALF_K_MAX];
+  int kept = alf_kept_len(c), clips, nonzero, want_clips = 0, want_nonzero = 0, ok = 1;
+
+  alf_rate_recover(c, tx, chan, &clips, &nonzero);
+  for (int v = 0; v < kept; v++) {
+    int x = 0, clipped, y;
+    for (int r = 0; r < rep; r++) x += tx[v * rep + r];
+    y = direct_scale(x, c->llr_scale, &clipped);
+    ok &= chan[v] == y;
+    want_clips += clipped;
+    want_nonzero += y != 0;
+  }
+  return ok && clips == want_clips && nonzero == want_nonzero;
+}
+
+static void test_repetition(void) {
+  static const struct {
+    int k;
+    uint16_t data_mask, parity_mask;
+    int period, kept;
+  } codes[] = {{128, 0x7E, 0x83, 8, 192},
+               {640, 0x1, 0x1, 1, 1920},
+               {1280, 0xFEFE, 0x5, 16, 1440},
+               {8192, 0x1, 0x1, 1, 24576}};
+  static int8_t tx[ALF_TX_MAX], chan[3 * ALF_K_MAX], ys[ALF_K_MAX], yp1[ALF_K_MAX],
+      yp2[ALF_K_MAX];
+  static uint8_t info[ALF_K_MAX], hd[ALF_K_MAX];
+  uint64_t rng = 71;
+  char name[96];
+
+  printf("repetition\n");
+
+  /* Released results at REP 1, and for a code built without a count */
+  check("REP = 1 gives the release 1.0 results", release_signature(1) == 0x1F8602B918E8268Bull);
+  check("a code without a count gives the release 1.0 results",
+        release_signature(0) == 0x1F8602B918E8268Bull);
+
+  /* Lengths and run sums at every REP over random packets */
+  for (unsigned j = 0; j < sizeof(codes) / sizeof(codes[0]); j++) {
+    for (int rep = 1; rep <= ALF_REP_MAX; rep++) {
+      alf_code_t c = make_code(codes[j].k, 32, codes[j].data_mask, codes[j].parity_mask,
+                               codes[j].period);
+      int ok = 1;
+      c.rep = rep;
+      for (int trial = 0; trial < 6; trial++) {
+        int n = alf_tx_len(&c);
+        c.llr_scale = trial == 0 ? 255 : (int)(alf_rand64(&rng) % 256);
+        for (int i = 0; i < n; i++) {
+          int64_t r = (int64_t)(alf_rand64(&rng) % 256) - 128;
+          if (trial == 1) r = (alf_rand64(&rng) & 1) ? 127 : -128;
+          if (trial == 2) r = (int64_t)(alf_rand64(&rng) % 9) - 4;
+          tx[i] = (int8_t)r;
+        }
+        ok &= check_runs(&c, rep, tx);
+      }
+      snprintf(name, sizeof(name), "K = %d, period %d, REP = %d: %d LLRs, runs and counts",
+               c.k, c.period, rep, rep * codes[j].kept);
+      check(name, ok && alf_kept_len(&c) == codes[j].kept &&
+                      alf_tx_len(&c) == rep * codes[j].kept);
+    }
+  }
+  check("longest packet is 98,304 LLRs", ALF_TX_MAX == 98304);
+
+  /* Runs of three straddle every beat boundary that is not a multiple of three */
+  {
+    alf_code_t c = make_code(1280, 32, 0x1, 0x1, 1);
+    int n, ok = 1, straddled = 0;
+    c.rep = 3;
+    c.llr_scale = 16;
+    n = alf_tx_len(&c);
+    for (int i = 0; i < n; i++) tx[i] = (int8_t)((i % 64) == 63 ? 9 : ((i % 64) == 0 ? -20 : 1));
+    alf_rate_recover(&c, tx, chan, NULL, NULL);
+    for (int b = 64; b < n; b += 64) {
+      int v = (b - 1) / 3;
+      int want;
+      if (b % 3 == 0) continue;
+      want = 0;
+      for (int r = 0; r < 3; r++) want += tx[3 * v + r];
+      ok &= chan[v] == want && alf_rep_sum(&c, tx, v) == want;
+      straddled++;
+    }
+    snprintf(name, sizeof(name), "REP = 3, K = 1280: %d runs across beat boundaries", straddled);
+    check(name, ok && straddled > 0);
+  }
+
+  /* Saturated runs at every scale */
+  for (int rep = 1; rep <= ALF_REP_MAX; rep++) {
+    alf_code_t c = make_code(128, 32, 0x1, 0x1, 1);
+    int ok = 1;
+    c.rep = rep;
+    for (int sign = 0; sign < 2; sign++) {
+      int n = alf_tx_len(&c);
+      memset(tx, sign ? -128 : 127, (size_t)n);
+      for (int s = 0; s < 256; s++) {
+        int clips, nonzero, clipped, y;
+        c.llr_scale = s;
+        alf_rate_recover(&c, tx, chan, &clips, &nonzero);
+        y = direct_scale(rep * (sign ? -128 : 127), s, &clipped);
+        ok &= alf_rep_sum(&c, tx, 0) == rep * (sign ? -128 : 127);
+        ok &= chan[0] == y && chan[383] == y;
+        ok &= clips == (clipped ? 384 : 0) && nonzero == (y != 0 ? 384 : 0);
+      }
+    }
+    snprintf(name, sizeof(name), "REP = %d: sums %d and %d at every scale 0 to 255", rep,
+             -128 * rep, 127 * rep);
+    check(name, ok);
+  }
+
+  /* Stimulus: every copy of a noiseless block, fresh noise on every copy */
+  {
+    alf_code_t c = make_code(1024, 32, 0x1, 0x1, 1);
+    alf_dec_result_t res;
+    int n, kept, ok = 1, differ = 0;
+    c.rep = 4;
+    c.llr_scale = 2;
+    n = alf_make_block(&c, 5, 0.0, ALF_MODE_NOISELESS, info, tx);
+    kept = alf_kept_len(&c);
+    for (int v = 0; v < kept; v++)
+      for (int r = 1; r < 4; r++) ok &= tx[4 * v + r] == tx[4 * v] && tx[4 * v] != 0;
+    check("REP = 4 noiseless block repeats every LLR", ok && n == 4 * kept);
+    n = alf_make_block(&c, 5, -6.0, ALF_MODE_AWGN, info, tx);
+    for (int v = 0; v < kept; v++) differ += tx[4 * v + 1] != tx[4 * v];
+    check("REP = 4 copies carry their own noise", differ > kept / 2);
+    alf_rate_recover(&c, tx, chan, NULL, NULL);
+    alf_depuncture(&c, chan, ys, yp1, yp2);
+    alf_decode(&c, ys, yp1, yp2, hd, &res);
+    check("REP = 4 at Es/N0 -6 dB decodes", res.status == ALF_ST_OK);
+  }
+}
+
 static void test_radix4(void) {
   uint64_t rng = 11;
   int ok_fwd = 1, ok_bwd = 1, ok_llr = 1;
@@ -760,6 +952,7 @@ int main(void) {
   test_encoder();
   test_crc();
   test_rate_recovery();
+  test_repetition();
   test_radix4();
   test_decoder_equivalence();
   test_warmup_chains();

@@ -225,6 +225,82 @@ static void test_masks(void) {
   }
 }
 
+/* Port beats from FIFO beats: port beat r of a FIFO beat carries FIFO bits floor((128r + k)/REP) */
+static int repeater_beats(const uint8_t *fifo_bits, int nbits, int rep, uint32_t (*port)[4],
+                          int *last_count) {
+  int fifo_beats = (nbits + 127) / 128, count = 0;
+
+  for (int f = 0; f < fifo_beats; f++) {
+    int c = f < fifo_beats - 1 ? 128 : nbits - 128 * f;
+    int out_bits = rep * c, out_beats = (out_bits + 127) / 128;
+    for (int r = 0; r < out_beats; r++) {
+      memset(port[count], 0, sizeof(port[count]));
+      for (int k = 0; k < 128 && 128 * r + k < out_bits; k++) {
+        int bit = fifo_bits[128 * f + (128 * r + k) / rep];
+        port[count][k / 32] |= (uint32_t)bit << (k % 32);
+      }
+      *last_count = (out_bits - 128 * r) >= 128 ? 0 : out_bits - 128 * r;
+      count++;
+    }
+  }
+  return count;
+}
+
+static void test_repeater(void) {
+  static const struct {
+    const char *data;
+    const char *parity;
+    int period;
+    int k;
+    int nbits;
+  } rates[] = {{"01111110", "11000001", 8, 128, 192},
+               {"111", "100", 3, 128, 214},
+               {"11111", "10000", 5, 128, 180},
+               {"0111111101111111", "1010000000000000", 16, 128, 144},
+               {"1", "1", 1, 8192, 24576}};
+  static uint8_t u[ALF_K_MAX], base[ALF_TX_MAX], coded[ALF_TX_MAX];
+  static uint32_t port[ALF_TX_MAX / 128 + 4][4];
+  uint64_t rng = 47;
+  char name[128];
+
+  printf("repeated coded stream\n");
+  for (unsigned r = 0; r < sizeof(rates) / sizeof(rates[0]); r++) {
+    alf_code_t c = make_code(rates[r].k, mask_of(rates[r].data), mask_of(rates[r].parity),
+                             rates[r].period);
+    int base_bits;
+
+    random_bits(&rng, u, c.k);
+    c.rep = 1;
+    alf_enc_block(&c, u, base, &base_bits);
+    for (int rep = 1; rep <= ALF_REP_MAX; rep++) {
+      int nbits, status, beats, port_beats, last_count = -1, ok = 1;
+      uint32_t data[4];
+
+      c.rep = rep;
+      status = alf_enc_block(&c, u, coded, &nbits);
+      for (int j = 0; j < nbits; j++) ok &= coded[j] == base[j / rep];
+
+      /* Packed stream against the repeater rule, beat by beat */
+      beats = alf_enc_beats(nbits);
+      port_beats = repeater_beats(base, base_bits, rep, port, &last_count);
+      ok &= beats == port_beats;
+      for (int b = 0; b < beats && ok; b++) {
+        int valid = alf_enc_beat(coded, nbits, b, data);
+        ok &= memcmp(data, port[b], sizeof(data)) == 0;
+        if (b == beats - 1) ok &= alf_enc_tuser_count(valid) == last_count;
+        else ok &= valid == 128;
+      }
+      ok &= last_count == (rep * rates[r].nbits) % 128;
+
+      snprintf(name, sizeof(name),
+               "K = %d, masks %s / %s, REP = %d: %d bits in %d beats, last count %d", c.k,
+               rates[r].data, rates[r].parity, rep, rep * rates[r].nbits, beats, last_count);
+      check(name, ok && status == ALF_ST_OK && base_bits == rates[r].nbits &&
+                      nbits == rep * rates[r].nbits && nbits == alf_tx_len(&c));
+    }
+  }
+}
+
 static void test_collision(void) {
   alf_code_t c = make_code(256, 1, 1, 1);
   static uint8_t u[ALF_K_MAX], coded[3 * ALF_K_MAX];
@@ -482,6 +558,7 @@ int main(void) {
   test_interleaver();
   test_circulation();
   test_masks();
+  test_repeater();
   test_collision();
   test_closed_loop();
   test_harq_header();
