@@ -13,6 +13,7 @@
 #define TARGET_FER 1e-2
 #define TARGET_GAP_DB 0.2
 #define MAX_POINTS 32
+#define REP_MAX_FER (ALF_REP_MAX + 1)
 
 typedef struct {
   const char *name;
@@ -22,6 +23,10 @@ typedef struct {
   double first_db;
   double last_db;
   int llr_scale;
+  int rep;
+  int steps;
+  int harq;
+  int required;
 } rate_t;
 
 enum { DEC_FLOAT, DEC_FIXED, DEC_ONE_WINDOW, DECODERS };
@@ -34,9 +39,19 @@ typedef struct {
 
 static const char *const decoder_names[DECODERS] = {"float", "fixed", "fixed, one window"};
 
-/* The LLR scale puts the clip level near the amplitude plus two noise deviations */
-static const rate_t rates[] = {{"1/3", 0x0001, 0x0001, 1, 0.25, 2.5, 4},
-                               {"8/9", 0xFEFE, 0x0005, 16, 3.75, 6.0, 8}};
+/*
+ * The 8-bit steps per amplitude put the input clip near the amplitude plus three noise
+ * deviations of one copy, and the LLR scale puts the 6-bit clip near the amplitude of the
+ * combined value plus two of its deviations, both at the floating-point decoder's FER 1e-2.
+ * The HARQ point sends REP 1, then REP 4, and combines them in the HARQ model.
+ */
+static const rate_t rates[] = {{"1/3", 0x0001, 0x0001, 1, 0.25, 2.5, 4, 1, 32, 0, 1},
+                               {"8/9", 0xFEFE, 0x0005, 16, 3.75, 6.0, 8, 1, 32, 0, 1},
+                               {"1/6", 0x0001, 0x0001, 1, 0.25, 2.5, 3, 2, 24, 0, 0},
+                               {"1/12", 0x0001, 0x0001, 1, 0.25, 2.5, 2, 4, 16, 0, 0},
+                               {"1/3 REP 1 + REP 4", 0x0001, 0x0001, 1, 0.25, 2.5, 2, 4, 16, 1, 0}};
+
+#define RATES ((int)(sizeof(rates) / sizeof(rates[0])))
 
 static long max_errors = 100;
 static long max_frames = 30000;
@@ -60,7 +75,27 @@ static alf_code_t code_of(const rate_t *r) {
   c.max_iter = ITERATIONS;
   c.et_en = 0;
   c.llr_scale = r->llr_scale;
+  c.rep = r->rep;
   return c;
+}
+
+/* Quantize to 8 bits at the rate's steps per unit of received amplitude */
+static void quantize(const double *llr, int n, double es_n0_db, int steps, int8_t *x) {
+  double to_steps = 0.5 * steps * alf_es_n0_sigma2(es_n0_db);
+
+  for (int j = 0; j < n; j++) {
+    double v = llr[j] * to_steps;
+    double r = v >= 0.0 ? floor(v + 0.5) : -floor(-v + 0.5);
+    if (r > 127.0) r = 127.0;
+    if (r < -128.0) r = -128.0;
+    x[j] = (int8_t)r;
+  }
+}
+
+/* Add the exact LLRs of every run of rep copies onto sum */
+static void add_runs(const double *llr, int kept, int rep, double *sum) {
+  for (int v = 0; v < kept; v++)
+    for (int r = 0; r < rep; r++) sum[v] += llr[rep * v + r];
 }
 
 /* De-puncture soft values of the floating-point path */
@@ -91,15 +126,22 @@ static int frame_wrong(const uint8_t *hd, const uint8_t *info, int k) {
 static void run_share(int rate_index, point_t *pt, const int *active, int first, int stride) {
   const rate_t *r = &rates[rate_index];
   alf_code_t c = code_of(r);
+  alf_code_t single = c;
   alf_code_t one = c;
+  int kept = alf_kept_len(&c);
   int n = alf_tx_len(&c);
-  double es_n0_db = pt->eb_n0_db + 10.0 * log10(2.0 * c.k / n);
+  int sent = r->harq ? n + kept : n;
+  double es_n0_db = pt->eb_n0_db + 10.0 * log10(2.0 * c.k / sent);
   long error_share = (max_errors + stride - 1) / stride;
   static uint8_t info[K_FER], s[K_FER], p1[K_FER], p2[K_FER], hd[K_FER];
-  static int8_t cs[K_FER], c1[K_FER], c2[K_FER], bits[3 * K_FER], x8[3 * K_FER];
-  static int8_t chan[3 * K_FER], ys[K_FER], yp1[K_FER], yp2[K_FER];
-  static double llr[3 * K_FER], fs[K_FER], f1[K_FER], f2[K_FER];
+  static uint8_t image[ALF_HARQ_HDR_BYTES + 3 * K_FER];
+  static int8_t cs[K_FER], c1[K_FER], c2[K_FER], bits[REP_MAX_FER * 3 * K_FER];
+  static int8_t x8[REP_MAX_FER * 3 * K_FER], chan[3 * K_FER];
+  static int8_t ys[K_FER], yp1[K_FER], yp2[K_FER], hs[K_FER], h1[K_FER], h2[K_FER];
+  static double llr[REP_MAX_FER * 3 * K_FER], sum[3 * K_FER];
+  static double fs[K_FER], f1[K_FER], f2[K_FER];
 
+  single.rep = 1;
   one.lanes = 1;
   for (long frame = first; frame < max_frames; frame += stride) {
     uint64_t state = 0x5EED000000000000ull ^ ((uint64_t)rate_index << 40) ^
@@ -123,20 +165,44 @@ static void run_share(int rate_index, point_t *pt, const int *active, int first,
       c2[i] = (int8_t)p2[i];
     }
     alf_puncture(&c, cs, c1, c2, bits);
-    alf_awgn_qpsk(bits, n, es_n0_db, &state, llr);
 
-    /* Floating-point decoder on exact LLRs */
+    /* Send the REP 1 copy of a HARQ point first, then the repeated block */
+    if (r->harq) {
+      memcpy(bits + kept, bits, (size_t)kept);
+      alf_repeat(&c, bits + kept, kept, bits + kept);
+    } else {
+      alf_repeat(&c, bits, kept, bits);
+    }
+    alf_awgn_qpsk(bits, sent, es_n0_db, &state, llr);
+
+    /* Floating-point decoder on the exact sum of every copy */
     if (need[DEC_FLOAT]) {
-      depuncture_double(&c, llr, fs, f1, f2);
+      memset(sum, 0, sizeof(double) * (size_t)kept);
+      if (r->harq) {
+        add_runs(llr, kept, 1, sum);
+        add_runs(llr + kept, kept, c.rep, sum);
+      } else {
+        add_runs(llr, kept, c.rep, sum);
+      }
+      depuncture_double(&c, sum, fs, f1, f2);
       alf_float_decode(&c, fs, f1, f2, ITERATIONS, c.ext_scale / 8.0, hd);
       pt->errors[DEC_FLOAT] += frame_wrong(hd, info, c.k);
       pt->frames[DEC_FLOAT]++;
     }
 
     /* Fixed-point model on 8-bit inputs, with the shipped windows and with one window */
-    alf_quantize_llr8(llr, n, es_n0_db, x8);
-    alf_rate_recover(&c, x8, chan, NULL, NULL);
-    alf_depuncture(&c, chan, ys, yp1, yp2);
+    quantize(llr, sent, es_n0_db, r->steps, x8);
+    if (r->harq) {
+      alf_rate_recover(&single, x8, chan, NULL, NULL);
+      alf_depuncture(&single, chan, hs, h1, h2);
+      alf_harq_job(c.k, 0, 0, 1, NULL, hs, h1, h2, NULL, image);
+      alf_rate_recover(&c, x8 + kept, chan, NULL, NULL);
+      alf_depuncture(&c, chan, ys, yp1, yp2);
+      alf_harq_job(c.k, 0, 1, 0, image, ys, yp1, yp2, NULL, NULL);
+    } else {
+      alf_rate_recover(&c, x8, chan, NULL, NULL);
+      alf_depuncture(&c, chan, ys, yp1, yp2);
+    }
     if (need[DEC_FIXED]) {
       alf_decode(&c, ys, yp1, yp2, hd, &res);
       pt->errors[DEC_FIXED] += frame_wrong(hd, info, c.k);
@@ -220,7 +286,7 @@ int main(int argc, char **argv) {
          K_FER, ITERATIONS, max_errors, max_frames, workers);
   fflush(stdout);
 
-  for (int r = 0; r < 2; r++) {
+  for (int r = 0; r < RATES; r++) {
     int count = 0;
     int active[DECODERS] = {1, 1, 1};
     double at[DECODERS], gap;
@@ -258,9 +324,17 @@ int main(int argc, char **argv) {
     }
     printf("R = %s: one-window loss %.3f dB\n", rates[r].name, at[DEC_ONE_WINDOW] - at[DEC_FLOAT]);
     gap = at[DEC_FIXED] - at[DEC_FLOAT];
-    ok = !isnan(gap) && gap <= TARGET_GAP_DB;
-    printf("R = %s: fixed-point loss %.3f dB, target %.1f dB: %s\n", rates[r].name, gap,
-           TARGET_GAP_DB, ok ? "pass" : "FAIL");
+
+    /* Only the required rates have a target, every point must find its crossings */
+    if (rates[r].required) {
+      ok = !isnan(gap) && gap <= TARGET_GAP_DB;
+      printf("R = %s: fixed-point loss %.3f dB, target %.1f dB: %s\n", rates[r].name, gap,
+             TARGET_GAP_DB, ok ? "pass" : "FAIL");
+    } else {
+      ok = !isnan(gap);
+      printf("R = %s: fixed-point loss %.3f dB, no target: %s\n", rates[r].name, gap,
+             ok ? "measured" : "FAIL, no crossing");
+    }
     fflush(stdout);
     if (ok) passes++;
     else fails++;
