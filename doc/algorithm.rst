@@ -29,7 +29,7 @@ A rate entry has a data mask D, a parity mask Q and a period T from 1 to 16. Bit
 Repetition
 ~~~~~~~~~~
 
-A rate entry also has a repetition count REP from 1 to 4. Every value that the masks keep is sent REP times in a row, so a position i whose phase keeps all three values is sent as s(i) REP times, p1(i) REP times, then p2(i) REP times. The code rate is the masks' rate divided by REP, down to 1/12 for REP = 4 on the 1/3 masks. A block that keeps C values at K is REP*C values long, at most 98,304 at K = 8,192. The reference points of the lower rates are R = 1/6 (REP = 2) and R = 1/12 (REP = 4), both on the 1/3 masks.
+A rate entry also has a repetition count REP from 1 to 4. Every value that the masks keep is sent REP times in a row, so a position i whose phase keeps all three values is sent as s(i) REP times, p1(i) REP times, then p2(i) REP times. The code rate is the masks' rate divided by REP, down to 1/12 for REP = 4 on the 1/3 masks. A block that keeps C values at K is REP*C values long, at most 98,304 at K = 8,192. The reference points of the lower rates are R = 1/6 (REP = 2) and R = 1/12 (REP = 4), both on the 1/3 masks. ``make fer`` measures their fixed-point loss beside that of R = 1/3 and 8/9, and the Reference model document gives the figures in its section Fixed-point loss.
 
 The reference masks, written as register values, are:
 

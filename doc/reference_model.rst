@@ -51,6 +51,15 @@ Encoder model
 
 ``alf_enc_block`` returns the coded bits of a block in transmission order. Each constituent runs twice: once from state 0 to find its end state Z, which gives the circulation state C as the one state with C = A^(K mod 7) C xor Z, and again from C. A K that is a multiple of 7 returns K_INVALID, and a permutation that is not contention-free returns ILV_COLLISION with no bits. ``alf_enc_beat`` packs coded bit 128n + b into bit b of beat n and returns the number of valid bits of the beat, and ``alf_enc_tuser_count`` turns that number into the TUSER field (0 for a full beat). ``alf_enc_in_word`` gives bit-stream beat n, with u(64n) in bit 0. ``alf_pi_inv`` is the de-interleaver, computed from the class of j mod 4 and the inverse of P modulo K, not by searching. ``alf_enc_channel`` sends the coded bits through the QPSK AWGN channel and the 8-bit quantization of the stimulus, so that a decode job can take an encoder's output as its packet.
 
+Repetition
+----------
+
+``alf_code_t`` has a field ``rep``, the repetition count REP of the rate entry from 1 to 4. A code built without it (``rep`` 0) is taken as REP = 1, which gives the results of the released model bit for bit. ``alf_kept_len`` returns the number C of values that the masks keep at K, and ``alf_tx_len`` the packet length REP*C in LLRs. ``alf_repeat`` sends every kept value REP times in a row, and the stimulus, the encoder and the channel all go through it, so every copy gets its own noise.
+
+``alf_rate_recover`` takes a packet of REP*C LLRs and gives C channel values. ``alf_rep_sum`` adds run j, LLRs REP*j to REP*j + REP - 1, exactly into x (-512 to 508), and ``alf_scale_clip`` turns x into y with the LLR scale of the job. The clip and non-zero counts are taken over the C values. The model has no beats, so a run that straddles two beats is simply the next REP LLRs. It has no stream matcher either, so short, long, late and mislabeled packets and the table of failed requests are predicted by the top-level testbench, not by the model.
+
+``alf_enc_block`` returns REP*C bits with every kept bit REP times in a row, and ``alf_enc_beat`` packs them 128 per beat as before. The last beat therefore carries (REP*C) mod 128 bits, or 128. That stream is the same as the one that the repeater builds beat by beat from the coded-stream FIFO, which the self test checks.
+
 HARQ model
 ----------
 
@@ -70,7 +79,7 @@ Import ``alf_model_dpi_pkg`` and add the five C files and the package to the Ver
       dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c \
       dv/model/alf_model_enc.c dv/model/alf_model_harq.c
 
-A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
+A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. A new job or encoder has REP = 1. Set REP before you make the block, because ``alf_dpi_job_set_rep`` changes the packet length and leaves the LLRs as they are. A REP outside 1 to 4 stops the simulation, as a null handle does. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
 
 ===============================  ==============================================================================
 Function                         Use
@@ -78,14 +87,18 @@ Function                         Use
 ``alf_dpi_pi``                   pi(i) of the job's permutation
 ``alf_dpi_ilv_bijective``        1 when pi is a bijection, tested position by position
 ``alf_dpi_ilv_contention_free``  1 when (P*l + S(l)) mod 4 is one to one
-``alf_dpi_tx_len``               number of LLRs in the job's packet
+``alf_dpi_tx_len``               number of LLRs in the job's packet, REP times the kept values
+``alf_dpi_job_set_rep``          sets REP (1 to 4) of a job, ``alf_dpi_job_rep`` reads it back
+``alf_dpi_kept_len``             number of values that the masks keep at K
 ``alf_dpi_make_block``           random info bits with CRC, encoding, puncturing and 8-bit LLRs
 ``alf_dpi_tx_llr``               LLR j of the packet, ``alf_dpi_set_tx_llr`` overwrites it
+``alf_dpi_rep_sum``              exact sum x of run j of the packet, before scale and clip
+``alf_dpi_scale_clip``           y of a value x at an LLR scale, ``_scale_clipped`` 1 when y was clipped
 ``alf_dpi_info_bit``             info bit i, CRC included
 ``alf_dpi_run``                  rate recovery of the packet and the whole decode, returns the status
 ``alf_dpi_hd``                   hard decision i of the last decode or half-iteration
 ``alf_dpi_iterations``           iterations used
-``alf_dpi_clip_count``           clipped LLRs of the packet, saturating at 65,535
+``alf_dpi_clip_count``           clipped values of the packet, saturating at 65,535
 ``alf_dpi_nonzero_count``        non-zero channel values of the packet, saturating at 65,535
 ``alf_dpi_ys``                   channel values after rate recovery, also ``_yp1`` and ``_yp2``
 ``alf_dpi_set_chan``             overwrites the three channel values of position i
@@ -98,6 +111,7 @@ Function                         Use
 ``alf_dpi_ext_value``            sat(floor(((L - Lu) * f + 4) / 8) + ls)
 ``alf_dpi_crc_pass``             CRC check of the current hard decisions
 ``alf_dpi_enc_new``              encoder handle from K, P, S, masks, period and CRC, freed by ``alf_dpi_enc_free``
+``alf_dpi_enc_set_rep``          sets REP (1 to 4) of an encoder and encodes again if it has run, ``_enc_rep`` reads it
 ``alf_dpi_enc_random``           random info bits with the CRC attached, ``_copy_info`` takes a decode job's bits
 ``alf_dpi_enc_bit``              info bit i, ``alf_dpi_enc_set_bit`` overwrites it
 ``alf_dpi_enc_in_word``          bit-stream beat n as a 64-bit word
@@ -106,7 +120,7 @@ Function                         Use
 ``alf_dpi_enc_beat_word``        32-bit word w (0 to 3) of coded beat n, ``_beat_count`` its TUSER bit count
 ``alf_dpi_enc_coded_bit``        coded bit j in transmission order
 ``alf_dpi_enc_circulation``      circulation state of constituent 0 or 1
-``alf_dpi_enc_to_job``           coded bits through the channel into a decode job's packet and info bits
+``alf_dpi_enc_to_job``           coded bits through the channel into a decode job's packet and info bits, both at one REP
 ``alf_dpi_harq_buf_new``         HARQ buffer image, ``_fill`` writes a header and one value for every sum
 ``alf_dpi_harq_buf_byte``        signed byte at an offset of the image, ``_set_byte`` writes it
 ``alf_dpi_harq_check``           OK or HARQ_MISMATCH for a job's K and PSET
@@ -133,7 +147,9 @@ QPSK carries two consecutive coded bits on the I and Q axes with amplitude 1 eac
 
     x = clamp(round(32 * y), -128, 127),
 
-with rounding half away from zero. This is the exact LLR 2y/sigma^2 multiplied by 16 sigma^2, and a common factor does not change a Max-Log-MAP decision, so the quantization costs nothing beyond its step and its clip level. An ``llr_scale`` of 4 maps the amplitude 1 to the channel value 8 and clips at about 3.9. It is the right choice for rates up to 1/2. At R = 8/9 the noise is smaller and an ``llr_scale`` of 8 (amplitude 1 to 16, clip at about 1.9) gives the lower error rate. Both settings put the clip level near the amplitude plus two noise standard deviations at a FER of 1e-2. Note that mode 1 clips every value with ``llr_scale`` 8 or above.
+with rounding half away from zero. This is the exact LLR 2y/sigma^2 multiplied by 16 sigma^2, and a common factor does not change a Max-Log-MAP decision, so the quantization costs nothing beyond its step and its clip level. An ``llr_scale`` of 4 maps the amplitude 1 to the channel value 8 and clips at about 3.9. It is the right choice for rates up to 1/2. At R = 8/9 the noise is smaller and an ``llr_scale`` of 8 (amplitude 1 to 16, clip at about 1.9) gives the lower error rate. Both settings put the clip level near the amplitude plus two noise standard deviations at a FER of 1e-2. Note that mode 1 clips every value with ``llr_scale`` 8 or above, and with ``llr_scale`` 2 or above when REP = 4, because the copies add up.
+
+With REP above 1, every copy of a value gets its own noise and its own quantization, and Es/N0 is the energy of one copy. Modes 3 and 5 saturate every copy, and mode 4 draws the sign of every copy.
 
 Self test
 ---------
@@ -145,6 +161,7 @@ The self test takes its expected values from outside the model or from a second 
 - the circulation state and both parity sequences against a shift-register encoder for eight block lengths, and no circulation state at K = 896,
 - the CRC-16/CCITT-FALSE check value 0x29B1 and the CRC-8/SAE-J1850 check value (without its final inversion) over "123456789",
 - scale, clip and extrinsic values worked by hand, and the clip and non-zero counts of a packet,
+- repetition: the released results at REP = 1, and for a code built without a count, as a hash of stimulus, channel values, counts, hard decisions and coded bits of five jobs, equal to the hash of the release 1.0 model. Packet lengths, run sums, channel values and counts against sums and a scale written out in the test at REP = 1 to 4, K = 128, 640, 1,280 and 8,192 (98,304 LLRs at REP = 4) and random scales. At REP = 3, runs across every 64-LLR beat boundary. Runs of -128 and of 127 at REP = 1 to 4 at every scale from 0 to 255, with their counts. A REP = 4 block whose copies repeat exactly without noise, differ with noise, and decode at Es/N0 = -6 dB,
 - the radix-4 functions against two radix-2 steps of the test's own trellis over 20,000 random cases,
 - the decoder against a radix-4 decoder built from the lane functions, which runs the warm-up and X-shaped schedule cycle by cycle, bit-exact over six iterations at seven sizes from K = 128 (4 windows, with 4 and with 32 lanes) to K = 8,192,
 - every half-iteration of the first three iterations against recursion chains of the test's own trellis, which start from zeros 16 steps before the first window they pass through and use each earlier iteration's inputs over the steps that it covered (this pins the warm-up length, the offsets where boundary vectors are kept, the neighbour that takes them, the separate D1 and D2 sets and the wrap of window 0 to window M-1),
@@ -160,6 +177,7 @@ The largest values seen are a spread of 313 and a candidate of 942.
 - the de-interleaver against the permutation P = 9, S = [3, 13, 27, 5] at K = 128, both ways, and at every allowed K up to 8,192 that is coprime with 9,
 - the circulation property (the second run ends in its start state) at K = 128 to 768, which covers every residue of K mod 7 from 1 to 6, at K = 8,192, and no circulation state at K = 896,
 - the coded stream of the R = 1/3, 2/3 and 8/9 masks, and of a period-4 mask with an empty phase, bit by bit against the decoder model's encoder and the mask strings, with their lengths and beat packing,
+- the repeated coded stream at REP = 1 to 4 for five mask sets, with last FIFO beats of 16, 52, 64, 86 and 128 bits, bit by bit and beat by beat against port beats built from the FIFO beats with the repeater rule (port beat r of a FIFO beat carries FIFO bits floor((128r + k)/REP)), with the count of the last beat,
 - ILV_COLLISION with no coded bits,
 - a closed loop at five sizes and rates: encode, channel at high Es/N0, rate recovery and the model decoder give the same bits,
 - the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third.
