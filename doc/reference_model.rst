@@ -179,7 +179,7 @@ The largest values seen are a spread of 313 and a candidate of 942.
 - the coded stream of the R = 1/3, 2/3 and 8/9 masks, and of a period-4 mask with an empty phase, bit by bit against the decoder model's encoder and the mask strings, with their lengths and beat packing,
 - the repeated coded stream at REP = 1 to 4 for five mask sets, with last FIFO beats of 16, 52, 64, 86 and 128 bits, bit by bit and beat by beat against port beats built from the FIFO beats with the repeater rule (port beat r of a FIFO beat carries FIFO bits floor((128r + k)/REP)), with the count of the last beat,
 - ILV_COLLISION with no coded bits,
-- a closed loop at five sizes and rates: encode, channel at high Es/N0, rate recovery and the model decoder give the same bits,
+- a closed loop at eight sizes and rates, three of them with REP = 2, 3 and 4: encode, channel at high Es/N0, rate recovery and the model decoder give the same bits,
 - the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third.
 
 ``model-test`` also runs ``test_crc`` (``dv/tests/test_crc.c``), which checks the model's CRC against a long division of its own. The register that starts at all ones is replaced there by the inverted first n bits of the block, and a block passes when the division of the block times x^n leaves no remainder. The check takes the CRC-16/CCITT-FALSE check value 0x29B1, then 1,280 random blocks of ten sizes from K = 128 to 8,192 (every K class of the cover points) under the 16- and 24-bit polynomials of the tests, 0x07, 0x8005 and random polynomials of 1 to 24 bits. On each block it compares the verdicts, the attached CRC field, a block plus a shifted multiple of the generator, which must pass, and a block with one flipped bit, which must fail. It then rebuilds the cases in ``dv/tests/cases/crc_*.txt`` from their stimulus seeds and prints the CRC of the sent and the decoded block and the remainder of their difference.

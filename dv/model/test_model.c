@@ -38,6 +38,7 @@ static alf_code_t make_code(int k, int lanes, uint16_t data_mask, uint16_t parit
   c.max_iter = 8;
   c.et_en = 1;
   c.llr_scale = ALF_LLR_SCALE_AWGN;
+  c.rep = 1;
   return c;
 }
 

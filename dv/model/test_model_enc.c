@@ -46,6 +46,7 @@ static alf_code_t make_code(int k, uint16_t data_mask, uint16_t parity_mask, int
   c.max_iter = 8;
   c.et_en = 1;
   c.llr_scale = ALF_LLR_SCALE_AWGN;
+  c.rep = 1;
   return c;
 }
 
@@ -319,8 +320,8 @@ static void test_collision(void) {
 
 /* Encode, channel, rate recovery and the model decoder */
 static int closed_loop(alf_code_t *c, double es_n0_db, uint64_t seed, int *iterations) {
-  static uint8_t u[ALF_K_MAX], coded[3 * ALF_K_MAX], hd[ALF_K_MAX];
-  static int8_t llr[3 * ALF_K_MAX], chan[3 * ALF_K_MAX];
+  static uint8_t u[ALF_K_MAX], coded[ALF_TX_MAX], hd[ALF_K_MAX];
+  static int8_t llr[ALF_TX_MAX], chan[3 * ALF_K_MAX];
   static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
   uint64_t rng = seed;
   alf_dec_result_t res;
@@ -347,9 +348,11 @@ static void test_closed_loop(void) {
     int period;
     int llr_scale;
     double es_n0_db;
-  } cases[] = {{128, 4, 1, 1, 1, 4, 4.0},          {1024, 32, 0x7E, 0x83, 8, 4, 6.0},
-               {1280, 4, 0xFEFE, 5, 16, 8, 10.0},   {8192, 32, 0xFEFE, 5, 16, 8, 10.0},
-               {512, 4, 0x000B, 0x0009, 4, 4, 8.0}};
+    int rep;
+  } cases[] = {{128, 4, 1, 1, 1, 4, 4.0, 1},        {1024, 32, 0x7E, 0x83, 8, 4, 6.0, 1},
+               {1280, 4, 0xFEFE, 5, 16, 8, 10.0, 1}, {8192, 32, 0xFEFE, 5, 16, 8, 10.0, 1},
+               {512, 4, 0x000B, 0x0009, 4, 4, 8.0, 1}, {2048, 32, 1, 1, 1, 3, -2.0, 2},
+               {1024, 32, 1, 1, 1, 2, -5.0, 4},      {1280, 4, 0xFEFE, 5, 16, 4, 4.0, 3}};
   char name[96];
 
   printf("closed loop through the model channel and decoder\n");
@@ -360,9 +363,10 @@ static void test_closed_loop(void) {
 
     c.lanes = cases[n].lanes;
     c.llr_scale = cases[n].llr_scale;
+    c.rep = cases[n].rep;
     errors = closed_loop(&c, cases[n].es_n0_db, 500 + n, &iterations);
-    snprintf(name, sizeof(name), "K = %d period %d at %.0f dB decodes to the same bits", c.k,
-             c.period, cases[n].es_n0_db);
+    snprintf(name, sizeof(name), "K = %d period %d REP %d at %.0f dB decodes to the same bits",
+             c.k, c.period, c.rep, cases[n].es_n0_db);
     check(name, errors == 0 && iterations > 0);
   }
 }
