@@ -189,15 +189,34 @@ Fixed-point loss
 
 ``make -f dv/model/model.mk fer`` sends the same QPSK AWGN frames through the floating-point decoder and the fixed-point model. The conditions are K = 1,024, R = 1/3 and 8/9, 8 iterations, early termination off, no CRC and an extrinsic scale of 6 (0.75). The permutation is P = 429, S = [3, 13, 27, 5]. It is contention-free and coprime with K, and its spread is 38, where P = 9 reaches only 8 at this length and gives a flat error-rate curve. The floating-point decoder is the scaled Max-Log-MAP over the whole circular trellis, with one warm-up lap of each recursion instead of windows, on the unquantized LLRs. The fixed-point model runs with 32 lanes, so with 32 windows of 32 steps and their 16-step warm-ups. A third column runs the fixed-point model with one window to separate the window loss from the quantization loss. Each rate is swept upwards in steps of 0.25 dB until every decoder is below a FER of 1e-2. At each point the frames are shared among ``FER_WORKERS`` worker processes (8 unless you set it on the make command line), and a decoder stops once it has 100 frame errors or 30,000 frames have run. The Eb/N0 at a FER of 1e-2 is interpolated linearly in log(FER) between the two points around it. The target passes when the fixed-point model needs at most 0.2 dB more than the floating-point decoder. Optional arguments of ``build/model/alf_fer`` set the worker count, the error count and the frame limit of a point.
 
+Three points below rate 1/3 are measured beside the two required ones, swept the same way: R = 1/6 (REP = 2 on the 1/3 masks), R = 1/12 (REP = 4 on the 1/3 masks), and a HARQ point that sends every frame twice on the 1/3 entry, once with REP = 1 and once with REP = 4. The HARQ point runs both transmissions through rate recovery at one LLR scale, stores the first in a buffer image with ``alf_harq_job`` and combines the second with it before the decode. Every copy gets its own noise, and Eb/N0 counts the energy of every copy sent. The floating-point decoder gets the exact sum of the LLRs of all copies of a value, which is the exact soft combination. These points have no target, and the run fails only when one of them finds no crossing.
+
+Below rate 1/3 one copy is noisier, so the 8-bit quantization uses fewer steps per unit of amplitude than the 32 of the stimulus. The steps put the 8-bit clip near the amplitude plus three noise deviations of one copy, and the LLR scale puts the 6-bit clip near the mean of the combined value plus two of its deviations, both at the floating-point decoder's FER of 1e-2:
+
+==================  =========  ===========  ==============  =========
+Point               Masks      REP          Steps per unit  LLR scale
+==================  =========  ===========  ==============  =========
+R = 1/3             1/3        1            32              4
+R = 8/9             8/9        1            32              8
+R = 1/6             1/3        2            24              3
+R = 1/12            1/3        4            16              2
+REP 1 with REP 4    1/3        1, then 4    16              2
+==================  =========  ===========  ==============  =========
+
 The table gives the Eb/N0 at a FER of 1e-2 as measured by ``make -f dv/model/model.mk fer FER_WORKERS=4``. Each worker stops at its share of the 100 errors, so another worker count runs a slightly different set of frames.
 
-======  ==============  ===========  =====================  ================  ======
-Rate    Floating point  Fixed point  Fixed point, 1 window  Fixed-point loss  Target
-======  ==============  ===========  =====================  ================  ======
-1/3     0.824 dB        0.840 dB     0.828 dB               0.016 dB          met
-8/9     4.431 dB        4.572 dB     4.464 dB               0.141 dB          met
-======  ==============  ===========  =====================  ================  ======
+==================  ==============  ===========  =====================  ================  =========
+Point               Floating point  Fixed point  Fixed point, 1 window  Fixed-point loss  Target
+==================  ==============  ===========  =====================  ================  =========
+R = 1/3             0.824 dB        0.840 dB     0.828 dB               0.016 dB          met
+R = 8/9             4.431 dB        4.572 dB     4.464 dB               0.141 dB          met
+R = 1/6             0.819 dB        0.842 dB     0.825 dB               0.023 dB          none
+R = 1/12            0.806 dB        0.824 dB     0.819 dB               0.018 dB          none
+REP 1 with REP 4    0.826 dB        0.842 dB     0.837 dB               0.016 dB          none
+==================  ==============  ===========  =====================  ================  =========
 
-Both rates meet the 0.2 dB target of the requirements. The one-window column puts the quantization loss at 0.033 dB or less, so most of the loss at R = 8/9 still comes from the 32-step windows. A heavily punctured code needs a long run to settle its state metrics, and the 16-step warm-up gives the recursions part of that run.
+Both required rates meet the 0.2 dB target of the requirements, with the same frames and figures as before repetition was added. The one-window column puts the quantization loss at 0.033 dB or less, so most of the loss at R = 8/9 still comes from the 32-step windows. A heavily punctured code needs a long run to settle its state metrics, and the 16-step warm-up gives the recursions part of that run.
 
-The measurement used 15 minutes of processor time in all, and 7 minutes of wall time with 4 workers on a shared machine.
+Repetition adds no coding gain, so the three lower points need the Eb/N0 of R = 1/3 within the noise of the measurement, and their fixed-point loss stays near that of R = 1/3. The HARQ point shows that a REP = 1 and a REP = 4 transmission at one LLR scale combine without a loss of their own, because the scale weighs every copy alike.
+
+The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over.
