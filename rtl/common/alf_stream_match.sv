@@ -6,13 +6,15 @@ module alf_stream_match
     parameter int ENTRIES = 16,
     parameter int DATA_W = LLR_PER_BEAT * LLR_IN_W,
     parameter int ITEMS = LLR_PER_BEAT,
-    parameter int LEN_W = 15,
+    parameter int LEN_W = 17,
+    parameter int LATE_ENTRIES = 4,
     parameter type ENTRY_T = logic,
     parameter type REQ_T = alf_in_req_t,
     localparam int SLOT_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
     localparam int PTR_W = $clog2(2 * ENTRIES),
     localparam int USED_W = $clog2(ENTRIES + 1),
-    localparam int ITEM_CNT_W = $clog2(ITEMS + 1)
+    localparam int ITEM_CNT_W = $clog2(ITEMS + 1),
+    localparam int LATE_SLOT_W = (LATE_ENTRIES > 1) ? $clog2(LATE_ENTRIES) : 1
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -109,83 +111,109 @@ module alf_stream_match
   endfunction
 
   // Table pointers, in allocation order
-  logic       [    PTR_W-1:0] alloc_ptr;
-  logic       [    PTR_W-1:0] fill_ptr;
-  logic       [    PTR_W-1:0] issue_ptr;
-  logic       [    PTR_W-1:0] head_ptr;
-  logic       [    PTR_W-1:0] free_ptr;
-  logic       [REQ_NUM_W-1:0] alloc_number;
-  logic       [ REQ_ID_W-1:0] issue_id;
-  logic       [ REQ_ID_W-1:0] head_id;
+  logic       [       PTR_W-1:0] alloc_ptr;
+  logic       [       PTR_W-1:0] fill_ptr;
+  logic       [       PTR_W-1:0] issue_ptr;
+  logic       [       PTR_W-1:0] head_ptr;
+  logic       [       PTR_W-1:0] free_ptr;
+  logic       [   REQ_NUM_W-1:0] alloc_number;
+  logic       [    REQ_ID_W-1:0] issue_id;
+  logic       [    REQ_ID_W-1:0] head_id;
 
   // Table entries
-  logic       [ REQ_ID_W-1:0] entry_check       [ENTRIES];
-  logic       [  QUEUE_W-1:0] entry_qid         [ENTRIES];
-  logic       [    TAG_W-1:0] entry_tag         [ENTRIES];
-  ENTRY_T                     entry_payload     [ENTRIES];
-  logic       [    LEN_W-1:0] entry_len         [ENTRIES];
-  retire_e                    entry_code        [ENTRIES];
+  logic       [    REQ_ID_W-1:0] entry_check        [     ENTRIES];
+  logic       [     QUEUE_W-1:0] entry_qid          [     ENTRIES];
+  logic       [       TAG_W-1:0] entry_tag          [     ENTRIES];
+  ENTRY_T                        entry_payload      [     ENTRIES];
+  logic       [       LEN_W-1:0] entry_len          [     ENTRIES];
+  retire_e                       entry_code         [     ENTRIES];
+
+  // Requests kept after INPUT_TIMEOUT or INPUT_LABEL, written in ring order
+  logic       [LATE_ENTRIES-1:0] late_valid;
+  logic       [      USER_W-1:0] late_user          [LATE_ENTRIES];
+  logic       [LATE_ENTRIES-1:0] late_some;
+  logic       [LATE_ENTRIES-1:0] late_long;
+  logic       [       LEN_W-1:0] late_rest          [LATE_ENTRIES];
+  logic       [ LATE_SLOT_W-1:0] late_wr_slot;
+
+  // Excused items still left in the late packet being drained
+  logic                          late_more;
+  logic       [       LEN_W-1:0] late_left;
 
   // Beat stage: the front register is classified, the second one takes a beat while it waits
-  logic                       front_valid;
-  beat_t                      front;
-  logic                       second_valid;
-  beat_t                      second;
-  beat_t                      captured;
-  logic                       idle_owed;
-  logic       [    PTR_W-1:0] idle_issued;
-  logic                       ready_q;
+  logic                          front_valid;
+  beat_t                         front;
+  logic                          second_valid;
+  beat_t                         second;
+  beat_t                         captured;
+  logic                          idle_owed;
+  logic       [       PTR_W-1:0] idle_issued;
+  logic                          ready_q;
 
   // Packet state and timer
-  pkt_state_e                 pkt_state;
-  logic       [   USER_W-1:0] pkt_user;
-  logic       [    LEN_W-1:0] items_left;
-  logic       [TIMEOUT_W-1:0] timer;
-  logic                       at_limit;
+  pkt_state_e                    pkt_state;
+  logic       [      USER_W-1:0] pkt_user;
+  logic       [       LEN_W-1:0] items_left;
+  logic       [   TIMEOUT_W-1:0] timer;
+  logic                          at_limit;
 
-  logic                       job_fire;
-  logic                       req_fire;
-  logic                       ret_fire;
-  logic       [   USED_W-1:0] used_next;
-  logic                       port_accept;
+  logic                          job_fire;
+  logic                          req_fire;
+  logic                          ret_fire;
+  logic       [      USED_W-1:0] used_next;
+  logic                          port_accept;
 
   // Event under classification
-  logic                       beat_event;
-  logic                       idle_event;
-  logic       [    PTR_W-1:0] event_issued;
-  logic       [   SLOT_W-1:0] head_slot;
-  logic       [    PTR_W-1:0] outstanding;
-  logic                       has_head;
-  logic                       match_head;
-  logic       [ REQ_ID_W-1:0] later_offset;
-  logic       [   SLOT_W-1:0] later_slot;
-  logic                       match_later;
-  logic       [    LEN_W-1:0] left_cur;
-  logic                       full_over;
-  logic                       last_over;
-  logic                       last_exact;
+  logic                          beat_event;
+  logic                          idle_event;
+  logic       [       PTR_W-1:0] event_issued;
+  logic       [      SLOT_W-1:0] head_slot;
+  logic       [      USER_W-1:0] head_user;
+  logic       [       PTR_W-1:0] outstanding;
+  logic                          has_head;
+  logic                          match_head;
+  logic       [    REQ_ID_W-1:0] later_offset;
+  logic       [      SLOT_W-1:0] later_slot;
+  logic                          match_later;
+  logic       [       LEN_W-1:0] left_cur;
+  logic                          full_over;
+  logic                          last_over;
+  logic                          last_exact;
+  logic                          pkt_own;
+  logic                          drain_more;
+  logic       [LATE_ENTRIES-1:0] late_hit;
+  logic                          late_found;
+  logic                          late_first_excused;
+  logic                          late_hit_long;
+  logic       [       LEN_W-1:0] late_hit_rest;
+  logic       [LATE_ENTRIES-1:0] late_same_head;
 
   // Classification results
-  pkt_state_e                 state_next;
-  logic       [   USER_W-1:0] user_next;
-  logic       [    LEN_W-1:0] left_next;
-  logic                       hold;
-  logic                       retire_one;
-  retire_e                    retire_code;
-  logic                       timer_clear;
-  logic                       timer_count;
-  logic                       fire;
-  logic                       make_token;
-  logic                       drop_c;
-  logic                       front_free;
-  logic                       front_valid_next;
-  logic                       second_valid_next;
-  logic                       idle_owed_next;
-  logic       [TIMEOUT_W-1:0] timer_next;
-  logic                       at_limit_next;
-  logic                       limit_if_clear;
-  logic                       limit_if_count;
-  logic                       limit_if_hold;
+  pkt_state_e                    state_next;
+  logic       [      USER_W-1:0] user_next;
+  logic       [       LEN_W-1:0] left_next;
+  logic                          hold;
+  logic                          retire_one;
+  retire_e                       retire_code;
+  logic                          timer_clear;
+  logic                          timer_count;
+  logic                          fire;
+  logic                          make_token;
+  logic                          drop_c;
+  logic                          late_start;
+  logic                          late_excused;
+  logic                          late_more_next;
+  logic       [       LEN_W-1:0] late_left_next;
+  logic                          late_insert;
+  logic                          front_free;
+  logic                          front_valid_next;
+  logic                          second_valid_next;
+  logic                          idle_owed_next;
+  logic       [   TIMEOUT_W-1:0] timer_next;
+  logic                          at_limit_next;
+  logic                          limit_if_clear;
+  logic                          limit_if_count;
+  logic                          limit_if_hold;
 
   // Intake and fill
   assign job_fire = job_valid;
@@ -237,7 +265,8 @@ module alf_stream_match
   assign head_slot = ptr_slot(head_ptr);
   assign outstanding = ptr_dist(event_issued, head_ptr);
   assign has_head = (outstanding != '0);
-  assign match_head = has_head && (front.user == {entry_check[head_slot], head_id});
+  assign head_user = {entry_check[head_slot], head_id};
+  assign match_head = has_head && (front.user == head_user);
   assign later_offset = front.user[REQ_ID_W-1:0] - head_id;
   // IDs and pointers advance together, so with a power-of-two table the ID gives the slot
   if (ID_SLOTS) begin : g_id_slot
@@ -254,6 +283,25 @@ module alf_stream_match
   assign full_over = ({1'b0, left_cur} < (LEN_W + 1)'(ITEMS));
   assign last_over = ((LEN_W + 1)'(front.count) > {1'b0, left_cur});
   assign last_exact = ((LEN_W + 1)'(front.count) == {1'b0, left_cur}) && (front.count != '0);
+
+  // Continue the packet in progress on its own TUSER
+  assign pkt_own = (pkt_state == PKT_OWN);
+  assign drain_more = (pkt_state == PKT_DRAIN) && (front.user == pkt_user);
+
+  // Compare with the kept failures, beside the head compare
+  always_comb begin
+    late_hit_long = 1'b0;
+    late_first_excused = 1'b0;
+    late_hit_rest = '0;
+    for (int i = 0; i < LATE_ENTRIES; i++) begin
+      late_hit[i] = late_valid[i] && (late_user[i] == front.user);
+      late_same_head[i] = late_valid[i] && (late_user[i] == head_user);
+      late_first_excused = late_first_excused || (late_hit[i] && late_some[i]);
+      late_hit_long = late_hit_long || (late_hit[i] && late_long[i]);
+      late_hit_rest = late_hit_rest | (late_rest[i] & {LEN_W{late_hit[i]}});
+    end
+  end
+  assign late_found = |late_hit;
 
   // Classify the event
   always_comb begin
@@ -273,12 +321,15 @@ module alf_stream_match
     item_last_good = 1'b0;
     item_end_fail = 1'b0;
     drop_c = 1'b0;
+    late_start = 1'b0;
+    late_excused = 1'b0;
+    late_more_next = 1'b0;
+    late_left_next = late_left - LEN_W'(ITEMS);
 
     if (beat_event && front.token) begin
       fire = 1'b1;
     end else if (beat_event) begin
-      if ((pkt_state == PKT_OWN && front.user == pkt_user) || (pkt_state != PKT_OWN &&
-          !(pkt_state == PKT_DRAIN && front.user == pkt_user) && match_head)) begin
+      if ((pkt_own && front.user == pkt_user) || (!pkt_own && !drain_more && match_head)) begin
         timer_clear = 1'b1;
         item_valid  = 1'b1;
         item_first  = (pkt_state != PKT_OWN);
@@ -315,8 +366,12 @@ module alf_stream_match
         retire_code = RET_SHORT;
         hold = 1'b1;
         state_next = PKT_IDLE;
-      end else if (pkt_state == PKT_DRAIN && front.user == pkt_user) begin
-        timer_count = !front.retry;
+      end else if (drain_more) begin
+        // Restart the head's count on the planned beats of a late packet
+        late_excused = late_more;
+        timer_clear = late_more;
+        timer_count = !late_more && !front.retry;
+        late_more_next = late_more && !front.last && ({1'b0, late_left} > (LEN_W + 1)'(ITEMS));
         if (front.last) state_next = PKT_IDLE;
       end else if (match_later) begin
         // Fail the oldest request alone and classify the beat again next cycle
@@ -329,7 +384,13 @@ module alf_stream_match
         hold = 1'b1;
         state_next = PKT_IDLE;
       end else begin
-        timer_count = !front.retry;
+        // Drain the packet, excusing its first beats when it answers a kept failure
+        late_start = late_found;
+        late_excused = late_first_excused;
+        timer_clear = late_first_excused;
+        timer_count = !late_first_excused && !front.retry;
+        late_more_next = late_hit_long && !front.last;
+        late_left_next = late_hit_rest;
         drop_c = 1'b1;
         user_next = front.user;
         state_next = front.last ? PKT_IDLE : PKT_DRAIN;
@@ -353,6 +414,9 @@ module alf_stream_match
       else item_first = 1'b1;
     end
   end
+
+  // Keep a request that failed with INPUT_TIMEOUT or INPUT_LABEL
+  assign late_insert = retire_one && (retire_code == RET_TIMEOUT || retire_code == RET_LABEL);
 
   // Items out
   assign item_status = retire_status(retire_code);
@@ -409,6 +473,10 @@ module alf_stream_match
       items_left <= '0;
       timer <= '0;
       at_limit <= 1'b0;
+      late_valid <= '0;
+      late_wr_slot <= '0;
+      late_more <= 1'b0;
+      late_left <= '0;
       for (int e = 0; e < ENTRIES; e++) entry_code[e] <= RET_GOOD;
     end else begin
       if (job_fire) begin
@@ -442,6 +510,32 @@ module alf_stream_match
 
       // Record the outcome of a retired request
       if (retire_one) entry_code[head_slot] <= retire_code;
+
+      // Take a late packet's entry out, and keep one ID and check word only once
+      if (beat_event && !front.token) begin
+        late_more <= late_more_next;
+        late_left <= late_left_next;
+      end
+      for (int i = 0; i < LATE_ENTRIES; i++) begin
+        if ((late_start && late_hit[i]) || (late_insert && late_same_head[i])) begin
+          late_valid[i] <= 1'b0;
+        end
+      end
+      if (late_insert) begin
+        late_valid[late_wr_slot] <= 1'b1;
+        late_wr_slot <= (32'(late_wr_slot) == LATE_ENTRIES - 1) ? '0 :
+            late_wr_slot + LATE_SLOT_W'(1);
+      end
+    end
+  end
+
+  // Kept failures with their planned length, counted in items
+  always_ff @(posedge clk) begin
+    if (late_insert) begin
+      late_user[late_wr_slot] <= head_user;
+      late_some[late_wr_slot] <= (entry_len[head_slot] != '0);
+      late_long[late_wr_slot] <= ({1'b0, entry_len[head_slot]} > (LEN_W + 1)'(ITEMS));
+      late_rest[late_wr_slot] <= entry_len[head_slot] - LEN_W'(ITEMS);
     end
   end
 
@@ -470,6 +564,21 @@ module alf_stream_match
   end
 
 `ifndef SYNTHESIS
+  // Find two live kept entries with one ID and check word, and the entry a late packet hit
+  logic                   late_duplicate;
+  logic [LATE_SLOT_W-1:0] late_hit_slot;
+
+  always_comb begin
+    late_duplicate = 1'b0;
+    late_hit_slot  = '0;
+    for (int i = 0; i < LATE_ENTRIES; i++) begin
+      if (late_hit[i]) late_hit_slot = LATE_SLOT_W'(i);
+      for (int j = i + 1; j < LATE_ENTRIES; j++) begin
+        if (late_valid[i] && late_valid[j] && late_user[i] == late_user[j]) late_duplicate = 1'b1;
+      end
+    end
+  end
+
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> entries_used < USED_W'(ENTRIES));
   a_order :
@@ -517,6 +626,30 @@ module alf_stream_match
   a_data_in_length :
   assert property (@(posedge clk) disable iff (!rst_n)
                    item_valid && item_data |-> (LEN_W + 1)'(front.count) <= {1'b0, left_cur});
+  a_late_one_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(late_hit));
+  a_late_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) !late_duplicate);
+  a_late_removed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   late_start && !late_insert |=> !late_valid[$past(
+      late_hit_slot
+  )]);
+  a_late_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) late_insert |=> late_valid[$past(
+      late_wr_slot
+  )] && late_user[$past(
+      late_wr_slot
+  )] == $past(
+      head_user
+  ));
+  a_late_not_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   late_start |-> !match_head && !match_later && !item_data);
+  a_late_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) late_more |-> pkt_state == PKT_DRAIN);
+  a_late_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n) late_excused |-> !timer_count && !fire);
   a_left_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pkt_state == PKT_OWN |-> items_left <= entry_len[head_slot]);

@@ -34,7 +34,7 @@ top.engine_out := alf_engine_out
 top.engine_top := alf_engine
 
 params.axi := NUM_RD 2 NUM_WR 6
-params.rr_match := ENTRIES 16 DATA_W 512 ITEMS 64 LEN_W 15
+params.rr_match := ENTRIES 16 DATA_W 512 ITEMS 64 LEN_W 17
 params.bank_net_read := NUM_LANES 32 WIDTH 8 WRITE 0
 params.bank_net_write := NUM_LANES 32 WIDTH 8 WRITE 1
 
