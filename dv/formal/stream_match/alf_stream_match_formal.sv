@@ -7,6 +7,7 @@ module alf_stream_match_formal
     parameter int ITEMS = 2,
     parameter int DATA_W = 2 * ITEMS,
     parameter int LEN_W = 4,
+    parameter int LATE_ENTRIES = 4,
     parameter int TIMEOUT_MAX = 6,
     localparam int SLOT_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
     localparam int USED_W = $clog2(ENTRIES + 1),
@@ -54,10 +55,11 @@ module alf_stream_match_formal
   logic                         drop_event;
 
   alf_stream_match #(
-      .ENTRIES(ENTRIES),
-      .DATA_W (DATA_W),
-      .ITEMS  (ITEMS),
-      .LEN_W  (LEN_W)
+      .ENTRIES     (ENTRIES),
+      .DATA_W      (DATA_W),
+      .ITEMS       (ITEMS),
+      .LEN_W       (LEN_W),
+      .LATE_ENTRIES(LATE_ENTRIES)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -134,7 +136,11 @@ module alf_stream_match_formal
     end
   end
 
-  alf_stream_match_props u_props (
+  alf_stream_match_props #(
+      .ITEMS       (ITEMS),
+      .LEN_W       (LEN_W),
+      .LATE_ENTRIES(LATE_ENTRIES)
+  ) u_props (
       .clk           (clk),
       .rst_n         (rst_n),
       .input_timeout (input_timeout),
@@ -143,7 +149,25 @@ module alf_stream_match_formal
       .req_ready     (req_ready),
       .item_valid    (item_valid),
       .item_last_good(item_last_good),
-      .item_end_fail (item_end_fail)
+      .item_end_fail (item_end_fail),
+      .item_status   (item_status),
+      .late_valid    (u_dut.late_valid),
+      .late_user     (u_dut.late_user),
+      .late_start    (u_dut.late_start),
+      .late_excused  (u_dut.late_excused),
+      .late_insert   (u_dut.late_insert),
+      .late_some     (u_dut.late_some),
+      .late_long     (u_dut.late_long),
+      .late_rest     (u_dut.late_rest),
+      .late_more     (u_dut.late_more),
+      .late_left     (u_dut.late_left),
+      .beat_user     (u_dut.front.user),
+      .beat_event    (u_dut.beat_event),
+      .beat_token    (u_dut.front.token),
+      .packet_own    (u_dut.pkt_own),
+      .drain_more    (u_dut.drain_more),
+      .match_head    (u_dut.match_head),
+      .match_later   (u_dut.match_later)
   );
 
 endmodule
