@@ -1127,6 +1127,8 @@ module tb_rate_rec;
     drain("after reset");
   endtask
 
+  `include "dv/unit/rate_rec/tb_rr_late.svh"
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1189,6 +1191,8 @@ module tb_rate_rec;
     run_end_without_last();
 
     run_id_wrap();
+
+    run_late_packets();
 
     run_reset();
 
