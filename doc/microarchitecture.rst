@@ -276,7 +276,8 @@ Parameter        LLR stream (``alf_rate_rec``)        Bit stream (``alf_enc_matc
 ===============  ===================================  ======================================
 ``ENTRIES``      16                                   3, one per input buffer
 ``ITEMS``        64 LLRs per beat, TKEEP on TLAST     1 beat, TKEEP tied high
-``LEN_W``        15 bits, LLRs of the rate entry      8 bits, K/64 beats
+``LEN_W``        17 bits, REP times the kept LLRs     8 bits, K/64 beats
+``LATE_ENTRIES`` 4 kept failures                      4 kept failures
 Payload          reorder entry, engine, HARQ flag     buffer, completion entry
 ``run``          group queue and owner queue room     always high
 ===============  ===================================  ======================================
@@ -287,11 +288,47 @@ Every beat taken is written into the front register, or into the second register
 
 A beat of another TUSER that fails the head (INPUT_SHORT on a TUSER change, or INPUT_LABEL when it answers a later request) stays in the front register and is classified again in the next cycle against the new head. A beat that answers the k-th later request therefore fails the k older ones in k cycles, one at a time.
 
-The timer follows the stream in order. Each beat and each ready cycle without a beat is one event. A ready cycle without a beat is owed in a flag until the front register is empty, which orders it behind the beats taken before it. A beat of the head's packet, a retired head or an event without an outstanding request clears the timer, and a beat of another packet or an owed cycle adds one (a beat classified a second time adds nothing). A registered flag marks that the next count reaches INPUT_TIMEOUT. It is computed from the timer and the register value alone, and the timeout fires on that event. One event is classified per cycle, so the timer never steps by more than one, and the flag compares with greater-or-equal, so it is also set when INPUT_TIMEOUT is lowered below the count. An owed cycle is classified in the cycle after it at the earliest, while a new ready cycle without a beat can be owed in the same cycle. The timeout therefore reaches the items one cycle after its counted cycle, and a beat taken in that later cycle is already matched against the next request.
+The timer follows the stream in order. Each beat and each ready cycle without a beat is one event. A ready cycle without a beat is owed in a flag until the front register is empty, which orders it behind the beats taken before it. A beat of the head's packet, an excused beat of a late packet (below), a retired head or an event without an outstanding request clears the timer, and a beat of another packet or an owed cycle adds one (a beat classified a second time adds nothing). A registered flag marks that the next count reaches INPUT_TIMEOUT. It is computed from the timer and the register value alone, and the timeout fires on that event. One event is classified per cycle, so the timer never steps by more than one, and the flag compares with greater-or-equal, so it is also set when INPUT_TIMEOUT is lowered below the count. An owed cycle is classified in the cycle after it at the earliest, while a new ready cycle without a beat can be owed in the same cycle. The timeout therefore reaches the items one cycle after its counted cycle, and a beat taken in that later cycle is already matched against the next request.
 
 A beat that fails the head with its own status (INPUT_SHORT on a TUSER change, or INPUT_LABEL) is not a counted event, so when the flag is set it decides the status and the timeout does not fire. A drained beat is counted, and with the flag set it fires the timeout in the same classification as its drop. When an owed cycle reaches the limit while ``run`` is low, a timeout mark takes the place of a beat in the front register and fails the head once ``run`` returns, so the item that reports the failure is never lost.
 
 Every beat that belongs to a job and every failure leaves as one item in the cycle it is classified, with its flags (first item of the job, data, good last beat, failed end) and its status. A failure before the packet starts, or a timeout, is an item without data. The bit stream writes its data items into the job's buffer and reports its failures from the retired entries. Rate recovery sends its items down the depuncturing pipeline and reports from the retired entries only the jobs without HARQ flags.
+
+Late packets
+^^^^^^^^^^^^
+
+The matcher keeps the requests that failed with INPUT_TIMEOUT or INPUT_LABEL in a table of four entries, each with a valid bit, the ID and check word (the TUSER that the request's packet would carry) and its planned length. The length is kept in items, as three fields computed from the head entry's length when the request fails: whether it is above zero, whether it is above one beat of items, and what is left after one beat. A late packet therefore needs no arithmetic in the cycle that finds it. A failure is written at a write pointer that steps through the four entries in turn, so the table holds exactly those of the last four kept failures whose late packet has not yet arrived. The fifth failure takes the slot of the first, whether or not that entry is still valid. A failure whose TUSER equals a valid entry (possible only after 65,536 requests or a change of EPOCH) clears that entry, so no TUSER is ever kept twice. Reset clears every valid bit.
+
+A beat that matches neither the packet in progress, nor the head, nor a later outstanding request starts a drained packet, as before. Its TUSER is also compared with the four entries, in the same classification cycle and beside the head compare, from the front register and the table's flip-flops. On a hit the packet is a late packet: the drop is counted as for any drained packet, the entry's valid bit is cleared, and the remaining length is loaded into a late-packet counter with a flag that marks more excused beats to come. Every beat of the drained packet that is classified while the flag is set clears the timer, as a beat of the head's packet would, and steps the counter down by one beat of items. The flag is cleared when the counter runs out, at TLAST, and by any beat that is not part of that drained packet. Later beats of the packet, and every other drained packet, count as before. The head compare and the ordering of the classification come first, so a beat that answers an outstanding request is never taken as a late packet.
+
+The late compare is one 16-bit comparison per entry, no deeper than the head compare, and its result enters the classification at the same point as the drop decision. The schedule is unchanged: a beat is captured in one cycle and classified in the next, one event per cycle, and the table is written at the end of the classification that fails a request, so the next classified event sees the new entry. The cases in which a late packet meets other events in one cycle are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - First late beat taken in the cycle of the next request's handshake
+     - The beat records the issue pointer of its cycle, which does not include the new request. It is matched without it, so if no other request is outstanding, it restarts no count. The new request's count starts in the cycle after the handshake, and each later excused beat restarts it.
+   * - Late beat in what would be the INPUT_TIMEOUT-th counted cycle of the head
+     - The beat is not a counted event, so the head does not time out and its count starts again, exactly as for a beat of its own packet in that cycle.
+   * - Excess beat of a late packet, or a beat of another drained packet, in the INPUT_TIMEOUT-th counted cycle
+     - The head times out in the same classification as the drained beat. Its entry is written at the write pointer, and the late packet's own entry, cleared when the packet started, is not affected. The packet goes on draining, and its later beats count for the next request.
+   * - Timeout mark in the front register with a beat of the timed-out request behind it
+     - The mark fails the head and writes its entry. The beat is classified in the next cycle against the written table, so it starts a late packet of that request.
+   * - Beat of a kept TUSER while the head's packet is open
+     - The beat ends the head's packet with INPUT_SHORT and is held. It is classified again in the next cycle, finds the kept entry and starts the late packet. The head's retirement has already cleared the timer, so the repeated classification changes no count.
+   * - Beat of a kept TUSER after INPUT_LABEL
+     - The beat that answers a later request fails the skipped head, whose entry is written in that classification. Only a later packet with the skipped request's TUSER is a late packet.
+   * - Kept failure and late-packet start in one classification
+     - This cannot happen with a planned length above zero, because the first late beat clears the timer and fails no request. A zero planned length is not excused, and if its drained beat then times the head out, the late entry is cleared and the new one written in the same cycle, the write taking precedence on its own slot.
+   * - Fifth kept failure
+     - It overwrites the entry at the write pointer, the oldest of the last four failures. A packet of the overwritten request that starts in the next classification or later is an ordinary drained packet.
+
+The rule only clears the timer, and each excused beat can hold the oldest request for at most INPUT_TIMEOUT more cycles. The number of excused beats is bounded, because every excused beat belongs to a late packet that started on a valid entry, every entry is written by a kept failure, and a late packet excuses at most its planned length. Between two failures a request can therefore be held by at most the planned lengths of the four kept entries and the rest of one late packet in progress.
+
+The matcher's proof shows, at two entries, two items per beat and 4-bit lengths, that no valid TUSER is kept twice, that no more entries are valid than kept failures since reset (and never more than four), that an entry is written exactly when a request fails with INPUT_TIMEOUT or INPUT_LABEL, that the entry of a late packet is gone after its first beat, that a late packet excuses at most its planned length, and that a beat which starts a packet and matches an outstanding request becomes an item of it and is never taken as a late packet. The progress proof counts an excused beat like a beat of the head's packet, with the kept entries left free.
 
 HARQ combiner
 -------------
