@@ -328,7 +328,7 @@ The late compare is one 16-bit comparison per entry, no deeper than the head com
 
 The rule only clears the timer, and each excused beat can hold the oldest request for at most INPUT_TIMEOUT more cycles. The number of excused beats is bounded, because every excused beat belongs to a late packet that started on a valid entry, every entry is written by a kept failure, and a late packet excuses at most its planned length. Between two failures a request can therefore be held by at most the planned lengths of the four kept entries and the rest of one late packet in progress.
 
-The matcher's proof shows, at two entries, two items per beat and 4-bit lengths, that no valid TUSER is kept twice, that no more entries are valid than kept failures since reset (and never more than four), that an entry is written exactly when a request fails with INPUT_TIMEOUT or INPUT_LABEL, that the entry of a late packet is gone after its first beat, that a late packet excuses at most its planned length, and that a beat which starts a packet and matches an outstanding request becomes an item of it and is never taken as a late packet. The progress proof counts an excused beat like a beat of the head's packet, with the kept entries left free.
+The matcher's proof shows, with two request entries, four kept entries, two items per beat and 4-bit lengths, that no valid TUSER is kept twice, that no more entries are valid than kept failures since reset (and never more than four), that an entry is written exactly when a request fails with INPUT_TIMEOUT or INPUT_LABEL, that the entry of a late packet is gone after its first beat, that a late packet excuses at most its planned length, and that a beat which starts a packet and matches an outstanding request becomes an item of it and is never taken as a late packet. The progress proof counts an excused beat like a beat of the head's packet, with the kept entries left free.
 
 HARQ combiner
 -------------
