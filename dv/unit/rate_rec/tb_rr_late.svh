@@ -55,8 +55,9 @@
     send_llrs(t, 0, LLR_PER_BEAT * beats, 1'b1, user);
   endtask
 
-  // Wait a few cycles for a failure to be reported, and check that it was
+  // Stop the stream, wait a few cycles for a failure to be reported, and check that it was
   task automatic late_expect_failed(tb_job t, string what);
+    stream_idle();
     for (int w = 0; w < 12 && !t.reported; w++) @(posedge clk);
     check(t.reported, what);
   endtask
@@ -94,6 +95,7 @@
         while (!next.id_known) @(posedge clk);
         if (label) send_llrs(jumped, 0, jumped.tx_len, 1'b1, user_of(jumped));
         else wait_ready(LATE_LIMIT + 2);
+        stream_idle();
         while (!lost.reported) @(posedge clk);
         send_slow(lost, LATE_LIMIT - 2, user_of(lost));
         wait_ready(LATE_LIMIT - 2);
@@ -306,7 +308,9 @@
     while (!lost.reported) @(posedge clk);
     check(req_valid && !next.id_known, "the next request waits at the request channel");
 
-    // Release the channel and offer the first beat for the same edge
+    // Release the channel between edges, so that the request monitor raises TREADY for the same
+    // edge at which the first beat is offered
+    @(negedge clk);
     req_stall_percent = 0;
     @(posedge clk);
     s_tvalid <= 1'b1;
