@@ -6,10 +6,12 @@ package alf_front_pkg;
   localparam int RR_ENTRIES = 16;
   localparam int RR_SLOT_W = $clog2(RR_ENTRIES);
   localparam int RANK_W = 6;
-  localparam int TX_LEN_W = 15;
+  localparam int TX_LEN_W = 17;
   localparam int STEP_POS_W = 11;
   localparam int POS_IDX_W = K_W + 1;
   localparam int NLLR_W = $clog2(LLR_PER_BEAT + 1);
+  localparam int REP_MAX = 4;
+  localparam int COMB_W = LLR_IN_W + $clog2(REP_MAX);
 
   // Table status of a retired request
   typedef enum logic [2:0] {
@@ -32,6 +34,7 @@ package alf_front_pkg;
 
   // Depuncturing plan of one job, derived from K and its rate entry
   typedef struct packed {
+    logic [1:0]                        rep_code;
     logic [7:0]                        llr_scale;
     logic [4:0]                        period;
     logic [PERIOD_MAX-1:0][1:0]        counts;
@@ -42,7 +45,7 @@ package alf_front_pkg;
     logic [TX_LEN_W-1:0]               tx_len;
   } alf_rr_plan_t;
 
-  // One beat or end event from packet matching to the depuncturing pipeline
+  // One beat or end event from packet matching to the repetition combiner
   typedef struct packed {
     logic [LLR_PER_BEAT-1:0][LLR_IN_W-1:0] llr;
     logic [NLLR_W-1:0]                     nllr;
@@ -52,6 +55,18 @@ package alf_front_pkg;
     logic                                  end_fail;
     alf_rr_retire_e                        code;
     alf_rr_plan_t                          plan;
+  } alf_rr_raw_t;
+
+  // One beat of combined values or an end event, from the combiner to the depuncturing pipeline
+  typedef struct packed {
+    logic [LLR_PER_BEAT-1:0][COMB_W-1:0] value;
+    logic [NLLR_W-1:0]                   count;
+    logic                                first;
+    logic                                data;
+    logic                                last_good;
+    logic                                end_fail;
+    alf_rr_retire_e                      code;
+    alf_rr_plan_t                        plan;
   } alf_rr_item_t;
 
   // One entry of the group queue: a finished group, an end mark, or both

@@ -40,7 +40,9 @@ module alf_rate_rec
   logic                         run;
   logic                         job_room;
   logic                         item_valid;
-  alf_rr_item_t                 item;
+  alf_rr_raw_t                  item;
+  logic                         comb_valid;
+  alf_rr_item_t                 comb_item;
   logic                         job_push;
   alf_job_t                     job_pushed;
   logic                         entry_valid;
@@ -161,7 +163,7 @@ module alf_rate_rec
       .drop_event    (drop_event)
   );
 
-  // Item to the depuncturing pipeline
+  // Item to the repetition combiner
   always_comb begin
     item.llr = item_beat;
     item.nllr = item_count;
@@ -212,13 +214,24 @@ module alf_rate_rec
     rep.status = ret_status;
   end
 
-  // Scale, depuncture and align
-  alf_rr_depunct u_depunct (
+  // Add runs of REP LLRs, REP beats into one
+  alf_rr_rep u_rep (
       .clk      (clk),
       .rst_n    (rst_n),
       .run      (run),
       .in_valid (item_valid),
       .in_item  (item),
+      .out_valid(comb_valid),
+      .out_item (comb_item)
+  );
+
+  // Scale, depuncture and align
+  alf_rr_depunct u_depunct (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run      (run),
+      .in_valid (comb_valid),
+      .in_item  (comb_item),
       .out_valid(entry_valid),
       .out_entry(entry_in)
   );

@@ -151,8 +151,8 @@ module alf_rr_depunct
         .run        (run),
         .load       (in_valid),
         .load_scale (in_item.plan.llr_scale),
-        .in_llr     (it1.llr[s*SLICE_LLRS+:SLICE_LLRS]),
-        .in_llrs    (it1.nllr),
+        .in_value   (it1.value[s*SLICE_LLRS+:SLICE_LLRS]),
+        .in_count   (it1.count),
         .out_value  (value3[s*SLICE_LLRS+:SLICE_LLRS]),
         .out_clipped(slice_clipped[s]),
         .out_nonzero(slice_nonzero[s])

@@ -8,18 +8,18 @@ module alf_rr_scale
     parameter int BASE = 0,
     localparam int LANE_CNT_W = $clog2(LANES + 1)
 ) (
-    input  logic                                clk,
-    input  logic                                run,
-    input  logic                                load,
-    input  logic [           7:0]               load_scale,
-    input  logic [     LANES-1:0][LLR_IN_W-1:0] in_llr,
-    input  logic [    NLLR_W-1:0]               in_llrs,
-    output logic [     LANES-1:0][    CH_W-1:0] out_value,
-    output logic [LANE_CNT_W-1:0]               out_clipped,
-    output logic [LANE_CNT_W-1:0]               out_nonzero
+    input  logic                              clk,
+    input  logic                              run,
+    input  logic                              load,
+    input  logic [           7:0]             load_scale,
+    input  logic [     LANES-1:0][COMB_W-1:0] in_value,
+    input  logic [    NLLR_W-1:0]             in_count,
+    output logic [     LANES-1:0][  CH_W-1:0] out_value,
+    output logic [LANE_CNT_W-1:0]             out_clipped,
+    output logic [LANE_CNT_W-1:0]             out_nonzero
 );
 
-  localparam int PROD_W = LLR_IN_W + 9;
+  localparam int PROD_W = COMB_W + 9;
   localparam int CH_MAX = (1 << (CH_W - 1)) - 1;
   localparam logic signed [PROD_W-1:0] LIMIT_HI = PROD_W'(CH_MAX);
   localparam logic signed [PROD_W-1:0] LIMIT_LO = -PROD_W'(CH_MAX);
@@ -35,7 +35,7 @@ module alf_rr_scale
   logic [LANE_CNT_W-1:0]             clipped_pop;
   logic [LANE_CNT_W-1:0]             nonzero_pop;
 
-  // Take the scale of the item entering stage 1, together with its LLRs
+  // Take the scale of the item entering stage 1, together with its values
   always_ff @(posedge clk) begin
     if (run && load) scale <= load_scale;
   end
@@ -44,8 +44,8 @@ module alf_rr_scale
   always_ff @(posedge clk) begin
     if (run) begin
       for (int i = 0; i < LANES; i++) begin
-        product[i] <= PROD_W'($signed(in_llr[i]) * $signed({1'b0, scale}));
-        keep[i] <= (NLLR_W'(BASE + i) < in_llrs);
+        product[i] <= PROD_W'($signed(in_value[i]) * $signed({1'b0, scale}));
+        keep[i] <= (NLLR_W'(BASE + i) < in_count);
       end
     end
   end

@@ -2,6 +2,7 @@
 
 module tb_rate_rec;
   import alf_pkg::*;
+  import alf_front_pkg::REP_MAX;
   import alf_model_dpi_pkg::*;
 
   localparam int TIMEOUT_CYCLES = 400;
@@ -30,6 +31,14 @@ module tb_rate_rec;
     alf_job_t job;
     chandle   model;
     int       tx_len;
+    int       rep;
+    int       values;
+    int       raw           [];
+    int       ys            [];
+    int       yp1           [];
+    int       yp2           [];
+    int       clip_count;
+    int       nonzero_count;
     kind_e    kind;
     junk_e    junk;
     int       cut;
@@ -137,9 +146,9 @@ module tb_rate_rec;
   function automatic alf_rate_t draw_rate(int choice);
     alf_rate_t rate;
     case (choice)
-      0: rate = '{data_mask: 16'h007E, parity_mask: 16'h0083, period: 5'd8};
-      1: rate = '{data_mask: 16'hFEFE, parity_mask: 16'h0005, period: 5'd16};
-      2: rate = '{data_mask: 16'h0001, parity_mask: 16'h0001, period: 5'd1};
+      0: rate = '{rep_code: 2'd0, data_mask: 16'h007E, parity_mask: 16'h0083, period: 5'd8};
+      1: rate = '{rep_code: 2'd0, data_mask: 16'hFEFE, parity_mask: 16'h0005, period: 5'd16};
+      2: rate = '{rep_code: 2'd0, data_mask: 16'h0001, parity_mask: 16'h0001, period: 5'd1};
       default: begin
         int period;
         bit only_data;
@@ -159,8 +168,108 @@ module tb_rate_rec;
     return rate;
   endfunction
 
+  // Round x*s/16 half up toward plus infinity, written as an explicit floor
+  function automatic int floor_div16(int numerator);
+    if (numerator >= 0) return numerator / 16;
+    return -((-numerator + 15) / 16);
+  endfunction
+
+  // Repeat the model's coded stream REP times per value, with copies that differ from the first,
+  // and compute the channel values of the combined runs
+  function automatic void make_stream(tb_job t);
+    int kept[$];
+    int j;
+    t.values = alf_dpi_tx_len(t.model);
+    t.tx_len = t.rep * t.values;
+    t.raw = new[t.tx_len];
+    for (int v = 0; v < t.values; v++) begin
+      int first;
+      first = alf_dpi_tx_llr(t.model, v);
+      for (int c = 0; c < t.rep; c++) begin
+        int copy;
+        case ((c == 0) ? 0 : $urandom_range(
+            0, 5
+        ))
+          0: copy = first;
+          1: copy = int'($urandom_range(0, 255)) - 128;
+          2: copy = (first < 0) ? -128 : 127;
+          3: copy = 0;
+          default: begin
+            copy = first + int'($urandom_range(0, 40)) - 20;
+            if (copy > 127) copy = 127;
+            if (copy < -128) copy = -128;
+          end
+        endcase
+        t.raw[t.rep*v+c] = copy;
+      end
+    end
+
+    // Combine, scale and clip each value
+    t.clip_count = 0;
+    t.nonzero_count = 0;
+    for (int v = 0; v < t.values; v++) begin
+      int x;
+      int y;
+      x = 0;
+      for (int c = 0; c < t.rep; c++) x += t.raw[t.rep*v+c];
+      y = floor_div16(x * int'(t.job.llr_scale) + 8);
+      if (y > 31 || y < -31) begin
+        if (t.clip_count < 65535) t.clip_count++;
+      end
+      if (y > 31) y = 31;
+      if (y < -31) y = -31;
+      if (y != 0 && t.nonzero_count < 65535) t.nonzero_count++;
+      kept.push_back(y);
+    end
+
+    // Place the values in transmission order, zero where punctured
+    t.ys = new[int'(t.job.k)];
+    t.yp1 = new[int'(t.job.k)];
+    t.yp2 = new[int'(t.job.k)];
+    j = 0;
+    for (int i = 0; i < int'(t.job.k); i++) begin
+      int ph;
+      ph = i % int'(t.job.rate.period);
+      t.ys[i] = 0;
+      t.yp1[i] = 0;
+      t.yp2[i] = 0;
+      if (t.job.rate.data_mask[ph]) t.ys[i] = kept[j++];
+      if (t.job.rate.parity_mask[ph]) begin
+        t.yp1[i] = kept[j++];
+        t.yp2[i] = kept[j++];
+      end
+    end
+    check(j == t.values, $sformatf("job %0d: %0d values placed of %0d", t.index, j, t.values));
+
+    // Without repetition the model gives every value, and the testbench's own must agree
+    if (t.rep == 1) begin
+      int errors;
+      errors = 0;
+      for (int i = 0; i < int'(t.job.k); i++) begin
+        if (t.ys[i] != alf_dpi_ys(
+                t.model, i
+            ) || t.yp1[i] != alf_dpi_yp1(
+                t.model, i
+            ) || t.yp2[i] != alf_dpi_yp2(
+                t.model, i
+            ))
+          errors++;
+        t.ys[i]  = alf_dpi_ys(t.model, i);
+        t.yp1[i] = alf_dpi_yp1(t.model, i);
+        t.yp2[i] = alf_dpi_yp2(t.model, i);
+      end
+      check(errors == 0 && t.clip_count == alf_dpi_clip_count(t.model
+            ) && t.nonzero_count == alf_dpi_nonzero_count(t.model), $sformatf(
+            "job %0d: testbench channel values agree with the model (%0d differ)", t.index, errors
+            ));
+      t.clip_count = alf_dpi_clip_count(t.model);
+      t.nonzero_count = alf_dpi_nonzero_count(t.model);
+    end
+  endfunction
+
   // Build one job and its reference channel values
-  function automatic tb_job make_job(int index, kind_e kind, int max_k, int rate_choice = -1);
+  function automatic tb_job make_job(int index, kind_e kind, int max_k, int rate_choice = -1,
+                                     int rep = 1, int fixed_k = 0, int scale = -1);
     tb_job t;
     int k;
     int mode;
@@ -168,7 +277,9 @@ module tb_rate_rec;
     t.index = index;
     t.kind = kind;
     t.junk = JUNK_NONE;
-    do k = 128 * $urandom_range(1, max_k / 128); while (k % 7 == 0);
+    t.rep = rep;
+    if (fixed_k > 0) k = fixed_k;
+    else do k = 128 * $urandom_range(1, max_k / 128); while (k % 7 == 0);
     t.job = '0;
     t.job.qid = 2'($urandom);
     t.job.rob_idx = 4'(index);
@@ -179,7 +290,9 @@ module tb_rate_rec;
     t.job.max_iter = 5'd1;
     t.job.llr_scale = 8'($urandom);
     if ($urandom_range(0, 4) == 0) t.job.llr_scale = 8'd16;
+    if (scale >= 0) t.job.llr_scale = 8'(scale);
     t.job.rate = draw_rate((rate_choice < 0) ? $urandom_range(0, 5) : rate_choice);
+    t.job.rate.rep_code = 2'(rep - 1);
     t.job.p = 13'd9;
     t.job.s = {13'd5, 13'd27, 13'd13, 13'd3};
     t.job.ext_scale = 4'd6;
@@ -188,7 +301,7 @@ module tb_rate_rec;
     t.harq = ($urandom_range(0, 3) == 0);
     if (t.harq) begin
       t.job.harq_combine = 1'($urandom);
-      t.job.harq_store = !t.job.harq_combine || 1'($urandom);
+      t.job.harq_store   = !t.job.harq_combine || 1'($urandom);
     end
     t.model = alf_dpi_job_new(
         k,
@@ -226,8 +339,12 @@ module tb_rate_rec;
       end
     end
     void'(alf_dpi_run(t.model));
+    make_stream(t);
     t.cut = 64 * $urandom_range(1, (t.tx_len - 1) / 64);
-    if (kind == KIND_SHORT) t.cut = $urandom_range(1, t.tx_len - 1);
+    if (kind == KIND_SHORT) begin
+      // End a repeated packet inside a run
+      do t.cut = $urandom_range(1, t.tx_len - 1); while (t.rep > 1 && t.cut % t.rep == 0);
+    end
     t.extra = $urandom_range(1, 130);
     t.send_rest = $urandom_range(0, 1);
     return t;
@@ -316,9 +433,7 @@ module tb_rate_rec;
               int i;
               logic [POS_W-1:0] expect_pos;
               i = 64 * t.groups_seen + j;
-              expect_pos = {
-                6'(alf_dpi_yp2(t.model, i)), 6'(alf_dpi_yp1(t.model, i)), 6'(alf_dpi_ys(t.model, i))
-              };
+              expect_pos = {6'(t.yp2[i]), 6'(t.yp1[i]), 6'(t.ys[i])};
               if (grp.pos[j] !== expect_pos) begin
                 if (errors < 4) begin
                   $display("  job %0d position %0d: got %05x expected %05x", t.index, i,
@@ -336,8 +451,8 @@ module tb_rate_rec;
           if (t.kind == KIND_GOOD) begin
             check(
                 !grp.fail && grp.status == '0 && t.groups_seen == int'(t.job.k) / 64 &&
-                  int'(grp.job.clip_count) == alf_dpi_clip_count(
-                t.model) && int'(grp.job.nonzero_count) == alf_dpi_nonzero_count(t.model),
+                  int'(grp.job.clip_count) == t.clip_count &&
+                  int'(grp.job.nonzero_count) == t.nonzero_count,
                 $sformatf(
                 "job %0d end: fail %0d groups %0d counts %0d/%0d expected %0d/%0d",
                 t.index,
@@ -345,23 +460,26 @@ module tb_rate_rec;
                 t.groups_seen,
                 grp.job.clip_count,
                 grp.job.nonzero_count,
-                alf_dpi_clip_count(
-                    t.model
-                ),
-                alf_dpi_nonzero_count(
-                    t.model
-                )
+                t.clip_count,
+                t.nonzero_count
                 ));
-            $display("job %0d: K %0d period %0d scale %0d, %0d groups and counts match", t.index,
-                     t.job.k, t.job.rate.period, t.job.llr_scale, t.groups_seen);
+            $display("job %0d: K %0d period %0d REP %0d scale %0d, %0d groups and counts match",
+                     t.index, t.job.k, t.job.rate.period, t.rep, t.job.llr_scale, t.groups_seen);
           end else begin
             check(grp.fail && grp.status == expected_status(t), $sformatf(
-                  "job %0d end mark: fail %0d status %0d, expected status %0d", t.index, grp.fail,
-                  grp.status, expected_status(t)));
+                  "job %0d end mark: fail %0d status %0d, expected status %0d",
+                  t.index,
+                  grp.fail,
+                  grp.status,
+                  expected_status(
+                      t
+                  )
+                  ));
             if (t.harq) t.reported = 1'b1;
             if (t.kind == KIND_SKIP || t.kind == KIND_SILENT) begin
               check(t.groups_seen == 0, $sformatf(
-                    "job %0d failed before its packet but sent %0d groups", t.index, t.groups_seen));
+                    "job %0d failed before its packet but sent %0d groups", t.index, t.groups_seen
+                    ));
             end
           end
         end
@@ -439,7 +557,7 @@ module tb_rate_rec;
       n = (first + count - b < LLR_PER_BEAT) ? first + count - b : LLR_PER_BEAT;
       last = with_last && (b + LLR_PER_BEAT >= first + count);
       for (int i = 0; i < LLR_PER_BEAT; i++) begin
-        if (i < n && b + i < t.tx_len) data[8*i+:8] = 8'(alf_dpi_tx_llr(t.model, b + i));
+        if (i < n && b + i < t.tx_len) data[8*i+:8] = 8'(t.raw[b+i]);
         else data[8*i+:8] = 8'($urandom);
       end
       send_beat(data, last ? keep_of(n) : 64'($urandom) << $urandom_range(0, 8), last, user);
@@ -543,7 +661,7 @@ module tb_rate_rec;
     endcase
   endfunction
 
-  task automatic run_phase(string phase, int count, int max_k, bit protocol);
+  task automatic run_phase(string phase, int count, int max_k, bit protocol, int rep = 1);
     int from;
     kind_e previous;
     from = jobs.size();
@@ -553,7 +671,7 @@ module tb_rate_rec;
       kind_e kind;
       kind = protocol ? draw_kind(previous) : KIND_GOOD;
       if (n == count - 1) kind = KIND_GOOD;
-      t = make_job(jobs.size(), kind, max_k);
+      t = make_job(jobs.size(), kind, max_k, -1, (rep > 0) ? rep : $urandom_range(1, REP_MAX));
       if (protocol && $urandom_range(0, 7) == 0 && previous != KIND_CHANGE) begin
         t.junk = ($urandom_range(0, 1) == 0) ? JUNK_UNKNOWN : JUNK_CHECK;
       end
@@ -597,6 +715,69 @@ module tb_rate_rec;
       drive_stream(from);
     join
     drain("directed protocol cases");
+  endtask
+
+  // Protocol cases at one REP, each followed by a good job of the next REP. The failing packets
+  // end inside a run where the REP allows it, and the good jobs at the 8/9 entry leave a last beat
+  // of fewer than 64 values unless K is a multiple of 512.
+  task automatic run_rep_directed(int rep);
+    kind_e kinds[7] = '{
+        KIND_SHORT,
+        KIND_LONG,
+        KIND_CHANGE,
+        KIND_STALL,
+        KIND_SKIP,
+        KIND_SILENT,
+        KIND_GOOD
+    };
+    int from;
+    int next_rep;
+    from = jobs.size();
+    next_rep = rep % REP_MAX + 1;
+    foreach (kinds[n]) begin
+      tb_job t;
+      t = make_job(jobs.size(), kinds[n], 2048, -1, rep);
+      if (kinds[n] == KIND_STALL) begin
+        t.send_rest = 1'b1;
+        if (rep == 3) t.cut = 64 * (1 + 3 * $urandom_range(0, (t.tx_len - 65) / 192));
+      end
+      if (kinds[n] == KIND_GOOD) begin
+        add_job(make_job(jobs.size(), KIND_GOOD, 2048, 1, rep, 128 * (2 * $urandom_range(0, 7) + 1)
+                ));
+      end
+      add_job(t);
+      t = make_job(jobs.size(), KIND_GOOD, 2048, 1, next_rep);
+      if (n == 5) t.junk = JUNK_UNKNOWN;
+      if (n == 6) t.junk = JUNK_CHECK;
+      add_job(t);
+    end
+    $display("repetition cases at REP %0d: %0d jobs, good jobs at REP %0d between them", rep,
+             jobs.size() - from, next_rep);
+    fork
+      drive_jobs(from);
+      drive_stream(from);
+    join
+    drain($sformatf("repetition cases at REP %0d", rep));
+  endtask
+
+  // The longest packet: K = 8,192 on the 1/3 entry at REP = 4, 1,536 beats, then a short job
+  task automatic run_longest();
+    tb_job t;
+    int from;
+    from = jobs.size();
+    t = make_job(jobs.size(), KIND_GOOD, 8192, 2, REP_MAX, 8192, $urandom_range(4, 24));
+    check(t.tx_len == 98304, $sformatf("longest packet carries %0d LLRs", t.tx_len));
+    add_job(t);
+    add_job(make_job(jobs.size(), KIND_GOOD, 1024, -1, 1));
+    t = make_job(jobs.size(), KIND_GOOD, 8192, 2, 3, 8192, $urandom_range(4, 24));
+    add_job(t);
+    $display("longest packet: %0d beats at REP %0d, then REP 1 and a 1,152-beat packet at REP 3",
+             (98304 + 63) / 64, REP_MAX);
+    fork
+      drive_jobs(from);
+      drive_stream(from);
+    join
+    drain("longest packet");
   endtask
 
   // Sweep the first-beat delay around INPUT_TIMEOUT
@@ -760,8 +941,8 @@ module tb_rate_rec;
         t.send_rest = late;
         add_job(t);
         $display("timeout with held output: INPUT_TIMEOUT %0d, %0d beats, %s", limits[n], beats,
-                 late ? $sformatf("beat %0d after %0d counted cycles", stop, limits[n]) :
-                 "every beat in the last counted cycle");
+                 late ? $sformatf("beat %0d after %0d counted cycles", stop, limits[n])
+                 : "every beat in the last counted cycle");
         fork
           drive_jobs(from);
           begin
@@ -957,7 +1138,8 @@ module tb_rate_rec;
     drain("rest after INPUT_LONG");
     check(drops_seen == drops_before, $sformatf(
           "rest after INPUT_LONG: %0d drained packets counted, expected none",
-          drops_seen - drops_before));
+          drops_seen - drops_before
+          ));
 
     // At INPUT_TIMEOUT = 6 the next request fails on the sixth beat of an eight-beat rest, which
     // is drained on, and the job after it counts the last two beats
@@ -983,7 +1165,8 @@ module tb_rate_rec;
     drain("rest after INPUT_LONG with a timeout");
     check(drops_seen == drops_before, $sformatf(
           "rest after INPUT_LONG with a timeout: %0d drained packets counted, expected none",
-          drops_seen - drops_before));
+          drops_seen - drops_before
+          ));
     input_timeout = 24'(TIMEOUT_CYCLES);
 
     // A packet of an unknown ID counts once for all its beats
@@ -1007,7 +1190,8 @@ module tb_rate_rec;
     drain("five-beat drained packet");
     check(drops_seen == drops_before + 1, $sformatf(
           "five-beat drained packet: %0d drained packets counted, expected 1",
-          drops_seen - drops_before));
+          drops_seen - drops_before
+          ));
     gap_percent = saved_gap;
     grp_stall_percent = saved_grp;
     req_stall_percent = saved_req;
@@ -1191,6 +1375,20 @@ module tb_rate_rec;
     run_id_wrap();
 
     run_reset();
+
+    // Repetition: directed cases at every REP, the longest packet, and random jobs of mixed REP
+    gap_percent = 5;
+    grp_stall_percent = 10;
+    for (int rep = 1; rep <= REP_MAX; rep++) run_rep_directed(rep);
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    run_longest();
+    gap_percent = 10;
+    grp_stall_percent = 15;
+    run_phase("random jobs of mixed REP", NUM_RANDOM / 2, 8192, 1'b0, 0);
+    gap_percent = 8;
+    grp_stall_percent = 15;
+    run_phase("mixed protocol errors of mixed REP", NUM_MIXED / 2, 2048, 1'b1, 0);
 
     check(drops_seen == drops_expected, $sformatf(
           "drained packets %0d, expected %0d", drops_seen, drops_expected));
