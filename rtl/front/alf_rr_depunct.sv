@@ -20,6 +20,8 @@ module alf_rr_depunct
   localparam int IDX_W = 10;
   localparam int NUM_SUB = NPOS / 8;
   localparam int EXT_LEN = LLR_PER_BEAT + 4;
+  localparam int NSLOT = 3 * NPOS;
+  localparam int SHIFT_W = 8;
   localparam int SCALE_SLICES = 8;
   localparam int SLICE_LLRS = LLR_PER_BEAT / SCALE_SLICES;
   localparam int SLICE_CNT_W = $clog2(SLICE_LLRS + 1);
@@ -112,6 +114,7 @@ module alf_rr_depunct
   logic         [     COUNT_W-1:0]                            nonzero5;
   logic         [EXT_LEN*CH_W-1:0]                            extended;
   logic         [        NPOS-1:0][            2:0][CH_W-1:0] window_c;
+  logic         [       NSLOT-1:0][    SHIFT_W-1:0]           shift_c;
 
   // Stage 6
   logic                                                       v6;
@@ -227,18 +230,34 @@ module alf_rr_depunct
   // Pad the channel values for windows that start before or end after the beat
   assign extended = {{(2 * CH_W) {1'b0}}, value5, {(2 * CH_W) {1'b0}}};
 
-  // Take three values for each position; position q starts between LLR q-2 and 3q
-  for (genvar q = 0; q < NPOS; q++) begin : g_window
-    localparam int LO = q;
-    localparam int HI = (3 * q + 2 < LLR_PER_BEAT + 1) ? 3 * q + 2 : LLR_PER_BEAT + 1;
-    localparam int SPAN = HI - LO + 3;
-    logic [SPAN*CH_W-1:0] local_values;
-    logic [IDX_W-1:0] delta;
-    assign local_values = extended[(HI+3)*CH_W-1 : LO*CH_W];
-    assign delta = index5[q] - IDX_W'(LO);
-    always_comb begin
-      if (index5[q] <= IDX_W'(HI)) window_c[q] = local_values[delta*CH_W+:3*CH_W];
-      else window_c[q] = '0;
+  // Give each of the 3 * 64 value slots its distance from its source in the beat. Slot k of
+  // position q takes value index(q) + k; a slot that its position does not keep takes the distance
+  // of the slot after it minus one, so the distance rises by 0 or 1 from slot to slot.
+  always_comb begin
+    for (int q = 0; q < NPOS; q++) begin
+      logic [SHIFT_W-1:0] distance;
+      distance = SHIFT_W'(IDX_W'(3 * q + 2) - index5[q]);
+      shift_c[3*q] = distance;
+      shift_c[3*q+1] = distance + SHIFT_W'(kept5[q] == 2'd0);
+      shift_c[3*q+2] = distance + ((kept5[q] == 2'd0) ? SHIFT_W'(2) :
+                                   (kept5[q] == 2'd1) ? SHIFT_W'(1) : SHIFT_W'(0));
+    end
+  end
+
+  // Expand the beat into the slots, largest shift first. Each slot steers every stage with its own
+  // distance, which is collision-free because the distances rise by at most one per slot.
+  always_comb begin
+    logic [NSLOT-1:0][CH_W-1:0] slot;
+    for (int u = 0; u < NSLOT; u++) begin
+      slot[u] = (u + 2 < EXT_LEN) ? extended[(u+2)*CH_W+:CH_W] : '0;
+    end
+    for (int b = SHIFT_W - 1; b >= 0; b--) begin
+      for (int u = NSLOT - 1; u >= 0; u--) begin
+        if (shift_c[u][b]) slot[u] = (u >= (1 << b)) ? slot[u-(1<<b)] : '0;
+      end
+    end
+    for (int q = 0; q < NPOS; q++) begin
+      for (int k = 0; k < 3; k++) window_c[q][k] = slot[3*q+k];
     end
   end
 
@@ -383,6 +402,11 @@ module alf_rr_depunct
                    run && v7 && f7.data && !complete_c |-> rotated7[2*NPOS-1:NPOS] == '0);
   a_index_floor :
   assert property (@(posedge clk) disable iff (!rst_n) v5 && f5.data |-> index5[0] <= IDX_W'(2));
+  for (genvar q = 0; q < NPOS; q++) begin : g_index_check
+    a_index_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     v5 && f5.data |-> index5[q] <= IDX_W'(3 * q + 2));
+  end
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) v1 |-> !(it1.data && it1.end_fail));
   for (genvar s = 0; s < SCALE_SLICES; s++) begin : g_scale_check
