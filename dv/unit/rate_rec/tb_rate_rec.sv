@@ -174,35 +174,21 @@ module tb_rate_rec;
     return -((-numerator + 15) / 16);
   endfunction
 
-  // Repeat the model's coded stream REP times per value, with copies that differ from the first,
-  // and compute the channel values of the combined runs
+  // Take the model's packet and check its channel values against the testbench's own sums
   function automatic void make_stream(tb_job t);
     int kept[$];
     int j;
-    t.values = alf_dpi_tx_len(t.model);
-    t.tx_len = t.rep * t.values;
+    t.values = alf_dpi_kept_len(t.model);
+    t.tx_len = alf_dpi_tx_len(t.model);
+    check(t.tx_len == t.rep * t.values && alf_dpi_job_rep(t.model) == t.rep, $sformatf(
+          "job %0d: model packet of %0d LLRs for %0d values at REP %0d",
+          t.index,
+          t.tx_len,
+          t.values,
+          t.rep
+          ));
     t.raw = new[t.tx_len];
-    for (int v = 0; v < t.values; v++) begin
-      int first;
-      first = alf_dpi_tx_llr(t.model, v);
-      for (int c = 0; c < t.rep; c++) begin
-        int copy;
-        case ((c == 0) ? 0 : $urandom_range(
-            0, 5
-        ))
-          0: copy = first;
-          1: copy = int'($urandom_range(0, 255)) - 128;
-          2: copy = (first < 0) ? -128 : 127;
-          3: copy = 0;
-          default: begin
-            copy = first + int'($urandom_range(0, 40)) - 20;
-            if (copy > 127) copy = 127;
-            if (copy < -128) copy = -128;
-          end
-        endcase
-        t.raw[t.rep*v+c] = copy;
-      end
-    end
+    for (int n = 0; n < t.tx_len; n++) t.raw[n] = alf_dpi_tx_llr(t.model, n);
 
     // Combine, scale and clip each value
     t.clip_count = 0;
@@ -241,27 +227,26 @@ module tb_rate_rec;
     end
     check(j == t.values, $sformatf("job %0d: %0d values placed of %0d", t.index, j, t.values));
 
-    // Without repetition the model gives every value, and the testbench's own must agree
-    if (t.rep == 1) begin
+    // Take the model's values, which must agree with the testbench's own
+    begin
       int errors;
       errors = 0;
       for (int i = 0; i < int'(t.job.k); i++) begin
-        if (t.ys[i] != alf_dpi_ys(
-                t.model, i
-            ) || t.yp1[i] != alf_dpi_yp1(
-                t.model, i
-            ) || t.yp2[i] != alf_dpi_yp2(
-                t.model, i
-            ))
-          errors++;
-        t.ys[i]  = alf_dpi_ys(t.model, i);
-        t.yp1[i] = alf_dpi_yp1(t.model, i);
-        t.yp2[i] = alf_dpi_yp2(t.model, i);
+        int model_ys;
+        int model_yp1;
+        int model_yp2;
+        model_ys  = alf_dpi_ys(t.model, i);
+        model_yp1 = alf_dpi_yp1(t.model, i);
+        model_yp2 = alf_dpi_yp2(t.model, i);
+        if (t.ys[i] != model_ys || t.yp1[i] != model_yp1 || t.yp2[i] != model_yp2) errors++;
+        t.ys[i]  = model_ys;
+        t.yp1[i] = model_yp1;
+        t.yp2[i] = model_yp2;
       end
-      check(errors == 0 && t.clip_count == alf_dpi_clip_count(t.model
-            ) && t.nonzero_count == alf_dpi_nonzero_count(t.model), $sformatf(
-            "job %0d: testbench channel values agree with the model (%0d differ)", t.index, errors
-            ));
+      errors += (t.clip_count != alf_dpi_clip_count(t.model));
+      errors += (t.nonzero_count != alf_dpi_nonzero_count(t.model));
+      check(errors == 0, $sformatf(
+            "job %0d: testbench values agree with the model at REP %0d", t.index, t.rep));
       t.clip_count = alf_dpi_clip_count(t.model);
       t.nonzero_count = alf_dpi_nonzero_count(t.model);
     end
@@ -321,6 +306,7 @@ module tb_rate_rec;
         0,
         int'(t.job.llr_scale)
     );
+    alf_dpi_job_set_rep(t.model, rep);
     t.tx_len = alf_dpi_tx_len(t.model);
     mode = $urandom_range(0, 6);
     alf_dpi_make_block(t.model, int'($urandom), 200 + int'($urandom_range(0, 600)),
