@@ -260,11 +260,35 @@ Statistics
 Rate recovery and loader
 ------------------------
 
-``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests and is kept by the stream matcher below. The job's length plan is computed in a few cycles after intake and filled into the table, and a request is issued only once its plan is in. The matcher's items pass to the depuncturing pipeline, which advances only while the group queue has room and the queue of packet owners can take one more job. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
+``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests and is kept by the stream matcher below. The job's length plan is computed in a few cycles after intake and filled into the table, and a request is issued only once its plan is in. The matcher's items pass through the repetition combiner to the depuncturing pipeline, and both advance only while the group queue has room and the queue of packet owners can take one more job. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
 
 A group first enters a one-entry input stage, which is free again in any cycle where its group is used up, so the loader accepts one group per cycle. From the input stage, the chunk of the group that falls into the current window (at most L steps), the bank enables and the bank addresses are computed and registered together with the group's steps. The steps are rotated onto their banks and written in the next cycle. The copy of a block starts at the earliest in the second cycle after its end mark leaves the input stage, so it never reads a row before that row is written. Data groups wait in the input stage while both staging buffers hold finished blocks, but a failed end mark leaves it in the cycle after it arrives.
 
 The copy side reads one row of every bank in a cycle, rotates it into window order in the next cycle, moves the p2 values to their lanes, and puts the row into a two-entry output queue that drives the ``ld_`` ports. The reads advance while the queue is not full, so ``ld_ready`` acts on the queue alone. A row is offered in the third cycle after its read, and the rows of a block follow each other without a gap.
+
+Repetition combiner, scale and depuncturing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The length plan (``alf_rr_plan``) counts the kept values of every phase of the period twice, once in values and once in LLRs (REP times the values), and forms the packet length from the LLR count. Lengths are 17 bits wide, for packets of up to 98,304 LLRs. Every depuncturing field of the plan stays in values, and the plan carries ``rep_code`` on to the combiner. The plan still takes four cycles.
+
+``alf_rr_rep`` adds each run of REP LLRs into one exact 10-bit value and collects REP input beats into one beat of 64 combined values. A phase counter numbers the beats of a group from 0 to REP - 1. Value v of a group is the sum of LLRs REP*v to REP*v + REP - 1 of the group, so each of the 64 value registers has one fixed source per REP and is written only in the phase that completes its run:
+
+======  ===========================================  ==============================
+REP     Source of value v                            Written in phase
+======  ===========================================  ==============================
+1       LLR v                                        0
+2       sum of two LLRs of the beat                  v / 32
+3       sum of three LLRs of the beat                3v / 64, or the next phase
+4       sum of four LLRs of the beat                 v / 16
+======  ===========================================  ==============================
+
+At REP = 3 the runs of values 21 and 42 straddle a beat boundary. The head of such a run (LLR 63 of phase 0, or LLRs 62 and 63 of phase 1) is held in a carry register and added to the tail in the next phase. The combined beat leaves with the last phase, or with the good last beat of the packet, which carries (64 * phase + its LLRs) / REP values. The division by three is a multiply by 171 and a shift of 9, exact for every count up to 192. Values of a last partial group beyond that count are stale, and the scale forces them to 0 as before.
+
+A failed end item leaves at once and clears the phase, so a partial run of a failed job is dropped with it, and the next job always starts in phase 0 (asserted). The first-item flag is held until the group that carries it leaves. The combiner is one register stage. At REP = 1 it passes one beat per cycle and adds one cycle of latency to the item path, and at REP = r it sends one beat for every r input beats. The pipeline after it is unchanged.
+
+The scale multiplies the 10-bit value by the 8-bit LLR scale, in eight slices of eight values as before. Each product is registered as its low 10 bits, a flag for a product outside -512 to 511 and its sign. Such a product always clips, and every other product is exact in 10 bits, so the round and clip of the next stage give the same bits as from the full 19-bit product.
+
+Position q of a group takes its values from beat index index(q) on, with index(q + 1) = index(q) + kept(q). An expansion network of eight shift stages moves the beat into 192 slots, three per position, largest shift first. Slot 3q + k is steered in every stage by its own distance to its source, 3q + 2 - index(q) plus the slots of position q before k that the position does not keep. These distances rise by 0 or 1 from one slot to the next, so no two values ever meet in one slot, and the slots that a position keeps get exactly the values of the wide multiplexer they replace.
 
 Stream matcher
 ~~~~~~~~~~~~~~

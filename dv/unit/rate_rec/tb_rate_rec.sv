@@ -1358,10 +1358,6 @@ module tb_rate_rec;
 
     run_end_without_last();
 
-    run_id_wrap();
-
-    run_reset();
-
     // Repetition: directed cases at every REP, the longest packet, and random jobs of mixed REP
     gap_percent = 5;
     grp_stall_percent = 10;
@@ -1375,6 +1371,10 @@ module tb_rate_rec;
     gap_percent = 8;
     grp_stall_percent = 15;
     run_phase("mixed protocol errors of mixed REP", NUM_MIXED / 2, 2048, 1'b1, 0);
+
+    run_id_wrap();
+
+    run_reset();
 
     check(drops_seen == drops_expected, $sformatf(
           "drained packets %0d, expected %0d", drops_seen, drops_expected));
