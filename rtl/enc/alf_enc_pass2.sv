@@ -50,6 +50,7 @@ module alf_enc_pass2
     logic [TRELLIS_W-1:0] init2;
     logic [TAG_W-1:0]     tag;
     logic [CPL_IDX_W-1:0] cpl_idx;
+    logic [REP_W-1:0]     rep_code;
   } item_t;
 
   // Issue state
@@ -138,6 +139,7 @@ module alf_enc_pass2
     issue_item.init2 = init2;
     issue_item.tag = ctx.tag;
     issue_item.cpl_idx = ctx.cpl_idx;
+    issue_item.rep_code = ctx.rep_code;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -393,6 +395,7 @@ module alf_enc_pass2
     push_beat = '0;
     push_beat.tag = item_c2.tag;
     push_beat.cpl_idx = item_c2.cpl_idx;
+    push_beat.rep_code = item_c2.rep_code;
     if (item_c2.valid) begin
       if (item_c2.flush) begin
         push = (fill != '0);

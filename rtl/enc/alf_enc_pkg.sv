@@ -20,6 +20,8 @@ package alf_enc_pkg;
   localparam int PHASE_W = 4;
   localparam int FILL_W = $clog2(COD_BEAT_W);
   localparam int TRELLIS_W = 3;
+  localparam int REP_MAX = 4;
+  localparam int REP_W = $clog2(REP_MAX);
 
   // Job fields kept with an input buffer
   typedef struct packed {
@@ -32,6 +34,7 @@ package alf_enc_pkg;
     logic [P_W-1:0]        p;
     logic [3:0][P_W-1:0]   s;
     logic [4:0]            period;
+    logic [REP_W-1:0]      rep_code;
     logic [PHASE_W:0]      phase_step;
     logic [EXT_PHASES-1:0] data_keep;
     logic [EXT_PHASES-1:0] parity_keep;
@@ -44,10 +47,11 @@ package alf_enc_pkg;
     logic [ROW_W-1:0]                     row_step;
   } alf_enc_ilv_t;
 
-  // Coded beat queued for the output
+  // Coded beat queued for the output, before repetition
   typedef struct packed {
     logic [COD_BEAT_W-1:0] data;
     logic [7:0]            count;
+    logic [REP_W-1:0]      rep_code;
     logic                  last;
     logic [TAG_W-1:0]      tag;
     logic [CPL_IDX_W-1:0]  cpl_idx;

@@ -102,6 +102,7 @@ module alf_encoder
     new_ctx.p = job.p;
     new_ctx.s = job.s;
     new_ctx.period = job.rate.period;
+    new_ctx.rep_code = job.rate.rep_code;
     new_ctx.phase_step = chunk_phase_step(job.rate.period);
     new_ctx.data_keep = repeat_mask(job.rate.data_mask, job.rate.period);
     new_ctx.parity_keep = repeat_mask(job.rate.parity_mask, job.rate.period);
@@ -344,6 +345,7 @@ module alf_encoder
   logic                      release_valid;
   logic          [BUF_W-1:0] release_buf;
   logic                      beat_valid;
+  logic                      beat_ready;
   alf_enc_beat_t             beat;
 
   alf_fifo #(
@@ -384,15 +386,31 @@ module alf_encoder
       .release_valid (release_valid),
       .release_buf   (release_buf),
       .beat_valid    (beat_valid),
-      .beat_ready    (m_tready),
+      .beat_ready    (beat_ready),
       .beat          (beat)
   );
 
-  // Coded stream
-  assign m_tvalid = beat_valid;
-  assign m_tdata  = beat.data;
-  assign m_tlast  = beat.last;
-  assign m_tuser  = {beat.count, beat.tag};
+  // Coded stream, each bit repeated REP times
+  logic [          7:0] port_count;
+  logic [    TAG_W-1:0] port_tag;
+  logic [CPL_IDX_W-1:0] port_cpl;
+
+  alf_enc_repeat u_repeat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_valid),
+      .in_ready (beat_ready),
+      .in_beat  (beat),
+      .m_tvalid (m_tvalid),
+      .m_tready (m_tready),
+      .m_tdata  (m_tdata),
+      .m_tlast  (m_tlast),
+      .m_count  (port_count),
+      .m_tag    (port_tag),
+      .m_cpl_idx(port_cpl)
+  );
+
+  assign m_tuser = {port_count, port_tag};
 
   // Buffer ownership: a buffer is free once its job has released it and its setup is over
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,7 +469,7 @@ module alf_encoder
       for (int e = 0; e < CPL_DEPTH; e++) begin
         if (job_fire && cpl_new == CPL_IDX_W'(e)) cpl_done[e] <= collision;
         else if (fail_valid && fail_cpl == CPL_IDX_W'(e)) cpl_done[e] <= 1'b1;
-        else if (last_fire && beat.cpl_idx == CPL_IDX_W'(e)) cpl_done[e] <= 1'b1;
+        else if (last_fire && port_cpl == CPL_IDX_W'(e)) cpl_done[e] <= 1'b1;
         else if (rep_fire && cpl_head[CPL_IDX_W-1:0] == CPL_IDX_W'(e)) cpl_done[e] <= 1'b0;
       end
     end
@@ -476,15 +494,15 @@ module alf_encoder
       block_cpl  <= '0;
     end else if (m_tvalid && m_tready) begin
       block_open <= !m_tlast;
-      block_cpl  <= beat.cpl_idx;
+      block_cpl  <= port_cpl;
     end
   end
 
   a_block_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && block_open |-> beat.cpl_idx == block_cpl);
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && block_open |-> port_cpl == block_cpl);
   a_block_starts_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_tvalid && !block_open |-> !cpl_done[beat.cpl_idx] && cpl_head != cpl_tail);
+                   m_tvalid && !block_open |-> !cpl_done[port_cpl] && cpl_head != cpl_tail);
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
   a_k_range :
@@ -512,7 +530,11 @@ module alf_encoder
   ));
   a_last_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   last_fire |-> !cpl_done[beat.cpl_idx] && cpl_status[beat.cpl_idx] == ST_OK);
+                   last_fire |-> !cpl_done[port_cpl] && cpl_status[port_cpl] == ST_OK);
+  a_port_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && !m_tready |=> m_tvalid && $stable(
+      {m_tdata, m_tlast, m_tuser}
+  ));
   a_fail_owner :
   assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> !cpl_done[fail_cpl]);
 `endif

@@ -6,4 +6,5 @@ rtl/enc/alf_enc_ilv_read.sv
 rtl/enc/alf_enc_pass1.sv
 rtl/enc/alf_enc_pass2.sv
 rtl/enc/alf_enc_match.sv
+rtl/enc/alf_enc_repeat.sv
 rtl/enc/alf_encoder.sv
