@@ -5,18 +5,23 @@ include dv/coverage/coverage.mk
 SHELL := /bin/bash
 ENC_BUILD ?= build/enc
 ENC_SEEDS ?= 1 2
+ENC_MODEL ?= dv/model
 
 ENC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_fifo.sv rtl/common/alf_stream_match.sv rtl/common/alf_ram_1r1w.sv $(shell cat rtl/enc/enc.f)
-ENC_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/enc/tb_enc.sv
+ENC_TB := $(ENC_MODEL)/alf_model_dpi_pkg.sv dv/unit/enc/tb_enc.sv
 # Progress property of the unit proof, bound into the bit-stream matcher
 ENC_TB += dv/formal/stream_match/alf_stream_match_props.sv dv/formal/stream_match/alf_stream_match_bind.sv
 # Request table and buffer ownership properties of the encoder proof, bound into the encoder
 ENC_TB += dv/formal/enc_table/alf_enc_table_props.sv dv/formal/enc_table/alf_enc_table_bind.sv
-ENC_C := $(shell grep -L "^int main" dv/model/*.c)
+ENC_C := $(shell grep -L "^int main" $(ENC_MODEL)/*.c)
 # An elaboration check of the RTL ($error in a generate block) stops the build
 ENC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR \
               --x-assign unique --x-initial unique \
-              -O2 -j 2 -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) dv/unit/enc/lint.vlt
+              -O2 -j 2 -CFLAGS -O1 -CFLAGS -I$(abspath $(ENC_MODEL)) dv/unit/enc/lint.vlt
+# Compare the model's own repeated stream with the testbench's expansion where its DPI layer has one
+ifneq ($(shell grep -c alf_dpi_enc_set_rep $(ENC_MODEL)/alf_model_dpi_pkg.sv),0)
+ENC_VFLAGS += +define+ALF_MODEL_REP
+endif
 
 .PHONY: enc-test enc-lint
 

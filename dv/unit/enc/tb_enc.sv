@@ -2,12 +2,16 @@
 
 module tb_enc;
   import alf_pkg::*;
+  import alf_enc_pkg::REP_MAX;
   import alf_model_dpi_pkg::*;
 
   localparam int TIMEOUT_CYCLES = 700;
   localparam int DRAIN_LIMIT = 200_000;
   localparam int BLOCK_BUDGET = 364;
   localparam int THROUGHPUT_JOBS = 8;
+  localparam real CLOCK_GHZ = 0.533;
+  localparam real TARGET_GBPS = 12.0;
+  localparam int SEARCH_LIMIT = 20_000;
 
   typedef enum int {
     KIND_GOOD,
@@ -25,14 +29,19 @@ module tb_enc;
   } kind_e;
 
   class tb_job;
-    int       index;
-    alf_job_t job;
-    chandle   model;
-    kind_e    kind;
-    int       beats;
-    int       coded_beats;
-    int       cut;
-    int       seen_beats;
+    int                        index;
+    alf_job_t                  job;
+    chandle                    model;
+    kind_e                     kind;
+    int                        rep;
+    int                        beats;
+    int                        kept_bits;
+    int                        coded_beats;
+    int                        cut;
+    int                        seen_beats;
+    int                        buf_id;
+    logic     [COD_BEAT_W-1:0] expected_data [$];
+    int                        expected_count[$];
   endclass
 
   logic clk = 1'b0;
@@ -120,6 +129,7 @@ module tb_enc;
   tb_job writing;
   bit sweep_active;
   int written_last;
+  int shared_buffers;
   longint last_beat_cycles[$];
 
   // Record one check
@@ -176,9 +186,9 @@ module tb_enc;
   function automatic alf_rate_t draw_rate(int choice);
     alf_rate_t rate;
     case (choice)
-      0: rate = '{data_mask: 16'h0001, parity_mask: 16'h0001, period: 5'd1};
-      1: rate = '{data_mask: 16'h007E, parity_mask: 16'h0083, period: 5'd8};
-      2: rate = '{data_mask: 16'hFEFE, parity_mask: 16'h0005, period: 5'd16};
+      0: rate = '{rep_code: 2'd0, data_mask: 16'h0001, parity_mask: 16'h0001, period: 5'd1};
+      1: rate = '{rep_code: 2'd0, data_mask: 16'h007E, parity_mask: 16'h0083, period: 5'd8};
+      2: rate = '{rep_code: 2'd0, data_mask: 16'hFEFE, parity_mask: 16'h0005, period: 5'd16};
       default: begin
         bit ok;
         do begin
@@ -209,16 +219,71 @@ module tb_enc;
     return rate;
   endfunction
 
+  // Expected port beats: the model's coded bits, each repeated REP times in a row
+  function automatic void expect_stream(tb_job t);
+    bit kept[$];
+    int total;
+    int port_beats;
+    t.expected_data.delete();
+    t.expected_count.delete();
+    t.kept_bits = alf_dpi_enc_nbits(t.model);
+    for (int b = 0; b < alf_dpi_enc_beats(t.model); b++) begin
+      logic [COD_BEAT_W-1:0] data;
+      for (int w = 0; w < 4; w++) data[32*w+:32] = alf_dpi_enc_beat_word(t.model, b, w);
+      for (int k = 0; k < COD_BEAT_W && COD_BEAT_W * b + k < t.kept_bits; k++)
+      kept.push_back(data[k]);
+    end
+    total = t.rep * t.kept_bits;
+    port_beats = (total + COD_BEAT_W - 1) / COD_BEAT_W;
+    for (int b = 0; b < port_beats; b++) begin
+      logic [COD_BEAT_W-1:0] data;
+      data = '0;
+      for (int k = 0; k < COD_BEAT_W; k++) begin
+        if (COD_BEAT_W * b + k < total) data[k] = kept[(COD_BEAT_W*b+k)/t.rep];
+      end
+      t.expected_data.push_back(data);
+      t.expected_count.push_back((b == port_beats - 1) ? total % COD_BEAT_W : 0);
+    end
+    t.coded_beats = port_beats;
+`ifdef ALF_MODEL_REP
+    // Compare the model's own repeated stream with the expansion
+    begin
+      bit same;
+      alf_dpi_enc_set_rep(t.model, t.rep);
+      same = (alf_dpi_enc_nbits(t.model) == total) && (alf_dpi_enc_beats(t.model) == port_beats);
+      for (int b = 0; b < port_beats && same; b++) begin
+        logic [COD_BEAT_W-1:0] data;
+        for (int w = 0; w < 4; w++) data[32*w+:32] = alf_dpi_enc_beat_word(t.model, b, w);
+        same = (data == t.expected_data[b]) &&
+            (alf_dpi_enc_beat_count(t.model, b) == t.expected_count[b]);
+      end
+      check(same, $sformatf(
+            "model stream of job %0d at REP %0d equals the expansion", t.index, t.rep));
+    end
+`endif
+  endfunction
+
   // Build a job and its model; K must not be a multiple of 7
   function automatic tb_job make_job(int k, int rate_choice, kind_e kind, int p = -1,
                                      int s_fixed[4] = '{-1, -1, -1, -1});
+    return build_job(k, draw_rate(rate_choice), kind, 1, p, s_fixed);
+  endfunction
+
+  function automatic tb_job make_rep_job(int k, int rate_choice, kind_e kind, int rep);
+    return build_job(k, draw_rate(rate_choice), kind, rep, -1, '{-1, -1, -1, -1});
+  endfunction
+
+  function automatic tb_job build_job(int k, alf_rate_t rate, kind_e kind, int rep, int p,
+                                      int s_fixed[4]);
     tb_job t;
     int s[4];
     int status;
     t = new();
     t.index = job_count++;
     t.kind = kind;
+    t.rep = rep;
     t.beats = k / 64;
+    t.buf_id = -1;
     if (p < 0) begin
       do p = $urandom_range(1, k - 1); while (gcd(p, k) != 1);
     end
@@ -230,7 +295,8 @@ module tb_enc;
     t.job.tag = $urandom;
     t.job.k = K_W'(k);
     t.job.pset = 4'($urandom);
-    t.job.rate = draw_rate(rate_choice);
+    t.job.rate = rate;
+    t.job.rate.rep_code = 2'(rep - 1);
     t.job.p = P_W'(p);
     for (int l = 0; l < 4; l++) t.job.s[l] = P_W'(s[l]);
     t.model = alf_dpi_enc_new(
@@ -249,8 +315,10 @@ module tb_enc;
     alf_dpi_enc_random(t.model, $urandom);
     status = alf_dpi_enc_run(t.model);
     if (kind == KIND_COLLIDE) check(status == ST_ILV_COLLISION, "model sees the collision");
-    else check(status == ST_OK, $sformatf("model encodes job %0d (status %0d)", t.index, status));
-    t.coded_beats = alf_dpi_enc_beats(t.model);
+    else begin
+      check(status == ST_OK, $sformatf("model encodes job %0d (status %0d)", t.index, status));
+      expect_stream(t);
+    end
     t.cut = $urandom_range(1, t.beats - 1);
     return t;
   endfunction
@@ -261,6 +329,13 @@ module tb_enc;
     if (rst_n && monitors_on && job_valid && job_ready) begin
       tb_job t;
       t = pending.pop_front();
+      t.buf_id = int'(u_dut.free_buf);
+      // Count a buffer taken while a job of another REP from it still has beats to send
+      if (t.kind != KIND_COLLIDE) begin
+        foreach (outputs[i]) begin
+          if (outputs[i].buf_id == t.buf_id && outputs[i].rep != t.rep) shared_buffers++;
+        end
+      end
       taken.push_back(t);
       if (t.kind != KIND_COLLIDE) sources.push_back(t);
       if (expected_status(t) == ST_OK) outputs.push_back(t);
@@ -298,21 +373,19 @@ module tb_enc;
         logic [COD_BEAT_W-1:0] expected;
         t = outputs[0];
         b = t.seen_beats;
-        for (int w = 0; w < 4; w++) expected[32*w+:32] = alf_dpi_enc_beat_word(t.model, b, w);
-        if (m_tdata != expected || m_tuser[39:32] != 8'(alf_dpi_enc_beat_count(
-                t.model, b
-            )) || m_tuser[31:0] != t.job.tag || m_tlast != (b == t.coded_beats - 1)) begin
+        expected = (b < t.coded_beats) ? t.expected_data[b] : '0;
+        if (b >= t.coded_beats || m_tdata != expected || m_tuser[39:32] != 8'(t.expected_count[b]) ||
+            m_tuser[31:0] != t.job.tag || m_tlast != (b == t.coded_beats - 1)) begin
           check(1'b0, $sformatf(
-                "job %0d beat %0d of %0d: count %0d last %0b tag %08x, expected count %0d tag %08x%s",
+                "job %0d REP %0d beat %0d of %0d: count %0d last %0b tag %08x, expected count %0d tag %08x%s",
                 t.index,
+                t.rep,
                 b,
                 t.coded_beats,
                 m_tuser[39:32],
                 m_tlast,
                 m_tuser[31:0],
-                alf_dpi_enc_beat_count(
-                    t.model, b
-                ),
+                (b < t.coded_beats) ? t.expected_count[b] : -1,
                 t.job.tag,
                 (m_tdata != expected) ? ", data differs" : ""
                 ));
@@ -418,10 +491,11 @@ module tb_enc;
 
   // Check a request against its job and its number since reset
   function automatic void check_request(tb_job t, alf_in_req_t r, int number);
-    check(r.id == 8'(number) && r.check == tb_check_word(epoch, number) && r.tag == t.job.tag &&
-          r.qid == t.job.qid, $sformatf(
-          "request %0d of job %0d: id %0d check %02x tag %08x", number, t.index, r.id, r.check,
-          r.tag));
+    check(
+        r.id == 8'(number) && r.check == tb_check_word(epoch, number
+        ) && r.tag == t.job.tag && r.qid == t.job.qid, $sformatf(
+        "request %0d of job %0d: id %0d check %02x tag %08x", number, t.index, r.id, r.check, r.tag
+        ));
   endfunction
 
   // Answer every request with the packet its job's kind calls for
@@ -585,7 +659,8 @@ module tb_enc;
     add(make_job(128, 2, KIND_GOOD));
     drain("protocol errors");
 
-    $display("phase: every beat without TLAST, then a TUSER change; beats past K/64 are not written");
+    $display(
+        "phase: every beat without TLAST, then a TUSER change; beats past K/64 are not written");
     add(make_job(512, 0, KIND_END_CHANGE));
     add(make_job(256, 1, KIND_GOOD));
     add(make_job(1024, 2, KIND_LONG));
@@ -656,22 +731,49 @@ module tb_enc;
   endtask
 
   // Back-to-back K = 8,192 blocks, cycles between last beats once the pipeline is full
-  task automatic run_throughput(int rate_choice, string name);
+  task automatic run_throughput(int rate_choice, string name, int rep);
     longint first;
     longint span;
     int blocks;
-    $display("phase: throughput at K = 8192, R = %s", name);
+    int port_beats;
+    real rate;
+    real measured;
+    real bound;
+    string verdict;
+    $display("phase: throughput at K = 8192, R = %s masks, REP = %0d", name, rep);
     last_beat_cycles.delete();
-    for (int n = 0; n < THROUGHPUT_JOBS; n++) add(make_job(8192, rate_choice, KIND_GOOD));
-    drain({"throughput ", name});
+    for (int n = 0; n < THROUGHPUT_JOBS; n++) add(make_rep_job(8192, rate_choice, KIND_GOOD, rep));
+    port_beats = pending[0].coded_beats;
+    rate = 8192.0 / real'(rep * pending[0].kept_bits);
+    drain($sformatf("throughput %s REP %0d", name, rep));
     blocks = last_beat_cycles.size() - 3;
-    first  = last_beat_cycles[2];
-    span   = last_beat_cycles[last_beat_cycles.size()-1] - first;
+    first = last_beat_cycles[2];
+    span = last_beat_cycles[last_beat_cycles.size()-1] - first;
+    measured = 8192.0 * CLOCK_GHZ * blocks / real'(span);
+    bound = COD_BEAT_W * CLOCK_GHZ * rate;
+    verdict = (measured >= TARGET_GBPS) ? "met" : "not met, bound by the coded stream";
     $display(
-        "throughput R = %s: %0d cycles per K = 8192 block over %0d blocks, %0.2f Gb/s at 533 MHz",
-        name, span / blocks, blocks, 8192.0 * 0.533 * blocks / real'(span));
-    check(span <= longint'(BLOCK_BUDGET) * blocks, $sformatf(
-          "R = %s: %0d cycles per block, budget %0d", name, span / blocks, BLOCK_BUDGET));
+        "throughput R = %s masks, REP = %0d (R = %0.4f): %0.1f cycles per K = 8192 block over %0d blocks, %0.2f Gb/s at 533 MHz, stream bound %0.2f Gb/s (%0d beats per block), target %0.0f Gb/s %s",
+        name, rep, rate, real'(span) / blocks, blocks, measured, bound, port_beats, TARGET_GBPS,
+        verdict);
+    // Below the target the stream must be busy in every cycle, so that only the port limits
+    if (bound >= TARGET_GBPS) begin
+      check(span <= longint'(BLOCK_BUDGET) * blocks, $sformatf(
+            "R = %s, REP = %0d: %0d cycles per block, budget %0d",
+            name,
+            rep,
+            span / blocks,
+            BLOCK_BUDGET
+            ));
+    end else begin
+      check(span <= longint'(port_beats) * blocks, $sformatf(
+            "R = %s, REP = %0d: %0d cycles per block, stream bound %0d",
+            name,
+            rep,
+            span / blocks,
+            port_beats
+            ));
+    end
   endtask
 
   // Hold TVALID low until cycle target, checking that the stream stays ready meanwhile
@@ -766,7 +868,7 @@ module tb_enc;
         for (int r = 0; r < 3; r++) begin
           tb_job t;
           t = make_job(sizes[i], r, KIND_GOOD);
-          check(alf_dpi_enc_beat_count(t.model, t.coded_beats - 1) % COD_BEAT_W == 0, $sformatf(
+          check(t.expected_count[t.coded_beats-1] == 0, $sformatf(
                 "K = %0d, R = %s ends on a full beat", sizes[i], rates[r]));
           add(t);
         end
@@ -774,6 +876,179 @@ module tb_enc;
       drain($sformatf("full last beat, stall %0d%%", stalls[b]));
     end
     cod_stall_percent = 0;
+  endtask
+
+  // K = 128 and 8,192 on the 1/3 and 8/9 masks at every REP, with backpressure
+  task automatic run_rep_sizes();
+    int sizes  [2] = '{128, 8192};
+    int choices[2] = '{0, 2};
+    $display("phase: K = 128 and 8192, R = 1/3 and 8/9 masks, REP 1 to 4, coded-stream stall 30%%");
+    cod_stall_percent = 30;
+    foreach (sizes[i]) begin
+      foreach (choices[c]) begin
+        for (int rep = 1; rep <= REP_MAX; rep++)
+        add(make_rep_job(sizes[i], choices[c], KIND_GOOD, rep));
+      end
+    end
+    drain("REP 1 to 4");
+    cod_stall_percent = 0;
+  endtask
+
+  // Kept bits of a block, counted over whole periods and the phases left over
+  function automatic int kept_count(int k, alf_rate_t rate);
+    int period;
+    int per_period;
+    int rest;
+    period = int'(rate.period);
+    per_period = 0;
+    rest = 0;
+    for (int j = 0; j < period; j++) begin
+      int kept;
+      kept = int'(rate.data_mask[j]) + 2 * int'(rate.parity_mask[j]);
+      per_period += kept;
+      if (j < k % period) rest += kept;
+    end
+    return (k / period) * per_period + rest;
+  endfunction
+
+  // Last FIFO beats of c bits whose REP*c bits end within port beat n, partly filled or full
+  task automatic run_last_beats();
+    int target_rep[$];
+    int target_beats[$];
+    bit target_full[$];
+    int stalls[2] = '{0, 40};
+    for (int rep = 1; rep <= REP_MAX; rep++) begin
+      for (int n = 1; n <= rep; n++) begin
+        target_rep.push_back(rep);
+        target_beats.push_back(n);
+        target_full.push_back(1'b0);
+        // A full last port beat needs c = 128n/REP below 128
+        if (n < rep && (COD_BEAT_W * n) % rep == 0) begin
+          target_rep.push_back(rep);
+          target_beats.push_back(n);
+          target_full.push_back(1'b1);
+        end
+      end
+    end
+    foreach (stalls[b]) begin
+      $display("phase: last FIFO beat over 1 to REP port beats, coded-stream stall %0d%%",
+               stalls[b]);
+      cod_stall_percent = stalls[b];
+      foreach (target_rep[i]) begin
+        bit found;
+        found = 1'b0;
+        for (int tries = 0; tries < SEARCH_LIMIT && !found; tries++) begin
+          int k;
+          int c;
+          int total;
+          alf_rate_t rate;
+          k = draw_k(20);
+          rate = draw_rate(3);
+          c = kept_count(k, rate) % COD_BEAT_W;
+          total = target_rep[i] * c;
+          if (c != 0 && (total + COD_BEAT_W - 1) / COD_BEAT_W == target_beats[i] &&
+              ((total % COD_BEAT_W) == 0) == target_full[i]) begin
+            tb_job t;
+            t = build_job(k, rate, KIND_GOOD, target_rep[i], -1, '{-1, -1, -1, -1});
+            check(t.kept_bits % COD_BEAT_W == c, $sformatf(
+                  "job %0d: the model keeps %0d bits, the masks give %0d", t.index, t.kept_bits, c
+                  ));
+            add(t);
+            found = 1'b1;
+          end
+        end
+        check(found, $sformatf(
+              "masks found for REP %0d, last FIFO beat over %0d port beats%s",
+              target_rep[i],
+              target_beats[i],
+              target_full[i] ? ", full" : ""
+              ));
+      end
+      drain($sformatf("last FIFO beats, stall %0d%%", stalls[b]));
+    end
+    cod_stall_percent = 0;
+  endtask
+
+  // Jobs of different REP back to back, with the coded stream held so that a job's beats wait
+  // in the FIFO while its buffer already holds the next job
+  task automatic run_mixed_rep();
+    int reps [10] = '{4, 2, 1, 3, 1, 2, 4, 1, 3, 2};
+    int sizes[10] = '{128, 128, 256, 128, 384, 256, 128, 640, 128, 256};
+    $display("phase: back-to-back jobs of different REP behind a held coded stream");
+    shared_buffers = 0;
+    cod_stall_percent = 100;
+    foreach (reps[n]) add(make_rep_job(sizes[n], n % 3, KIND_GOOD, reps[n]));
+    repeat (3000) @(posedge clk);
+    check(
+        shared_buffers != 0, $sformatf(
+        "%0d buffers taken while a job of another REP from them still waits to send", shared_buffers
+        ));
+    cod_stall_percent = 0;
+    drain("different REP back to back");
+
+    $display("phase: back-to-back jobs of random REP, coded-stream stall 60%%");
+    shared_buffers = 0;
+    cod_stall_percent = 60;
+    for (int n = 0; n < 24; n++)
+      add(make_rep_job(draw_k(6), $urandom_range(0, 4), KIND_GOOD, $urandom_range(1, REP_MAX)));
+    drain("random REP back to back");
+    $display("%0d buffers taken while a job of another REP from them still waited to send",
+             shared_buffers);
+    cod_stall_percent = 0;
+  endtask
+
+  // Hold the coded stream for a number of cycles and check that no beat leaves
+  task automatic hold_coded(int cycles);
+    int seen;
+    int moved;
+    cod_stall_percent = 100;
+    @(posedge clk);
+    seen  = 0;
+    moved = 0;
+    foreach (outputs[i]) seen += outputs[i].seen_beats;
+    repeat (cycles) @(posedge clk);
+    foreach (outputs[i]) moved += outputs[i].seen_beats;
+    check(moved == seen && m_tvalid, $sformatf(
+          "coded stream held for %0d cycles with a beat waiting", cycles));
+    cod_stall_percent = 0;
+  endtask
+
+  task automatic run_long_backpressure();
+    tb_job second;
+    $display("phase: long coded-stream backpressure at K = 8192, REP 3, 4, 1 and 2");
+    add(make_rep_job(8192, 0, KIND_GOOD, 3));
+    second = make_rep_job(8192, 2, KIND_GOOD, 4);
+    add(second);
+    add(make_rep_job(2048, 1, KIND_GOOD, 1));
+    add(make_rep_job(8192, 0, KIND_GOOD, 2));
+    while (!(outputs.size() != 0 && outputs[0].seen_beats > 100)) @(posedge clk);
+    hold_coded(3000);
+    while (!(outputs.size() != 0 && outputs[0] == second && second.seen_beats > 3)) @(posedge clk);
+    hold_coded(3000);
+    cod_stall_percent = 70;
+    drain("long backpressure");
+    cod_stall_percent = 0;
+  endtask
+
+  // Random jobs of every REP with input faults, gaps and backpressure
+  task automatic run_random_rep();
+    kind_e kind;
+    $display("phase: random jobs at REP 1 to 4 with gaps and backpressure");
+    gap_percent = 15;
+    cod_stall_percent = 40;
+    rep_stall_percent = 30;
+    req_stall_percent = 20;
+    kind = KIND_GOOD;
+    for (int n = 0; n < 40; n++) begin
+      kind = draw_kind(kind);
+      add(make_rep_job(draw_k(24), $urandom_range(0, 4), kind, $urandom_range(1, REP_MAX)));
+    end
+    if (kind == KIND_SKIP) add(make_job(128, 0, KIND_GOOD));
+    drain("random REP");
+    gap_percent = 0;
+    cod_stall_percent = 0;
+    rep_stall_percent = 0;
+    req_stall_percent = 0;
   endtask
 
   initial begin
@@ -794,6 +1069,7 @@ module tb_enc;
     sweep_active = 1'b0;
     requests_since_reset = 0;
     written_last = 0;
+    shared_buffers = 0;
     writing = null;
     epoch = 8'h3C;
     input_timeout = 24'(TIMEOUT_CYCLES);
@@ -819,11 +1095,18 @@ module tb_enc;
     join_none
     drain("first cycle after reset");
 
-    run_throughput(0, "1/3");
-    run_throughput(2, "8/9");
+    run_throughput(0, "1/3", 1);
+    run_throughput(2, "8/9", 1);
+    run_throughput(0, "1/3", 2);
+    run_throughput(0, "1/3", 4);
     run_full_beats();
     run_timeout_sweep();
     run_functional();
+    run_rep_sizes();
+    run_last_beats();
+    run_mixed_rep();
+    run_long_backpressure();
+    run_random_rep();
     run_reset(stream);
 
     check(drops_seen == drops_expected, $sformatf(
@@ -833,7 +1116,7 @@ module tb_enc;
   end
 
   // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
-  localparam int WATCHDOG_CYCLES = 100_000;
+  localparam int WATCHDOG_CYCLES = 400_000;
   int watchdog_count;
   initial begin
     for (watchdog_count = 0; watchdog_count < WATCHDOG_CYCLES; watchdog_count++) @(posedge clk);
