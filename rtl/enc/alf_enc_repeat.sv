@@ -22,11 +22,6 @@ module alf_enc_repeat
   localparam int COD_LOG = $clog2(COD_BEAT_W);
   localparam int REP_BITS_W = COD_LOG + REP_W + 1;
 
-  // Wiring of REP = q + 1 and port beat r
-  function automatic int wiring_index(int q, int r);
-    return q * (q + 1) / 2 + r;
-  endfunction
-
   logic [     REP_W-1:0] phase;
   logic [     COD_LOG:0] in_bits;
   logic [REP_BITS_W-1:0] rep_bits;
@@ -60,10 +55,10 @@ module alf_enc_repeat
     else if (fire) phase <= at_final ? '0 : phase + REP_W'(1);
   end
 
-  // Select one fixed wiring
+  // Select one fixed wiring, numbered by REP = q + 1 and port beat r
   for (genvar q = 0; q < REP_MAX; q++) begin : g_sel_rep
     for (genvar r = 0; r <= q; r++) begin : g_sel_beat
-      localparam int INDEX = wiring_index(q, r);
+      localparam int INDEX = q * (q + 1) / 2 + r;
       assign wiring_sel[INDEX] = (in_beat.rep_code == REP_W'(q)) && (phase == REP_W'(r));
     end
   end
@@ -73,7 +68,7 @@ module alf_enc_repeat
     logic [WIRINGS-1:0] terms;
     for (genvar q = 0; q < REP_MAX; q++) begin : g_rep
       for (genvar r = 0; r <= q; r++) begin : g_beat
-        localparam int INDEX = wiring_index(q, r);
+        localparam int INDEX = q * (q + 1) / 2 + r;
         localparam int SOURCE = (COD_BEAT_W * r + k) / (q + 1);
         assign terms[INDEX] = wiring_sel[INDEX] && in_beat.data[SOURCE];
       end

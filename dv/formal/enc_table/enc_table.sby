@@ -6,7 +6,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top alf_enc_table_formal alf_pkg.sv alf_fifo.sv alf_stream_match.sv alf_ram_1r1w.sv alf_enc_pkg.sv alf_enc_jump.sv alf_enc_buf.sv alf_enc_ilv_read.sv alf_enc_setup.sv alf_enc_pass1.sv alf_enc_pass2.sv alf_enc_match.sv alf_encoder.sv alf_enc_table_props.sv alf_enc_table_formal.sv
+read_slang -D SYNTHESIS --top alf_enc_table_formal alf_pkg.sv alf_fifo.sv alf_stream_match.sv alf_ram_1r1w.sv alf_enc_pkg.sv alf_enc_jump.sv alf_enc_buf.sv alf_enc_ilv_read.sv alf_enc_setup.sv alf_enc_pass1.sv alf_enc_pass2.sv alf_enc_match.sv alf_enc_repeat.sv alf_encoder.sv alf_enc_table_props.sv alf_enc_table_formal.sv
 hierarchy -top alf_enc_table_formal
 prep -top alf_enc_table_formal
 
@@ -23,6 +23,7 @@ prep -top alf_enc_table_formal
 ../../../rtl/enc/alf_enc_pass1.sv
 ../../../rtl/enc/alf_enc_pass2.sv
 ../../../rtl/enc/alf_enc_match.sv
+../../../rtl/enc/alf_enc_repeat.sv
 ../../../rtl/enc/alf_encoder.sv
 alf_enc_table_props.sv
 alf_enc_table_formal.sv

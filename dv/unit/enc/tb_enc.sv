@@ -230,8 +230,9 @@ module tb_enc;
     for (int b = 0; b < alf_dpi_enc_beats(t.model); b++) begin
       logic [COD_BEAT_W-1:0] data;
       for (int w = 0; w < 4; w++) data[32*w+:32] = alf_dpi_enc_beat_word(t.model, b, w);
-      for (int k = 0; k < COD_BEAT_W && COD_BEAT_W * b + k < t.kept_bits; k++)
-      kept.push_back(data[k]);
+      for (int k = 0; k < COD_BEAT_W && COD_BEAT_W * b + k < t.kept_bits; k++) begin
+        kept.push_back(data[k]);
+      end
     end
     total = t.rep * t.kept_bits;
     port_beats = (total + COD_BEAT_W - 1) / COD_BEAT_W;
@@ -491,11 +492,10 @@ module tb_enc;
 
   // Check a request against its job and its number since reset
   function automatic void check_request(tb_job t, alf_in_req_t r, int number);
-    check(
-        r.id == 8'(number) && r.check == tb_check_word(epoch, number
-        ) && r.tag == t.job.tag && r.qid == t.job.qid, $sformatf(
-        "request %0d of job %0d: id %0d check %02x tag %08x", number, t.index, r.id, r.check, r.tag
-        ));
+    check(r.id == 8'(number) && r.check == tb_check_word(epoch, number) && r.tag == t.job.tag &&
+          r.qid == t.job.qid, $sformatf(
+          "request %0d of job %0d: id %0d check %02x tag %08x", number, t.index, r.id, r.check,
+          r.tag));
   endfunction
 
   // Answer every request with the packet its job's kind calls for
@@ -659,8 +659,7 @@ module tb_enc;
     add(make_job(128, 2, KIND_GOOD));
     drain("protocol errors");
 
-    $display(
-        "phase: every beat without TLAST, then a TUSER change; beats past K/64 are not written");
+    $display("phase: every beat without TLAST, then a TUSER change; beats past K/64 are not written");
     add(make_job(512, 0, KIND_END_CHANGE));
     add(make_job(256, 1, KIND_GOOD));
     add(make_job(1024, 2, KIND_LONG));
@@ -886,8 +885,9 @@ module tb_enc;
     cod_stall_percent = 30;
     foreach (sizes[i]) begin
       foreach (choices[c]) begin
-        for (int rep = 1; rep <= REP_MAX; rep++)
-        add(make_rep_job(sizes[i], choices[c], KIND_GOOD, rep));
+        for (int rep = 1; rep <= REP_MAX; rep++) begin
+          add(make_rep_job(sizes[i], choices[c], KIND_GOOD, rep));
+        end
       end
     end
     drain("REP 1 to 4");
