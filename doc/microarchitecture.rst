@@ -389,7 +389,7 @@ A decoded storing job with a clean outcome enters the four-entry commit queue on
 Encoder
 -------
 
-``alf_encoder`` sits beside the decode path. It takes encode jobs from the scheduler's encode port, reads each block from the bit stream into one of three input buffers, and runs two passes over it at 32 trellis steps per cycle per constituent. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
+``alf_encoder`` sits beside the decode path. It takes encode jobs from the scheduler's encode port, reads each block from the bit stream into one of three input buffers, runs two passes over it at 32 trellis steps per cycle per constituent, and repeats every coded bit REP times on its way to the coded stream. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
 
 ========  =========================================  =========================
 Stage     Work                                       Cycles at K = 8,192
@@ -401,7 +401,18 @@ Pass 2    both constituents from their circulation   256 + 1 + 8
           states, puncturing and packing
 ========  =========================================  =========================
 
-Pass 1 of one block overlaps pass 2 of the previous one, and the next block loads meanwhile, so in steady state a block leaves every K/32 + 1 cycles. The encoder unit test measures 257 cycles per K = 8,192 block back to back at R = 1/3 and at R = 8/9, which is 17.0 Gb/s at 533 MHz against the budget of 364 cycles (12 Gb/s), with a full-rate bit source and no coded-stream backpressure (``make -f dv/unit/enc/enc.mk enc-test``).
+Pass 1 of one block overlaps pass 2 of the previous one, and the next block loads meanwhile, so in steady state a block leaves every K/32 + 1 cycles, unless the coded stream needs more beats than that for the block. A block of C kept bits takes ceil(REP*C/128) beats, one per cycle at most. The encoder unit test measures back-to-back K = 8,192 blocks with a full-rate bit source and no coded-stream backpressure (``make -f dv/unit/enc/enc.mk enc-test``):
+
+==========  ===  ==================  =============  ============  ==================
+Masks       REP  Cycles per block    Gb/s, 533 MHz  Stream bound  12 Gb/s target
+==========  ===  ==================  =============  ============  ==================
+R = 1/3     1    257                 16.99          22.74 Gb/s    met
+R = 8/9     1    257                 16.99          60.64 Gb/s    met
+R = 1/3     2    384                 11.37          11.37 Gb/s    not met
+R = 1/3     4    768                 5.69           5.69 Gb/s     not met
+==========  ===  ==================  =============  ============  ==================
+
+The stream bound is the 128-bit port at one beat per cycle, 68.2 Gb/s times the code rate K/(REP*C). At REP = 1 the encoder needs 257 of the budget of 364 cycles (12 Gb/s). At REP = 2 and 4 on the 1/3 masks the port is busy in every cycle, so the encoder runs at the stream bound, and no encoder can meet 12 Gb/s at a code rate below 0.176 on this port.
 
 Job intake and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,7 +453,18 @@ Puncturing and packing
 
 Pass 2 produces 32 positions per cycle, 96 mother bits in transmission order. The keep masks of the chunk come from the job's masks repeated to 48 phases and read from the chunk's phase, which grows by 32 mod T per chunk. A prefix count of the kept bits gives each bit's place, and a compaction network of seven shift stages (1 to 64) packs the kept bits to the bottom. A 256-bit accumulator appends them and emits a 128-bit beat whenever it holds 128 bits. After the last chunk of a block, one flush cycle emits the remaining bits with their count and ``m_tlast``, or marks the last full beat when nothing remains.
 
-The coded stream sits behind a FIFO. Pass 2 issues a chunk only when the FIFO has room for every chunk still in its pipeline, because no chunk emits more than one beat. Backpressure therefore stops pass 2 at its issue stage, and nothing behind the issue stage stalls.
+The coded stream sits behind a FIFO of 16 beats. Pass 2 issues a chunk only when the FIFO has room for every chunk still in its pipeline, because no chunk emits more than one beat. Backpressure therefore stops pass 2 at its issue stage, and nothing behind the issue stage stalls.
+
+Repetition
+~~~~~~~~~~
+
+``alf_enc_repeat`` sits between the FIFO and the port. Pass 2 packs each kept bit once, and every FIFO entry carries the REP of its job (``rep_code``, REP - 1) beside its tag and completion entry. REP must travel with the entry, because pass 2 releases a buffer after its last chunk, and the next job in that buffer, with its own REP, can be taken while the beats of the first job still wait in the FIFO.
+
+A FIFO beat of c bits (128 for every beat but the last of a block) leaves as REP*c bits in ceil(REP*c/128) port beats, and port beat r of it carries FIFO bit floor((128r + k)/REP) in bit k. The repeater keeps only r, a 2-bit count. The ten pairs of REP and r each have a fixed wiring, and bit k of the port is an AND-OR of the ten FIFO bits that they select, enabled by the REP of the head entry and r, so no shifter is involved. The product REP*c is a shift or one add of the head's count, and its top bits give the last r of the FIFO beat. That port beat pops the FIFO beat, carries TLAST when the FIFO beat has it, and carries the count REP*c mod 128 (0 for 128). Bits beyond c of a last FIFO beat are 0, so bits beyond the count of the last port beat are 0 as well.
+
+The repeater adds no register. ``m_tvalid`` is the FIFO's output valid, and at REP = 1 the port shows the head of the FIFO as before, so every beat leaves in the same cycle as in release 1.0. The port handshakes of the released encoder unit test (seed 1, every job at REP = 1) were traced on release 1.0 and on this design, and the two traces are the same cycle by cycle. The FIFO drains one entry per REP port beats, which holds back pass 2 through the room check above exactly as coded-stream backpressure does, and nothing else stalls. The FIFO holds up to 16*REP port beats, enough to keep the port busy across the block boundaries of pass 2.
+
+The repeater asserts that a held port beat is stable (``a_port_stable``), that every FIFO beat leaves in exactly ceil(REP*c/128) port beats carrying REP*c bits in all (``a_beats_per_fifo_beat``), and that a FIFO beat gives exactly one TLAST if it is the last of its block and none otherwise (``a_one_last_per_fifo_beat``). Pass 2 already asserts one last FIFO beat per block (``a_one_last``), so the two give TLAST exactly once per block.
 
 Reset
 ~~~~~
