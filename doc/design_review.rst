@@ -478,3 +478,78 @@ The HARQ combiner's two-entry input slice was split into 18 two-entry FIFO parts
      - minor
      - Wording only, corrected in both documents.
      - No test, as no behaviour changed.
+
+Review of repetition and compressed HARQ storage
+------------------------------------------------
+
+Before repetition and compressed HARQ storage were designed, their plan was reviewed by a reviewer who had only the requirements, the plan and the released interface specification. The rows below are the findings on repetition. The plan said that the excused beats of a late packet do not count toward the oldest request's timeout. Read that way, the gaps inside a late packet sent at 30 % of the stream rate would still be counted and would fail the next job, so this specification restarts the count on each excused beat instead, as a beat of the request's own packet does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - LW-1
+     - REP = 4 at K = 8,192. A request times out, its 1,536-beat packet arrives afterwards and is drained, and every drained beat counts toward the next request's timeout, so that one fails too. With a source at 30 % of the stream rate every later job fails for as long as traffic continues.
+     - major
+     - The stream matcher keeps the last four requests that failed with INPUT_TIMEOUT or INPUT_LABEL. A packet that matches one is drained and counted, and each of its first planned-length beats restarts the oldest request's count (Interface, section Late packets). INPUT_TIMEOUT is stated against the longest gap of the source. The rule holds on both streams.
+     - Top-level tests ``rep_late``, ``rep_late_label`` and ``rep_late_bits``. Rate recovery unit test, late-packet cases (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``). Proof task ``late`` of the stream matcher (``make formal``).
+   * - LW-3
+     - Firmware lowers LLR_SCALE with REP. A REP = 1 transmission at scale 16 combined with a REP = 4 one at scale 4 weighs the second as one copy instead of four, and small sums round to 0.
+     - medium
+     - LLR_SCALE is a scale per LLR and stays the same for every transmission of a HARQ process (Code and fixed-point algorithm document, section Rate recovery).
+     - Top-level test ``rep_harq_scale``. The ``make fer`` point of a REP = 1 and a REP = 4 transmission combined at one scale.
+   * - LW-4
+     - The encoder's 12 Gb/s target at K = 8,192 cannot be met at REP = 2 on the 1/3 masks (11.4 Gb/s) or at any rate below 0.176, because the 128-bit coded stream carries 68.2 Gb/s times R.
+     - low
+     - Listed in the Known issues document as a target not met at those rates. The figures at R = 1/3 and 8/9 stay as measured.
+     - Top-level test ``enc_throughput_rep`` and the throughput cases of the encoder unit test (``make -f dv/unit/enc/enc.mk enc-test``).
+
+Review of the late-packet rule
+------------------------------
+
+The late-packet rule of the stream matcher changed its schedule, so it was reviewed in the same way, from the requirements and the changed specification alone. The review worked a late packet whose first beat meets a request handshake, a timeout of the oldest request or a new INPUT_LABEL failure, a full table, an entry evicted in mid-packet, late packets that end short or run long or change TUSER, a change of INPUT_TIMEOUT while a late packet drains, a reset in mid-packet, the wrap of the ID, the bit stream and both streams dropping in one cycle, and found them sound. The rows below are what it found otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - LP-1
+     - The reference point of a request that times out did not include the excused beats of a late packet, so a request held back by a 1,536-beat late packet at 30 % of the stream rate, whose own packet never comes, could complete more than 1,100 cycles after its stated bound.
+     - major
+     - The timeout candidate of the completion latency rule now runs from the last excused beat taken while the request was the oldest (Interface, section Completion latency), and the worst hold is stated in section Late packets.
+     - The latency check of every top-level test and of the campaign, which records every excused beat (``make -f dv/tb/tb.mk tb-campaign``).
+   * - LP-2
+     - The rest of a packet after INPUT_LONG, or after a cut by another TUSER, is not excused. A source that sends a REP = 4 packet for a REP = 1 rate entry makes the next request time out although its own packet follows at once.
+     - minor
+     - No change. Such a source sends more LLRs than its request plans, which the interface now forbids, and excusing the rest would let a source that never stops hold the next request for a whole packet of the largest length. Listed in the Known issues document.
+     - Top-level test ``rep_short_long`` (INPUT_LONG with repetition, next job good with a source at full rate).
+   * - LP-3
+     - After a fade in which five or more requests of a stream time out, the first of them has left the four-entry table. Its packet is then counted, the next request times out, and at 30 % of the stream rate the source never catches up, so every later job fails INPUT_TIMEOUT while jobs keep coming.
+     - major
+     - The four entries of the plan are kept. The interface states the limit and asks you to reset the source with the block, or to stop issuing jobs on the stream until the source has sent its backlog, when more than four requests of a stream fail in a row. Listed in the Known issues document.
+     - Rate recovery unit test, late-packet case of a fifth failure evicting the oldest entry.
+   * - LP-4
+     - The reviewed text of the encoder packed up to 96 mother bits per chunk into a 256-bit accumulator with no repetition, so REP = 2 would overflow it.
+     - major
+     - The reviewed text predates the encoder's part of the change. The repeater sits behind the coded-stream queue, so pass 2 and its accumulator are unchanged, and the queue holds the repeated length of each beat (Microarchitecture, section Encoder).
+     - Encoder unit test at every REP with backpressure (``make -f dv/unit/enc/enc.mk enc-test``) and top-level test ``rep_closed_loop``.
+   * - LP-5
+     - Section Input timeout still said that a beat of any drained packet does not stop the count, and a packet was said to end with a timeout, so a late packet with a long gap could be read as two packets.
+     - minor
+     - Wording. Input timeout names the excused beats as the exception, and section Late packets says that a drained packet, late or not, never ends with a timeout.
+     - No test, as no behaviour changed.
+   * - LP-6
+     - The text gave the repetition of the check word after 65,536 requests as the reason that a beat of an outstanding request is never taken as late, which fails after a change of EPOCH.
+     - minor
+     - Wording. The reason is that the outstanding requests are matched first, which the matcher proof checks.
+     - Proof task ``late`` of the stream matcher (``make formal``).
