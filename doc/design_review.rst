@@ -479,10 +479,10 @@ The HARQ combiner's two-entry input slice was split into 18 two-entry FIFO parts
      - Wording only, corrected in both documents.
      - No test, as no behaviour changed.
 
-Review of repetition and compressed HARQ storage
-------------------------------------------------
+Review of repetition
+--------------------
 
-Before repetition and compressed HARQ storage were designed, their plan was reviewed by a reviewer who had only the requirements, the plan and the released interface specification. The rows below are the findings on repetition. The plan said that the excused beats of a late packet do not count toward the oldest request's timeout. Read that way, the gaps inside a late packet sent at 30 % of the stream rate would still be counted and would fail the next job, so this specification restarts the count on each excused beat instead, as a beat of the request's own packet does.
+Before repetition and compressed HARQ storage were designed, their plan was reviewed by a reviewer who had only the requirements, the plan and the released interface specification. The rows below are its findings on repetition, and its finding on compressed storage joins this document with that feature. The plan said that the excused beats of a late packet do not count toward the oldest request's timeout. Read that way, the gaps inside a late packet sent at 30 % of the stream rate would still be counted and would fail the next job, so this specification restarts the count on each excused beat instead, as a beat of the request's own packet does.
 
 .. list-table::
    :header-rows: 1
