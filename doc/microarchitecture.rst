@@ -460,11 +460,11 @@ Repetition
 
 ``alf_enc_repeat`` sits between the FIFO and the port. Pass 2 packs each kept bit once, and every FIFO entry carries the REP of its job (``rep_code``, REP - 1) beside its tag and completion entry. REP must travel with the entry, because pass 2 releases a buffer after its last chunk, and the next job in that buffer, with its own REP, can be taken while the beats of the first job still wait in the FIFO.
 
-A FIFO beat of c bits (128 for every beat but the last of a block) leaves as REP*c bits in ceil(REP*c/128) port beats, and port beat r of it carries FIFO bit floor((128r + k)/REP) in bit k. The repeater keeps only r, a 2-bit count. The ten pairs of REP and r each have a fixed wiring, and bit k of the port is an AND-OR of the ten FIFO bits that they select, enabled by the REP of the head entry and r, so no shifter is involved. The product REP*c is a shift or one add of the head's count, and its top bits give the last r of the FIFO beat. That port beat pops the FIFO beat, carries TLAST when the FIFO beat has it, and carries the count REP*c mod 128 (0 for 128). Bits beyond c of a last FIFO beat are 0, so bits beyond the count of the last port beat are 0 as well.
+A FIFO beat of c bits (128 for every beat but the last of a block) leaves as REP*c bits in ceil(REP*c/128) port beats, and port beat r of it carries FIFO bit floor((128r + k)/REP) in bit k. The repeater keeps only r, a 2-bit count. The ten pairs of REP and r each have a fixed wiring, and bit k of the port is an AND-OR of the ten FIFO bits that they select, enabled by the REP of the head entry and r, so no shifter is involved. Pass 2 forms REP*c when it pushes a beat, from its fill count and REP with a shift or one add, and stores the last r of the beat (``last_phase``) and the count REP*c mod 128 in the entry. The last port beat pops the FIFO beat, carries TLAST when the FIFO beat has it, and carries that count (0 for 128). The product is formed ahead of the FIFO because behind it, on the head of the FIFO, it missed timing by 52.2 ps after placement, on the path from the FIFO read pointer through the product and the TLAST compare to the completion marks. Bits beyond c of a last FIFO beat are 0, so bits beyond the count of the last port beat are 0 as well.
 
 The repeater adds no register. ``m_tvalid`` is the FIFO's output valid, and at REP = 1 the port shows the head of the FIFO as before, so every beat leaves in the same cycle as in release 1.0. The port handshakes of the released encoder unit test (seed 1, every job at REP = 1) were traced on release 1.0 and on this design, and the two traces are the same cycle by cycle. The FIFO drains one entry per REP port beats, which holds back pass 2 through the room check above exactly as coded-stream backpressure does, and nothing else stalls. The FIFO holds up to 16*REP port beats, enough to keep the port busy across the block boundaries of pass 2.
 
-The repeater asserts that a held port beat is stable (``a_port_stable``), that every FIFO beat leaves in exactly ceil(REP*c/128) port beats carrying REP*c bits in all (``a_beats_per_fifo_beat``), and that a FIFO beat gives exactly one TLAST if it is the last of its block and none otherwise (``a_one_last_per_fifo_beat``). Pass 2 already asserts one last FIFO beat per block (``a_one_last``), so the two give TLAST exactly once per block.
+Pass 2 asserts that the stored fields give REP*c for the bit count c of the packer (``a_last_count``, ``a_full_count``). The repeater asserts that a held port beat is stable (``a_port_stable``), that every FIFO beat leaves in exactly ceil(REP*c/128) port beats carrying REP*c bits in all (``a_beats_per_fifo_beat``), and that a FIFO beat gives exactly one TLAST if it is the last of its block and none otherwise (``a_one_last_per_fifo_beat``). Pass 2 already asserts one last FIFO beat per block (``a_one_last``), so the two give TLAST exactly once per block.
 
 Reset
 ~~~~~

@@ -390,6 +390,21 @@ module alf_enc_pass2
   assign joined = {{COD_BEAT_W{1'b0}}, acc} | ((2 * COD_BEAT_W)'(c2_bits) << fill);
   assign total_bits = (FILL_W + 2)'(fill) + (FILL_W + 2)'(kept_c2);
 
+  // Length of the flushed bits after repetition, REP*fill, which the repeater needs early
+  logic [FILL_W+REP_W-1:0] rep_fill;
+  logic [       REP_W-1:0] flush_phase;
+
+  always_comb begin
+    case (item_c2.rep_code)
+      2'd0: rep_fill = (FILL_W + REP_W)'(fill);
+      2'd1: rep_fill = (FILL_W + REP_W)'(fill) << 1;
+      2'd2: rep_fill = (FILL_W + REP_W)'(fill) + ((FILL_W + REP_W)'(fill) << 1);
+      default: rep_fill = (FILL_W + REP_W)'(fill) << 2;
+    endcase
+  end
+
+  assign flush_phase = REP_W'((rep_fill - (FILL_W + REP_W)'(1)) >> FILL_W);
+
   always_comb begin
     push = 1'b0;
     push_beat = '0;
@@ -400,12 +415,14 @@ module alf_enc_pass2
       if (item_c2.flush) begin
         push = (fill != '0);
         push_beat.data = acc;
-        push_beat.count = 8'(fill);
+        push_beat.count = 8'(rep_fill[FILL_W-1:0]);
+        push_beat.last_phase = flush_phase;
         push_beat.last = 1'b1;
       end else if (total_bits >= (FILL_W + 2)'(COD_BEAT_W)) begin
         push = 1'b1;
         push_beat.data = joined[COD_BEAT_W-1:0];
         push_beat.count = '0;
+        push_beat.last_phase = item_c2.rep_code;
         push_beat.last = item_c2.last && (total_bits == (FILL_W + 2)'(COD_BEAT_W));
       end
     end
@@ -477,14 +494,23 @@ module alf_enc_pass2
     end
   end
 
+  // Bits of a FIFO beat after repetition, from its last port beat and count
+  int push_length;
+  int last_bits;
+
+  assign push_length = COD_BEAT_W * int'(push_beat.last_phase) +
+      ((push_beat.count == '0) ? COD_BEAT_W : int'(push_beat.count));
+  assign last_bits = (block_bits_next[FILL_W-1:0] == '0) ? COD_BEAT_W : int'(block_bits_next[FILL_W-1:0]);
+
   a_one_last :
   assert property (@(posedge clk) disable iff (!rst_n)
                    item_c2.valid && item_c2.flush |-> (32'(block_lasts) + 32'(push_last)) == 1);
   a_last_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   push_last |-> push_beat.count == 8'(block_bits_next % BLOCK_BITS_W'(COD_BEAT_W)));
+                   push_last |-> push_length == (int'(push_beat.rep_code) + 1) * last_bits);
   a_full_count :
-  assert property (@(posedge clk) disable iff (!rst_n) push && !push_beat.last |-> push_beat.count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   push && !push_beat.last |-> push_length == (int'(push_beat.rep_code) + 1) * COD_BEAT_W);
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> out_ready);
   a_beat_stable :

@@ -47,10 +47,12 @@ package alf_enc_pkg;
     logic [ROW_W-1:0]                     row_step;
   } alf_enc_ilv_t;
 
-  // Coded beat queued for the output, before repetition
+  // Coded beat queued for the output, before repetition; count and last_phase describe the
+  // last port beat after repetition
   typedef struct packed {
     logic [COD_BEAT_W-1:0] data;
     logic [7:0]            count;
+    logic [REP_W-1:0]      last_phase;
     logic [REP_W-1:0]      rep_code;
     logic                  last;
     logic [TAG_W-1:0]      tag;

@@ -19,31 +19,14 @@ module alf_enc_repeat
 );
 
   localparam int WIRINGS = REP_MAX * (REP_MAX + 1) / 2;
-  localparam int COD_LOG = $clog2(COD_BEAT_W);
-  localparam int REP_BITS_W = COD_LOG + REP_W + 1;
 
-  logic [     REP_W-1:0] phase;
-  logic [     COD_LOG:0] in_bits;
-  logic [REP_BITS_W-1:0] rep_bits;
-  logic [     REP_W-1:0] final_phase;
-  logic                  at_final;
-  logic [   WIRINGS-1:0] wiring_sel;
-  logic                  fire;
+  logic [  REP_W-1:0] phase;
+  logic               at_final;
+  logic [WIRINGS-1:0] wiring_sel;
+  logic               fire;
 
-  // Repeated length of the FIFO beat, with a count of 0 meaning 128
-  assign in_bits = (in_beat.count == '0) ? (COD_LOG + 1)'(COD_BEAT_W) : (COD_LOG + 1)'(in_beat.count);
-
-  always_comb begin
-    case (in_beat.rep_code)
-      2'd0: rep_bits = REP_BITS_W'(in_bits);
-      2'd1: rep_bits = REP_BITS_W'(in_bits) << 1;
-      2'd2: rep_bits = REP_BITS_W'(in_bits) + (REP_BITS_W'(in_bits) << 1);
-      default: rep_bits = REP_BITS_W'(in_bits) << 2;
-    endcase
-  end
-
-  assign final_phase = REP_W'((rep_bits - REP_BITS_W'(1)) >> COD_LOG);
-  assign at_final = (phase == final_phase);
+  // Compare with the last port beat that pass 2 worked out, to keep arithmetic off the head path
+  assign at_final = (phase == in_beat.last_phase);
 
   // Pop the FIFO beat with its last port beat
   assign fire = m_tvalid && m_tready;
@@ -78,7 +61,7 @@ module alf_enc_repeat
 
   // Port fields
   assign m_tlast   = in_beat.last && at_final;
-  assign m_count   = at_final ? 8'(rep_bits[COD_LOG-1:0]) : '0;
+  assign m_count   = at_final ? in_beat.count : '0;
   assign m_tag     = in_beat.tag;
   assign m_cpl_idx = in_beat.cpl_idx;
 
@@ -91,7 +74,8 @@ module alf_enc_repeat
   int expected_bits;
 
   assign beat_bits = (m_count == '0) ? COD_BEAT_W : int'(m_count);
-  assign expected_bits = (int'(in_beat.rep_code) + 1) * int'(in_bits);
+  assign expected_bits = COD_BEAT_W * int'(in_beat.last_phase) +
+      ((in_beat.count == '0) ? COD_BEAT_W : int'(in_beat.count));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,10 +107,16 @@ module alf_enc_repeat
   a_phase_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> phase == '0);
   a_phase_range :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> phase <= final_phase);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid |-> phase <= in_beat.last_phase && in_beat.last_phase <= in_beat.rep_code);
   a_full_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   in_valid && !in_beat.last |-> in_beat.count == '0 && final_phase == in_beat.rep_code);
+                   in_valid && !in_beat.last |-> in_beat.count == '0 &&
+                   in_beat.last_phase == in_beat.rep_code);
+  a_repeated_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid |-> expected_bits <= COD_BEAT_W * (int'(in_beat.rep_code) + 1) &&
+                   expected_bits % (int'(in_beat.rep_code) + 1) == 0);
   a_beats_per_fifo_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fire && in_ready |-> sent_beats * COD_BEAT_W < expected_bits &&
