@@ -464,6 +464,8 @@ A FIFO beat of c bits (128 for every beat but the last of a block) leaves as REP
 
 The repeater adds no register. ``m_tvalid`` is the FIFO's output valid, and at REP = 1 the port shows the head of the FIFO as before, so every beat leaves in the same cycle as in release 1.0. The port handshakes of the released encoder unit test (seed 1, every job at REP = 1) were traced on release 1.0 and on this design, and the two traces are the same cycle by cycle. The FIFO drains one entry per REP port beats, which holds back pass 2 through the room check above exactly as coded-stream backpressure does, and nothing else stalls. The FIFO holds up to 16*REP port beats, enough to keep the port busy across the block boundaries of pass 2.
 
+With the product ahead of the FIFO, ``make synth SYNTH_UNITS=enc`` gives +219.7 ps of setup slack after placement at the slow corner, on a path from the job port into the bit-stream matcher's request number (19 levels). The worst path through the repeater runs from the FIFO read pointer through the head's read select and the wiring select to ``m_tdata`` (+312.3 ps, 16 levels, against the 20 % output delay). The encoder has 201,262 cells and 28,441 um\ :sup:`2`, of which the repeater is 740 cells.
+
 Pass 2 asserts that the stored fields give REP*c for the bit count c of the packer (``a_last_count``, ``a_full_count``). The repeater asserts that a held port beat is stable (``a_port_stable``), that every FIFO beat leaves in exactly ceil(REP*c/128) port beats carrying REP*c bits in all (``a_beats_per_fifo_beat``), and that a FIFO beat gives exactly one TLAST if it is the last of its block and none otherwise (``a_one_last_per_fifo_beat``). Pass 2 already asserts one last FIFO beat per block (``a_one_last``), so the two give TLAST exactly once per block.
 
 Reset
