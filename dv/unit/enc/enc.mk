@@ -18,10 +18,6 @@ ENC_C := $(shell grep -L "^int main" $(ENC_MODEL)/*.c)
 ENC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR \
               --x-assign unique --x-initial unique \
               -O2 -j 2 -CFLAGS -O1 -CFLAGS -I$(abspath $(ENC_MODEL)) dv/unit/enc/lint.vlt
-# Compare the model's own repeated stream with the testbench's expansion where its DPI layer has one
-ifneq ($(shell grep -c alf_dpi_enc_set_rep $(ENC_MODEL)/alf_model_dpi_pkg.sv),0)
-ENC_VFLAGS += +define+ALF_MODEL_REP
-endif
 
 .PHONY: enc-test enc-lint
 

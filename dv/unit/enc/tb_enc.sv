@@ -246,7 +246,6 @@ module tb_enc;
       t.expected_count.push_back((b == port_beats - 1) ? total % COD_BEAT_W : 0);
     end
     t.coded_beats = port_beats;
-`ifdef ALF_MODEL_REP
     // Compare the model's own repeated stream with the expansion
     begin
       bit same;
@@ -261,7 +260,6 @@ module tb_enc;
       check(same, $sformatf(
             "model stream of job %0d at REP %0d equals the expansion", t.index, t.rep));
     end
-`endif
   endfunction
 
   // Build a job and its model; K must not be a multiple of 7
