@@ -492,77 +492,94 @@ The figures before come from the engine's hierarchy in ``make synth SYNTH_UNITS=
 Rate recovery area
 ------------------
 
-Rate recovery is 215,029 cells after synthesis (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part's share, with the RAM macros of the job RAM counted as one cell each.
+Rate recovery was 215,029 cells after synthesis in release 1.0. Release 1.1 adds the repetition combiner, widens the scale multiply to 10 x 8 bits and the packet lengths to 17 bits, and applies two of the cuts below. It is now 175,598 cells and 23,604 um\ :sup:`2` (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part in both releases, with the RAM macros of the job RAM counted as one cell each.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
+     - Cells, release 1.0
      - Cells
      - Flip-flops
      - Area (um\ :sup:`2`)
      - Share of cells
    * - Depuncturing pipeline without the scale (``u_depunct``)
      - 133,161
-     - 7,864
-     - 14,795
-     - 62 %
+     - 69,239
+     - 7,886
+     - 8,800
+     - 39 %
    * - Scale and clip, eight slices (``u_depunct.g_scale``)
      - 30,662
-     - 1,600
-     - 3,762
-     - 14 %
+     - 41,392
+     - 1,280
+     - 4,855
+     - 24 %
    * - Plan table and queue of packet owners (top level)
      - 25,645
-     - 4,701
-     - 3,569
-     - 12 %
+     - 26,000
+     - 4,773
+     - 3,623
+     - 15 %
    * - Stream matcher (``u_match``)
      - 12,373
-     - 2,278
-     - 1,760
+     - 13,167
+     - 2,320
+     - 1,840
+     - 7 %
+   * - Repetition combiner (``u_rep``)
+     - none
+     - 11,357
+     - 850
+     - 1,472
      - 6 %
    * - Group queue (``u_out_fifo``)
      - 10,469
+     - 10,469
      - 2,384
      - 1,598
-     - 5 %
+     - 6 %
    * - Length plan (``u_plan``)
      - 2,708
-     - 470
-     - 412
-     - 1 %
+     - 3,962
+     - 662
+     - 592
+     - 2 %
    * - Job RAM (``u_job_ram``, ten ``fakeregfile_32x46``)
      - 11
+     - 12
      - 0
      - 824
      - 0 %
    * - Total
      - 215,029
-     - 19,297
-     - 26,720
+     - 175,598
+     - 20,155
+     - 23,604
      - 100 %
 
-Most of the depuncturing pipeline is selection logic. Each of the 64 positions of a group selects its three channel values from the part of the beat it can start in (up to 65 values), and the six-stage rotation onto the group position moves 128 records of 18 bits. The flip-flops of the top level are exactly the plan table (16 plans of 179 bits) and the queue of packet owners (4 jobs of 457 bits).
+In release 1.0 most of the depuncturing pipeline was selection logic, in which each of the 64 positions of a group selected its three channel values from the part of the beat it could start in (up to 65 values). The expansion network that replaces it (see the Microarchitecture document, section Repetition combiner, scale and depuncturing) halves the pipeline without its scale. The six-stage rotation onto the group position, which moves 128 records of 18 bits, is now its largest part. The scale grows by 10,730 cells with the wider multiply, although the narrow products take its flip-flops from 1,600 to 1,280. The flip-flops of the top level are the plan table (16 plans of 183 bits), the queue of packet owners (4 jobs of 459 bits) and nine of control.
 
-The cuts below change no output bit. None of them was applied, and their savings were not measured.
+The cuts below change no output bit, which the rate recovery unit test checks against the model at every REP. Only the run after all of them was synthesized, so the saving of each cut is read from its part of the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 55 20
+   :widths: 25 45 30
 
    * - Cut
      - Change
-     - Saving
+     - State
    * - Expansion network for the channel values
      - Position q takes its values from index(q), and index(q+1) = index(q) + kept(q). Build the selection as a log-depth expansion network over the 192 value slots of a group, steered by the prefix sums that stage 4 already registers, instead of one wide multiplexer per position.
-     - Most of the per-position multiplexers, the largest block of the pipeline
+     - Applied. The pipeline without its scale went from 133,161 to 69,239 cells.
+   * - Narrow scale products
+     - Register only the product bits that survive the rounding and clip to six bits, together with a saturation flag per value, instead of the full products.
+     - Applied. 10 bits, a flag and a sign instead of 19 bits per value, 320 flip-flops fewer than release 1.0.
    * - Owner jobs from the job RAM
      - Keep a table entry until its job's end mark has left, and read the job for the group output from the job RAM by slot instead of copying it into the queue of packet owners. Intake may then stall longer on a full table, but no output bit changes.
-     - 1,828 flip-flops and the read multiplexer of the queue
-   * - Narrow scale products
-     - Register only the product bits that survive the rounding and clip to six bits, together with a saturation flag per LLR, instead of the full 17-bit products.
-     - 384 flip-flops
+     - Not applied. It would save 1,836 flip-flops and the read multiplexer of the queue, but it changes when intake stalls, and the job RAM read is on the unit's worst path.
+
+TIMING_PARAGRAPH
 
 Failing paths
 -------------

@@ -172,11 +172,15 @@ module alf_rr_rep
   a_end_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
                    run && in_valid && (in_item.end_fail || in_item.last_good) |=> phase == '0);
+  a_item_with_run :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> run);
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !run |=> $stable(
       out_valid
   ) && $stable(
       phase
+  ) && $stable(
+      out_item
   ));
 `endif
 
