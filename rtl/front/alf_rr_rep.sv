@@ -33,29 +33,42 @@ module alf_rr_rep
   function automatic int head_lo(int p);
     return 3 * (NVAL * (p + 1) / 3) - NVAL * p;
   endfunction
+  logic                                  raw_valid;
+  alf_rr_raw_t                           raw;
 
-  logic [PHASE_W-1:0]             phase;
-  logic                           first_owed;
-  sum_t                           carry;
-  logic [PHASE_W-1:0]             last_phase;
-  logic                           group_done;
-  logic                           emit;
-  logic [TOTAL_W-1:0]             total;
-  logic [ NLLR_W-1:0]             count_c;
-  logic [TOTAL_W+7:0]             third;
-  sum_t                           carry_c;
-  logic [   NVAL-1:0]             write_c;
-  sum_t [   NVAL-1:0]             slot_c;
-  logic [ NVAL/2-1:0][COMB_W-1:0] pair;
-  logic [ NVAL/4-1:0][COMB_W-1:0] quad;
+  logic        [PHASE_W-1:0]             phase;
+  logic                                  first_owed;
+  sum_t                                  carry;
+  logic        [PHASE_W-1:0]             last_phase;
+  logic                                  group_done;
+  logic                                  emit;
+  logic        [TOTAL_W-1:0]             total;
+  logic        [ NLLR_W-1:0]             count_c;
+  logic        [TOTAL_W+7:0]             third;
+  sum_t                                  carry_c;
+  logic        [   NVAL-1:0]             write_c;
+  sum_t        [   NVAL-1:0]             slot_c;
+  logic        [ NVAL/2-1:0][COMB_W-1:0] pair;
+  logic        [ NVAL/4-1:0][COMB_W-1:0] quad;
 
-  assign last_phase = PHASE_W'(in_item.plan.rep_code);
-  assign group_done = in_item.last_good || (phase == last_phase);
-  assign emit = in_valid && (in_item.end_fail || (in_item.data && group_done));
+  // Register the item first, because its plan comes from a table read at the matcher's head slot
+  // and would otherwise steer every value register in the cycle of that read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) raw_valid <= 1'b0;
+    else if (run) raw_valid <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (run && in_valid) raw <= in_item;
+  end
+
+  assign last_phase = PHASE_W'(raw.plan.rep_code);
+  assign group_done = raw.last_good || (phase == last_phase);
+  assign emit = raw_valid && (raw.end_fail || (raw.data && group_done));
 
   // Pair and quad sums for REP = 2 and 4
   always_comb begin
-    for (int j = 0; j < NVAL / 2; j++) pair[j] = range_sum(in_item.llr, 2 * j, 2 * j + 1);
+    for (int j = 0; j < NVAL / 2; j++) pair[j] = range_sum(raw.llr, 2 * j, 2 * j + 1);
     for (int j = 0; j < NVAL / 4; j++) quad[j] = sum_t'(pair[2*j]) + sum_t'(pair[2*j+1]);
   end
 
@@ -71,16 +84,16 @@ module alf_rr_rep
 
     sum_t triple;
     if (STRADDLE) begin : g_straddle
-      assign triple = carry + range_sum(in_item.llr, 0, TAIL_HI);
+      assign triple = carry + range_sum(raw.llr, 0, TAIL_HI);
     end else begin : g_whole
-      assign triple = range_sum(in_item.llr, LO3, LO3 + 2);
+      assign triple = range_sum(raw.llr, LO3, LO3 + 2);
     end
 
     always_comb begin
-      case (in_item.plan.rep_code)
+      case (raw.plan.rep_code)
         2'd0: begin
           write_c[v] = 1'b1;
-          slot_c[v]  = sum_t'($signed(in_item.llr[v]));
+          slot_c[v]  = sum_t'($signed(raw.llr[v]));
         end
         2'd1: begin
           write_c[v] = (phase == PHASE_W'(PHASE2));
@@ -102,15 +115,15 @@ module alf_rr_rep
   always_comb begin
     carry_c = '0;
     for (int p = 0; p < 2; p++) begin
-      if (phase == PHASE_W'(p)) carry_c = range_sum(in_item.llr, head_lo(p), NVAL - 1);
+      if (phase == PHASE_W'(p)) carry_c = range_sum(raw.llr, head_lo(p), NVAL - 1);
     end
   end
 
   // Count the values of the group; a good packet ends on a whole run
   always_comb begin
-    total = TOTAL_W'(phase) * TOTAL_W'(NVAL) + TOTAL_W'(in_item.nllr);
+    total = TOTAL_W'(phase) * TOTAL_W'(NVAL) + TOTAL_W'(raw.nllr);
     third = (TOTAL_W + 8)'(total) * (TOTAL_W + 8)'(THIRD_MUL);
-    case (in_item.plan.rep_code)
+    case (raw.plan.rep_code)
       2'd0: count_c = NLLR_W'(total);
       2'd1: count_c = NLLR_W'(total >> 1);
       2'd2: count_c = NLLR_W'(third >> THIRD_SHIFT);
@@ -126,52 +139,52 @@ module alf_rr_rep
       out_valid <= 1'b0;
     end else if (run) begin
       out_valid <= emit;
-      if (in_valid) begin
-        if (in_item.end_fail || group_done) phase <= '0;
-        else if (in_item.data) phase <= phase + PHASE_W'(1);
-        first_owed <= !emit && (first_owed || in_item.first);
+      if (raw_valid) begin
+        if (raw.end_fail || group_done) phase <= '0;
+        else if (raw.data) phase <= phase + PHASE_W'(1);
+        first_owed <= !emit && (first_owed || raw.first);
       end
     end
   end
 
   // Combined values and the item fields
   always_ff @(posedge clk) begin
-    if (run && in_valid) begin
+    if (run && raw_valid) begin
       for (int v = 0; v < NVAL; v++) begin
         if (write_c[v]) out_item.value[v] <= slot_c[v];
       end
       carry <= carry_c;
       out_item.count <= count_c;
-      out_item.first <= in_item.first || first_owed;
-      out_item.data <= in_item.data;
-      out_item.last_good <= in_item.last_good;
-      out_item.end_fail <= in_item.end_fail;
-      out_item.code <= in_item.code;
-      out_item.plan <= in_item.plan;
+      out_item.first <= raw.first || first_owed;
+      out_item.data <= raw.data;
+      out_item.last_good <= raw.last_good;
+      out_item.end_fail <= raw.end_fail;
+      out_item.code <= raw.code;
+      out_item.plan <= raw.plan;
     end
   end
 
 `ifndef SYNTHESIS
   a_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !(in_item.data && in_item.end_fail));
+  assert property (@(posedge clk) disable iff (!rst_n) raw_valid |-> !(raw.data && raw.end_fail));
   a_phase_range :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> phase <= last_phase);
+  assert property (@(posedge clk) disable iff (!rst_n) raw_valid |-> phase <= last_phase);
   a_first_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   in_valid && in_item.first |-> phase == '0 && !first_owed);
+                   raw_valid && raw.first |-> phase == '0 && !first_owed);
   a_full_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   in_valid && in_item.data && !in_item.last_good |-> 32'(in_item.nllr) == NVAL);
+                   raw_valid && raw.data && !raw.last_good |-> 32'(raw.nllr) == NVAL);
   a_whole_runs :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   in_valid && in_item.last_good |->
-                   32'(total) == 32'(count_c) * (32'(in_item.plan.rep_code) + 1));
+                   raw_valid && raw.last_good |->
+                   32'(total) == 32'(count_c) * (32'(raw.plan.rep_code) + 1));
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && out_item.data |-> out_item.count != '0 && 32'(out_item.count) <= NVAL);
   a_end_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   run && in_valid && (in_item.end_fail || in_item.last_good) |=> phase == '0);
+                   run && raw_valid && (raw.end_fail || raw.last_good) |=> phase == '0);
   a_item_with_run :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> run);
   a_hold :
