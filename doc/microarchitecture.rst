@@ -284,7 +284,7 @@ REP     Source of value v                            Written in phase
 
 At REP = 3 the runs of values 21 and 42 straddle a beat boundary. The head of such a run (LLR 63 of phase 0, or LLRs 62 and 63 of phase 1) is held in a carry register and added to the tail in the next phase. The combined beat leaves with the last phase, or with the good last beat of the packet, which carries (64 * phase + its LLRs) / REP values. The division by three is a multiply by 171 and a shift of 9, exact for every count up to 192. Values of a last partial group beyond that count are stale, and the scale forces them to 0 as before.
 
-A failed end item leaves at once and clears the phase, so a partial run of a failed job is dropped with it, and the next job always starts in phase 0 (asserted). The first-item flag is held until the group that carries it leaves. The combiner is one register stage. At REP = 1 it passes one beat per cycle and adds one cycle of latency to the item path, and at REP = r it sends one beat for every r input beats. The pipeline after it is unchanged.
+A failed end item leaves at once and clears the phase, so a partial run of a failed job is dropped with it, and the next job always starts in phase 0 (asserted). The first-item flag is held until the group that carries it leaves. The combiner registers every item before it combines it, because the item's plan is read from the plan table at the matcher's head slot, and REP from that read would otherwise steer all 64 value registers in the same cycle. At REP = 1 it passes one beat per cycle and adds two cycles of latency to the item path, and at REP = r it sends one beat for every r input beats. The pipeline after it is unchanged.
 
 The scale multiplies the 10-bit value by the 8-bit LLR scale, in eight slices of eight values as before. Each product is registered as its low 10 bits, a flag for a product outside -512 to 511 and its sign. Such a product always clips, and every other product is exact in 10 bits, so the round and clip of the next stage give the same bits as from the full 19-bit product.
 

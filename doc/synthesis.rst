@@ -492,7 +492,7 @@ The figures before come from the engine's hierarchy in ``make synth SYNTH_UNITS=
 Rate recovery area
 ------------------
 
-Rate recovery was 215,029 cells after synthesis in release 1.0. Release 1.1 adds the repetition combiner, widens the scale multiply to 10 x 8 bits and the packet lengths to 17 bits, and applies two of the cuts below. It is now 175,598 cells and 23,604 um\ :sup:`2` (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part in both releases, with the RAM macros of the job RAM counted as one cell each.
+Rate recovery was 215,029 cells after synthesis in release 1.0. Release 1.1 adds the repetition combiner, widens the scale multiply to 10 x 8 bits and the packet lengths to 17 bits, and applies two of the cuts below. It is now 178,113 cells and 24,022 um\ :sup:`2` (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part in both releases, with the RAM macros of the job RAM counted as one cell each.
 
 .. list-table::
    :header-rows: 1
@@ -505,34 +505,34 @@ Rate recovery was 215,029 cells after synthesis in release 1.0. Release 1.1 adds
      - Share of cells
    * - Depuncturing pipeline without the scale (``u_depunct``)
      - 133,161
-     - 69,239
+     - 69,203
      - 7,886
-     - 8,800
+     - 8,803
      - 39 %
    * - Scale and clip, eight slices (``u_depunct.g_scale``)
      - 30,662
      - 41,392
      - 1,280
      - 4,855
-     - 24 %
+     - 23 %
    * - Plan table and queue of packet owners (top level)
      - 25,645
      - 26,000
      - 4,773
      - 3,623
      - 15 %
-   * - Stream matcher (``u_match``)
-     - 12,373
-     - 13,167
-     - 2,320
-     - 1,840
-     - 7 %
    * - Repetition combiner (``u_rep``)
      - none
-     - 11,357
-     - 850
-     - 1,472
-     - 6 %
+     - 14,004
+     - 1,560
+     - 1,896
+     - 8 %
+   * - Stream matcher (``u_match``)
+     - 12,373
+     - 13,071
+     - 2,320
+     - 1,830
+     - 7 %
    * - Group queue (``u_out_fifo``)
      - 10,469
      - 10,469
@@ -553,9 +553,9 @@ Rate recovery was 215,029 cells after synthesis in release 1.0. Release 1.1 adds
      - 0 %
    * - Total
      - 215,029
-     - 175,598
-     - 20,155
-     - 23,604
+     - 178,113
+     - 20,865
+     - 24,022
      - 100 %
 
 In release 1.0 most of the depuncturing pipeline was selection logic, in which each of the 64 positions of a group selected its three channel values from the part of the beat it could start in (up to 65 values). The expansion network that replaces it (see the Microarchitecture document, section Repetition combiner, scale and depuncturing) halves the pipeline without its scale. The six-stage rotation onto the group position, which moves 128 records of 18 bits, is now its largest part. The scale grows by 10,730 cells with the wider multiply, although the narrow products take its flip-flops from 1,600 to 1,280. The flip-flops of the top level are the plan table (16 plans of 183 bits), the queue of packet owners (4 jobs of 459 bits) and nine of control.
@@ -571,7 +571,7 @@ The cuts below change no output bit, which the rate recovery unit test checks ag
      - State
    * - Expansion network for the channel values
      - Position q takes its values from index(q), and index(q+1) = index(q) + kept(q). Build the selection as a log-depth expansion network over the 192 value slots of a group, steered by the prefix sums that stage 4 already registers, instead of one wide multiplexer per position.
-     - Applied. The pipeline without its scale went from 133,161 to 69,239 cells.
+     - Applied. The pipeline without its scale went from 133,161 to 69,203 cells.
    * - Narrow scale products
      - Register only the product bits that survive the rounding and clip to six bits, together with a saturation flag per value, instead of the full products.
      - Applied. 10 bits, a flag and a sign instead of 19 bits per value, 320 flip-flops fewer than release 1.0.
@@ -579,7 +579,7 @@ The cuts below change no output bit, which the rate recovery unit test checks ag
      - Keep a table entry until its job's end mark has left, and read the job for the group output from the job RAM by slot instead of copying it into the queue of packet owners. Intake may then stall longer on a full table, but no output bit changes.
      - Not applied. It would save 1,836 flip-flops and the read multiplexer of the queue, but it changes when intake stalls, and the job RAM read is on the unit's worst path.
 
-TIMING_PARAGRAPH
+The first run of release 1.1 after placement missed 533 MHz by 204 ps, at 175,598 cells. Its ten worst paths ran from the matcher's head pointer through the plan table read of the item to the combiner's value registers (23 levels). The item's ``rep_code`` came from that read and steered the write enables and source selects of all 64 value registers in the same cycle, behind about 800 ps of buffers. The combiner now registers every item before it combines it, which adds one cycle of latency and 710 flip-flops (see the table above). SECOND_RUN
 
 Failing paths
 -------------
