@@ -210,8 +210,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=stats``
    * - Rate recovery
      - ``alf_rate_rec``
-     - 215,029
-     - +199
+     - 178,113
+     - -249.5
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=rate_rec``
@@ -579,7 +579,7 @@ The cuts below change no output bit, which the rate recovery unit test checks ag
      - Keep a table entry until its job's end mark has left, and read the job for the group output from the job RAM by slot instead of copying it into the queue of packet owners. Intake may then stall longer on a full table, but no output bit changes.
      - Not applied. It would save 1,836 flip-flops and the read multiplexer of the queue, but it changes when intake stalls, and the job RAM read is on the unit's worst path.
 
-The first run of release 1.1 after placement missed 533 MHz by 204 ps, at 175,598 cells. Its ten worst paths ran from the matcher's head pointer through the plan table read of the item to the combiner's value registers (23 levels). The item's ``rep_code`` came from that read and steered the write enables and source selects of all 64 value registers in the same cycle, behind about 800 ps of buffers. The combiner now registers every item before it combines it, which adds one cycle of latency and 710 flip-flops (see the table above). SECOND_RUN
+The first run of release 1.1 after placement missed 533 MHz by 204 ps, at 175,598 cells. Its ten worst paths ran from the matcher's head pointer through the plan table read of the item to the combiner's value registers (23 levels). The item's ``rep_code`` came from that read and steered the write enables and source selects of all 64 value registers in the same cycle, behind about 800 ps of buffers. The combiner now registers every item before it combines it, which adds one cycle of latency and 710 flip-flops (see the table above). The second run, of the design in the table, missed by 249.5 ps. Its ten worst paths run from the matcher's classification of the front register through the item valid flag to the load enable of that item register and of the copy of ``rep_code`` that synthesis made beside it (27 levels). About 740 ps of the path are the buffer tree of the enable. The item register now loads in every cycle in which the pipeline runs, and only its valid flag follows the item valid flag, so no output bit changes (the rate recovery unit test passes). This third design has not been synthesized or placed yet, so the slack of the second run stands for rate recovery until it has been.
 
 Failing paths
 -------------

@@ -52,14 +52,15 @@ module alf_rr_rep
   logic        [ NVAL/4-1:0][COMB_W-1:0] quad;
 
   // Register the item first, because its plan comes from a table read at the matcher's head slot
-  // and would otherwise steer every value register in the cycle of that read
+  // and would otherwise steer every value register in the cycle of that read. Load it in every
+  // running cycle, so that the matcher's item valid drives no enable of this wide register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) raw_valid <= 1'b0;
     else if (run) raw_valid <= in_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (run && in_valid) raw <= in_item;
+    if (run) raw <= in_item;
   end
 
   assign last_phase = PHASE_W'(raw.plan.rep_code);
