@@ -262,7 +262,7 @@ Rate recovery and loader
 
 ``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests and is kept by the stream matcher below. The job's length plan is computed in a few cycles after intake and filled into the table, and a request is issued only once its plan is in. The matcher's items pass to the depuncturing pipeline, which advances only while the group queue has room and the queue of packet owners can take one more job. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
 
-A group first enters a one-entry input stage, which is free again in any cycle where its group is used up, so the loader accepts one group per cycle. From the input stage, the chunk of the group that falls into the current window (at most L steps), the bank enables and the bank addresses are computed and registered together with the group's steps. The steps are rotated onto their banks and written in the next cycle. The copy of a block starts at the earliest in the second cycle after its end mark leaves the input stage, so it never reads a row before that row is written. Data groups wait in the input stage while both staging buffers hold finished blocks, but a failed end mark leaves it in the cycle after it arrives.
+A group first enters a one-entry input stage, which is free again in any cycle where its group is used up, so the loader accepts one group per cycle. The group ready is driven from flip-flops only: it is low exactly while a skid entry holds a group, and a group that arrives while the input stage is busy is parked there and moves into the input stage in the first cycle the stage is free, ahead of any new group. The ready therefore falls one cycle after the input stage stalls, which the skid entry absorbs, and the loader still takes one group per cycle while its input stage is used up every cycle. From the input stage, the chunk of the group that falls into the current window (at most L steps), the bank enables and the bank addresses are computed and registered together with the group's steps. The steps are rotated onto their banks and written in the next cycle. The copy of a block starts at the earliest in the second cycle after its end mark leaves the input stage, so it never reads a row before that row is written. Data groups wait in the input stage while both staging buffers hold finished blocks, but a failed end mark leaves it in the cycle after it arrives.
 
 The copy side reads one row of every bank in a cycle, rotates it into window order in the next cycle, moves the p2 values to their lanes, and puts the row into a two-entry output queue that drives the ``ld_`` ports. The reads advance while the queue is not full, so ``ld_ready`` acts on the queue alone. A row is offered in the third cycle after its read, and the rows of a block follow each other without a gap.
 

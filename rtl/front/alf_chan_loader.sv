@@ -87,6 +87,11 @@ module alf_chan_loader
 
   // Input stage
   logic                                                  input_enabled;
+  logic                                                  skid_valid;
+  alf_grp_t                                              skid;
+  alf_grp_t                                              hold_next;
+  logic                                                  hold_free;
+  logic                                                  grp_fire;
   logic                                                  hold_valid;
   alf_grp_t                                              hold;
   logic     [        M_W-1:0]                            hold_windows;
@@ -147,24 +152,35 @@ module alf_chan_loader
   logic                                                  out_read;
   logic     [  NUM_LANES-1:0]                            lane_read;
 
-  // Hold the incoming group for one cycle
-  assign grp_ready = input_enabled && (!hold_valid || hold_take);
+  // Drive the group ready from flops only and park a group that arrives while the hold is busy.
+  // The ready otherwise runs through the fill arithmetic into the HARQ combiner's pointers.
+  assign grp_ready = input_enabled && !skid_valid;
+  assign grp_fire  = grp_valid && grp_ready;
+  assign hold_free = !hold_valid || hold_take;
+  assign hold_next = skid_valid ? skid : grp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       input_enabled <= 1'b0;
+      skid_valid <= 1'b0;
       hold_valid <= 1'b0;
     end else begin
       input_enabled <= 1'b1;
-      if (grp_ready) hold_valid <= grp_valid;
+      if (hold_free) begin
+        skid_valid <= 1'b0;
+        hold_valid <= skid_valid || grp_fire;
+      end else if (grp_fire) begin
+        skid_valid <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (grp_valid && grp_ready) begin
-      hold <= grp;
-      hold_windows <= windows_of_k(grp.job.k);
-      hold_steps <= steps_of_k(grp.job.k);
+    if (grp_fire && !hold_free) skid <= grp;
+    if (hold_free && (skid_valid || grp_fire)) begin
+      hold <= hold_next;
+      hold_windows <= windows_of_k(hold_next.job.k);
+      hold_steps <= steps_of_k(hold_next.job.k);
     end
   end
 
@@ -468,7 +484,13 @@ module alf_chan_loader
       hold
   ));
   a_hold_open :
-  assert property (@(posedge clk) disable iff (!rst_n) input_enabled && !hold_valid |-> grp_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) input_enabled && !skid_valid |-> grp_ready);
+  a_skid_behind_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> hold_valid);
+  a_skid_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !hold_free |=> skid_valid && $stable(
+      skid
+  ));
   a_write_follows_fire :
   assert property (@(posedge clk) disable iff (!rst_n) write_fire |=> write_valid && write_enable != '0);
   a_write_idle :
