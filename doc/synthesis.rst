@@ -217,22 +217,22 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=rate_rec``
    * - Stream matcher with the parameters of rate recovery
      - ``alf_stream_match``
-     - 12,183
-     - +268
+     - 13,332
+     - +274.2
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=rr_match``
    * - Bit-stream matcher of the encoder
      - ``alf_enc_match``
-     - 3,087
-     - +492
+     - 3,909
+     - +469.2
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=enc_match``
    * - Channel loader
      - ``alf_chan_loader``
-     - 101,813
-     - +210.5
+     - 110,398
+     - +97.7
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=loader``
@@ -322,8 +322,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=packer``
    * - Encoder
      - ``alf_encoder``
-     - 199,463
-     - +205
+     - 201,262
+     - +219.7
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=enc``
@@ -351,9 +351,9 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
 
 The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units) and its own select register for the job multiplexer (see Failing paths). The hierarchy of the earlier ``engine`` run, made before the changes of section Engine stores, gave the sizes of the units inside the engine: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
-The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 15-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
+The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 17-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
-Rate recovery is 215,029 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 96,702 cells and 13,696 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``), the scheduler of release 1.0 was 68,465 cells and 10,278 um\ :sup:`2`, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing by more (see Failing paths). That variant has not been run on the present scheduler.
+Rate recovery is 178,113 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 96,702 cells and 13,696 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``), the scheduler of release 1.0 was 68,465 cells and 10,278 um\ :sup:`2`, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing by more (see Failing paths). That variant has not been run on the present scheduler.
 
 Lane area
 ---------
@@ -584,7 +584,7 @@ The first run of release 1.1 after placement missed 533 MHz by 204 ps, at 175,59
 Failing paths
 -------------
 
-Every unit in the table has positive slack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels).
+Every unit in the table has positive slack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels). With the late-packet table of release 1.1 and 17-bit lengths the matcher has +274.2 ps at 13,332 cells, on the same path from the head pointer to the item outputs (23 levels), because the kept entries are compared from flip-flops in the cycle of the head compare. The encoder's matcher has +469.2 ps at 3,909 cells.
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -636,6 +636,8 @@ The channel loader registers each group in an input stage, registers the chunk, 
 The job multiplexer now takes its select from a register of its own (``job_sel``, in the ``alf_loader_sel_copy`` instance ``u_job_sel``). It toggles in the same cycles as ``copy_sel``, at the last row of a block, so ``ld_job`` and the target engine and block size taken from it are unchanged in every cycle. The instance carries the ``keep_hierarchy`` attribute, so that synthesis cannot merge the copy back into ``copy_sel``, and the loader asserts that the two are equal (``a_job_sel_copy``). No port and no latency changes. The loader tests (``make -f dv/unit/loader/loader.mk loader-test loader-test-macro``, 10,354 checks each) and ``make -f dv/tb/tb.mk tb-test tb-test-macro`` pass with the assertion on, with ``cov_crc_miss`` reported as its listed known failure.
 
 The loader now meets timing with +210.5 ps after placement (``make synth SYNTH_UNITS=loader``, 101,813 cells). Its worst path is on the fill side, from the step count of the input stage (``hold_steps``) through the chunk size and the group decision to ``grp_ready`` and the 20 % output delay (18 levels). The next nine endpoints are chip enables of staging banks of buffer 0, on paths from ``copy_sel`` through its buffer chain to the bank enables (+226.0 ps and more, 16 to 18 levels). No ``ld_job`` bit is among the ten worst endpoints, so every ``ld_job`` path has at least +295.7 ps.
+
+The group ready of that path also ran on into the HARQ combiner (see Timing between units), so it now comes from flip-flops, with a skid entry ahead of the input stage (Microarchitecture document, section Rate recovery and loader). The loader then has +97.7 ps after placement with 110,398 cells (``make synth SYNTH_UNITS=loader``). The decision that the input stage is used up now ends at the load enable of the skid entry instead of the port, and the ten worst paths run from the group step (``group_step``) through the chunk size and that decision to the skid entry's registers (24 levels).
 
 The hard-decision store missed by 166.0 ps after placement (``make synth SYNTH_UNITS=hd_store``, 93,407 cells), in its first run and again in a repeated run of the same design. Its ten worst endpoints were bits of the registered head column (``head_col_q``), on paths from the check state (``chk_state``) through the choice of the read user, that user's buffer and window, and the decoded column selects into the AND-OR over the array (25 to 29 levels). Each column select drives the AND-OR of every row of four classes, and synthesis built that fanout as a chain of 13 buffers (1.0 ns) on the worst path.
 
