@@ -643,6 +643,12 @@ module alf_stream_match
   )] == $past(
       head_user
   ));
+  for (genvar i = 0; i < LATE_ENTRIES; i++) begin : g_late_keep
+    a_late_others_stay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     late_valid[i] && !late_hit[i] &&
+                     !(late_insert && (late_same_head[i] || 32'(late_wr_slot) == i)) |=> late_valid[i]);
+  end
   a_late_not_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
                    late_start |-> !match_head && !match_later && !item_data);

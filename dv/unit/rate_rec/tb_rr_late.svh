@@ -229,6 +229,41 @@
     late_end();
   endtask
 
+  // Two kept requests whose late packets follow one another are both excused
+  task automatic late_two_kept();
+    tb_job lost[2];
+    tb_job after;
+    int from;
+    int drops_before;
+    late_begin("two kept requests, then both late packets in turn");
+    drops_before = drops_seen;
+    from = jobs.size();
+    foreach (lost[n]) begin
+      lost[n] = late_job(KIND_SILENT, LATE_LIMIT + 4);
+      add_job(lost[n]);
+    end
+    after = late_job(KIND_GOOD, 2, 512);
+    add_job(after);
+    drops_expected += 2;
+    fork
+      drive_jobs(from);
+      begin
+        while (!after.id_known) @(posedge clk);
+        while (!lost[1].reported) @(posedge clk);
+        send_slow(lost[0], LATE_LIMIT - 2, user_of(lost[0]));
+        wait_ready(LATE_LIMIT - 2);
+        send_slow(lost[1], LATE_LIMIT - 2, user_of(lost[1]));
+        check(!after.reported, "the next request survives both late packets");
+        wait_ready(LATE_LIMIT - 2);
+        send_slow(after, LATE_LIMIT - 2, user_of(after));
+        stream_idle();
+      end
+    join
+    drain("two kept requests");
+    late_check_drops("two kept requests", drops_before, 2);
+    late_end();
+  endtask
+
   // Reset empties the table: a kept request's packet after reset counts like any drained packet
   task automatic late_reset();
     tb_job lost;
@@ -340,6 +375,7 @@
     late_longer();
     late_evict();
     late_twice();
+    late_two_kept();
     late_at_handshake();
     late_reset();
   endtask
