@@ -144,7 +144,7 @@ module tb_host;
       if (offset == 'h00) mask = 32'h0000_1FF1;
       else if (offset >= 'h04 && offset <= 'h14) mask = 32'h0000_1FFF;
       else if (offset == 'h18) mask = 32'h00FF_FFFF;
-      else if (offset >= 'h40 && offset[2]) mask = 32'h0000_001F;
+      else if (offset >= 'h40 && offset[2]) mask = 32'h0000_031F;
       else if (offset >= 'h40) mask = 32'hFFFF_FFFF;
       else return K_NONE;
       return K_RW;
