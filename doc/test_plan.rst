@@ -19,9 +19,9 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - Memory model
      - AXI4 slave with sparse 64-byte lines, a configurable read latency (200 cycles for the targets), random backpressure on every channel, reordering of read data across IDs, delayed write responses and error responses by address range. It has no limit on outstanding reads and records every write beat for the scoreboard.
    * - LLR source
-     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also send packets with unknown IDs and, after a reset, packets of the old epoch. It checks the ID and the check word of every request against the request's number since reset.
+     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also hold a whole packet for a set number of counted cycles past its request, or send the next request's packet first and then its own, in both cases sending the late packet once the next request is out. It can also send packets with unknown IDs and, after a reset, packets of the old epoch. It checks the ID and the check word of every request against the request's number since reset.
    * - Bit-stream source
-     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST or not answer, and it can send packets with unknown IDs. It checks every request as the LLR-stream source does.
+     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST, not answer, or hold a whole packet past its request as the LLR source does, and it can send packets with unknown IDs. It checks every request as the LLR-stream source does.
    * - Coded-stream sink
      - Holds TREADY low at random (or for a set time) and checks every coded beat against the model: data, the bit count in TUSER bits 39:32, TLAST, and that the beats of one block are not interleaved with another.
    * - Host model
@@ -31,7 +31,7 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - HARQ buffer checks
      - Keep the expected image of every HARQ buffer (header and sums) from the model, in submission order, and compare memory with it after each job. They also check that HARQ buffers are read with ID 8 and written with ID 9 (the committing header also with an output ID), and that the first write to a destination is an all-zero header.
    * - Port monitor
-     - Keeps, for every cycle, the running count of cycles in which the environment held an AXI4 write address, write data or read address offer or a coded-stream beat, and of cycles with ``s_llr_tready`` high and with ``s_bit_tready`` high. It also records the first cycle of every completion record write offer and of every HARQ read (ID 8) and write (ID 9) offer. The latency rule is evaluated from these.
+     - Keeps, for every cycle, the running count of cycles in which the environment held an AXI4 write address, write data or read address offer or a coded-stream beat, and of cycles with ``s_llr_tready`` high and with ``s_bit_tready`` high. It also records the first cycle of every completion record write offer, of every HARQ read (ID 8) and write (ID 9) offer, and of every beat of a late packet within its planned length. The latency rule is evaluated from these.
 
 The register header is mirrored in an SV package. At the start of every test a small C function compiled with the header returns each constant, and the test fails if one differs from the mirror.
 
@@ -40,7 +40,9 @@ Expected values
 
 Encode jobs take their expected coded stream from the model encoder, and combining jobs take the source image and the rate-recovered values of their packet through the model combiner before the model decode. Transmissions of one block share its information bits and draw their own channel noise.
 
-The descriptor checks of the interface specification are computed in the testbench, in their stated order, from the descriptor and the host's copy of the parameter set at the time of submission. A job that passes them is run through the reference model (rate recovery and decode) with ``lanes`` set to the build's lane count. The model gives the status, hard decisions, iterations and the clip and non-zero counts. An input fault replaces the model status with the input status it must produce.
+The descriptor checks of the interface specification are computed in the testbench, in their stated order, from the descriptor and the host's copy of the parameter set at the time of submission. A job that passes them is run through the reference model (rate recovery and decode) with ``lanes`` set to the build's lane count and with the REP of its rate entry, so its packet is REP times the kept values, each copy with its own noise. The model gives the status, hard decisions, iterations and the clip and non-zero counts. An input fault replaces the model status with the input status it must produce.
+
+The model has no stream matcher, so the testbench predicts the input statuses from the rules of the interface specification (sections Input timeout and Late packets). A request that times out or is passed over by a later request's packet fails with INPUT_TIMEOUT or INPUT_LABEL. Its packet, sent later, is drained and counted once in DROP_COUNT, and every other job decodes as the model says. For the latency rule, each beat of such a late packet within its planned length starts the timeout count of the oldest outstanding request again, exactly as a beat of that request's own packet.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +82,18 @@ The descriptor checks of the interface specification are computed in the testben
 Tests
 -----
 
-Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no value in phase 8, which the rule of the algorithm specification (section "Puncturing and transmission order") allows once per period. Rate entry 3 is a second 8/9 entry without an empty phase (data 0xFEFE, parity 0x0101, period 16).
+Every test programs the same parameter sets. Rate entries 0, 1 and 2 are the reference rates 1/3, 2/3 and 8/9. The reference 8/9 entry (data 0xFEFE, parity 0x0005, period 16) keeps no value in phase 8, which the rule of the algorithm specification (section "Puncturing and transmission order") allows once per period. Rate entry 3 is a second 8/9 entry without an empty phase (data 0xFEFE, parity 0x0101, period 16). Every rate entry has REP = 1, except in the repetition tests (``rep_*``, ``enc_throughput_rep``, ``throughput_rep2``, ``throughput_rep4``) and the campaign, whose sets repeat in rate entries 4 to 7:
+
+======  ===========  =============  ======  ===  ======
+Entry   Data mask    Parity mask    Period  REP  R
+======  ===========  =============  ======  ===  ======
+4       0x0001       0x0001         1       2    1/6
+5       0x0001       0x0001         1       3    1/9
+6       0x0001       0x0001         1       4    1/12
+7       0xFEFE       0x0005         16      3    8/27
+======  ===========  =============  ======  ===  ======
+
+At REP = 3 a run of three LLRs straddles two 64-LLR beats in every beat, and entry 7 at K = 128, 256 and 384 leaves 48, 32 and 16 LLRs in the last beat of the packet and 48, 96 and 16 bits in the last coded beat.
 
 The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` and ``throughput_harq_bresp`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
@@ -304,6 +317,30 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - sr5_long_rest
      - INPUT_LONG packets with one LLR too many in the TLAST beat, one LLR too many on a beat of its own, 200 LLRs too many, and one and five bit-stream beats too many, each followed by a good job. Each must fail with INPUT_LONG, and DROP_COUNT must not advance for the rest of the packet. Then, with INPUT_TIMEOUT = 16, a packet 40 beats too long with the next request outstanding. The drained rest counts for that request's timeout, so the next job must fail with INPUT_TIMEOUT, and its own packet, which starts after the failure, must be drained and counted once
      - SR-5
+   * - rep_closed_loop
+     - At R = 1/6 and 1/12 (rate entries 4 and 6), an encode job at K = 1,024 and 2,048, then a decode job whose packet is the same coded bits, each copy through the model channel with its own noise (Es/N0 of 0 and -3 dB, LLR_SCALE 4). Every coded beat and every decision is bit-exact with the model, the model's repeated stream equals its REP = 1 stream with each bit repeated, and the decoded bits must equal the encoder's input
+     - Repetition, both streams
+   * - rep_harq_scale
+     - One block at K = 1,024 sent at REP = 1 and stored, at REP = 4 combined with it and stored in the other buffer, then at REP = 2 combined again, all at LLR_SCALE 6 and low Es/N0. Every stored sum, header and decision is bit-exact with the model
+     - LW-3
+   * - rep_late
+     - LLR source at 30% of the stream rate, INPUT_TIMEOUT = 2,000 and 20 decode jobs at REP = 4 (rate entry 6) with early termination, on two queues with LEAD_TIME at its largest. Every job is K = 8,192 (1,536 beats per packet, about 5,100 cycles at 30%), except the second, which is K = 1,024 so that the one engine frees a place for the fourth job while the third still waits. The packet of the third job is held until 2,100 counted cycles after its request and then sent whole, once the next request is out. ``+rep_k=N`` sets another K. The held job must fail with INPUT_TIMEOUT, the other 19 must decode bit-exact, and DROP_COUNT must advance by one
+     - LW-1
+   * - rep_late_label
+     - As ``rep_late``, with the packets of the third and the next request sent in swapped order. The third job must fail with INPUT_LABEL, its packet that follows must be drained and counted once, and the other 19 jobs must decode bit-exact
+     - LW-1
+   * - rep_late_bits
+     - Bit source at 30% of the stream rate, INPUT_TIMEOUT = 300 and 20 encode jobs at K = 8,192 (128 beats per packet, REP = 4 on the coded stream). The packet of the third job is held until 330 counted cycles after its request and then sent whole. The held job must fail with INPUT_TIMEOUT, the other 19 must send exactly the model's coded beats, and DROP_COUNT must advance by one. The timeout is scaled to the 128-beat packet, which at 30% takes longer than it
+     - LW-1, bit stream
+   * - rep_straddle
+     - Decode jobs at REP = 3 on the 1/3 masks (K = 256 to 1,280, LLR_SCALE 16, 255, 0 and 3, one with saturated copies of random sign) and on the 8/9 masks (K = 128, 256, 384 and 640, whose last beats are partial), encode jobs at both entries, and saturated blocks at REP 3 and 4 with LLR_SCALE 255 and 2. Every decision, clip and non-zero count and coded beat is bit-exact
+     - Repetition, run sums, last beats
+   * - rep_short_long
+     - At REP = 2 and 3 and K = 512, packets 1, 2 and 129 LLRs short (ending inside a run) and 1, 2 and 64 LLRs long, each followed by a good REP = 2 job. Each must fail with INPUT_SHORT or INPUT_LONG and the next job must decode bit-exact
+     - Stream length with repetition
+   * - enc_throughput_rep
+     - Eight encode jobs of K = 8,192 back to back at REP 2 and then REP 4 on the 1/3 masks (rate entries 4 and 6), set up as in ``enc_throughput``. Prints cycles per block and Gb/s at 533 MHz beside the bound of the coded stream (384 and 768 beats per block, 11.37 and 5.69 Gb/s), and fails only if a block takes fewer cycles than its coded beats. Reported, not a target
+     - Encoder throughput with repetition, LW-4
    * - smoke (initial states 2 to 6)
      - The smoke test from five further random initial states
      - Reset from any state
@@ -319,8 +356,11 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - throughput_harq_bresp
      - As ``throughput_harq``, with every write response returned 200 cycles after the last data beat of its burst (``+b_latency=N`` sets another latency). Fails below 9 Gb/s
      - HARQ throughput with write latency
+   * - throughput_rep2, throughput_rep4
+     - Ship build, 16 jobs of K = 8,192 at R = 1/6 and 1/12 (rate entries 4 and 6), 6 iterations, no early termination, LLR stream at full rate, 200-cycle read latency. Counts the 8 blocks whose records are offered between the 4th and the 12th record offer and prints Gb/s at 533 MHz beside the bound of the LLR stream (768 and 1,536 beats per block, 5.69 and 2.84 Gb/s). Every block is checked bit-exact. Reported, not a target
+     - Stream-bound decode throughput
    * - campaign
-     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
+     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn, entries 4 to 7 (REP 2, 3, 4 and 3) for 40% of the jobs, so decode, HARQ and encode jobs and every input fault also run with repetition. ``+campaign_rep=0`` keeps every entry at REP = 1. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
 
 Reset

@@ -15,6 +15,7 @@ class alf_bit_src;
   } inject_t;
 
   stream_vif_t vif;
+  alf_port_mon port_mon;
   alf_job plans[int unsigned];
   chandle models[int unsigned];
   req_t reqs[$];
@@ -159,10 +160,11 @@ class alf_bit_src;
     ok = 1'b1;
   endtask
 
-  // Beats of the job's bits (zero past the block), stalled before stall_beat
+  // Beats of the job's bits (zero past the block), stalled before stall_beat. The first
+  // late_beats beats of a late packet restart the timer of the oldest request.
   task send_packet(input int id, input int check, input chandle model, input int beats,
                    input bit with_last, input int stall_beat, input int stall_cycles,
-                   output bit ok, input alf_job owner = null);
+                   output bit ok, input alf_job owner = null, input int late_beats = 0);
     bit [15:0] user;
     bit [63:0] data;
     user = {8'(check), 8'(id)};
@@ -184,6 +186,7 @@ class alf_bit_src;
       if (!ok) return;
       if (owner != null) own_beat(owner, with_last && (b == beats - 1));
       else foreign_beat();
+      if (b < late_beats && port_mon != null) port_mon.late_beat(1'b1);
     end
   endtask
 
@@ -215,11 +218,16 @@ class alf_bit_src;
 
   // Idle until the request has certainly timed out
   task wait_timeout(output bit ok);
+    wait_ready(timeout_cycles + timeout_margin, ok);
+  endtask
+
+  // Idle until the stream has been ready for the given number of cycles
+  task wait_ready(input int cycles, output bit ok);
     int ready_cycles;
     ready_cycles = 0;
     ok = 1'b1;
     vif.bit_tvalid <= 1'b0;
-    while (ready_cycles < timeout_cycles + timeout_margin) begin
+    while (ready_cycles < cycles) begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         ok = 1'b0;
@@ -263,6 +271,19 @@ class alf_bit_src;
         if (ok) wait_timeout(ok);
       end
       FAULT_UNANSWERED: wait_timeout(ok);
+
+      // Held past the timeout, then sent whole as a late packet once the next request is out
+      FAULT_HELD: begin
+        int waited = 0;
+        wait_ready(job.fault_amount, ok);
+        while (ok && reqs.size() == 0 && waited < 4000) begin
+          @(posedge vif.clk);
+          ok = vif.rst_n;
+          waited++;
+        end
+        if (ok) send_packet(req.id, req.check, model, beats, 1'b1, -1, 0, ok, null, beats);
+        packets_drained++;
+      end
 
       // Every beat of the block without TLAST, then none
       FAULT_FULL_STOP: begin

@@ -41,6 +41,7 @@ class alf_campaign;
   int total_weight;
   int submitted[ALF_NUM_QUEUES];
   int big_jobs;
+  int rep_drawn[5];
   bit rewriting;
   alf_job rewrite_jobs[$];
   longint unsigned harq_buffers[$];
@@ -118,7 +119,7 @@ class alf_campaign;
   function alf_job draw_job(job_kind_e kind);
     alf_job j;
     int well_formed_sets[$] = '{0, 0, 1, 2, 4, 7, 12};
-    int rate = int'($urandom_range(99)) < 70 ? int'($urandom_range(3)) : int'($urandom_range(7));
+    int rate = int'($urandom_range(99)) < 60 ? int'($urandom_range(3)) : int'($urandom_range(7, 4));
     j = env.job(int'($urandom_range(3)), draw_k(), well_formed_sets[$urandom_range(6)], rate,
                 int'($urandom_range(99)) < 90 ? int'($urandom_range(6, 1)) : 16, 0,
                 int'($urandom_range(700)));
@@ -272,6 +273,7 @@ class alf_campaign;
     end
     host.submit(j);
     submitted[j.q]++;
+    rep_drawn[j.rep_count()]++;
     if (kind == KIND_PSET_REWRITE && j.check_status < 0) begin
       j.allowed[ALF_ST_PSET_INVALID] = 1'b1;
       rewrite_jobs.push_back(j);
@@ -315,6 +317,14 @@ class alf_campaign;
 
   task run();
     string not_enabled = "";
+
+    // Rate entries 4 to 7 repeat their values (REP 2, 3, 4 and 3), unless +campaign_rep=0
+    env.rep_rates = 1'b1;
+    begin
+      int use_rep = 1;
+      void'($value$plusargs("campaign_rep=%d", use_rep));
+      env.rep_rates = use_rep != 0;
+    end
     env.bring_up(5, 5);
     env.check_counters = 1'b0;
     env.mem.read_latency = 200;
@@ -354,6 +364,8 @@ class alf_campaign;
     foreach (drawn[i])
     if (weight[i] > 0) alf_log::note($sformatf("kind %s drawn %0d times", kind_name(i), drawn[i]));
     alf_log::note($sformatf("%0d jobs at K = 8,192", big_jobs));
+    for (int r = 1; r <= 4; r++)
+      alf_log::note($sformatf("%0d jobs drawn at REP %0d", rep_drawn[r], r));
     begin
       int invalid = 0;
       foreach (rewrite_jobs[i]) if (rewrite_jobs[i].seen_status == ALF_ST_PSET_INVALID) invalid++;

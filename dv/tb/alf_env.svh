@@ -17,6 +17,9 @@ class alf_env;
   bit check_counters = 1'b1;
   longint unsigned drop_count;
 
+  // Rate entries 4 to 7 of the programmed sets repeat their values
+  bit rep_rates;
+
   function new(ctl_vif_t ctl, axil_vif_t axil_vif, axi_vif_t axi_vif, stream_vif_t stream_vif,
                alf_cfg_t cfg);
     this.ctl = ctl;
@@ -32,6 +35,8 @@ class alf_env;
     host = hx;
     port_mon = new(axi_vif, stream_vif);
     sb.port_mon = port_mon;
+    src.port_mon = port_mon;
+    bits.port_mon = port_mon;
     alf_tb_cov::get().attach(axi_vif, stream_vif, axil_vif, sb);
   endfunction
 
@@ -69,6 +74,7 @@ class alf_env;
       ps.data_mask[r] = 'h0001;
       ps.parity_mask[r] = 'h0001;
       ps.period[r] = 1;
+      ps.rep[r] = 1;
     end
     ps.data_mask[1] = 'h007E;
     ps.parity_mask[1] = 'h0083;
@@ -81,6 +87,22 @@ class alf_env;
     ps.data_mask[3] = 'hFEFE;
     ps.parity_mask[3] = 'h0101;
     ps.period[3] = 16;
+
+    // Repeated entries: R = 1/6, 1/9 and 1/12 on the 1/3 masks, and 8/27 on the 8/9 masks.
+    // +rep_max=N lowers every REP to at most N, to run the repetition tests on a block
+    // without repetition.
+    if (rep_rates) begin
+      int rep_max = 4;
+      void'($value$plusargs("rep_max=%d", rep_max));
+      ps.rep[4] = 2;
+      ps.rep[5] = 3;
+      ps.rep[6] = 4;
+      ps.data_mask[7] = 'hFEFE;
+      ps.parity_mask[7] = 'h0005;
+      ps.period[7] = 16;
+      ps.rep[7] = 3;
+      for (int r = 4; r < ALF_NUM_RATES; r++) if (ps.rep[r] > rep_max) ps.rep[r] = rep_max;
+    end
     return ps;
   endfunction
 
@@ -249,7 +271,8 @@ class alf_env;
     alf_log::check(value == 'hFFFF_FFFF, $sformatf("PS_MASK(7) holds 0x%08h", value));
     host.wr(alf_ps_reg(3, alf_ps_per(7)), 'hFFFF_FFFF);
     host.rd(alf_ps_reg(3, alf_ps_per(7)), value);
-    alf_log::check(value == 'h1F, $sformatf("PS_PER(7) holds 0x%08h", value));
+    alf_log::check(value == (ALF_PS_PER_MASK | ALF_PS_PER_REP_MASK), $sformatf(
+                   "PS_PER(7) holds 0x%08h", value));
 
     // Byte strobes
     host.wr(ALF_REG_LEAD_TIME, 'h1234);
@@ -976,7 +999,8 @@ class alf_env;
   function longint watchdog_cycles();
     case (test_name)
       "campaign", "random": return 300_000 + longint'(jobs) * 6_000;
-      "throughput", "throughput_harq", "throughput_harq_bresp": return 400_000;
+      "throughput", "throughput_harq", "throughput_harq_bresp", "throughput_rep2", "throughput_rep4":
+      return 400_000;
       "ship_smoke": return 600_000;
       default: return 400_000;
     endcase
@@ -998,6 +1022,7 @@ class alf_env;
 `include "alf_tests_cov.svh"
 `include "alf_tests_match.svh"
 `include "alf_tests_review.svh"
+`include "alf_tests_rep.svh"
 
   // Test selection
   task run();
@@ -1073,6 +1098,7 @@ class alf_env;
         if (!found) run_cov_test(found);
         if (!found) run_match_test(found);
         if (!found) run_review_test(found);
+        if (!found) run_rep_test(found);
         if (!found) alf_log::fail({"unknown test ", test_name});
       end
     endcase

@@ -68,7 +68,8 @@ class alf_host;
     wr(base + ALF_PS_CRC, ps.crc_poly);
     for (int r = 0; r < ALF_NUM_RATES; r++) begin
       wr(base + alf_ps_mask(r), (ps.parity_mask[r] << ALF_PS_MASK_PARITY_SHIFT) | ps.data_mask[r]);
-      wr(base + alf_ps_per(r), ps.period[r]);
+      if (ps.rep[r] < 1 || ps.rep[r] > 4) ps.rep[r] = 1;
+      wr(base + alf_ps_per(r), ps.period[r] | ((ps.rep[r] - 1) << ALF_PS_PER_REP_SHIFT));
     end
     ctrl = (ps.ext_scale << ALF_PS_CTRL_EXT_SCALE_SHIFT) | (ps.crc_len << ALF_PS_CTRL_CRC_LEN_SHIFT);
     if (ps.valid) wr(base + ALF_PS_CTRL, ctrl | ALF_PS_CTRL_VALID);
@@ -231,6 +232,7 @@ class alf_host;
       job.allowed = '1;
       return;
     end
+    alf_dpi_job_set_rep(model, job.rep_count());
     alf_dpi_make_block(model, job.seed, job.snr_cdb, job.mode);
     job.tx_len = alf_dpi_tx_len(model);
     job.tx = new[job.tx_len];
@@ -252,7 +254,9 @@ class alf_host;
         FAULT_NONE, FAULT_DELAY, FAULT_STALL: job.allowed[job.model_status] = 1'b1;
         FAULT_SHORT: job.allowed[ALF_ST_INPUT_SHORT] = 1'b1;
         FAULT_LONG: job.allowed[ALF_ST_INPUT_LONG] = 1'b1;
-        FAULT_STOP, FAULT_LATE, FAULT_UNANSWERED: job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+        FAULT_STOP, FAULT_LATE, FAULT_UNANSWERED, FAULT_HELD:
+        job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+        FAULT_SWAP: job.allowed[ALF_ST_INPUT_LABEL] = 1'b1;
         FAULT_CUT: begin
           job.allowed[ALF_ST_INPUT_SHORT]   = 1'b1;
           job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;

@@ -58,7 +58,7 @@ class alf_host_ext extends alf_host;
 
   function chandle new_encoder(alf_job job);
     pset_t ps = job.ps;
-    return alf_dpi_enc_new(
+    chandle enc = alf_dpi_enc_new(
         job.k,
         ps.p,
         ps.s[0],
@@ -71,6 +71,8 @@ class alf_host_ext extends alf_host;
         int'(ps.crc_poly),
         ps.crc_len
     );
+    if (enc != null) alf_dpi_enc_set_rep(enc, job.rep_count());
+    return enc;
   endfunction
 
   // Statuses an input fault allows in place of the model's
@@ -87,7 +89,9 @@ class alf_host_ext extends alf_host;
         if (job.op == ALF_OP_DECODE) job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
       end
       FAULT_LONG: job.allowed[ALF_ST_INPUT_LONG] = 1'b1;
-      FAULT_STOP, FAULT_LATE, FAULT_UNANSWERED: job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+      FAULT_STOP, FAULT_LATE, FAULT_UNANSWERED, FAULT_HELD:
+        job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
+        FAULT_SWAP: job.allowed[ALF_ST_INPUT_LABEL] = 1'b1;
       default: begin
         job.allowed[ALF_ST_INPUT_LABEL]   = 1'b1;
         job.allowed[ALF_ST_INPUT_TIMEOUT] = 1'b1;
@@ -197,6 +201,7 @@ class alf_host_ext extends alf_host;
       job.allowed = '1;
       return;
     end
+    alf_dpi_job_set_rep(model, job.rep_count());
 
     // Transmissions of one block share its info bits and draw their own noise
     if (info_seed.exists(job.tag)) begin

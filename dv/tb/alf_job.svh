@@ -20,7 +20,9 @@ typedef enum int {
   FAULT_LAST_LABEL,
   FAULT_FULL_STOP,
   FAULT_FULL_CUT,
-  FAULT_FULL_EMPTY_LAST
+  FAULT_FULL_EMPTY_LAST,
+  FAULT_HELD,
+  FAULT_SWAP
 } fault_e;
 
 typedef struct {
@@ -33,6 +35,7 @@ typedef struct {
   int unsigned data_mask[ALF_NUM_RATES];
   int unsigned parity_mask[ALF_NUM_RATES];
   int period[ALF_NUM_RATES];
+  int rep[ALF_NUM_RATES];
 } pset_t;
 
 class alf_job;
@@ -164,19 +167,26 @@ class alf_job;
     return mask;
   endfunction
 
+  // Repetition count of the job's rate entry
+  function int rep_count();
+    int count = ps.rep[rate&'h7];
+    return (count < 1 || count > 4) ? 1 : count;
+  endfunction
+
   function bit decodes();
     return allowed[ALF_ST_OK] || allowed[ALF_ST_CRC_FAIL] || allowed[ALF_ST_NO_CRC];
   endfunction
 
   function string describe();
     return $sformatf(
-        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d iter %0d et %0d mode %0d seed %0d Es/N0 %0d cdB fault %s",
+        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d REP %0d iter %0d et %0d mode %0d seed %0d Es/N0 %0d cdB fault %s",
         tag,
         q,
         slot,
         k,
         pset,
         rate,
+        rep_count(),
         max_iter,
         et,
         mode,

@@ -16,6 +16,7 @@ class alf_llr_src;
   } inject_t;
 
   stream_vif_t vif;
+  alf_port_mon port_mon;
   alf_job plans[int unsigned];
   req_t reqs[$];
   req_t stale[$];
@@ -205,10 +206,11 @@ class alf_llr_src;
     ok = 1'b1;
   endtask
 
-  // Send llrs values (the job's LLRs, then random ones), optionally without TLAST
+  // Send llrs values (the job's LLRs, then random ones), optionally without TLAST. The first
+  // late_beats beats of a late packet restart the timer of the oldest request.
   task send_packet(input int id, input int check, input alf_job job, input int llrs,
                    input bit with_last, input int stall_beat, input int stall_cycles, output bit ok,
-                   input bit own = 1'b1, input int first_beat = 0);
+                   input bit own = 1'b1, input int first_beat = 0, input int late_beats = 0);
     int beats;
     bit [511:0] data;
     bit [63:0] keep;
@@ -235,6 +237,21 @@ class alf_llr_src;
       if (!ok) return;
       if (own && job != null) own_beat(job, count, with_last && (b == beats - 1));
       else foreign_beat();
+      if (b < late_beats && port_mon != null) port_mon.late_beat(1'b0);
+    end
+  endtask
+
+  // Wait a while for the request after the current one, without failing when none comes
+  task wait_next_quietly(input int cycles, output bit ok);
+    int waited = 0;
+    ok = 1'b1;
+    while (reqs.size() == 0 && waited < cycles) begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        ok = 1'b0;
+        return;
+      end
+      waited++;
     end
   endtask
 
@@ -370,8 +387,10 @@ class alf_llr_src;
                      ok);
           end
           if (!ok) return;
-          if (late) foreign_beat();
-          else own_beat(job, count_llrs, last);
+          if (late) begin
+            foreign_beat();
+            if (port_mon != null) port_mon.late_beat(1'b0);
+          end else own_beat(job, count_llrs, last);
         end
         if (job.fault == FAULT_PACED_LATE) packets_drained++;
       end
@@ -506,7 +525,33 @@ class alf_llr_src;
       FAULT_LATE: begin
         wait_timeout(end_count + longint'(timeout_margin), ok);
         job.input_end_cycle = longint'(now_cycle);
-        if (ok) send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok, 1'b0);
+        if (ok) send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok, 1'b0, 0, beats);
+        packets_drained++;
+      end
+
+      // Held past the timeout by fault_amount counted cycles, then sent whole as a late
+      // packet once the next request is out
+      FAULT_HELD: begin
+        wait_timeout(start_count + longint'(job.fault_amount), ok);
+        job.input_end_cycle = longint'(now_cycle);
+        if (ok) wait_next_quietly(4000, ok);
+        if (ok) send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok, 1'b0, 0, beats);
+        packets_drained++;
+      end
+
+      // The next request's packet first, which fails this request with INPUT_LABEL, then this
+      // packet as a late one
+      FAULT_SWAP: begin
+        wait_next_request(ok);
+        if (ok) begin
+          req_t next = reqs[0];
+          alf_job other = plans.exists(next.tag) ? plans[next.tag] : null;
+          int other_llrs = other != null ? other.tx_len : 64;
+          send_packet(next.id, next.check, other, other_llrs, 1'b1, -1, 0, ok, other != null);
+          resume_beats[next.tag] = (other_llrs + 63) / 64;
+        end
+        job.input_end_cycle = longint'(now_cycle);
+        if (ok) send_packet(req.id, req.check, job, llrs, 1'b1, -1, 0, ok, 1'b0, 0, beats);
         packets_drained++;
       end
       FAULT_UNANSWERED: wait_timeout(end_count + longint'(timeout_margin), ok);
@@ -520,12 +565,12 @@ class alf_llr_src;
     // A packet with TLAST ends its job, anything else may run to its timeout
     case (job.fault)
       FAULT_NONE, FAULT_DELAY, FAULT_STALL, FAULT_SHORT, FAULT_LONG, FAULT_PACED, FAULT_LAST_SHORT,
-          FAULT_LAST_CUT, FAULT_LAST_LABEL, FAULT_FULL_CUT, FAULT_FULL_EMPTY_LAST:
+          FAULT_LAST_CUT, FAULT_LAST_LABEL, FAULT_FULL_CUT, FAULT_FULL_EMPTY_LAST, FAULT_SWAP:
       prev_end_count = ready_count;
       FAULT_PACED_LATE, FAULT_FULL_STOP: prev_end_count = ready_count + longint'(timeout_cycles);
       default: prev_end_count = end_count;
     endcase
-    if (job.input_end_cycle < 0 || job.fault != FAULT_LATE)
+    if (job.input_end_cycle < 0 || !(job.fault inside {FAULT_LATE, FAULT_HELD, FAULT_SWAP}))
       job.input_end_cycle = longint'(now_cycle);
   endtask
 

@@ -21,6 +21,11 @@ class alf_port_mon;
   // First cycles of the HARQ header read and write offers, by buffer address
   longint header_offer[longint unsigned][$];
 
+  // Beats of late packets within their planned length, which restart the timer of the oldest
+  // request, in cycle order
+  longint late_llr_beats[$];
+  longint late_bit_beats[$];
+
   function new(axi_vif_t axi, stream_vif_t stream);
     this.axi = axi;
     this.stream = stream;
@@ -61,6 +66,33 @@ class alf_port_mon;
       else low = middle + 1;
     end
     return first_cycle + longint'(low);
+  endfunction
+
+  // Timeout of a request whose count starts after start, with every beat of a late packet up to
+  // its deadline starting the count again, or -1
+  function longint timer_deadline(longint start, int cycles, bit bit_stream = 1'b0);
+    longint deadline = ready_deadline(start, cycles, bit_stream);
+    int count = bit_stream ? late_bit_beats.size() : late_llr_beats.size();
+    int low = 0;
+    int high = count;
+
+    // Find the first late beat after start
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if ((bit_stream ? late_bit_beats[middle] : late_llr_beats[middle]) > start) high = middle;
+      else low = middle + 1;
+    end
+    for (int i = low; i < count && deadline >= 0; i++) begin
+      longint beat = bit_stream ? late_bit_beats[i] : late_llr_beats[i];
+      if (beat > deadline) break;
+      deadline = ready_deadline(beat, cycles, bit_stream);
+    end
+    return deadline;
+  endfunction
+
+  function void late_beat(bit bit_stream);
+    if (bit_stream) late_bit_beats.push_back(longint'(now_cycle));
+    else late_llr_beats.push_back(longint'(now_cycle));
   endfunction
 
   // Take the first offer at a buffer address from the given cycle on, or -1

@@ -99,6 +99,8 @@ package alf_regs_pkg;
   localparam int unsigned ALF_PS_MASK_PARITY_SHIFT = 16;
   localparam int unsigned ALF_PS_MASK_PARITY_MASK = 32'hFFFF_0000;
   localparam int unsigned ALF_PS_PER_MASK = 32'h0000_001F;
+  localparam int unsigned ALF_PS_PER_REP_SHIFT = 8;
+  localparam int unsigned ALF_PS_PER_REP_MASK = 32'h0000_0300;
 
   // Descriptor layout
   localparam int unsigned ALF_DESC_BYTES = 64;
@@ -307,6 +309,8 @@ package alf_regs_pkg;
     entries.push_back('{"ALF_PS_MASK_PARITY_SHIFT", 0, ALF_PS_MASK_PARITY_SHIFT});
     entries.push_back('{"ALF_PS_MASK_PARITY_MASK", 0, ALF_PS_MASK_PARITY_MASK});
     entries.push_back('{"ALF_PS_PER_MASK", 0, ALF_PS_PER_MASK});
+    entries.push_back('{"ALF_PS_PER_REP_SHIFT", 0, ALF_PS_PER_REP_SHIFT});
+    entries.push_back('{"ALF_PS_PER_REP_MASK", 0, ALF_PS_PER_REP_MASK});
     entries.push_back('{"ALF_DESC_BYTES", 0, ALF_DESC_BYTES});
     entries.push_back('{"ALF_DESC_TAG", 0, ALF_DESC_TAG});
     entries.push_back('{"ALF_DESC_CTRL", 0, ALF_DESC_CTRL});

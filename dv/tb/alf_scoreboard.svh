@@ -251,7 +251,8 @@ class alf_scoreboard extends alf_mem_monitor;
   endfunction
 
   // Input end of a job with a request: its TLAST beat or the beat with one LLR too many, the
-  // first beat of a later request's packet, or the end of its timeout, whichever comes first
+  // first beat of a later request's packet, or the end of its timeout, whichever comes first.
+  // The beats of a late packet restart the timeout as beats of the job's own packet would.
   function longint input_ref(alf_job job);
     longint best = -1;
     longint start;
@@ -265,7 +266,7 @@ class alf_scoreboard extends alf_mem_monitor;
       if (previous > start) start = previous;
     end
     if (job.last_beat_cycle > start) start = job.last_beat_cycle;
-    timeout_end = port_mon.ready_deadline(start, job.timeout_at_req, job.op == ALF_OP_ENCODE);
+    timeout_end = port_mon.timer_deadline(start, job.timeout_at_req, job.op == ALF_OP_ENCODE);
     if (timeout_end >= 0 && (best < 0 || timeout_end < best)) best = timeout_end;
     if (best >= 0) begin
       job.ref_cycle = best;

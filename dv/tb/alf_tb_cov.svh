@@ -105,6 +105,8 @@ class alf_tb_cov;
       bins late = {FAULT_LATE};
       bins unanswered = {FAULT_UNANSWERED};
       bins cut = {FAULT_CUT};
+      bins held = {FAULT_HELD};
+      bins swapped = {FAULT_SWAP};
     }
   endgroup
 
@@ -121,7 +123,15 @@ class alf_tb_cov;
       bins stop = {FAULT_STOP};
       bins unanswered = {FAULT_UNANSWERED};
       bins cut = {FAULT_CUT};
+      bins held = {FAULT_HELD};
     }
+  endgroup
+
+  // Repetition count of good decode and encode completions
+  covergroup cg_rep with function sample (bit encode, int rep);
+    cp_op: coverpoint encode {bins decode = {1'b0}; bins encode = {1'b1};}
+    cp_rep: coverpoint rep {bins count[] = {[1 : 4]};}
+    op_x_rep: cross cp_op, cp_rep;
   endgroup
 
   covergroup cg_unknown_packet with function sample (int stream);
@@ -209,6 +219,7 @@ class alf_tb_cov;
     cg_early_stop = new();
     cg_llr_fault = new();
     cg_bit_fault = new();
+    cg_rep = new();
     cg_unknown_packet = new();
     cg_axi_read = new();
     cg_axi_write = new();
@@ -240,6 +251,8 @@ class alf_tb_cov;
       cg_decode.sample(job.k, job.rate, job.iterations);
       if (job.et) cg_early_stop.sample(job.iterations, job.iterations < job.max_iter);
     end
+    if (!job.read_error && (decoded_status(status) || (kind == KIND_ENCODE && status == ALF_ST_OK)))
+      cg_rep.sample(kind == KIND_ENCODE, job.rep_count());
     if (job.check_status < 0 && !job.read_error) begin
       if (kind == KIND_ENCODE) cg_bit_fault.sample(job.fault);
       else cg_llr_fault.sample(job.fault);

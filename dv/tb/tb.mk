@@ -15,12 +15,14 @@ TB_QUICK_TESTS += cov_sweep cov_crc_miss cov_early_stop cov_reset_busy cov_harq_
 TB_QUICK_TESTS += match_timer match_last_cycle match_packet_end match_id_wrap match_enc_long
 TB_QUICK_TESTS += sr4_epoch sr9_reset_store hs12_overlap desc_rewrite cq_full queue_disable \
 	store_same_dst drop_both sr3_timeout_write sr5_long_rest
+TB_QUICK_TESTS += rep_closed_loop rep_harq_scale rep_late rep_late_label rep_late_bits rep_straddle \
+	rep_short_long enc_throughput_rep
 TB_SEED ?= 1
 
 # Seeds of the random initial state for the reset check, beside the one of the quick tests
 TB_INIT_SEEDS := 2 3 4 5 6
 
-TB_SHIP_TESTS := ship_smoke throughput campaign
+TB_SHIP_TESTS := ship_smoke throughput throughput_rep2 throughput_rep4 campaign
 TB_SHIP_CAMPAIGN_JOBS ?= 200
 TB_CAMPAIGN_SEEDS := 1 2 3 4
 TB_CAMPAIGN_JOBS ?= 500
