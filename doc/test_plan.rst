@@ -95,7 +95,7 @@ Entry   Data mask    Parity mask    Period  REP  R
 
 At REP = 3 a run of three LLRs straddles two 64-LLR beats in every beat, and entry 7 at K = 128, 256 and 384 leaves 48, 32 and 16 LLRs in the last beat of the packet and 48, 96 and 16 bits in the last coded beat.
 
-The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` and ``throughput_harq_bresp`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput``, ``throughput_rep2``, ``throughput_rep4`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` and ``throughput_harq_bresp`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
 .. list-table::
    :header-rows: 1
@@ -324,10 +324,10 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - One block at K = 1,024 sent at REP = 1 and stored, at REP = 4 combined with it and stored in the other buffer, then at REP = 2 combined again, all at LLR_SCALE 6 and low Es/N0. Every stored sum, header and decision is bit-exact with the model
      - LW-3
    * - rep_late
-     - LLR source at 30% of the stream rate, INPUT_TIMEOUT = 2,000 and 20 decode jobs at REP = 4 (rate entry 6) with early termination, on two queues with LEAD_TIME at its largest. Every job is K = 8,192 (1,536 beats per packet, about 5,100 cycles at 30%), except the second, which is K = 1,024 so that the one engine frees a place for the fourth job while the third still waits. The packet of the third job is held until 2,100 counted cycles after its request and then sent whole, once the next request is out. ``+rep_k=N`` sets another K. The held job must fail with INPUT_TIMEOUT, the other 19 must decode bit-exact, and DROP_COUNT must advance by one
+     - LLR source at 30% of the stream rate, INPUT_TIMEOUT = 2,000 and 20 decode jobs at REP = 4 (rate entry 6) with early termination, on two queues. Every job is K = 8,192 (1,536 beats per packet, about 5,100 cycles at 30%), except the second, which is K = 1,024 with MAX_ITER = 2. The packet of the third job is held until 2,100 counted cycles after its request and then sent whole, once the next request is out. The held job must fail with INPUT_TIMEOUT, the other 19 must decode bit-exact, and DROP_COUNT must advance by one. ``+rep_k=N`` sets another K
      - LW-1
    * - rep_late_label
-     - As ``rep_late``, with the packets of the third and the next request sent in swapped order. The third job must fail with INPUT_LABEL, its packet that follows must be drained and counted once, and the other 19 jobs must decode bit-exact
+     - As ``rep_late``, with the packets of the third and the next request sent in swapped order. The third job is K = 4,096 with MAX_ITER = 1 (768 beats, about 2,560 cycles at 30%), because the one engine of the reduced build takes the next job while the third waits only if the third job's decode bound (1,112 cycles) is within LEAD_TIME. The third job must fail with INPUT_LABEL, its packet that follows must be drained and counted once, and the other 19 jobs must decode bit-exact
      - LW-1
    * - rep_late_bits
      - Bit source at 30% of the stream rate, INPUT_TIMEOUT = 300 and 20 encode jobs at K = 8,192 (128 beats per packet, REP = 4 on the coded stream). The packet of the third job is held until 330 counted cycles after its request and then sent whole. The held job must fail with INPUT_TIMEOUT, the other 19 must send exactly the model's coded beats, and DROP_COUNT must advance by one. The timeout is scaled to the 128-beat packet, which at 30% takes longer than it

@@ -119,8 +119,8 @@ endtask
 
 // A late packet of the expected length on a source slower than the stream: one request is
 // held past its timeout, and every job behind it must still take its own packet (LW-1)
-task late_packet_case(string name, fault_e fault, int rate, int k, int timeout, int hold,
-                      int jobs_total, bit encode);
+task late_packet_case(string name, fault_e fault, int rate, int k, int late_k, int late_iter,
+                      int timeout, int hold, int jobs_total, bit encode);
   alf_job sent[$];
   alf_job late_job;
   int good;
@@ -134,9 +134,10 @@ task late_packet_case(string name, fault_e fault, int rate, int k, int timeout, 
     alf_job j;
     if (encode) j = enc_job(i % 2, k, 0, rate);
     else begin
-      // The one engine takes two jobs, so the job ahead of the late one is short and the next
-      // request leaves while the late one still waits for its packet
-      j = job(i % 2, i == 1 ? 1024 : k, 0, rate, 4, 0, 0);
+      // The job ahead of the late one is short, so that the engine soon has room for the job
+      // after it
+      j = job(i % 2, i == 1 ? 1024 : (i == 2 ? late_k : k), 0, rate,
+              i == 1 ? 2 : (i == 2 ? late_iter : 4), 0, 0);
       j.et = 1'b1;
       j.llr_scale = 4;
     end
@@ -175,9 +176,8 @@ task test_rep_late();
   int k = 8192;
   void'($value$plusargs("rep_k=%d", k));
   bring_up_rep();
-  host.wr(ALF_REG_LEAD_TIME, 'hFFFF);
   src.valid_pct = 30;
-  late_packet_case("REP 4 packet held back", FAULT_HELD, RATE_REP4, k, 2000, 2100, 20, 1'b0);
+  late_packet_case("REP 4 packet held back", FAULT_HELD, RATE_REP4, k, k, 4, 2000, 2100, 20, 1'b0);
   expect_drops();
 endtask
 
@@ -185,9 +185,12 @@ task test_rep_late_label();
   int k = 8192;
   void'($value$plusargs("rep_k=%d", k));
   bring_up_rep();
-  host.wr(ALF_REG_LEAD_TIME, 'hFFFF);
   src.valid_pct = 30;
-  late_packet_case("REP 4 packets swapped", FAULT_SWAP, RATE_REP4, k, 2000, 0, 20, 1'b0);
+
+  // The next job is dispatched to the one engine while the swapped one waits only if the
+  // swapped job's decode bound is within LEAD_TIME (1,112 cycles at K = 4,096 and one
+  // iteration, against 1,632)
+  late_packet_case("REP 4 packets swapped", FAULT_SWAP, RATE_REP4, k, 4096, 1, 2000, 0, 20, 1'b0);
   expect_drops();
 endtask
 
@@ -195,8 +198,8 @@ endtask
 task test_rep_late_bits();
   bring_up_rep();
   bits.valid_pct = 30;
-  late_packet_case("bit-stream packet held back", FAULT_HELD, RATE_REP4, 8192, 300, 330, 20,
-                   1'b1);
+  late_packet_case("bit-stream packet held back", FAULT_HELD, RATE_REP4, 8192, 8192, 1, 300, 330,
+                   20, 1'b1);
   expect_all_drops();
 endtask
 
