@@ -260,11 +260,35 @@ Statistics
 Rate recovery and loader
 ------------------------
 
-``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests and is kept by the stream matcher below. The job's length plan is computed in a few cycles after intake and filled into the table, and a request is issued only once its plan is in. The matcher's items pass to the depuncturing pipeline, which advances only while the group queue has room and the queue of packet owners can take one more job. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
+``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests and is kept by the stream matcher below. The job's length plan is computed in a few cycles after intake and filled into the table, and a request is issued only once its plan is in. The matcher's items pass through the repetition combiner to the depuncturing pipeline, and both advance only while the group queue has room and the queue of packet owners can take one more job. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
 
 A group first enters a one-entry input stage, which is free again in any cycle where its group is used up, so the loader accepts one group per cycle. From the input stage, the chunk of the group that falls into the current window (at most L steps), the bank enables and the bank addresses are computed and registered together with the group's steps. The steps are rotated onto their banks and written in the next cycle. The copy of a block starts at the earliest in the second cycle after its end mark leaves the input stage, so it never reads a row before that row is written. Data groups wait in the input stage while both staging buffers hold finished blocks, but a failed end mark leaves it in the cycle after it arrives.
 
 The copy side reads one row of every bank in a cycle, rotates it into window order in the next cycle, moves the p2 values to their lanes, and puts the row into a two-entry output queue that drives the ``ld_`` ports. The reads advance while the queue is not full, so ``ld_ready`` acts on the queue alone. A row is offered in the third cycle after its read, and the rows of a block follow each other without a gap.
+
+Repetition combiner, scale and depuncturing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The length plan (``alf_rr_plan``) counts the kept values of every phase of the period twice, once in values and once in LLRs (REP times the values), and forms the packet length from the LLR count. Lengths are 17 bits wide, for packets of up to 98,304 LLRs. Every depuncturing field of the plan stays in values, and the plan carries ``rep_code`` on to the combiner. The plan still takes four cycles.
+
+``alf_rr_rep`` adds each run of REP LLRs into one exact 10-bit value and collects REP input beats into one beat of 64 combined values. A phase counter numbers the beats of a group from 0 to REP - 1. Value v of a group is the sum of LLRs REP*v to REP*v + REP - 1 of the group, so each of the 64 value registers has one fixed source per REP and is written only in the phase that completes its run:
+
+======  ===========================================  ==============================
+REP     Source of value v                            Written in phase
+======  ===========================================  ==============================
+1       LLR v                                        0
+2       sum of two LLRs of the beat                  v / 32
+3       sum of three LLRs of the beat                3v / 64, or the next phase
+4       sum of four LLRs of the beat                 v / 16
+======  ===========================================  ==============================
+
+At REP = 3 the runs of values 21 and 42 straddle a beat boundary. The head of such a run (LLR 63 of phase 0, or LLRs 62 and 63 of phase 1) is held in a carry register and added to the tail in the next phase. The combined beat leaves with the last phase, or with the good last beat of the packet, which carries (64 * phase + its LLRs) / REP values. The division by three is a multiply by 171 and a shift of 9, exact for every count up to 192. Values of a last partial group beyond that count are stale, and the scale forces them to 0 as before.
+
+A failed end item leaves at once and clears the phase, so a partial run of a failed job is dropped with it, and the next job always starts in phase 0 (asserted). The first-item flag is held until the group that carries it leaves. The combiner is one register stage. At REP = 1 it passes one beat per cycle and adds one cycle of latency to the item path, and at REP = r it sends one beat for every r input beats. The pipeline after it is unchanged.
+
+The scale multiplies the 10-bit value by the 8-bit LLR scale, in eight slices of eight values as before. Each product is registered as its low 10 bits, a flag for a product outside -512 to 511 and its sign. Such a product always clips, and every other product is exact in 10 bits, so the round and clip of the next stage give the same bits as from the full 19-bit product.
+
+Position q of a group takes its values from beat index index(q) on, with index(q + 1) = index(q) + kept(q). An expansion network of eight shift stages moves the beat into 192 slots, three per position, largest shift first. Slot 3q + k is steered in every stage by its own distance to its source, 3q + 2 - index(q) plus the slots of position q before k that the position does not keep. These distances rise by 0 or 1 from one slot to the next, so no two values ever meet in one slot, and the slots that a position keeps get exactly the values of the wide multiplexer they replace.
 
 Stream matcher
 ~~~~~~~~~~~~~~
@@ -276,7 +300,8 @@ Parameter        LLR stream (``alf_rate_rec``)        Bit stream (``alf_enc_matc
 ===============  ===================================  ======================================
 ``ENTRIES``      16                                   3, one per input buffer
 ``ITEMS``        64 LLRs per beat, TKEEP on TLAST     1 beat, TKEEP tied high
-``LEN_W``        15 bits, LLRs of the rate entry      8 bits, K/64 beats
+``LEN_W``        17 bits, REP times the kept LLRs     8 bits, K/64 beats
+``LATE_ENTRIES`` 4 kept failures                      4 kept failures
 Payload          reorder entry, engine, HARQ flag     buffer, completion entry
 ``run``          group queue and owner queue room     always high
 ===============  ===================================  ======================================
@@ -287,11 +312,47 @@ Every beat taken is written into the front register, or into the second register
 
 A beat of another TUSER that fails the head (INPUT_SHORT on a TUSER change, or INPUT_LABEL when it answers a later request) stays in the front register and is classified again in the next cycle against the new head. A beat that answers the k-th later request therefore fails the k older ones in k cycles, one at a time.
 
-The timer follows the stream in order. Each beat and each ready cycle without a beat is one event. A ready cycle without a beat is owed in a flag until the front register is empty, which orders it behind the beats taken before it. A beat of the head's packet, a retired head or an event without an outstanding request clears the timer, and a beat of another packet or an owed cycle adds one (a beat classified a second time adds nothing). A registered flag marks that the next count reaches INPUT_TIMEOUT. It is computed from the timer and the register value alone, and the timeout fires on that event. One event is classified per cycle, so the timer never steps by more than one, and the flag compares with greater-or-equal, so it is also set when INPUT_TIMEOUT is lowered below the count. An owed cycle is classified in the cycle after it at the earliest, while a new ready cycle without a beat can be owed in the same cycle. The timeout therefore reaches the items one cycle after its counted cycle, and a beat taken in that later cycle is already matched against the next request.
+The timer follows the stream in order. Each beat and each ready cycle without a beat is one event. A ready cycle without a beat is owed in a flag until the front register is empty, which orders it behind the beats taken before it. A beat of the head's packet, an excused beat of a late packet (below), a retired head or an event without an outstanding request clears the timer, and a beat of another packet or an owed cycle adds one (a beat classified a second time adds nothing). A registered flag marks that the next count reaches INPUT_TIMEOUT. It is computed from the timer and the register value alone, and the timeout fires on that event. One event is classified per cycle, so the timer never steps by more than one, and the flag compares with greater-or-equal, so it is also set when INPUT_TIMEOUT is lowered below the count. An owed cycle is classified in the cycle after it at the earliest, while a new ready cycle without a beat can be owed in the same cycle. The timeout therefore reaches the items one cycle after its counted cycle, and a beat taken in that later cycle is already matched against the next request.
 
 A beat that fails the head with its own status (INPUT_SHORT on a TUSER change, or INPUT_LABEL) is not a counted event, so when the flag is set it decides the status and the timeout does not fire. A drained beat is counted, and with the flag set it fires the timeout in the same classification as its drop. When an owed cycle reaches the limit while ``run`` is low, a timeout mark takes the place of a beat in the front register and fails the head once ``run`` returns, so the item that reports the failure is never lost.
 
 Every beat that belongs to a job and every failure leaves as one item in the cycle it is classified, with its flags (first item of the job, data, good last beat, failed end) and its status. A failure before the packet starts, or a timeout, is an item without data. The bit stream writes its data items into the job's buffer and reports its failures from the retired entries. Rate recovery sends its items down the depuncturing pipeline and reports from the retired entries only the jobs without HARQ flags.
+
+Late packets
+^^^^^^^^^^^^
+
+The matcher keeps the requests that failed with INPUT_TIMEOUT or INPUT_LABEL in a table of four entries, each with a valid bit, the ID and check word (the TUSER that the request's packet would carry) and its planned length. The length is kept in items, as three fields computed from the head entry's length when the request fails: whether it is above zero, whether it is above one beat of items, and what is left after one beat. A late packet therefore needs no arithmetic in the cycle that finds it. A failure is written at a write pointer that steps through the four entries in turn, so the table holds exactly those of the last four kept failures whose late packet has not yet arrived. The fifth failure takes the slot of the first, whether or not that entry is still valid. A failure whose TUSER equals a valid entry (possible only after 65,536 requests or a change of EPOCH) clears that entry, so no TUSER is ever kept twice. Reset clears every valid bit.
+
+A beat that matches neither the packet in progress, nor the head, nor a later outstanding request starts a drained packet, as before. Its TUSER is also compared with the four entries, in the same classification cycle and beside the head compare, from the front register and the table's flip-flops. On a hit the packet is a late packet: the drop is counted as for any drained packet, the entry's valid bit is cleared, and the remaining length is loaded into a late-packet counter with a flag that marks more excused beats to come. Every beat of the drained packet that is classified while the flag is set clears the timer, as a beat of the head's packet would, and steps the counter down by one beat of items. The flag is cleared when the counter runs out, at TLAST, and by any beat that is not part of that drained packet. Later beats of the packet, and every other drained packet, count as before. The head compare and the ordering of the classification come first, so a beat that answers an outstanding request is never taken as a late packet.
+
+The late compare is one 16-bit comparison per entry, no deeper than the head compare, and its result enters the classification at the same point as the drop decision. The schedule is unchanged: a beat is captured in one cycle and classified in the next, one event per cycle, and the table is written at the end of the classification that fails a request, so the next classified event sees the new entry. The cases in which a late packet meets other events in one cycle are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - First late beat taken in the cycle of the next request's handshake
+     - The beat records the issue pointer of its cycle, which does not include the new request. It is matched without it, so if no other request is outstanding, it restarts no count. The new request's count starts in the cycle after the handshake, and each later excused beat restarts it.
+   * - Late beat in what would be the INPUT_TIMEOUT-th counted cycle of the head
+     - The beat is not a counted event, so the head does not time out and its count starts again, exactly as for a beat of its own packet in that cycle.
+   * - Excess beat of a late packet, or a beat of another drained packet, in the INPUT_TIMEOUT-th counted cycle
+     - The head times out in the same classification as the drained beat. Its entry is written at the write pointer, and the late packet's own entry, cleared when the packet started, is not affected. The packet goes on draining, and its later beats count for the next request.
+   * - Timeout mark in the front register with a beat of the timed-out request behind it
+     - The mark fails the head and writes its entry. The beat is classified in the next cycle against the written table, so it starts a late packet of that request.
+   * - Beat of a kept TUSER while the head's packet is open
+     - The beat ends the head's packet with INPUT_SHORT and is held. It is classified again in the next cycle, finds the kept entry and starts the late packet. The head's retirement has already cleared the timer, so the repeated classification changes no count.
+   * - Beat of a kept TUSER after INPUT_LABEL
+     - The beat that answers a later request fails the skipped head, whose entry is written in that classification. Only a later packet with the skipped request's TUSER is a late packet.
+   * - Kept failure and late-packet start in one classification
+     - This cannot happen with a planned length above zero, because the first late beat clears the timer and fails no request. A zero planned length is not excused, and if its drained beat then times the head out, the late entry is cleared and the new one written in the same cycle, the write taking precedence on its own slot.
+   * - Fifth kept failure
+     - It overwrites the entry at the write pointer, the oldest of the last four failures. A packet of the overwritten request that starts in the next classification or later is an ordinary drained packet.
+
+The rule only clears the timer, and each excused beat can hold the oldest request for at most INPUT_TIMEOUT more cycles. The number of excused beats is bounded, because every excused beat belongs to a late packet that started on a valid entry, every entry is written by a kept failure, and a late packet excuses at most its planned length. Between two failures a request can therefore be held by at most the planned lengths of the four kept entries and the rest of one late packet in progress.
+
+The matcher's proof shows, with two request entries, four kept entries, two items per beat and 4-bit lengths, that no valid TUSER is kept twice, that no more entries are valid than kept failures since reset (and never more than four), that an entry is written exactly when a request fails with INPUT_TIMEOUT or INPUT_LABEL, that the entry of a late packet is gone after its first beat, that a late packet excuses at most its planned length, and that a beat which starts a packet and matches an outstanding request becomes an item of it and is never taken as a late packet. The progress proof counts an excused beat like a beat of the head's packet, with the kept entries left free.
 
 HARQ combiner
 -------------
@@ -389,7 +450,7 @@ A decoded storing job with a clean outcome enters the four-entry commit queue on
 Encoder
 -------
 
-``alf_encoder`` sits beside the decode path. It takes encode jobs from the scheduler's encode port, reads each block from the bit stream into one of three input buffers, and runs two passes over it at 32 trellis steps per cycle per constituent. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
+``alf_encoder`` sits beside the decode path. It takes encode jobs from the scheduler's encode port, reads each block from the bit stream into one of three input buffers, runs two passes over it at 32 trellis steps per cycle per constituent, and repeats every coded bit REP times on its way to the coded stream. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
 
 ========  =========================================  =========================
 Stage     Work                                       Cycles at K = 8,192
@@ -401,7 +462,18 @@ Pass 2    both constituents from their circulation   256 + 1 + 8
           states, puncturing and packing
 ========  =========================================  =========================
 
-Pass 1 of one block overlaps pass 2 of the previous one, and the next block loads meanwhile, so in steady state a block leaves every K/32 + 1 cycles. The encoder unit test measures 257 cycles per K = 8,192 block back to back at R = 1/3 and at R = 8/9, which is 17.0 Gb/s at 533 MHz against the budget of 364 cycles (12 Gb/s), with a full-rate bit source and no coded-stream backpressure (``make -f dv/unit/enc/enc.mk enc-test``).
+Pass 1 of one block overlaps pass 2 of the previous one, and the next block loads meanwhile, so in steady state a block leaves every K/32 + 1 cycles, unless the coded stream needs more beats than that for the block. A block of C kept bits takes ceil(REP*C/128) beats, one per cycle at most. The encoder unit test measures back-to-back K = 8,192 blocks with a full-rate bit source and no coded-stream backpressure (``make -f dv/unit/enc/enc.mk enc-test``):
+
+==========  ===  ==================  =============  ============  ==================
+Masks       REP  Cycles per block    Gb/s, 533 MHz  Stream bound  12 Gb/s target
+==========  ===  ==================  =============  ============  ==================
+R = 1/3     1    257                 16.99          22.74 Gb/s    met
+R = 8/9     1    257                 16.99          60.64 Gb/s    met
+R = 1/3     2    384                 11.37          11.37 Gb/s    not met
+R = 1/3     4    768                 5.69           5.69 Gb/s     not met
+==========  ===  ==================  =============  ============  ==================
+
+The stream bound is the 128-bit port at one beat per cycle, 68.2 Gb/s times the code rate K/(REP*C). At REP = 1 the encoder needs 257 of the budget of 364 cycles (12 Gb/s). At REP = 2 and 4 on the 1/3 masks the port is busy in every cycle, so the encoder runs at the stream bound, and no encoder can meet 12 Gb/s at a code rate below 0.176 on this port.
 
 Job intake and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,7 +514,18 @@ Puncturing and packing
 
 Pass 2 produces 32 positions per cycle, 96 mother bits in transmission order. The keep masks of the chunk come from the job's masks repeated to 48 phases and read from the chunk's phase, which grows by 32 mod T per chunk. A prefix count of the kept bits gives each bit's place, and a compaction network of seven shift stages (1 to 64) packs the kept bits to the bottom. A 256-bit accumulator appends them and emits a 128-bit beat whenever it holds 128 bits. After the last chunk of a block, one flush cycle emits the remaining bits with their count and ``m_tlast``, or marks the last full beat when nothing remains.
 
-The coded stream sits behind a FIFO. Pass 2 issues a chunk only when the FIFO has room for every chunk still in its pipeline, because no chunk emits more than one beat. Backpressure therefore stops pass 2 at its issue stage, and nothing behind the issue stage stalls.
+The coded stream sits behind a FIFO of 16 beats. Pass 2 issues a chunk only when the FIFO has room for every chunk still in its pipeline, because no chunk emits more than one beat. Backpressure therefore stops pass 2 at its issue stage, and nothing behind the issue stage stalls.
+
+Repetition
+~~~~~~~~~~
+
+``alf_enc_repeat`` sits between the FIFO and the port. Pass 2 packs each kept bit once, and every FIFO entry carries the REP of its job (``rep_code``, REP - 1) beside its tag and completion entry. REP must travel with the entry, because pass 2 releases a buffer after its last chunk, and the next job in that buffer, with its own REP, can be taken while the beats of the first job still wait in the FIFO.
+
+A FIFO beat of c bits (128 for every beat but the last of a block) leaves as REP*c bits in ceil(REP*c/128) port beats, and port beat r of it carries FIFO bit floor((128r + k)/REP) in bit k. The repeater keeps only r, a 2-bit count. The ten pairs of REP and r each have a fixed wiring, and bit k of the port is an AND-OR of the ten FIFO bits that they select, enabled by the REP of the head entry and r, so no shifter is involved. The product REP*c is a shift or one add of the head's count, and its top bits give the last r of the FIFO beat. That port beat pops the FIFO beat, carries TLAST when the FIFO beat has it, and carries the count REP*c mod 128 (0 for 128). Bits beyond c of a last FIFO beat are 0, so bits beyond the count of the last port beat are 0 as well.
+
+The repeater adds no register. ``m_tvalid`` is the FIFO's output valid, and at REP = 1 the port shows the head of the FIFO as before, so every beat leaves in the same cycle as in release 1.0. The port handshakes of the released encoder unit test (seed 1, every job at REP = 1) were traced on release 1.0 and on this design, and the two traces are the same cycle by cycle. The FIFO drains one entry per REP port beats, which holds back pass 2 through the room check above exactly as coded-stream backpressure does, and nothing else stalls. The FIFO holds up to 16*REP port beats, enough to keep the port busy across the block boundaries of pass 2.
+
+The repeater asserts that a held port beat is stable (``a_port_stable``), that every FIFO beat leaves in exactly ceil(REP*c/128) port beats carrying REP*c bits in all (``a_beats_per_fifo_beat``), and that a FIFO beat gives exactly one TLAST if it is the last of its block and none otherwise (``a_one_last_per_fifo_beat``). Pass 2 already asserts one last FIFO beat per block (``a_one_last``), so the two give TLAST exactly once per block.
 
 Reset
 ~~~~~
