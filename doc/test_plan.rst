@@ -388,20 +388,45 @@ These are the results of the targets as last run on the merged design, one after
      - Builds
      - 2 to 3.5 minutes
    * - ``tb-test``
-     - Every quick test passes, and smoke leaves one output signature from the six initial states
+     - Every quick test passes, the repetition tests included, and smoke leaves one output signature from the six initial states
      - 25 to 65 seconds, three tests at a time
    * - ``tb-campaign``
-     - 2,000 jobs on seeds 1 to 4 with every job kind drawn, all passing
-     - 35 seconds to 2.5 minutes, four seeds side by side
+     - 2,000 jobs on seeds 1 to 4 with every job kind drawn, 1,219 at REP 1, 186 at REP 2, 408 at REP 3 and 187 at REP 4, all passing, smallest latency margin 2,272 cycles. The four seeds took 317.5 s of simulation CPU time for 1,221,609 cycles, against 312.4 s for 1,244,963 cycles before repetition was drawn (2% more)
+     - 35 seconds to 2.5 minutes, four seeds side by side, and 4.5 minutes on a machine loaded to three times its cores
    * - ``tb-build-ship`` (shipped build)
      - Builds
      - 4 to 7.5 minutes
    * - ``tb-ship``
-     - ``ship_smoke``, ``throughput`` (9.63 Gb/s) and the campaign of 200 jobs pass
-     - 35 seconds
+     - ``ship_smoke``, ``throughput`` (9.63 Gb/s), ``throughput_rep2`` (5.68 Gb/s, 8 blocks in 6,151 cycles, against the LLR stream bound of 5.69 Gb/s), ``throughput_rep4`` (2.84 Gb/s, 8 blocks in 12,295 cycles, bound 2.84 Gb/s) and the campaign of 200 jobs pass
+     - 35 seconds, and about 1 minute with the repetition tests
    * - ``tb-ship-harq``
      - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,051 cycles), and ``throughput_harq_bresp`` passes, 9.93 Gb/s (16 blocks in 7,037 cycles). Run with ``+b_latency``, ``throughput_harq_bresp`` gives 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
      - 55 seconds, both tests side by side
+
+Repetition figures
+------------------
+
+The rates below R = 1/3 are bound by the streams, so they are reported beside their bounds and are not targets. Both were measured on the merged design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Stream bound
+   * - Encode, K = 8,192, R = 1/6 (REP 2 on the 1/3 masks), ``enc_throughput_rep``
+     - 384 cycles per block, 11.37 Gb/s
+     - 384 coded beats, 11.37 Gb/s
+   * - Encode, K = 8,192, R = 1/12 (REP 4), ``enc_throughput_rep``
+     - 768 cycles per block, 5.69 Gb/s
+     - 768 coded beats, 5.69 Gb/s
+   * - Decode, four engines, K = 8,192, R = 1/6, 6 iterations, ``throughput_rep2``
+     - 5.68 Gb/s (8 blocks in 6,151 cycles)
+     - 768 LLR beats, 5.69 Gb/s
+   * - Decode, four engines, K = 8,192, R = 1/12, 6 iterations, ``throughput_rep4``
+     - 2.84 Gb/s (8 blocks in 12,295 cycles)
+     - 1,536 LLR beats, 2.84 Gb/s
 
 Cover points
 ------------
@@ -433,7 +458,11 @@ The tests are built so that each of these is reached at least once. The scoreboa
    * - Early termination before the bound
      - dr6_et, random
    * - Clip and non-zero counts at saturation
-     - dr3_crc_poly (saturated modes)
+     - dr3_crc_poly (saturated modes), rep_straddle (saturated copies at REP 3 and 4)
+   * - Every REP from 1 to 4, decode and encode (covergroup ``cg_rep``)
+     - rep_straddle, rep_closed_loop, campaign
+   * - A late packet on each stream, after a timeout and after a label failure (bins ``held`` and ``swapped``)
+     - rep_late, rep_late_label, rep_late_bits
 
 Coverage
 --------
