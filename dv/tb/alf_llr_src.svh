@@ -562,10 +562,12 @@ class alf_llr_src;
       default: answer_matcher(req, job, start_count, ok);
     endcase
 
-    // A packet with TLAST ends its job, anything else may run to its timeout
+    // A packet with TLAST ends its job, anything else may run to its timeout. The beats of a
+    // late packet restart the timer of the next request, so it counts from the packet's end.
     case (job.fault)
       FAULT_NONE, FAULT_DELAY, FAULT_STALL, FAULT_SHORT, FAULT_LONG, FAULT_PACED, FAULT_LAST_SHORT,
-          FAULT_LAST_CUT, FAULT_LAST_LABEL, FAULT_FULL_CUT, FAULT_FULL_EMPTY_LAST, FAULT_SWAP:
+          FAULT_LAST_CUT, FAULT_LAST_LABEL, FAULT_FULL_CUT, FAULT_FULL_EMPTY_LAST, FAULT_SWAP,
+          FAULT_LATE, FAULT_HELD:
       prev_end_count = ready_count;
       FAULT_PACED_LATE, FAULT_FULL_STOP: prev_end_count = ready_count + longint'(timeout_cycles);
       default: prev_end_count = end_count;
