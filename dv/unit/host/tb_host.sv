@@ -509,9 +509,8 @@ module tb_host;
       ok &= psets[n].crc_poly === stored(b + 'h18) [23:0];
       for (int r = 0; r < NUM_RATES; r++) begin
         logic [31:0] mask_word = stored(b + 'h40 + 8 * r);
-        ok &= psets[n].rates[r] === {mask_word[15:0], mask_word[31:16], stored(
-            b + 'h44 + 8 * r
-        ) [4:0]};
+        logic [31:0] period_word = stored(b + 'h44 + 8 * r);
+        ok &= psets[n].rates[r] === {period_word[9:8], mask_word[15:0], mask_word[31:16], period_word[4:0]};
       end
     end
     check(ok, "parameter set outputs");
