@@ -998,6 +998,7 @@ class alf_env;
 `include "alf_tests_cov.svh"
 `include "alf_tests_match.svh"
 `include "alf_tests_review.svh"
+`include "alf_tests_gate.svh"
 
   // Test selection
   task run();
@@ -1073,6 +1074,7 @@ class alf_env;
         if (!found) run_cov_test(found);
         if (!found) run_match_test(found);
         if (!found) run_review_test(found);
+        if (!found) run_gate_test(found);
         if (!found) alf_log::fail({"unknown test ", test_name});
       end
     endcase

@@ -13,6 +13,7 @@ TB_QUICK_TESTS += enc_mixed enc_full_beats enc_closed_loop enc_stall enc_tuser_c
 	harq_reset
 TB_QUICK_TESTS += cov_sweep cov_crc_miss cov_early_stop cov_reset_busy cov_harq_kinds cov_regs_checks
 TB_QUICK_TESTS += match_timer match_last_cycle match_packet_end match_id_wrap match_enc_long
+TB_QUICK_TESTS += gate
 TB_QUICK_TESTS += sr4_epoch sr9_reset_store hs12_overlap desc_rewrite cq_full queue_disable \
 	store_same_dst drop_both sr3_timeout_write sr5_long_rest
 TB_SEED ?= 1
