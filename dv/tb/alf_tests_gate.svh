@@ -18,10 +18,10 @@ task test_gate();
   finish_enc();
 
   // Check the outcome of each on top of the scoreboard's comparison with the model
-  alf_log::check(decode.seen_status == ALF_ST_OK, $sformatf(
-                 "decode status %0d", decode.seen_status));
-  alf_log::check(encode.seen_status == ALF_ST_OK, $sformatf(
-                 "encode status %0d", encode.seen_status));
+  alf_log::check(decode.seen_status == ALF_ST_OK, $sformatf("decode status %0d", decode.seen_status
+                 ));
+  alf_log::check(encode.seen_status == ALF_ST_OK, $sformatf("encode status %0d", encode.seen_status
+                 ));
   alf_log::check(malformed.seen_status == ALF_ST_DESC_INVALID, $sformatf(
                  "malformed descriptor status %0d", malformed.seen_status));
 endtask
@@ -29,7 +29,7 @@ endtask
 task run_gate_test(output bit found);
   found = 1'b1;
   case (test_name)
-    "gate": test_gate();
+    "gate":  test_gate();
     default: found = 1'b0;
   endcase
 endtask
