@@ -21,6 +21,23 @@ module alf_macro_1r1w_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
   logic collision;
+
+  // Write port
+  always_ff @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= wdata_in;
+  end
+
+  // The Liberty file gives no result for a read of the word being written, so that read returns
+  // unknown bits in four-state runs and random bits otherwise, as does every cycle that does not
+  // follow a read.
+  assign collision = wen_in && (waddr_in == raddr_in);
+
+`ifdef ALF_RAM_UNKNOWN
+  always_ff @(posedge rclk) begin
+    if (ren_in && !collision) rdata_out <= mem[raddr_in];
+    else rdata_out <= 'x;
+  end
+`else
   logic [63:0] noise_state;
 
   // Draw the noise from a generator of its own, seeded once from the initial-state seed. A
@@ -44,21 +61,13 @@ module alf_macro_1r1w_model #(
     return WIDTH'(words);
   endfunction
 
-  // Write port
-  always_ff @(posedge wclk) begin
-    if (wen_in) mem[waddr_in] <= wdata_in;
-  end
-
-  // The Liberty file gives no result for a read of the word being written, so that read returns
-  // random bits, as does every cycle that does not follow a read.
-  assign collision = wen_in && (waddr_in == raddr_in);
-
   always_ff @(posedge rclk) begin
     if (ren_in && !collision) rdata_out <= mem[raddr_in];
     else rdata_out <= noise(noise_state);
   end
 
   always @(posedge rclk) noise_state <= noise_state + 64'(NOISE_WORDS + 1) * NOISE_STEP;
+`endif
 
 `ifndef SYNTHESIS
   // Only whole-word writes are modelled

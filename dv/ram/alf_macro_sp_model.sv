@@ -17,6 +17,20 @@ module alf_macro_sp_model #(
   localparam logic [63:0] NOISE_STEP = 64'h9E37_79B9_7F4A_7C15;
 
   logic [WIDTH-1:0] mem[DEPTH];
+
+  // Write port
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+  end
+
+  // Read data is only defined in the cycle after a read. Every other cycle, including the one
+  // after a write, shows unknown bits in four-state runs and fresh random bits otherwise.
+`ifdef ALF_RAM_UNKNOWN
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    else rd_out <= 'x;
+  end
+`else
   logic [63:0] noise_state;
 
   // Draw the noise from a generator of its own, seeded once from the initial-state seed. A
@@ -40,18 +54,12 @@ module alf_macro_sp_model #(
     return WIDTH'(words);
   endfunction
 
-  // Write port
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) mem[addr_in] <= wd_in;
-  end
-
-  // Read data is only defined in the cycle after a read. Every other cycle, including the one
-  // after a write, shows fresh random bits in place of the unknown value.
   always_ff @(posedge clk) begin
     if (ce_in && !we_in) rd_out <= mem[addr_in];
     else rd_out <= noise(noise_state);
   end
 
   always @(posedge clk) noise_state <= noise_state + 64'(NOISE_WORDS + 1) * NOISE_STEP;
+`endif
 
 endmodule
