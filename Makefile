@@ -38,7 +38,7 @@ mk.harq-test-macro := dv/unit/harq/harq.mk
 mk.enc-test-macro := dv/unit/enc/enc.mk
 mk.tb-test-macro := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal lane-xstart lane-gate lane-lec lane-gate-xstart tb-ship tb-campaign mutants pnr formal clean
+.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal lane-xstart lane-gate lane-lec lane-gate-xstart top-gate top-gate-xstart tb-ship tb-campaign mutants pnr formal clean
 
 all: ci
 
@@ -151,6 +151,10 @@ pnr:
 # Gate-level test and equivalence check of the lane, on the netlists of make pnr PNR_UNITS=lane
 lane-gate lane-lec lane-gate-xstart:
 	$(MAKE) --no-print-directory -f dv/unit/lane/gate.mk $@
+
+# Gate-level top test and start from unknown state on a flat netlist of the reduced top
+top-gate top-gate-xstart:
+	$(MAKE) --no-print-directory -f dv/gate/gate.mk $@
 
 clean:
 	rm -rf $(BUILD)

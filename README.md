@@ -74,6 +74,7 @@ A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores with
 | `make synth-top` | synthesis of the shipped top with the engines as register boxes, and timing of the paths between units on its netlist (needs `FLOW_HOME`) |
 | `make pnr` | stock-flow layout through detailed route of each unit in `PNR_UNITS` (`lane` by default), with a summary of slack at both corners, area and route violations (needs `FLOW_HOME`) |
 | `make lane-gate`, `make lane-gate-xstart` | the lane unit test, and a four-state start from unknown state, on the lane's layout netlist (after `make pnr PNR_UNITS=lane`) |
+| `make top-gate`, `make top-gate-xstart` | the top-level test `gate`, and a four-state start from unknown state in Icarus, on a flat netlist of the reduced top that they synthesize with Yosys (needs `FLOW_HOME`) |
 | `make lane-lec` | a proof that the lane's synthesized netlist is equivalent to its RTL (after `make pnr PNR_UNITS=lane`) |
 | `make lane-xstart` | four-state start of the lane RTL from unknown state in Icarus (also part of `make test`) |
 | `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
