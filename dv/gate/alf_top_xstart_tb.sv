@@ -234,6 +234,12 @@ module alf_top_xstart_tb;
     forever #1 clk = !clk;
   end
 
+  // Icarus returns a wrong $isunknown of a concatenation passed as a task argument, so test for
+  // unknown bits with a reduction instead
+  function automatic bit is_known(input logic [1023:0] value);
+    return (^value) !== 1'bx;
+  endfunction
+
   // Count a check of a register access and report the first failures
   task automatic check(bit ok, string what);
     if (ok) begin
@@ -271,7 +277,7 @@ module alf_top_xstart_tb;
 
   // Every valid, ready and interrupt output, then every payload output
   task automatic check_outputs();
-    check_port(0, !$isunknown(
+    check_port(0, is_known(
                {
                  s_axil_awready,
                  s_axil_wready,
@@ -309,13 +315,13 @@ module alf_top_xstart_tb;
                m_cod_tvalid,
                irq
                ));
-    check_port(1, !$isunknown({s_axil_bresp, s_axil_rresp, s_axil_rdata}), $sformatf(
+    check_port(1, is_known({s_axil_bresp, s_axil_rresp, s_axil_rdata}), $sformatf(
                "register port payload unknown: bresp %b rresp %b rdata %h",
                s_axil_bresp,
                s_axil_rresp,
                s_axil_rdata
                ));
-    check_port(2, !$isunknown(
+    check_port(2, is_known(
                {
                  m_axi_awid,
                  m_axi_awaddr,
@@ -329,9 +335,9 @@ module alf_top_xstart_tb;
                }
                ), $sformatf(
                "AW payload unknown: id %h addr %h len %h", m_axi_awid, m_axi_awaddr, m_axi_awlen));
-    check_port(3, !$isunknown({m_axi_wdata, m_axi_wstrb, m_axi_wlast}), $sformatf(
+    check_port(3, is_known({m_axi_wdata, m_axi_wstrb, m_axi_wlast}), $sformatf(
                "W payload unknown: strb %h last %b", m_axi_wstrb, m_axi_wlast));
-    check_port(4, !$isunknown(
+    check_port(4, is_known(
                {
                  m_axi_arid,
                  m_axi_araddr,
@@ -345,21 +351,21 @@ module alf_top_xstart_tb;
                }
                ), $sformatf(
                "AR payload unknown: id %h addr %h len %h", m_axi_arid, m_axi_araddr, m_axi_arlen));
-    check_port(5, !$isunknown({llr_req_id, llr_req_check, llr_req_queue, llr_req_tag}), $sformatf(
+    check_port(5, is_known({llr_req_id, llr_req_check, llr_req_queue, llr_req_tag}), $sformatf(
                "LLR request payload unknown: id %h check %h queue %h tag %h",
                llr_req_id,
                llr_req_check,
                llr_req_queue,
                llr_req_tag
                ));
-    check_port(6, !$isunknown({bit_req_id, bit_req_check, bit_req_queue, bit_req_tag}), $sformatf(
+    check_port(6, is_known({bit_req_id, bit_req_check, bit_req_queue, bit_req_tag}), $sformatf(
                "bit request payload unknown: id %h check %h queue %h tag %h",
                bit_req_id,
                bit_req_check,
                bit_req_queue,
                bit_req_tag
                ));
-    check_port(7, !$isunknown({m_cod_tdata, m_cod_tlast, m_cod_tuser}), $sformatf(
+    check_port(7, is_known({m_cod_tdata, m_cod_tlast, m_cod_tuser}), $sformatf(
                "coded stream payload unknown: last %b user %h", m_cod_tlast, m_cod_tuser));
   endtask
 
@@ -445,7 +451,7 @@ module alf_top_xstart_tb;
     seen = '0;
     for (waited = 0; waited < ACCESS_TIMEOUT && !seen[0]; waited++) sample_before_edge(seen);
     check(seen[0], $sformatf("%s read data within %0d cycles", name, ACCESS_TIMEOUT));
-    check(!$isunknown({read_data, read_resp}), $sformatf(
+    check(is_known({read_data, read_resp}), $sformatf(
           "%s reads known data: 0x%h resp %b", name, read_data, read_resp));
     check(read_data === expected && read_resp === 2'b00, $sformatf(
           "%s reads 0x%h resp %b, expected 0x%h", name, read_data, read_resp, expected));
@@ -513,10 +519,12 @@ module alf_top_xstart_tb;
     rst_n = 1'b1;
     checking = 1'b1;
     $display("cycle %0d: reset released, checking every output from the next rising edge", cycle);
+    $fflush();
 
     // Stay idle, then read and write a few registers, then stay idle again
     repeat (RUN_CYCLES / 2) @(negedge clk);
     $display("cycle %0d: %0d passed, %0d failed while idle", cycle, passed, failed);
+    $fflush();
     read_register(REG_ID, ID_VALUE, "ID");
     read_register(REG_CONFIG, CONFIG_SMALL, "CONFIG");
     read_register(REG_IRQ_STATUS, '0, "IRQ_STATUS");

@@ -55,6 +55,10 @@ READ_CELLS := $(foreach lib,$(GATE_CELL_LIBS),read_liberty -ignore_miss_func $(l
 $(GATE_BUILD)/asap7_cells.v: | gate-libs
 	yosys -q -p "$(READ_CELLS) write_verilog -noattr $@"
 
+# Compile the generated code unoptimized to keep the build short, since the test runs only a few
+# thousand cycles
+GATE_OPT ?= -O0
+
 GATE_SIM_SOURCES := rtl/common/alf_pkg.sv dv/gate/alf_top_gate.sv $(GATE_NETLIST) $(GATE_BUILD)/asap7_cells.v \
 	$(GATE_RAM_MODELS)
 
@@ -65,7 +69,7 @@ $(GATE_BUILD)/sim/Valf_tb_top: $(GATE_NETLIST) $(GATE_BUILD)/asap7_cells.v dv/ga
 	@start=$$(date +%s); \
 	nice -n 5 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	  dv/tb/tb_waivers.vlt --x-assign unique --x-initial unique --top-module alf_tb_top -Idv/tb -Irtl/common \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(GATE_JOBS) --Mdir $(GATE_BUILD)/sim \
+	  -CFLAGS "$(GATE_OPT) -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(GATE_JOBS) --Mdir $(GATE_BUILD)/sim \
 	  $(GATE_SIM_SOURCES) $(TB_SOURCES) $(TB_C_SOURCES) > $(GATE_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(GATE_BUILD)/build.log; echo "gate: build FAILED"; exit 1; }; \
 	echo "gate: build finished in $$(( $$(date +%s) - start )) s"
