@@ -905,6 +905,8 @@ Gate-level checks
 
 Four targets check the lane's netlists: ``make lane-lec`` proves the synthesized netlist equivalent to the RTL, ``make lane-gate`` runs the lane unit test on a netlist, and ``make lane-gate-xstart`` and ``make lane-xstart`` start the netlist and the RTL from unknown state in Icarus. The Test plan document, section Gate-level checks of the lane, says what each one checks and how.
 
+Two more targets check a flat netlist of the reduced top (``alf_top_small``, one engine of four lanes, largest K 8,192): ``make top-gate`` runs the top-level test ``gate`` on it in Verilator, and ``make top-gate-xstart`` starts it from unknown state in Icarus. They make the netlist with Yosys alone, outside the stock flow. The script ``syn/gate/gate.ys`` reads the RTL with the slang frontend and ``ALF_RAM_MACROS`` defined, synthesizes it flat, maps the flip-flops with ``dfflibmap`` and the logic with ABC onto the slow-corner RVT cells, and keeps the RAM macros as boxes, which the simulations take from the macro models. ABC runs its ``&nf`` mapper alone (``syn/gate/map.abc``), because its default script had not finished after 53 minutes on this netlist. The Test plan document, section Gate-level checks of the top, says what each check does.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
@@ -934,6 +936,28 @@ The three netlist checks were also run on the netlist of the same layout run aft
 
 Once the layout finished detailed route, the checks were run again from its results, where ``make lane-gate`` and ``make lane-gate-xstart`` take the routed netlist (``6_final.v``) and ``make lane-lec`` the synthesized one. ``make lane-gate`` passed on the routed netlist with 117,849 checks and none failed (4 min 5 s), ``make lane-gate-xstart`` with 16,222 checks and none failed (4 min 2 s), and ``make lane-lec`` proved the synthesized netlist equivalent (status 1, 189 s of proof, 4 min 52 s in all).
 
+Top netlist results
+~~~~~~~~~~~~~~~~~~~
+
+The netlist was made in two steps with the commands of ``syn/gate/gate.ys``: the script up to the flip-flop mapping, with the design saved there, and the logic mapping with ``&nf`` from the saved design. Run times are wall times on the shared eight-core machine, with layout runs and other builds beside them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Step
+     - Result
+     - Run time
+   * - Synthesis
+     - 933,200 cells with a cell area of 127,310 um² without the macros. They are 139,660 flip-flops (25,701 ``DFFASRHQNx1`` with asynchronous reset or set and 113,959 ``DFFHQx4`` without, most of them the arrays of 4,096 bits or less), 793,405 logic cells and 135 RAM macros (52 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 28 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``).
+     - 25 min up to the flip-flop mapping, 3 min 43 s for the logic mapping
+   * - ``make top-gate``
+     - Not run to the end. Verilator was stopped twice in its front end, at 9.3 GB after about 3 minutes, before the shared machine ran out of memory.
+     - None
+   * - ``make top-gate-xstart``
+     - Failed. Every valid, ready and interrupt output was known in the first cycle after reset, and ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response. Four payloads were unknown in that cycle while their valid was low: the write data channel (``WDATA``, ``WSTRB``, ``WLAST``), the check word, queue and TAG of both request channels, and the coded stream (``TDATA``, ``TLAST``, ``TUSER``). That run used a check that Icarus evaluated wrongly (``$isunknown`` of a concatenation as a task argument) and so counted every check as failed. The corrected harness has not been run on the netlist, because its second compilation was stopped after 23 minutes when the shared machine ran out of memory.
+     - 28 min for the Icarus compilation, 5 min for the run
+
 What was not run
 ----------------
 
@@ -945,7 +969,7 @@ The following was not run or did not finish:
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
-* Simulation of the netlists of every unit except the lane, with or without the macros. The RTL runs with the macro models (see RAM macros).
-* A four-state start from unknown state of any unit but the lane, and of the reduced top.
+* Simulation of the netlists of every unit except the lane, with or without the macros, and the gate test on the netlist of the reduced top (``make top-gate``), which needs more memory in Verilator than the shared machine had free. The RTL runs with the macro models (see RAM macros).
+* A four-state start from unknown state of any unit but the lane, and a complete run of the corrected start check on the netlist of the reduced top (``make top-gate-xstart``).
 * Paths through the logic of a submodule and the engine top in one piece. Each part times its side of a box boundary against the 20 % port delay.
 * ``make synth-top`` on the released design. The second run (section Timing between units) came before the scheduler, HARQ slice, loader, hard-decision store and metric stack changes, which moved no port of a unit.

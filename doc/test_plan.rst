@@ -304,6 +304,9 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - sr5_long_rest
      - INPUT_LONG packets with one LLR too many in the TLAST beat, one LLR too many on a beat of its own, 200 LLRs too many, and one and five bit-stream beats too many, each followed by a good job. Each must fail with INPUT_LONG, and DROP_COUNT must not advance for the rest of the packet. Then, with INPUT_TIMEOUT = 16, a packet 40 beats too long with the next request outstanding. The drained rest counts for that request's timeout, so the next job must fail with INPUT_TIMEOUT, and its own packet, which starts after the failure, must be drained and counted once
      - SR-5
+   * - gate
+     - One decode (K = 512, rate 2/3, 3 iterations), one encode (K = 512, rate 2/3) and one descriptor with a reserved control bit set, each on its own queue. The decode and the encode must end OK and the descriptor with DESC_INVALID, and every output, coded beat and completion must match the model. It is short enough to run on the top netlist (section Gate-level checks of the top)
+     - Gate-level top
    * - smoke (initial states 2 to 6)
      - The smoke test from five further random initial states
      - Reset from any state
@@ -330,7 +333,7 @@ Every flip-flop of the testbench builds starts at a random value (``--x-initial 
 
 Each run also prints one signature per output port (``port signature of SIG_AXI_W``, for example), so a difference can be traced to its port. With ``+port_trace=FILE`` the testbench writes every output of every cycle out of reset to a file, payloads only while their valid is high, and you can compare two such files from different initial states to find the first cycle and field that differ.
 
-Verilator simulates two states, so this check never sees an unknown value. With ``--x-initial unique``, every four-state variable that the code does not initialize gets its own random value when the model is built, memories included, and every register of the RTL is declared as four-state ``logic``. Two-state variables (``bit``, ``int``) would start at zero instead, and the RTL holds none outside functions and combinational loops. ``--x-assign unique`` gives each explicit X assignment a random value of its own. Each of the six runs is therefore one concrete start, and a dependence on a register that reset leaves unset shows only where the six drawn values change a signature. The four-state start from unknown state, in which every register holds X until reset or a write sets it, runs on the lane alone (section Gate-level checks of the lane), because Icarus cannot read the packages of the RTL or the class-based top-level testbench.
+Verilator simulates two states, so this check never sees an unknown value. With ``--x-initial unique``, every four-state variable that the code does not initialize gets its own random value when the model is built, memories included, and every register of the RTL is declared as four-state ``logic``. Two-state variables (``bit``, ``int``) would start at zero instead, and the RTL holds none outside functions and combinational loops. ``--x-assign unique`` gives each explicit X assignment a random value of its own. Each of the six runs is therefore one concrete start, and a dependence on a register that reset leaves unset shows only where the six drawn values change a signature. The four-state start from unknown state, in which every register holds X until reset or a write sets it, runs on the lane (section Gate-level checks of the lane) and on the netlist of the reduced top (section Gate-level checks of the top), because Icarus cannot read the packages of the RTL or the class-based top-level testbench.
 
 Last results
 ------------
@@ -732,6 +735,29 @@ Start from unknown state
 ``make lane-xstart`` starts the lane from unknown state in four-state simulation. Icarus cannot read the packages of the RTL, so Yosys elaborates the lane and writes it as plain Verilog, with every register a ``reg`` without initial value. The testbench ``alf_lane_xstart_tb`` holds every input unknown while reset is asserted for four cycles, releases reset between clock edges and then runs 3,000 cycles of windows of random length on both recursions. It drives the data inputs unknown in every cycle without a valid step. It fails if an output valid is unknown or high in reset, unknown at any time after reset, if an extrinsic value or hard decision is unknown while its valid is high, or if a metric output is unknown from the third cycle after the first window start. ``make lane-gate-xstart`` runs the same testbench on the netlist.
 
 Icarus resolves an unknown select of a ``? :`` to unknown wherever the two values differ, and Yosys writes every ``if`` of the RTL as such a select, so the check is more pessimistic than the RTL source in a simulator. A lane whose output valid pipeline lost its reset fails the check with 16 unknown valids after reset.
+
+Gate-level checks of the top
+----------------------------
+
+The reduced top (``alf_top_small``, one engine of four lanes, largest K 8,192) is checked as one flat netlist. Yosys synthesizes it with ``syn/gate/gate.ys`` onto the slow-corner RVT cells of the ASAP7 platform under ``FLOW_HOME``, with ``ALF_RAM_MACROS`` defined, so every array of more than 4,096 bits is a RAM macro and stays a box in the netlist, while the smaller arrays become flip-flops. Both simulations take the macros from the models in ``dv/ram``. The netlist is written to ``build/gate``, is never committed, and is made again when an RTL file or the script changes. Neither target is part of ``make ci``, and a missing Liberty file or cell model fails them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - What it checks
+   * - ``make top-gate``
+     - The quick test ``gate`` of the top-level testbench (section Tests) on the netlist. Yosys writes the cell functions of the Liberty files as Verilog modules, which Verilator inlines, and the wrapper ``alf_top`` in ``dv/gate`` takes the place of the RTL top under ``alf_tb_top``, with the netlist's ports connected by name. Verilator builds it with ``--x-initial unique --x-assign unique`` and the test runs with ``+verilator+rand+reset+2`` on seed 1 (``GATE_SEED``). The target fails unless the summary line shows no failed check.
+   * - ``make top-gate-xstart``
+     - The four-state start below, on the netlist with the platform's cell models (``*_RVT_*.v`` and ``empty.v``) in Icarus
+
+Start from unknown state of the top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``alf_top_xstart_tb`` is plain Verilog, with no package and no class, and instantiates the netlist directly. Every flip-flop and every macro word starts unknown, and neither the netlist nor the models hold an initial value. With ``ALF_RAM_UNKNOWN`` defined, a macro model returns unknown read data in every cycle in which the macro's own is undefined, where the other runs show random bits.
+
+The harness holds every input unknown while reset is asserted for eight cycles. It then drives the valid inputs low, the ready inputs high and every payload unknown, and releases reset between clock edges. From the first rising edge after that, it checks in every cycle that every output port is known, the valid, ready and interrupt outputs as well as every payload, whether or not its valid is high. After 200 idle cycles it reads ID, CONFIG, IRQ_STATUS, DQ_SIZE of queue 1 and EPOCH, writes EPOCH and reads it back. Each read must return known data equal to the reset or written value, with an OKAY response. The block then stays idle until 400 cycles after reset. The target fails unless the summary line shows no failed check.
 
 Mutants
 -------
