@@ -955,8 +955,10 @@ The netlist was made in two steps with the commands of ``syn/gate/gate.ys``: the
      - Not run to the end. Verilator was stopped twice in its front end, at 9.3 GB after about 3 minutes, before the shared machine ran out of memory.
      - None
    * - ``make top-gate-xstart``
-     - Failed. Every valid, ready and interrupt output was known in the first cycle after reset, and ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response. Four payloads were unknown in that cycle while their valid was low: the write data channel (``WDATA``, ``WSTRB``, ``WLAST``), the check word, queue and TAG of both request channels, and the coded stream (``TDATA``, ``TLAST``, ``TUSER``). That run used a check that Icarus evaluated wrongly (``$isunknown`` of a concatenation as a task argument) and so counted every check as failed. The corrected harness has not been run on the netlist, because its second compilation was stopped after 23 minutes when the shared machine ran out of memory.
-     - 28 min for the Icarus compilation, 5 min for the run
+     - Failed, 1,630 checks passed and 1,604 failed. Every valid, ready and interrupt output, the register port payload and the AW and AR payloads were known in each of the 401 cycles after reset. ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response. Four payloads were unknown in all 401 cycles while their valid was low: the write data channel (``WDATA``, ``WSTRB``, ``WLAST``), the check word, queue and TAG of both request channels, and the coded stream (``TDATA``, ``TLAST``, ``TUSER``).
+     - 26 min 50 s, of which about 20 min for the Icarus compilation
+   * - ``make top-gate-xstart``, first run
+     - Its check of unknown values was wrong in Icarus (``$isunknown`` of a concatenation as a task argument) and counted every check as failed. It printed the same outputs in the first cycle after reset.
 
 What was not run
 ----------------
@@ -970,6 +972,6 @@ The following was not run or did not finish:
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
 * Simulation of the netlists of every unit except the lane, with or without the macros, and the gate test on the netlist of the reduced top (``make top-gate``), which needs more memory in Verilator than the shared machine had free. The RTL runs with the macro models (see RAM macros).
-* A four-state start from unknown state of any unit but the lane, and a complete run of the corrected start check on the netlist of the reduced top (``make top-gate-xstart``).
+* A four-state start from unknown state of any unit but the lane and the reduced top.
 * Paths through the logic of a submodule and the engine top in one piece. Each part times its side of a box boundary against the 20 % port delay.
 * ``make synth-top`` on the released design. The second run (section Timing between units) came before the scheduler, HARQ slice, loader, hard-decision store and metric stack changes, which moved no port of a unit.
