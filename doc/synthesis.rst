@@ -959,6 +959,7 @@ The netlist was made in two steps with the commands of ``syn/gate/gate.ys``: the
      - 26 min 50 s, of which about 20 min for the Icarus compilation
    * - ``make top-gate-xstart``, first run
      - Its check of unknown values was wrong in Icarus (``$isunknown`` of a concatenation as a task argument) and counted every check as failed. It printed the same outputs in the first cycle after reset.
+     - 33 min
 
 What was not run
 ----------------
