@@ -1023,6 +1023,7 @@ class alf_env;
 `include "alf_tests_match.svh"
 `include "alf_tests_review.svh"
 `include "alf_tests_rep.svh"
+`include "alf_tests_gate.svh"
 
   // Test selection
   task run();
@@ -1099,6 +1100,7 @@ class alf_env;
         if (!found) run_match_test(found);
         if (!found) run_review_test(found);
         if (!found) run_rep_test(found);
+        if (!found) run_gate_test(found);
         if (!found) alf_log::fail({"unknown test ", test_name});
       end
     endcase
