@@ -27,7 +27,9 @@ Missed targets
    * - Timing between units at 533 MHz (``make synth-top``)
      - -50.5 ps on the synthesized netlist of the shipped top with the engines as boxes, without placement, made on the design before the scheduler, HARQ slice, loader, hard-decision store and metric stack changes of the Failing paths (834,657 cells). The failing path runs from the loader's ``hold_steps`` through its group ready into the HARQ combiner's step and the write pointer of its sum buffer (29 levels), and every other pair of units has +433 ps or more. A registered group ready at the loader has not been tried, and the run, which took 3 h 16 min, has not been repeated on the released design.
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
-     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC and the interleaver address generator are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The stream matcher with the parameters of rate recovery was stopped in global route and the read bank network in its first detailed-route pass (3,915 violations at its halfway point), because neither could finish in the time available. The AXI master and the write bank network have not been run.
+     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator and the engine controller are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The stream matcher with the parameters of rate recovery was stopped in global route and the read bank network in its first detailed-route pass (3,915 violations at its halfway point, 41 % utilization), because neither could finish in the time available. The write bank network at 30 % utilization passed clock tree synthesis with 7 hold buffers and global route, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master failed in clock tree synthesis: hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left, on paths from its input ports into the burst splitters, where the hold slack was as low as -149 ps before repair against the 120 ps minimum input delay once the clock tree of its 100 um die was built. The stream matcher has been changed since its run.
+   * - Encoder throughput of 12 Gb/s below R = 0.176
+     - Not met at K = 8,192 with repetition on the 1/3 masks: 384 cycles per block and 11.37 Gb/s at REP = 2 (R = 1/6), 768 cycles and 5.69 Gb/s at REP = 4 (R = 1/12), each exactly the bound of the coded stream (``make -f dv/unit/enc/enc.mk enc-test``). The 128-bit coded stream carries at most 68.2 Gb/s times R, so no rate below 0.176 can reach 12 Gb/s (finding LW-4 of the design review). The target holds at R = 1/3 and 8/9 with REP = 1.
    * - Layout of the units above 30,000 cells
      - The host registers, the channel loader, the scheduler, rate recovery, the encoder, the engine with its stores and the HARQ combiner are not laid out, so their timing comes from ``make synth`` after global placement only. The whole decoder, with its 128 lanes, is several million cells and does not fit the 24 GB of one machine, so it is not laid out as one.
 
@@ -46,6 +48,8 @@ Checks that fail or have not run
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)
      - Survives ``harq-test`` and is proven equivalent with eqy (``dv/mutants/prove.sh M62``, 3 minutes 15 seconds on the shipped combiner with its input slice parts), because at a sum equal to the negative limit the changed compare assigns the same limit. It stays in the table as a listed survivor in ``dv/mutants/survivors.tsv``, because both waivers are taken and a row leaves the table only when it does not build or its line is gone.
+   * - Surviving mutant M94 (``make mutants``)
+     - Survives ``enc-test`` and is proven equivalent with eqy (``dv/mutants/prove.sh M94``, 16 minutes on the loaded machine), because the fault only narrows the constant 1 of a subtraction in the encoder's second pass from FILL_W + REP_W to FILL_W - REP_W bits, and the constant is extended to the other operand's width either way. It stays in the table as a listed survivor in ``dv/mutants/survivors.tsv``, because both waivers are taken.
    * - Reset from unknown state in four-state simulation
      - ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). ``make top-gate-xstart`` on the netlist of the reduced top fails. Every valid, ready and interrupt output is known in each of the 401 cycles after reset and the registers read back as expected (1,630 checks passed), but the write data channel, the check word, queue and TAG of both request channels and the coded stream payload are unknown while their valid is low, because they come from storage without reset (the W slice of the AXI master, the request tables of the two stream matchers and the output FIFO of the encoder's second pass). The four payloads fail 1,604 checks (Synthesis and timing document, section Top netlist results). At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset).
    * - Gate-level top test (``make top-gate``)
@@ -91,5 +95,11 @@ Weaknesses found
      - An engine can start a block late, beyond T(K, I) after its load, when the packer is held back long enough for both hard-decision buffers and the four-entry result queue to fill. The campaign holds the AXI write channels for long stretches and found no violation of the completion-latency bound, in which those held cycles count as H, but no test bounds the start delay itself.
    * - Encoder intake
      - ``job_ready`` also needs room in the encoder's eight-entry completion table, because jobs report in intake order. Eight jobs that fail (ILV_COLLISION or an input status) behind a block held by coded-stream backpressure therefore hold intake low while a buffer is free, until that block's last beat is accepted.
+   * - Rest of an overlong packet
+     - The rest of a packet after INPUT_LONG, or after a cut by another TUSER, is drained without the excuse of a late packet, so its beats count toward the next request's timeout. A source that sends a REP = 4 packet for a REP = 1 rate entry can therefore fail the next job with INPUT_TIMEOUT although that job's packet follows at once (finding LP-2 of the design review).
+   * - More than four failed requests in a row
+     - The stream matcher keeps four failed requests per stream. When a source falls further behind, for example after a fade in which five or more requests time out, the packet of an evicted request is counted as an ordinary drained packet, and with a source at 30 % of the stream rate every later request can time out while jobs keep coming (finding LP-3). The interface asks you to reset the source with the block, or to stop issuing jobs on the stream until the source has sent its backlog.
+   * - Completion latency with a raised LEAD_TIME
+     - The completion latency bound holds with LEAD_TIME at its reset value. With LEAD_TIME raised far above it (0xFFFF was tried), a job can be assigned to an engine behind a whole block and miss the bound by up to about 3,200 cycles (one engine, 20 jobs of K = 8,192 with MAX_ITER 4 on one queue). The interface does not yet state the largest LEAD_TIME for which the bound holds.
    * - Scheduler hazard tests
      - The unit-test cases for the registered HARQ hazard hold also pass on the design before their fix, because dispatch never fires in the cycle after a dispatch. The hold now relies on that rule, which the assertion ``a_dispatch_spaced`` checks in every test, and another assertion checks every dispatched head against the table and the entry being added.

@@ -210,8 +210,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=stats``
    * - Rate recovery
      - ``alf_rate_rec``
-     - 178,113
-     - -249.5
+     - 178,073
+     - +163.4
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=rate_rec``
@@ -353,7 +353,7 @@ The lane row is the lane with the area cuts of section Lane area applied. The ch
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 17-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
-Rate recovery is 178,113 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 96,702 cells and 13,696 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``), the scheduler of release 1.0 was 68,465 cells and 10,278 um\ :sup:`2`, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing by more (see Failing paths). That variant has not been run on the present scheduler.
+Rate recovery is 178,073 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 96,702 cells and 13,696 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``), the scheduler of release 1.0 was 68,465 cells and 10,278 um\ :sup:`2`, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing by more (see Failing paths). That variant has not been run on the present scheduler.
 
 Lane area
 ---------
@@ -492,7 +492,7 @@ The figures before come from the engine's hierarchy in ``make synth SYNTH_UNITS=
 Rate recovery area
 ------------------
 
-Rate recovery was 215,029 cells after synthesis in release 1.0. Release 1.1 adds the repetition combiner, widens the scale multiply to 10 x 8 bits and the packet lengths to 17 bits, and applies two of the cuts below. It is now 178,113 cells and 24,022 um\ :sup:`2` (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``). The table gives each part in both releases, with the RAM macros of the job RAM counted as one cell each.
+Rate recovery was 215,029 cells after synthesis in release 1.0. Release 1.1 adds the repetition combiner, widens the scale multiply to 10 x 8 bits and the packet lengths to 17 bits, and applies two of the cuts below. It was 178,113 cells and 24,022 um\ :sup:`2` in its second timing run (``make synth SYNTH_UNITS=rate_rec``, read from the flow's ``synth_stat.txt``), and the design as released is 178,073 cells after its third run (see Failing paths). The table gives each part in both releases, from the second run, with the RAM macros of the job RAM counted as one cell each.
 
 .. list-table::
    :header-rows: 1
@@ -579,7 +579,7 @@ The cuts below change no output bit, which the rate recovery unit test checks ag
      - Keep a table entry until its job's end mark has left, and read the job for the group output from the job RAM by slot instead of copying it into the queue of packet owners. Intake may then stall longer on a full table, but no output bit changes.
      - Not applied. It would save 1,836 flip-flops and the read multiplexer of the queue, but it changes when intake stalls, and the job RAM read is on the unit's worst path.
 
-The first run of release 1.1 after placement missed 533 MHz by 204 ps, at 175,598 cells. Its ten worst paths ran from the matcher's head pointer through the plan table read of the item to the combiner's value registers (23 levels). The item's ``rep_code`` came from that read and steered the write enables and source selects of all 64 value registers in the same cycle, behind about 800 ps of buffers. The combiner now registers every item before it combines it, which adds one cycle of latency and 710 flip-flops (see the table above). The second run, of the design in the table, missed by 249.5 ps. Its ten worst paths run from the matcher's classification of the front register through the item valid flag to the load enable of that item register and of the copy of ``rep_code`` that synthesis made beside it (27 levels). About 740 ps of the path are the buffer tree of the enable. The item register now loads in every cycle in which the pipeline runs, and only its valid flag follows the item valid flag, so no output bit changes (the rate recovery unit test passes). This third design has not been synthesized or placed yet, so the slack of the second run stands for rate recovery until it has been.
+The first run of release 1.1 after placement missed 533 MHz by 204 ps, at 175,598 cells. Its ten worst paths ran from the matcher's head pointer through the plan table read of the item to the combiner's value registers (23 levels). The item's ``rep_code`` came from that read and steered the write enables and source selects of all 64 value registers in the same cycle, behind about 800 ps of buffers. The combiner now registers every item before it combines it, which adds one cycle of latency and 710 flip-flops (see the table above). The second run, of the design in the table, missed by 249.5 ps. Its ten worst paths run from the matcher's classification of the front register through the item valid flag to the load enable of that item register and of the copy of ``rep_code`` that synthesis made beside it (27 levels). About 740 ps of the path are the buffer tree of the enable. The item register now loads in every cycle in which the pipeline runs, and only its valid flag follows the item valid flag, so no output bit changes (the rate recovery unit test passes). The third run, of this design, meets timing with +163.4 ps after placement at 178,073 cells. Its worst paths now lie inside the depuncturing pipeline, from the start offset of stage 6 to the rotated values of stage 7 (16 levels), and no path from the matcher into the combiner is among the ten worst.
 
 Failing paths
 -------------
@@ -716,7 +716,9 @@ The second run was made with the loader's output queue and the HARQ combiner in 
      - +607.8 or more
      -
 
-The failing path runs from the loader's fill side, where the chunk of a group decides the group ready (the loader's own worst path, section Failing paths), into the HARQ combiner, which takes a group for the loader in the same cycle and moves its sum buffer's write pointer on it. A registered ready on the loader's group input, with a skid entry, would cut the path at the unit boundary. It has not been done, and the HARQ combiner has since been changed so that its ready enables no wide register, which shortens the HARQ side of this path but has not been timed at the top.
+The failing path runs from the loader's fill side, where the chunk of a group decides the group ready (the loader's own worst path, section Failing paths), into the HARQ combiner, which takes a group for the loader in the same cycle and moves its sum buffer's write pointer on it. The loader's group ready now comes from flip-flops, with a skid entry ahead of its input stage, which cuts this path at the unit boundary (section Failing paths). The third run below was made on that design.
+
+Every handshake between units was then checked for combinational paths through more than one unit. Each unit under ``alf_top`` was read with Yosys on its own, flattened, with every flip-flop kept, and every combinational path from an input port to an output port was listed bit by bit. Three such paths exist: the output packer's ``res_ready`` and ``store_ready`` follow its result and store outcome inputs, and the scheduler's ``rep_ready`` follows every ``rep_valid`` through the round-robin grant of its report port. Every input that these outputs drive ends at flip-flops in the unit that receives it, so no combinational chain crosses two unit boundaries, in the reduced and in the shipped configuration. The longest path that crosses one boundary without a register is the report path from rate recovery through the scheduler's grant into the encoder's completion marks, about 35 gate levels in the mapped netlist, well below the path that failed. Outside the handshakes, the drop event of each stream matcher reaches the 64-bit drop counter in the host registers without a register, and the late-packet table of release 1.1 lengthens the matcher's side of it, so it is named in the timing run below.
 
 Loader output queue
 ~~~~~~~~~~~~~~~~~~~
@@ -885,8 +887,19 @@ Unit results
      - 148 min
      - 3.6 GB
      - ``make pnr PNR_UNITS=agen``
+   * - Engine controller (``alf_engine_ctrl``)
+     - 11,189
+     - 1,434
+     - 50.5 %
+     - +650.2
+     - 0
+     - +22.5
+     - 0
+     - 98 min
+     - 3.9 GB
+     - ``make pnr PNR_UNITS=engine_ctrl``
 
-The six units meet every target of the layout. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
+The seven units meet every target of the layout. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
 
 The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher is 3,087 cells after synthesis, as in the Results table, and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
 
@@ -897,7 +910,7 @@ Units not laid out
 
 The address generator is laid out at 30 % utilization, set in ``syn/pnr/config.mk``. At 40 % its first two runs were stopped in detailed route, the first with one route violation on M4 left after every pass, and the third run at 30 % also kept one violation through its first stubborn-tiles passes before a later pass cleared it. It also has +1,066.1 ps of setup slack at the fast corner and +32.5 ps of hold slack at the slow corner.
 
-The other units of up to about 30,000 cells have no layout. The stream matcher with the parameters of rate recovery (``rr_match``) was stopped in global route and the read bank network (``bank_net_read``, 41 % utilization, 23 hold buffers after clock tree synthesis) in the first pass of detailed route, with 3,915 violations at its halfway point after about 40 minutes, because neither could finish in the time available on the shared machine. The AXI master (``axi``) and the write bank network (``bank_net_write``) have not been run.
+The other units of up to about 30,000 cells have no layout. The stream matcher with the parameters of rate recovery (``rr_match``) was stopped in global route and the read bank network (``bank_net_read``, 41 % utilization, 23 hold buffers after clock tree synthesis) in the first pass of detailed route, with 3,915 violations at its halfway point after about 40 minutes, because neither could finish in the time available on the shared machine. The write bank network (``bank_net_write``), given 30 % utilization in ``syn/pnr/config.mk`` like the read network, passed clock tree synthesis with 7 hold buffers and global route in 41 minutes, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master (``axi``) failed in clock tree synthesis, where hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left. Its worst hold paths before repair (-149 ps) run from its input ports into the burst splitters' page and count registers, which the clock tree of its 100 um die reaches late against the 120 ps minimum input delay. The engine output stage (``engine_out``) was started and stopped in placement.
 
 The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
 

@@ -402,7 +402,7 @@ These are the results of the targets as last run on the merged design, one after
      - Builds
      - 4 to 7.5 minutes
    * - ``tb-ship``
-     - ``ship_smoke``, ``throughput`` (9.63 Gb/s), ``throughput_rep2`` (5.68 Gb/s, 8 blocks in 6,151 cycles, against the LLR stream bound of 5.69 Gb/s), ``throughput_rep4`` (2.84 Gb/s, 8 blocks in 12,295 cycles, bound 2.84 Gb/s) and the campaign of 200 jobs pass
+     - ``ship_smoke``, ``throughput`` (9.63 Gb/s), ``throughput_rep2`` (5.68 Gb/s, 8 blocks in 6,151 cycles, against the LLR stream bound of 5.69 Gb/s), ``throughput_rep4`` (2.84 Gb/s, 8 blocks in 12,301 cycles, bound 2.84 Gb/s) and the campaign of 200 jobs pass
      - 35 seconds, and about 1 minute with the repetition tests
    * - ``tb-ship-harq``
      - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,051 cycles), and ``throughput_harq_bresp`` passes, 9.93 Gb/s (16 blocks in 7,037 cycles). Run with ``+b_latency``, ``throughput_harq_bresp`` gives 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
@@ -430,7 +430,7 @@ The rates below R = 1/3 are bound by the streams, so they are reported beside th
      - 5.68 Gb/s (8 blocks in 6,151 cycles)
      - 768 LLR beats, 5.69 Gb/s
    * - Decode, four engines, K = 8,192, R = 1/12, 6 iterations, ``throughput_rep4``
-     - 2.84 Gb/s (8 blocks in 12,295 cycles)
+     - 2.84 Gb/s (8 blocks in 12,301 cycles)
      - 1,536 LLR beats, 2.84 Gb/s
 
 Cover points

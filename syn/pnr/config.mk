@@ -18,6 +18,11 @@ export TNS_END_PERCENT = 100
 # Give the interleaver address generator a lower utilization: at 40 % one route violation was left
 # after every pass of detailed route
 pnr_util.agen := 30
+
+# Give both bank networks the same room: at 41 % the read network's first detailed-route pass
+# still had 3,915 violations at its halfway point
+pnr_util.bank_net_read := 30
+pnr_util.bank_net_write := 30
 ifneq ($(pnr_util.$(UNIT)),)
 export CORE_UTILIZATION = $(pnr_util.$(UNIT))
 endif

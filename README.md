@@ -1,4 +1,4 @@
-# Allegheny-FEC 1.0
+# Allegheny-FEC 1.1
 
 Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsystem in SystemVerilog for the baseband SoC of a D-band point-to-point backhaul radio. Software queues jobs in four prioritized descriptor rings in memory. The block fetches and checks each descriptor, takes the soft input from an LLR stream, optionally combines it with a stored HARQ buffer, decodes it on one of four radix-4 engines of 32 SISO lanes, writes the hard decisions over AXI4 and returns one completion record per descriptor. Encode jobs from the same rings take their bits from a bit stream and leave on a coded stream. The block runs on one 533 MHz clock on ASAP7.
 
@@ -24,16 +24,17 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 ## Features
 
 - Two 8-state (13, 15) recursive systematic constituents with circular termination, almost regular permutation interleaver, periodic puncturing of period up to 16.
-- K from 128 to 8,192 in steps of 128 (multiples of 7 rejected), code rates from 1/3 to 8/9, up to 16 iterations, early termination on CRC pass with stable decisions.
+- K from 128 to 8,192 in steps of 128 (multiples of 7 rejected), code rates from 1/12 to 8/9, up to 16 iterations, early termination on CRC pass with stable decisions.
+- Repetition below rate 1/3: each rate entry sends every kept value one to four times in a row. Rate recovery adds the copies of a value exactly before the scale, and the encoder repeats every coded bit on its way to the port.
 - Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule, a 16-step warm-up on each side of every window and next-iteration initialization of window boundaries.
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
-- Input requests with block-assigned IDs and check words that change every 256 requests, input timeout, short and long stream detection and error containment per job, by one stream matcher that serves both input streams at one beat per cycle.
+- Input requests with block-assigned IDs and check words that change every 256 requests, input timeout, short and long stream detection and error containment per job, by one stream matcher that serves both input streams at one beat per cycle. The matcher keeps the last four requests of each stream that failed by timeout or label, so that their late packets are drained without failing the requests behind them.
 - HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums written in bursts aligned to 1 KB, write-back with an invalid header first and a commit after the decoded output, end marks that do not wait for write responses, source reads cancelled on a failure, up to sixteen storing jobs in flight, and a wait on any job that touches the destination of a job in flight.
 - AXI4 master with 16 read bursts in flight per read client and 32 write bursts in flight.
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
-Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). It meets timing in every unit after global placement but misses by 50.5 ps on one path between two units, and has laid out six units, as the Known issues document in `doc/` lists with every other shortfall.
+Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. One path between two units missed in the last top timing run, and seven units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
 
 ## Layout
 
@@ -92,18 +93,24 @@ Every figure below was measured on the design as released, except where the row 
 | Decoded throughput as above, with HARQ and write responses 200 cycles late | at least 9 Gb/s | 9.93 Gb/s (16 blocks in 7,037 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_bresp`) |
 | HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 387 cycles per job, 0.99 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
 | Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates | `make -f dv/tb/tb.mk tb-test` (`enc_throughput`) |
+| Decoded throughput with repetition, 4 engines, K = 8,192, 6 iterations, 200-cycle read latency | reported beside the bound of the LLR stream (5.69 Gb/s at R = 1/6, 2.84 Gb/s at R = 1/12) | 5.68 Gb/s at R = 1/6 (8 blocks in 6,151 cycles), 2.84 Gb/s at R = 1/12 (8 blocks in 12,301 cycles) | `make -f dv/tb/tb.mk tb-ship` (`throughput_rep2`, `throughput_rep4`) |
+| Encoder throughput with repetition, K = 8,192, 1/3 masks | 12 Gb/s, not reachable below R = 0.176 (see the known issues) | 384 cycles per block and 11.37 Gb/s at R = 1/6, 768 cycles and 5.69 Gb/s at R = 1/12, each the bound of the coded stream | `make -f dv/unit/enc/enc.mk enc-test`, `make -f dv/tb/tb.mk tb-test` (`enc_throughput_rep`) |
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 1/3, 8 iterations | at most 0.2 dB | 0.016 dB | `make fer` |
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9, 8 iterations | at most 0.2 dB | 0.141 dB | `make fer` |
+| Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, R = 1/6 and 1/12 (REP 2 and 4 on the 1/3 masks) | reported | 0.023 dB at R = 1/6, 0.018 dB at R = 1/12 | `make fer` |
+| Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, a REP = 1 and a REP = 4 transmission of the 1/3 entry combined in HARQ at one LLR scale | reported | 0.016 dB | `make fer` |
+| Late packets, REP = 4, source at 30 % of the stream rate, one packet held back 2,100 cycles, 20 jobs | only the held job fails | only the held job fails, the 19 others decode bit-exact, on the LLR stream with a timeout and with a label swap, and on the bit stream | `make -f dv/tb/tb.mk tb-test` (`rep_late`, `rep_late_label`, `rep_late_bits`) |
 | RTL bit-exact to the model | every block | every block of every unit and top-level test, checked bit by bit | `make test` |
 | Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records, smallest margin 2,212 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, rate recovery +199 ps, encoder +205 ps, channel loader +210.5 ps, HARQ combiner +230.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +163.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, encoder +219.7 ps, HARQ combiner +230.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | -50.5 ps from the channel loader's group ready into the HARQ combiner, which misses, and +433 ps or more between every other pair, on the synthesized netlist without placement (834,657 cells), made before this release's last unit timing changes (see the known issues) | `make synth-top` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um²; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
 | Layout of the output packer and the CRC | as above | packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um²; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um²; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
 | Layout of the interleaver address generator | as above | +353.1 ps setup, +37.3 ps hold, no route violation, 8,182 cells, 993 um², 30.5 % utilization. The other units are not laid out (see the known issues) | `make pnr PNR_UNITS=agen` |
+| Layout of the engine controller | as above | +650.2 ps setup, TNS 0, +22.5 ps hold, no route violation, 11,189 cells, 1,434 um², 50.5 % utilization | `make pnr PNR_UNITS=engine_ctrl` |
 | Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out lane, 189 s of proof (4 min 52 s in all) | `make lane-lec` |
 | Lane unit test on the lane netlist | no failed check | 117,849 checks, 0 failed, on the routed netlist (and on the synthesized one) | `make lane-gate` |
 | Lane started from unknown state, every control output known after reset | no unknown output | 16,222 checks, 0 failed, on the RTL and on the routed netlist | `make lane-xstart`, `make lane-gate-xstart` |
