@@ -101,7 +101,7 @@ Every figure below was measured on the design as released, except where the row 
 | Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, a REP = 1 and a REP = 4 transmission of the 1/3 entry combined in HARQ at one LLR scale | reported | 0.016 dB | `make fer` |
 | Late packets, REP = 4, source at 30 % of the stream rate, one packet held back 2,100 cycles, 20 jobs | only the held job fails | only the held job fails, the 19 others decode bit-exact, on the LLR stream with a timeout and with a label swap, and on the bit stream | `make -f dv/tb/tb.mk tb-test` (`rep_late`, `rep_late_label`, `rep_late_bits`) |
 | RTL bit-exact to the model | every block | every block of every unit and top-level test, checked bit by bit | `make test` |
-| Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records, smallest margin 2,212 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
+| Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs, smallest margin 2,238 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +163.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, encoder +219.7 ps, HARQ combiner +230.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
@@ -115,8 +115,8 @@ Every figure below was measured on the design as released, except where the row 
 | Lane unit test on the lane netlist | no failed check | 117,849 checks, 0 failed, on the routed netlist (and on the synthesized one) | `make lane-gate` |
 | Lane started from unknown state, every control output known after reset | no unknown output | 16,222 checks, 0 failed, on the RTL and on the routed netlist | `make lane-xstart`, `make lane-gate-xstart` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
-| Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 92.3 % of branches (`alf_rr_depunct`); 297 of the 303 covergroup bins hit and 6 excluded with reasons | `make coverage` |
-| Unit proofs | every proof decided | all 25 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks) and the encoder request table bound on the whole encoder | `make formal` |
+| Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`); 314 of the 320 covergroup bins hit and 6 excluded with reasons | `make coverage` |
+| Unit proofs | every proof decided | all 26 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 64 of 67 killed, 2 waived with eqy proofs (M49, M56), 1 survivor listed in the known issues: M62, proven equivalent with eqy beyond the two waivers | `make mutants` |
 | CI time | within 45 minutes on eight cores, under 100 minutes on two | eight cores: 32 minutes (1,922 s), every step passed; two cores (`taskset`): 86 minutes, every step passed | `.ci/run` |
 
