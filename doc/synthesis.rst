@@ -716,9 +716,9 @@ The second run was made with the loader's output queue and the HARQ combiner in 
      - +607.8 or more
      -
 
-The failing path runs from the loader's fill side, where the chunk of a group decides the group ready (the loader's own worst path, section Failing paths), into the HARQ combiner, which takes a group for the loader in the same cycle and moves its sum buffer's write pointer on it. The loader's group ready now comes from flip-flops, with a skid entry ahead of its input stage, which cuts this path at the unit boundary (section Failing paths). The third run below was made on that design.
+The failing path runs from the loader's fill side, where the chunk of a group decides the group ready (the loader's own worst path, section Failing paths), into the HARQ combiner, which takes a group for the loader in the same cycle and moves its sum buffer's write pointer on it. The loader's group ready now comes from flip-flops, with a skid entry ahead of its input stage, which cuts this path at the unit boundary (section Failing paths). A third run was made on release 1.0 with that change: synthesis took 2 h 43 min on two cores of the loaded machine and gave 846,046 cells and 141,655 um\ :sup:`2`, and its timing between units had not finished when release 1.1 was made. The table above is therefore still that of the second run.
 
-Every handshake between units was then checked for combinational paths through more than one unit. Each unit under ``alf_top`` was read with Yosys on its own, flattened, with every flip-flop kept, and every combinational path from an input port to an output port was listed bit by bit. Three such paths exist: the output packer's ``res_ready`` and ``store_ready`` follow its result and store outcome inputs, and the scheduler's ``rep_ready`` follows every ``rep_valid`` through the round-robin grant of its report port. Every input that these outputs drive ends at flip-flops in the unit that receives it, so no combinational chain crosses two unit boundaries, in the reduced and in the shipped configuration. The longest path that crosses one boundary without a register is the report path from rate recovery through the scheduler's grant into the encoder's completion marks, about 35 gate levels in the mapped netlist, well below the path that failed. Outside the handshakes, the drop event of each stream matcher reaches the 64-bit drop counter in the host registers without a register, and the late-packet table of release 1.1 lengthens the matcher's side of it, so it is named in the timing run below.
+Every handshake between units was then checked for combinational paths through more than one unit. Each unit under ``alf_top`` was read with Yosys on its own, flattened, with every flip-flop kept, and every combinational path from an input port to an output port was listed bit by bit. Three such paths exist: the output packer's ``res_ready`` and ``store_ready`` follow its result and store outcome inputs, and the scheduler's ``rep_ready`` follows every ``rep_valid`` through the round-robin grant of its report port. Every input that these outputs drive ends at flip-flops in the unit that receives it, so no combinational chain crosses two unit boundaries, in the reduced and in the shipped configuration. The longest path that crosses one boundary without a register is the report path from rate recovery through the scheduler's grant into the encoder's completion marks, about 35 gate levels in the mapped netlist, well below the path that failed. Outside the handshakes, the drop event of each stream matcher reaches the 64-bit drop counter in the host registers without a register, and the late-packet table of release 1.1 lengthens the matcher's side of it, so it should be read in the next timing run.
 
 Loader output queue
 ~~~~~~~~~~~~~~~~~~~
