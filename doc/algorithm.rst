@@ -50,6 +50,35 @@ The scale applies to each LLR, not to each value: a value sent REP times enters 
 
 De-puncturing places the channel values of a good packet in transmission order into ys(i), yp1(i) and yp2(i). Every position that the masks puncture gets 0.
 
+HARQ storage
+------------
+
+A HARQ job forms sum = sat8(stored + new) for every value, with sat8 limiting to -127..127 (Interface document, section Combining). A buffer in the 4-bit format keeps each sum as a code of one of 15 values, and only the stored copy is rounded, so the decoder of the job itself always sees clip6 of the exact sum.
+
+The eight levels are:
+
+=====  ====  ====  ====  ====  ====  ====  ====  ====
+m      0     1     2     3     4     5     6     7
+=====  ====  ====  ====  ====  ====  ====  ====  ====
+L(m)   0     2     4     8     16    24    40    56
+=====  ====  ====  ====  ====  ====  ====  ====  ====
+
+Every gap g(m) = L(m+1) - L(m) is a power of two of at most 16. The decoder takes clip6(stored + new), so a stored magnitude above 31 still matters: three transmissions of +20 stored as 56, followed by a saturated -31, still give the decoder +25.
+
+A sum s of value v in a job whose destination COUNT is c is rounded as follows, with a = |s|:
+
+1. If a is L(7) or more, m = 7.
+2. Otherwise let m0 be the largest index with L(m0) <= a, and f = 16 * (a - L(m0)) / g(m0), the position of a in its gap in sixteenths (an integer from 0 to 15, because g(m0) divides 16). Then m = m0 + 1 when f > d(v, c), and m = m0 otherwise.
+3. The code is 0 when m is 0. Otherwise it is m, with bit 3 set when s is negative.
+
+A sum on a level is therefore kept exactly, and a sum between two levels is rounded up with probability f/16 over the dither values, so the stored value is unbiased on average. Rounding to the nearest level would freeze a buffer whenever each transmission adds less than half a gap, and chase combining over many weak transmissions would then stop gaining.
+
+The dither is a fixed 4-bit hash of the value index v (0 to 3K - 1) and the destination COUNT c (1 to 255):
+
+  d(v, c) = rev4(v[3:0]) xor v[7:4] xor v[11:8] xor v[15:12] xor c[3:0] xor c[7:4]
+
+where v[j:i] are bits j to i of v, and rev4 reverses the order of four bits (bit 0 becomes bit 3). Over any 16 values that share v[15:4] the dither takes each of its 16 values once, and the COUNT term moves the dither of a value from one transmission to the next.
+
 Decoder
 -------
 

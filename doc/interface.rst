@@ -189,6 +189,7 @@ Offset  Bits    Field
 0x04    17      ET, early termination enable
 0x04    18      HARQ_COMBINE, add the source HARQ buffer
 0x04    19      HARQ_STORE, write the destination HARQ buffer
+0x04    20      HARQ_FMT, format of the destination HARQ buffer: 0 for 8-bit sums, 1 for 4-bit codes
 0x08    15:0    K, information bits
 0x08    23:16   LLR_SCALE, input scale in sixteenths
 0x10    63:0    OUT_ADDR, the output buffer, 64-byte aligned
@@ -196,7 +197,7 @@ Offset  Bits    Field
 0x20    63:0    HARQ_DST, the destination HARQ buffer, 64-byte aligned
 ======  ======  ==========================================================================
 
-Every other bit of the 64 bytes is reserved and must be 0. An encode descriptor (OP = 2) uses TAG, PSET, RATE and K. Its MAX_ITER, ET, LLR_SCALE, OUT_ADDR, HARQ_SRC and HARQ_DST are ignored and not checked, and its HARQ_COMBINE and HARQ_STORE must be 0. A decode descriptor ignores HARQ_SRC when HARQ_COMBINE is 0 and HARQ_DST when HARQ_STORE is 0.
+Every other bit of the 64 bytes is reserved and must be 0. An encode descriptor (OP = 2) uses TAG, PSET, RATE and K. Its MAX_ITER, ET, LLR_SCALE, OUT_ADDR, HARQ_SRC and HARQ_DST are ignored and not checked, and its HARQ_COMBINE, HARQ_STORE and HARQ_FMT must be 0. A decode descriptor ignores HARQ_SRC when HARQ_COMBINE is 0, and HARQ_DST and HARQ_FMT when HARQ_STORE is 0.
 
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
@@ -207,7 +208,7 @@ The block checks every descriptor before dispatch. The first check that fails, i
 Status             Condition
 =================  =========================================================================================
 BUS_ERROR          the descriptor read returned an error response (TAG is reported as 0)
-DESC_INVALID       OP neither 1 nor 2, or a reserved bit set; for a decode descriptor also MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE set with HARQ_SRC not 64-byte aligned, HARQ_STORE set with HARQ_DST not 64-byte aligned, or both set with HARQ_SRC equal to HARQ_DST; for an encode descriptor also HARQ_COMBINE or HARQ_STORE set
+DESC_INVALID       OP neither 1 nor 2, or a reserved bit set; for a decode descriptor also MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE set with HARQ_SRC not 64-byte aligned, HARQ_STORE set with HARQ_DST not 64-byte aligned, or both set with HARQ_SRC equal to HARQ_DST; for an encode descriptor also HARQ_COMBINE, HARQ_STORE or HARQ_FMT set
 K_INVALID          K not a multiple of 128, below 128, above the largest K, or a multiple of 7
 PSET_INVALID       set not VALID, rate period outside 1..16, phase 0 of the rate keeping no value, more than one phase keeping no value, one phase keeping no value while the period keeps fewer than period + 1 values, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K, or P not coprime with K
 =================  =========================================================================================
@@ -265,7 +266,18 @@ A job that decodes (status OK, CRC_FAIL or NO_CRC) writes a 64-byte header at OU
 HARQ buffers
 ------------
 
-A HARQ buffer holds the soft values of one code block, summed over its transmissions. It starts at a 64-byte aligned address with one 64-byte header beat, and the sums follow from base + 64 on as 3K signed bytes in natural order: byte 3i is s(i), byte 3i+1 is p1(i) and byte 3i+2 is p2(i). One 64-byte beat therefore holds 64 values, and 64 positions fill exactly three beats.
+A HARQ buffer holds the soft values of one code block, summed over its transmissions. It starts at a 64-byte aligned address with one 64-byte header beat, and the 3K values follow from base + 64 on in natural order: value 3i is s(i), value 3i+1 is p1(i) and value 3i+2 is p2(i). A buffer is kept in one of two formats, which its header names.
+
+======  ===================  ======================  ============  ================
+FORMAT  Value                Value v                 Data beats    Buffer size
+======  ===================  ======================  ============  ================
+0       signed byte, a sum   byte v                  3K/64         64 + 3K bytes
+1       4-bit code           bits 4(v mod 2) + 3 to  3K/128        64 + 3K/2 bytes
+                                 4(v mod 2) of
+                                 byte v/2
+======  ===================  ======================  ============  ================
+
+In the 8-bit format one 64-byte beat holds 64 values, and 64 positions fill exactly three beats. In the 4-bit format a beat holds 128 values, low nibble first, and 128 positions fill three beats, so a buffer is always whole beats. A 4-bit code is sign and magnitude: bit 3 is set for a negative value and bits 2:0 are an index m into eight levels L(0) to L(7), so the code stands for the value L(m) or -L(m). The code 0b1000 is never written and reads as 0. The Code and fixed-point algorithm document gives the levels and the rounding of a sum to a code, in its section HARQ storage.
 
 ======  ======  =====================================================================
 Offset  Bits    Field
@@ -274,16 +286,17 @@ Offset  Bits    Field
 0x04    15:0    K of the stored block
 0x06    3:0     PSET of the stored block
 0x08    7:0     COUNT, transmissions combined (1 to 255)
+0x0A    1:0     FORMAT, 0 for 8-bit sums, 1 for 4-bit codes
 ======  ======  =====================================================================
 
 The block writes every other header bit as 0 and ignores it on read.
 
-A descriptor with HARQ_COMBINE set reads the buffer at HARQ_SRC, and one with HARQ_STORE set writes the buffer at HARQ_DST. Either flag may be set alone. The source buffer is only read and never written.
+A descriptor with HARQ_COMBINE set reads the buffer at HARQ_SRC in the format that its header names, and one with HARQ_STORE set writes the buffer at HARQ_DST in the format that its HARQ_FMT names. Either flag may be set alone, and a job may read one format and write the other. The source buffer is only read and never written.
 
 Header check
 ~~~~~~~~~~~~
 
-A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, or K or PSET differ from the descriptor's, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR, and so does a job with both flags whose invalidating header write returns an error, whatever its header holds. In every case the job issues no input request and writes no sums.
+A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, K or PSET differ from the descriptor's, or FORMAT is 2 or 3, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR, and so does a job with both flags whose invalidating header write returns an error, whatever its header holds. In every case the job issues no input request and writes no sums.
 
 Combining
 ~~~~~~~~~
@@ -292,7 +305,7 @@ For every position i and each of its three values (s, p1 and p2) the block forms
 
   sum = sat8(stored + new)
 
-where new is the 6-bit channel value after scale, clip and de-puncturing (0 for a punctured value), stored is the source byte when HARQ_COMBINE is set and 0 otherwise, and sat8 limits to -127..127. The decoder uses clip6(sum), which limits to -31..31, and a storing job writes sum to the destination. A job without HARQ_COMBINE therefore decodes and stores its own channel values unchanged.
+where new is the 6-bit channel value after scale, clip and de-puncturing (0 for a punctured value), stored is the source value when HARQ_COMBINE is set and 0 otherwise, and sat8 limits to -127..127. The source value is the byte of an 8-bit source, or the level of the code of a 4-bit source. The decoder uses clip6(sum), which limits to -31..31. A storing job writes sum itself in the 8-bit format, and its rounded code in the 4-bit format. A job without HARQ_COMBINE therefore decodes its own channel values unchanged, and a job decodes the same bits whatever format it writes, because only the stored copy is rounded.
 
 CLIP_COUNT and NONZERO_COUNT count the combined values of rate recovery only, with or without HARQ flags. The saturation of a sum to -127..127 and its limit to -31..31 for the decoder are not counted anywhere.
 
@@ -301,9 +314,9 @@ The destination COUNT is the source COUNT + 1, saturating at 255, for a combinin
 Writing and commit
 ~~~~~~~~~~~~~~~~~~
 
-A storing job first writes the destination header as one all-zero beat (VALID = 0) right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC), no sum write of the job has returned an error, and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET and COUNT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
+A storing job first writes the destination header as one beat with VALID = 0, FORMAT = HARQ_FMT and every other bit 0 right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC), no sum write of the job has returned an error, and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET, COUNT and FORMAT = HARQ_FMT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
 
-After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write, or a reset before it). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error can still issue source reads and sum writes until the failure reaches the HARQ combiner, at most 256 source beats beyond those it has combined and sums only of positions that arrived before the failure. From then on it issues none, and it waits only for those already issued.
+After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write, or a reset before it). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error can still issue source reads and sum writes until the failure reaches the HARQ combiner, at most 256 source beats beyond those it has combined and sums only of positions that arrived before the failure. Source beats are counted in the source's own format, and a 4-bit beat of which one half was combined when the job failed counts as combined. From then on it issues none, and it waits only for those already issued.
 
 An input failure decides the status of a HARQ job: its completion carries the input status even when a source read or a destination write of the same job also returned an error. Without an input failure, a read error on the source data or a write error on the destination data completes the job with BUS_ERROR. A write error on the destination data can be found only after the job has decoded, and the job then writes nothing to its output buffer. A write error on the committing header write gives BUS_ERROR. Every read and write of a job's HARQ buffers has been answered before the job's completion record is written, also when the job fails.
 
