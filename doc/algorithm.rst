@@ -75,9 +75,9 @@ A sum on a level is therefore kept exactly, and a sum between two levels is roun
 
 The dither is a fixed 4-bit hash of the value index v (0 to 3K - 1) and the destination COUNT c (1 to 255):
 
-  d(v, c) = rev4(v[3:0]) xor v[7:4] xor v[11:8] xor v[15:12] xor c[3:0] xor c[7:4]
+  d(v, c) = rev4(v[3:0]) xor v[7:4] xor v[11:8] xor v[15:12] xor ((c[3:0] + c[7:4]) mod 16)
 
-where v[j:i] are bits j to i of v, and rev4 reverses the order of four bits (bit 0 becomes bit 3). Over any 16 values that share v[15:4] the dither takes each of its 16 values once, and the COUNT term moves the dither of a value from one transmission to the next.
+where v[j:i] are bits j to i of v, and rev4 reverses the order of four bits (bit 0 becomes bit 3). Over any 16 values that share v[15:4] the dither takes each of its 16 values once. The COUNT term changes at every step of COUNT from 1 to 255, so the dither of a value moves from one transmission to the next. Once COUNT has saturated at 255 the dither of each value stays fixed, and a buffer that keeps being combined from then on can stop gaining on weak transmissions.
 
 Decoder
 -------

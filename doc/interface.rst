@@ -279,6 +279,8 @@ FORMAT  Value                Value v                 Data beats    Buffer size
 
 In the 8-bit format one 64-byte beat holds 64 values, and 64 positions fill exactly three beats. In the 4-bit format a beat holds 128 values, low nibble first, and 128 positions fill three beats, so a buffer is always whole beats. A 4-bit code is sign and magnitude: bit 3 is set for a negative value and bits 2:0 are an index m into eight levels L(0) to L(7), so the code stands for the value L(m) or -L(m). The code 0b1000 is never written and reads as 0. The Code and fixed-point algorithm document gives the levels and the rounding of a sum to a code, in its section HARQ storage.
 
+A combining job reads as many data beats as the FORMAT of its source header names when the header is read, and a storing job writes as many as its HARQ_FMT names. A buffer that may ever hold the 8-bit format must therefore be given 64 + 3K bytes, also while it holds 4-bit codes, because a job that fails before its commit can leave an older 8-bit header in place (see Writing and commit).
+
 ======  ======  =====================================================================
 Offset  Bits    Field
 ======  ======  =====================================================================
