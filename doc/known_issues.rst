@@ -24,8 +24,6 @@ Missed targets
 
    * - Target
      - Best measured figure and reason
-   * - Timing between units at 533 MHz (``make synth-top``)
-     - -50.5 ps on the synthesized netlist of the shipped top with the engines as boxes, without placement, made on the design before the scheduler, HARQ slice, loader, hard-decision store and metric stack changes of the Failing paths (834,657 cells). The failing path runs from the loader's ``hold_steps`` through its group ready into the HARQ combiner's step and the write pointer of its sum buffer (29 levels), and every other pair of units has +433 ps or more. The loader's group ready now comes from flip-flops behind a skid entry, which cuts this path at the unit boundary. A third run on release 1.0 with that change synthesized the top to 846,046 cells and 141,655 um\ :sup:`2` in 2 h 43 min, and its timing between units had not finished when release 1.1 was made, so no figure between units has been measured on the changed design. Release 1.1 changes no port of a unit, and the third run does not contain its rate recovery, stream matchers or encoder.
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
      - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator and the engine controller are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The stream matcher with the parameters of rate recovery was stopped in global route and the read bank network in its first detailed-route pass (3,915 violations at its halfway point, 41 % utilization), because neither could finish in the time available. The write bank network at 30 % utilization passed clock tree synthesis with 7 hold buffers and global route, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master failed in clock tree synthesis: hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left, on paths from its input ports into the burst splitters, where the hold slack was as low as -149 ps before repair against the 120 ps minimum input delay once the clock tree of its 100 um die was built. The stream matcher has been changed since its run.
    * - Encoder throughput of 12 Gb/s below R = 0.176

@@ -716,7 +716,40 @@ The second run was made with the loader's output queue and the HARQ combiner in 
      - +607.8 or more
      -
 
-The failing path runs from the loader's fill side, where the chunk of a group decides the group ready (the loader's own worst path, section Failing paths), into the HARQ combiner, which takes a group for the loader in the same cycle and moves its sum buffer's write pointer on it. The loader's group ready now comes from flip-flops, with a skid entry ahead of its input stage, which cuts this path at the unit boundary (section Failing paths). A third run was made on release 1.0 with that change: synthesis took 2 h 43 min on two cores of the loaded machine and gave 846,046 cells and 141,655 um\ :sup:`2`, and its timing between units had not finished when release 1.1 was made. The table above is therefore still that of the second run.
+The failing path runs from the loader's fill side, where the chunk of a group decides the group ready (the loader's own worst path, section Failing paths), into the HARQ combiner, which takes a group for the loader in the same cycle and moves its sum buffer's write pointer on it. The loader's group ready now comes from flip-flops, with a skid entry ahead of its input stage, which cuts this path at the unit boundary (section Failing paths). A third run was made on release 1.0 with that change: synthesis took 2 h 43 min on two cores of the loaded machine and gave 846,046 cells and 141,655 um\ :sup:`2`, and its timing between units did not finish.
+
+The fourth run was made on release 1.1, with the loader's registered group ready, the repetition changes and the late-packet tables. Synthesis took 52 minutes and timing 41 minutes on one core of the loaded machine, with a peak of 2.4 GB. The top without the engines' contents was 811,169 cells and 139,472 um\ :sup:`2`. Every path between two units has positive slack, the worst +356.9 ps, so the loader's path no longer fails. The table gives the worst path of each pair in the fourth run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 10
+
+   * - Worst path of a pair of units
+     - Slack (ps)
+     - Levels
+   * - HARQ combiner (read pointer of the header stage's job queue) to the request number of rate recovery's matcher
+     - +356.9
+     - 24
+   * - Rate recovery (matcher beat register) to the drop counter of the statistics
+     - +423.8
+     - 24
+   * - Encoder (matcher valid) to the drop counter of the statistics
+     - +444.8
+     - 23
+   * - Rate recovery (matcher free pointer) to the encoder's completion marks
+     - +552.8
+     - 29
+   * - Rate recovery (matcher free pointer) to the HARQ combiner's report
+     - +560.1
+     - 27
+   * - Channel loader (input stage enable) to the HARQ combiner's input queue
+     - +759.6
+     - 13
+   * - Every other pair
+     - +604.0 or more
+     -
+
+The drop event of each stream matcher still reaches the drop counter without a register, and with the late-packet table it is the second worst pair, at +423.8 ps. The loader's group ready now leaves the loader from a flip-flop, and its pair with the HARQ combiner has +759.6 ps over 13 levels.
 
 Every handshake between units was then checked for combinational paths through more than one unit. Each unit under ``alf_top`` was read with Yosys on its own, flattened, with every flip-flop kept, and every combinational path from an input port to an output port was listed bit by bit. Three such paths exist: the output packer's ``res_ready`` and ``store_ready`` follow its result and store outcome inputs, and the scheduler's ``rep_ready`` follows every ``rep_valid`` through the round-robin grant of its report port. Every input that these outputs drive ends at flip-flops in the unit that receives it, so no combinational chain crosses two unit boundaries, in the reduced and in the shipped configuration. The longest path that crosses one boundary without a register is the report path from rate recovery through the scheduler's grant into the encoder's completion marks, about 35 gate levels in the mapped netlist, well below the path that failed. Outside the handshakes, the drop event of each stream matcher reaches the 64-bit drop counter in the host registers without a register, and the late-packet table of release 1.1 lengthens the matcher's side of it, so it should be read in the next timing run.
 
@@ -1007,4 +1040,4 @@ The following was not run or did not finish:
 * Simulation of the netlists of every unit except the lane, with or without the macros, and the gate test on the netlist of the reduced top (``make top-gate``), which needs more memory in Verilator than the shared machine had free. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane and the reduced top.
 * Paths through the logic of a submodule and the engine top in one piece. Each part times its side of a box boundary against the 20 % port delay.
-* ``make synth-top`` on the released design. The second run (section Timing between units) came before the scheduler, HARQ slice, loader, hard-decision store and metric stack changes, which moved no port of a unit.
+* ``make synth-top`` on the design after release 1.1. The fourth run (section Timing between units) was made on release 1.1, before the compressed HARQ storage and the reset of the port payloads.

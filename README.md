@@ -34,7 +34,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
-Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. One path between two units missed in the last top timing run, and seven units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
+Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. Seven units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
 
 ## Layout
 
@@ -105,7 +105,7 @@ Every figure below was measured on the design as released, except where the row 
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +163.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, encoder +219.7 ps, HARQ combiner +230.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
-| Worst setup slack between units, shipped top with the engines as boxes | at least 0 | -50.5 ps from the channel loader's group ready into the HARQ combiner, which misses, and +433 ps or more between every other pair, on the synthesized netlist without placement (834,657 cells), made before the loader's registered group ready and the last unit timing changes; a third run on the changed design has not finished its timing (see the known issues) | `make synth-top` |
+| Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +356.9 ps, from the HARQ combiner's header stage to rate recovery's matcher, and positive slack between every pair of units, on the synthesized netlist of release 1.1 without placement (811,169 cells) | `make synth-top` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um²; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
 | Layout of the output packer and the CRC | as above | packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um²; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um²; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
