@@ -440,9 +440,9 @@ int alf_dpi_enc_to_job(void *handle, void *job_handle, int es_n0_centi_db, int s
   return 1;
 }
 
-/* HARQ buffer images, header then 3K sums */
+/* HARQ buffer images, header then 3K sums or 3K/2 bytes of codes */
 typedef struct {
-  uint8_t image[ALF_HARQ_HDR_BYTES + 3 * ALF_K_MAX];
+  uint8_t image[ALF_HARQ_IMAGE_MAX];
 } alf_dpi_harq_buf_t;
 
 static alf_dpi_harq_buf_t *buf_of(void *handle) {
@@ -453,18 +453,36 @@ static alf_dpi_harq_buf_t *buf_of(void *handle) {
   return (alf_dpi_harq_buf_t *)handle;
 }
 
+/* Stop at once on a destination format other than 0 or 1 */
+static int format_checked(int format) {
+  if (format != ALF_HARQ_FMT_SUM8 && format != ALF_HARQ_FMT_CODE4) {
+    fprintf(stderr, "alf_dpi: HARQ format %d is neither 0 nor 1\n", format);
+    abort();
+  }
+  return format;
+}
+
 void *alf_dpi_harq_buf_new(void) { return calloc(1, sizeof(alf_dpi_harq_buf_t)); }
 
 void alf_dpi_harq_buf_free(void *handle) { free(handle); }
 
-void alf_dpi_harq_buf_fill(void *handle, int valid, int k, int pset, int count, int value) {
+/* Header, then every value set to a byte in format 0 or to a code in format 1 */
+void alf_dpi_harq_buf_fill_fmt(void *handle, int valid, int k, int pset, int count, int format,
+                               int value) {
   alf_dpi_harq_buf_t *buf = buf_of(handle);
-  alf_harq_hdr_t h = {valid, k, pset, count};
+  alf_harq_hdr_t h = {valid, k, pset, count, format};
 
   memset(buf->image, 0, sizeof(buf->image));
   alf_harq_hdr_pack(&h, buf->image);
-  if (in_range(k, ALF_K_MAX + 1))
+  if (!in_range(k, ALF_K_MAX + 1)) return;
+  if (format == ALF_HARQ_FMT_CODE4)
+    for (int v = 0; v < 3 * k; v++) alf_harq_set_code(buf->image, v, value);
+  else
     memset(buf->image + ALF_HARQ_HDR_BYTES, (uint8_t)value, (size_t)(3 * k));
+}
+
+void alf_dpi_harq_buf_fill(void *handle, int valid, int k, int pset, int count, int value) {
+  alf_dpi_harq_buf_fill_fmt(handle, valid, k, pset, count, ALF_HARQ_FMT_SUM8, value);
 }
 
 int alf_dpi_harq_buf_byte(void *handle, int offset) {
@@ -477,20 +495,58 @@ void alf_dpi_harq_buf_set_byte(void *handle, int offset, int value) {
   if (in_range(offset, (int)sizeof(buf->image))) buf->image[offset] = (uint8_t)value;
 }
 
+int alf_dpi_harq_buf_size(int k, int format) {
+  return alf_harq_bytes(k, format_checked(format));
+}
+
+/* Nibble of value v, whatever the header says */
+int alf_dpi_harq_buf_code(void *handle, int v) {
+  alf_dpi_harq_buf_t *buf = buf_of(handle);
+  return in_range(v, 3 * ALF_K_MAX) ? alf_harq_code(buf->image, v) : 0;
+}
+
+void alf_dpi_harq_buf_set_code(void *handle, int v, int code) {
+  alf_dpi_harq_buf_t *buf = buf_of(handle);
+  if (in_range(v, 3 * ALF_K_MAX)) alf_harq_set_code(buf->image, v, code);
+}
+
+/* Value v as a combining job reads it, in the format of the header, 0 for FORMAT 2 or 3 */
+int alf_dpi_harq_buf_value(void *handle, int v) {
+  alf_dpi_harq_buf_t *buf = buf_of(handle);
+  alf_harq_hdr_t h;
+
+  alf_harq_hdr_unpack(buf->image, &h);
+  if (!in_range(v, 3 * ALF_K_MAX) || h.format > ALF_HARQ_FMT_CODE4) return 0;
+  return alf_harq_stored(buf->image, h.format, v);
+}
+
 int alf_dpi_harq_check(void *handle, int k, int pset) {
   return alf_harq_check(buf_of(handle)->image, k, pset);
 }
 
 /* Combine the job's rate-recovered values, then alf_dpi_decode_chan decodes the result */
-int alf_dpi_harq_run(void *job_handle, void *src_handle, void *dst_handle, int pset, int combine,
-                     int store) {
+int alf_dpi_harq_run_fmt(void *job_handle, void *src_handle, void *dst_handle, int pset,
+                         int combine, int store, int dst_format) {
   alf_dpi_job_t *job = job_of(job_handle);
   const uint8_t *src = combine ? buf_of(src_handle)->image : NULL;
   uint8_t *dst = store ? buf_of(dst_handle)->image : NULL;
 
-  return alf_harq_job(job->code.k, pset, combine, store, src, job->ys, job->yp1, job->yp2,
-                      &job->clip_count, dst);
+  return alf_harq_job(job->code.k, pset, combine, store, format_checked(dst_format), src,
+                      job->ys, job->yp1, job->yp2, &job->clip_count, dst);
 }
+
+int alf_dpi_harq_run(void *job_handle, void *src_handle, void *dst_handle, int pset, int combine,
+                     int store) {
+  return alf_dpi_harq_run_fmt(job_handle, src_handle, dst_handle, pset, combine, store,
+                              ALF_HARQ_FMT_SUM8);
+}
+
+/* 4-bit format arithmetic */
+int alf_dpi_harq_quant(int sum, int v, int count) { return alf_harq_quant(sum, v, count); }
+
+int alf_dpi_harq_level(int code) { return alf_harq_level(code); }
+
+int alf_dpi_harq_dither(int v, int count) { return alf_harq_dither(v, count); }
 
 #ifdef __cplusplus
 }

@@ -195,10 +195,10 @@ static void run_share(int rate_index, point_t *pt, const int *active, int first,
     if (r->harq) {
       alf_rate_recover(&single, x8, chan, NULL, NULL);
       alf_depuncture(&single, chan, hs, h1, h2);
-      alf_harq_job(c.k, 0, 0, 1, NULL, hs, h1, h2, NULL, image);
+      alf_harq_job(c.k, 0, 0, 1, ALF_HARQ_FMT_SUM8, NULL, hs, h1, h2, NULL, image);
       alf_rate_recover(&c, x8 + kept, chan, NULL, NULL);
       alf_depuncture(&c, chan, ys, yp1, yp2);
-      alf_harq_job(c.k, 0, 1, 0, image, ys, yp1, yp2, NULL, NULL);
+      alf_harq_job(c.k, 0, 1, 0, ALF_HARQ_FMT_SUM8, image, ys, yp1, yp2, NULL, NULL);
     } else {
       alf_rate_recover(&c, x8, chan, NULL, NULL);
       alf_depuncture(&c, chan, ys, yp1, yp2);

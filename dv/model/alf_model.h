@@ -161,12 +161,18 @@ void alf_enc_channel(const uint8_t *coded, int nbits, double es_n0_db, uint64_t 
 
 /* HARQ buffers and combining */
 #define ALF_HARQ_HDR_BYTES 64
+#define ALF_HARQ_IMAGE_MAX (ALF_HARQ_HDR_BYTES + 3 * ALF_K_MAX)
+#define ALF_HARQ_LEVELS 8
+
+/* Header FORMAT and descriptor HARQ_FMT */
+enum { ALF_HARQ_FMT_SUM8 = 0, ALF_HARQ_FMT_CODE4 = 1 };
 
 typedef struct {
   int valid;
   int k;
   int pset;
   int count;
+  int format;
 } alf_harq_hdr_t;
 
 void alf_harq_hdr_pack(const alf_harq_hdr_t *h, uint8_t *image);
@@ -176,8 +182,20 @@ int alf_harq_combine(int k, int combine, const int8_t *src_sums, const int8_t *y
                      const int8_t *yp1, const int8_t *yp2, int8_t *dst_sums, int8_t *eys,
                      int8_t *eyp1, int8_t *eyp2);
 int alf_harq_count(int combine, int src_count);
-int alf_harq_job(int k, int pset, int combine, int store, const uint8_t *src_image, int8_t *ys,
-                 int8_t *yp1, int8_t *yp2, int *clip_count, uint8_t *dst_image);
+int alf_harq_job(int k, int pset, int combine, int store, int dst_format,
+                 const uint8_t *src_image, int8_t *ys, int8_t *yp1, int8_t *yp2, int *clip_count,
+                 uint8_t *dst_image);
+
+/* 4-bit format: dither, rounding of a sum to a code, level of a code */
+int alf_harq_dither(int v, int count);
+int alf_harq_quant(int sum, int v, int count);
+int alf_harq_level(int code);
+
+/* Buffer size and value v of a buffer image in a given format */
+int alf_harq_bytes(int k, int format);
+int alf_harq_code(const uint8_t *image, int v);
+void alf_harq_set_code(uint8_t *image, int v, int code);
+int alf_harq_stored(const uint8_t *image, int format, int v);
 
 #ifdef __cplusplus
 }

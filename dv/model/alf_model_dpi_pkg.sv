@@ -244,6 +244,32 @@ package alf_model_dpi_pkg;
     int offset,
     int value
   );
+  import "DPI-C" function void alf_dpi_harq_buf_fill_fmt(
+    chandle buffer,
+    int valid,
+    int k,
+    int pset,
+    int count,
+    int format,
+    int value
+  );
+  import "DPI-C" function int alf_dpi_harq_buf_size(
+    int k,
+    int format
+  );
+  import "DPI-C" function int alf_dpi_harq_buf_code(
+    chandle buffer,
+    int v
+  );
+  import "DPI-C" function void alf_dpi_harq_buf_set_code(
+    chandle buffer,
+    int v,
+    int code
+  );
+  import "DPI-C" function int alf_dpi_harq_buf_value(
+    chandle buffer,
+    int v
+  );
   import "DPI-C" function int alf_dpi_harq_check(
     chandle buffer,
     int k,
@@ -257,5 +283,26 @@ package alf_model_dpi_pkg;
     int combine,
     int store
   );
+  import "DPI-C" function int alf_dpi_harq_run_fmt(
+    chandle job,
+    chandle src,
+    chandle dst,
+    int pset,
+    int combine,
+    int store,
+    int dst_format
+  );
+
+  // 4-bit format: dither, code of a sum of value v, level of a code
+  import "DPI-C" function int alf_dpi_harq_dither(
+    int v,
+    int count
+  );
+  import "DPI-C" function int alf_dpi_harq_quant(
+    int sum,
+    int v,
+    int count
+  );
+  import "DPI-C" function int alf_dpi_harq_level(int code);
 
 endpackage

@@ -121,6 +121,26 @@ module alf_model_dpi_test;
       alf_dpi_harq_buf_fill(dst, 1, K, 3, 1, -5);
       check("harq buf", alf_dpi_harq_buf_byte(src, 64) == 100 && alf_dpi_harq_buf_byte(dst, 70) == -5);
       check("decode after combining", alf_dpi_decode_chan(job) == 0);
+
+      // 4-bit format
+      check("harq dither", alf_dpi_harq_dither('h1234, 'h56) == 1);
+      check("harq quant", alf_dpi_harq_quant(-24, 5, 9) == 'hD && alf_dpi_harq_quant(200, 0, 1) == 7);
+      check("harq level", alf_dpi_harq_level('hE) == -40 && alf_dpi_harq_level('h8) == 0);
+      check("harq buf size", alf_dpi_harq_buf_size(K, 1) == 64 + 3 * K / 2 &&
+            alf_dpi_harq_buf_size(K, 0) == 64 + 3 * K);
+      status = alf_dpi_run(job);
+      check("harq run fmt", alf_dpi_harq_run_fmt(job, src, dst, 3, 1, 1, 1) == 0);
+      check("harq fmt header", alf_dpi_harq_buf_byte(dst, 10) == 1 && alf_dpi_harq_buf_byte(dst, 8) == 2);
+      check("harq buf code", alf_dpi_harq_buf_value(dst, 0) ==
+            alf_dpi_harq_level(alf_dpi_harq_buf_code(dst, 0)));
+      alf_dpi_harq_buf_set_code(dst, 1, 'hB);
+      check("harq buf set code", alf_dpi_harq_buf_value(dst, 1) == -8 &&
+            (alf_dpi_harq_buf_byte(dst, 64) & 'hF0) == 'hB0);
+      alf_dpi_harq_buf_fill_fmt(src, 1, K, 3, 4, 1, 'h6);
+      check("harq buf fill fmt", alf_dpi_harq_buf_byte(src, 64) == 'h66 &&
+            alf_dpi_harq_buf_value(src, 7) == 40 && alf_dpi_harq_check(src, K, 3) == 0);
+      alf_dpi_harq_buf_set_byte(src, 10, 2);
+      check("harq format 2", alf_dpi_harq_check(src, K, 3) == 10);
       alf_dpi_harq_buf_free(src);
       alf_dpi_harq_buf_free(dst);
 

@@ -6,6 +6,11 @@
 #define SUM_MAX 127
 #define CHAN_MAX 31
 #define HARQ_COUNT_MAX 255
+#define CODE_SIGN 0x8
+#define CODE_INDEX 0x7
+
+/* Levels of the 4-bit format, every gap a power of two of at most 16 */
+static const int levels[ALF_HARQ_LEVELS] = {0, 2, 4, 8, 16, 24, 40, 56};
 
 static int sat(int x, int limit) { return x > limit ? limit : (x < -limit ? -limit : x); }
 
@@ -17,6 +22,7 @@ void alf_harq_hdr_pack(const alf_harq_hdr_t *h, uint8_t *image) {
   image[0x05] = (uint8_t)((h->k >> 8) & 0xFF);
   image[0x06] = (uint8_t)(h->pset & 0xF);
   image[0x08] = (uint8_t)(h->count & 0xFF);
+  image[0x0A] = (uint8_t)(h->format & 0x3);
 }
 
 void alf_harq_hdr_unpack(const uint8_t *image, alf_harq_hdr_t *h) {
@@ -24,14 +30,72 @@ void alf_harq_hdr_unpack(const uint8_t *image, alf_harq_hdr_t *h) {
   h->k = image[0x04] | (image[0x05] << 8);
   h->pset = image[0x06] & 0xF;
   h->count = image[0x08];
+  h->format = image[0x0A] & 0x3;
 }
 
+/* FORMAT 2 and 3 are not defined and fail like a mismatch */
 int alf_harq_check(const uint8_t *src_image, int k, int pset) {
   alf_harq_hdr_t h;
 
   alf_harq_hdr_unpack(src_image, &h);
   if (!h.valid || h.k != k || h.pset != pset) return ALF_ST_HARQ_MISMATCH;
+  if (h.format != ALF_HARQ_FMT_SUM8 && h.format != ALF_HARQ_FMT_CODE4)
+    return ALF_ST_HARQ_MISMATCH;
   return ALF_ST_OK;
+}
+
+/* Dither hash of value index v and destination COUNT */
+int alf_harq_dither(int v, int count) {
+  int low = v & 0xF;
+  int reversed = ((low & 1) << 3) | ((low & 2) << 1) | ((low & 4) >> 1) | ((low & 8) >> 3);
+
+  return (reversed ^ (v >> 4) ^ (v >> 8) ^ (v >> 12) ^ count ^ (count >> 4)) & 0xF;
+}
+
+/* Round a sum to a code, up when its sixteenths in the gap exceed the dither */
+int alf_harq_quant(int sum, int v, int count) {
+  int a = sum < 0 ? -sum : sum;
+  int m = ALF_HARQ_LEVELS - 1;
+
+  if (a < levels[ALF_HARQ_LEVELS - 1]) {
+    int gap, f;
+
+    m = 0;
+    while (levels[m + 1] <= a) m++;
+    gap = levels[m + 1] - levels[m];
+    f = 16 * (a - levels[m]) / gap;
+    if (f > alf_harq_dither(v, count)) m++;
+  }
+
+  if (m == 0) return 0;
+  return sum < 0 ? (m | CODE_SIGN) : m;
+}
+
+int alf_harq_level(int code) {
+  int level = levels[code & CODE_INDEX];
+  return (code & CODE_SIGN) ? -level : level;
+}
+
+/* Header and data bytes of a buffer */
+int alf_harq_bytes(int k, int format) {
+  return ALF_HARQ_HDR_BYTES + (format == ALF_HARQ_FMT_CODE4 ? 3 * k / 2 : 3 * k);
+}
+
+/* Nibble access, low nibble first */
+int alf_harq_code(const uint8_t *image, int v) {
+  return (image[ALF_HARQ_HDR_BYTES + v / 2] >> (4 * (v % 2))) & 0xF;
+}
+
+void alf_harq_set_code(uint8_t *image, int v, int code) {
+  uint8_t *byte = &image[ALF_HARQ_HDR_BYTES + v / 2];
+  int shift = 4 * (v % 2);
+
+  *byte = (uint8_t)((*byte & ~(0xF << shift)) | ((code & 0xF) << shift));
+}
+
+int alf_harq_stored(const uint8_t *image, int format, int v) {
+  if (format == ALF_HARQ_FMT_CODE4) return alf_harq_level(alf_harq_code(image, v));
+  return (int8_t)image[ALF_HARQ_HDR_BYTES + v];
 }
 
 /* Sums and engine values, returns the number of sums outside the channel range */
@@ -60,30 +124,38 @@ int alf_harq_count(int combine, int src_count) {
 }
 
 /* Whole job on buffer images, channel values updated in place */
-int alf_harq_job(int k, int pset, int combine, int store, const uint8_t *src_image, int8_t *ys,
-                 int8_t *yp1, int8_t *yp2, int *clip_count, uint8_t *dst_image) {
+int alf_harq_job(int k, int pset, int combine, int store, int dst_format,
+                 const uint8_t *src_image, int8_t *ys, int8_t *yp1, int8_t *yp2, int *clip_count,
+                 uint8_t *dst_image) {
+  static int8_t stored[3 * ALF_K_MAX];
   static int8_t sums[3 * ALF_K_MAX];
-  alf_harq_hdr_t h = {0, 0, 0, 0};
-  int outside;
+  alf_harq_hdr_t h = {0, 0, 0, 0, 0};
 
   if (k <= 0 || k > ALF_K_MAX) return ALF_ST_K_INVALID;
+  if (dst_format != ALF_HARQ_FMT_SUM8 && dst_format != ALF_HARQ_FMT_CODE4)
+    return ALF_ST_DESC_INVALID;
+
+  /* Check the source and read it in its own format */
   if (combine) {
     if (alf_harq_check(src_image, k, pset) != ALF_ST_OK) return ALF_ST_HARQ_MISMATCH;
     alf_harq_hdr_unpack(src_image, &h);
+    for (int v = 0; v < 3 * k; v++) stored[v] = (int8_t)alf_harq_stored(src_image, h.format, v);
   }
-
-  outside = alf_harq_combine(k, combine, combine ? (const int8_t *)(src_image + ALF_HARQ_HDR_BYTES)
-                                                 : NULL,
-                             ys, yp1, yp2, sums, ys, yp1, yp2);
 
   /* The clip count stays rate recovery's: sums outside the channel range are not counted */
   (void)clip_count;
-  (void)outside;
+  alf_harq_combine(k, combine, stored, ys, yp1, yp2, sums, ys, yp1, yp2);
 
+  /* Commit the exact sums or their codes */
   if (store && dst_image != NULL) {
-    alf_harq_hdr_t d = {1, k, pset, alf_harq_count(combine, h.count)};
+    alf_harq_hdr_t d = {1, k, pset, alf_harq_count(combine, h.count), dst_format};
     alf_harq_hdr_pack(&d, dst_image);
-    memcpy(dst_image + ALF_HARQ_HDR_BYTES, sums, (size_t)(3 * k));
+    if (dst_format == ALF_HARQ_FMT_SUM8) {
+      memcpy(dst_image + ALF_HARQ_HDR_BYTES, sums, (size_t)(3 * k));
+    } else {
+      for (int v = 0; v < 3 * k; v++)
+        alf_harq_set_code(dst_image, v, alf_harq_quant(sums[v], v, d.count));
+    }
   }
   return ALF_ST_OK;
 }

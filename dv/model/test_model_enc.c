@@ -373,7 +373,7 @@ static void test_closed_loop(void) {
 
 /* HARQ helpers */
 static void make_src(uint8_t *image, int valid, int k, int pset, int count, int value) {
-  alf_harq_hdr_t h = {valid, k, pset, count};
+  alf_harq_hdr_t h = {valid, k, pset, count, 0};
 
   alf_harq_hdr_pack(&h, image);
   memset(image + ALF_HARQ_HDR_BYTES, (uint8_t)(int8_t)value, (size_t)(3 * k));
@@ -399,9 +399,16 @@ static void test_harq_header(void) {
   image[4] = 0x80;
   image[5] = 0x14;
   image[6] = 0xFB;
+  image[0x0A] = 0xFC;
   alf_harq_hdr_unpack(image, &h);
   check("reserved bits ignored", alf_harq_check(image, 0x1480, 11) == ALF_ST_OK &&
-                                     h.count == 255);
+                                     h.count == 255 && h.format == 0);
+  image[0x0A] = 0xFD;
+  check("FORMAT 1 passes", alf_harq_check(image, 0x1480, 11) == ALF_ST_OK);
+  image[0x0A] = 0xFE;
+  check("FORMAT 2 is a mismatch", alf_harq_check(image, 0x1480, 11) == ALF_ST_HARQ_MISMATCH);
+  image[0x0A] = 0x03;
+  check("FORMAT 3 is a mismatch", alf_harq_check(image, 0x1480, 11) == ALF_ST_HARQ_MISMATCH);
   check("count saturates at 255", alf_harq_count(1, 255) == 255 && alf_harq_count(1, 7) == 8 &&
                                       alf_harq_count(0, 9) == 1);
 }
@@ -423,7 +430,7 @@ static void test_harq_saturation(void) {
         yp1[i] = (int8_t)(31 * sign);
         yp2[i] = (int8_t)(31 * sign);
       }
-      status = alf_harq_job(k, 2, t > 1, 1, src, ys, yp1, yp2, &clips, dst);
+      status = alf_harq_job(k, 2, t > 1, 1, 0, src, ys, yp1, yp2, &clips, dst);
       for (int j = 0; j < 3 * k; j++) ok &= (int8_t)dst[ALF_HARQ_HDR_BYTES + j] == sign * expect;
       for (int i = 0; i < k; i++) ok &= ys[i] == 31 * sign && yp2[i] == 31 * sign;
       ok &= dst[0] == 1 && dst[8] == t;
@@ -441,7 +448,7 @@ static void test_harq_saturation(void) {
     memset(ys, 0, sizeof(ys));
     memset(yp1, 0, sizeof(yp1));
     memset(yp2, 0, sizeof(yp2));
-    alf_harq_job(k, 2, 1, 1, src, ys, yp1, yp2, &clips, dst);
+    alf_harq_job(k, 2, 1, 1, 0, src, ys, yp1, yp2, &clips, dst);
     for (int j = 0; j < 3 * k; j++) ok &= (int8_t)dst[ALF_HARQ_HDR_BYTES + j] == -127;
     check("stored -128 plus 0 gives -127, clip count unchanged", ok && clips == 65000 &&
                                                                       ys[5] == -31);
@@ -497,7 +504,7 @@ static void test_harq_combining(void) {
       memcpy(yp1, rp1, (size_t)k);
       memcpy(yp2, rp2, (size_t)k);
       clips = rr_clips;
-      status = alf_harq_job(k, 5, t > 0, 1, src, ys, yp1, yp2, &clips, dst);
+      status = alf_harq_job(k, 5, t > 0, 1, 0, src, ys, yp1, yp2, &clips, dst);
 
       /* Expected sums and engine values, worked position by position */
       for (int i = 0; i < k; i++) {
@@ -536,7 +543,7 @@ static void test_harq_combining(void) {
     alf_code_t c = make_code(k, 0xFEFE, 5, 16);
     int clips = 0;
     transmission(&c, u, 20.0, 1, ys, yp1, yp2, &clips);
-    alf_harq_job(k, 5, 0, 1, NULL, ys, yp1, yp2, &clips, dst);
+    alf_harq_job(k, 5, 0, 1, 0, NULL, ys, yp1, yp2, &clips, dst);
     for (int i = 0; i < k; i++) {
       int j = i % 16;
       ok &= (dst[ALF_HARQ_HDR_BYTES + 3 * i] != 0) == ((0xFEFE >> j) & 1);
@@ -553,9 +560,284 @@ static void test_harq_combining(void) {
     memset(dst, 0x55, sizeof(dst));
     memset(ys, 1, sizeof(ys));
     check("mismatch leaves values, clips and destination alone",
-          alf_harq_job(k, 6, 1, 1, src, ys, yp1, yp2, &clips, dst) == ALF_ST_HARQ_MISMATCH &&
+          alf_harq_job(k, 6, 1, 1, 0, src, ys, yp1, yp2, &clips, dst) == ALF_ST_HARQ_MISMATCH &&
               clips == 17 && ys[0] == 1 && dst[0] == 0x55);
   }
+}
+
+/* Levels of the 4-bit format as the algorithm specification lists them */
+static const int spec_levels[8] = {0, 2, 4, 8, 16, 24, 40, 56};
+
+static int spec_level(int code) {
+  int level = spec_levels[code & 7];
+  return (code & 8) ? -level : level;
+}
+
+static int clip6(int x) { return x > 31 ? 31 : (x < -31 ? -31 : x); }
+
+/* Dither written out bit by bit */
+static int spec_dither(int v, int count) {
+  int d = 0;
+
+  for (int b = 0; b < 4; b++) d |= ((v >> b) & 1) << (3 - b);
+  for (int nibble = 1; nibble < 4; nibble++) d ^= (v >> (4 * nibble)) & 0xF;
+  d ^= count & 0xF;
+  d ^= (count >> 4) & 0xF;
+  return d;
+}
+
+/* Value index with a given dither at a COUNT, searched among the first 16 */
+static int value_with_dither(int dither, int count) {
+  for (int v = 0; v < 16; v++)
+    if (spec_dither(v, count) == dither) return v;
+  return -1;
+}
+
+static void test_harq_rounding(void) {
+  int ok_dither = 1, ok_spread = 1, ok_between = 1, ok_rule = 1, ok_mean = 1, ok_exact = 1;
+  int ok_code = 1;
+  char name[120];
+
+  printf("4-bit format: dither, rounding and levels\n");
+
+  /* Dither values worked by hand */
+  check("d(0, 1) = 1 and d(1, 1) = 9", alf_harq_dither(0, 1) == 1 && alf_harq_dither(1, 1) == 9);
+  check("d(0x1234, 0x56) = 1", alf_harq_dither(0x1234, 0x56) == 1);
+  check("d(0x5A7C, 0xFF) = 11", alf_harq_dither(0x5A7C, 0xFF) == 11);
+
+  /* Every value index of the largest block at every COUNT */
+  for (int count = 1; count <= 255; count++) {
+    for (int base = 0; base < 3 * ALF_K_MAX; base += 16) {
+      int seen = 0;
+      for (int v = base; v < base + 16; v++) {
+        int d = alf_harq_dither(v, count);
+        ok_dither &= d == spec_dither(v, count);
+        seen |= 1 << d;
+      }
+      ok_spread &= seen == 0xFFFF;
+    }
+  }
+  check("dither matches the hash at every value of K = 8192 and every COUNT", ok_dither);
+  check("16 values sharing v[15:4] take every dither once", ok_spread);
+
+  /* Every sum at every dither */
+  for (int sum = -127; sum <= 127; sum++) {
+    int a = sum < 0 ? -sum : sum;
+    int sign = sum < 0 ? -1 : 1;
+    int lower = 0, upper = 0, total = 0;
+    for (int m = 0; m < 8; m++)
+      if (spec_levels[m] <= a) lower = spec_levels[m];
+    upper = lower;
+    for (int m = 7; m >= 0; m--)
+      if (spec_levels[m] > a) upper = spec_levels[m];
+    for (int d = 0; d < 16; d++) {
+      int count = 1 + 17 * d;
+      int v = value_with_dither(d, count);
+      int code = alf_harq_quant(sum, v, count);
+      int level = alf_harq_level(code);
+      int want;
+      ok_code &= code >= 0 && code <= 15 && code != 8;
+      if (a >= 56) {
+        ok_between &= level == 56 * sign;
+        want = 56;
+      } else {
+        ok_between &= level == lower * sign || level == upper * sign;
+        want = 16 * (a - lower) > d * (upper - lower) ? upper : lower;
+      }
+      ok_rule &= level == want * sign && spec_level(code) == level;
+      total += level;
+    }
+    if (a < 56) ok_mean &= total == 16 * sum;
+  }
+  check("every sum and dither gives one of the two levels around the sum", ok_between);
+  check("rounded up exactly when the sixteenths in the gap exceed the dither", ok_rule);
+  check("a sum below 56 is the mean of its 16 dithered levels", ok_mean);
+  check("codes are 4 bits and never 0b1000", ok_code);
+
+  /* Levels and their negatives stay exact at every value and COUNT */
+  for (int m = 0; m < 8; m++)
+    for (int count = 1; count <= 255; count += 7)
+      for (int v = 0; v < 64; v++) {
+        ok_exact &= alf_harq_quant(spec_levels[m], v, count) == m;
+        ok_exact &= alf_harq_level(alf_harq_quant(-spec_levels[m], v, count)) == -spec_levels[m];
+      }
+  check("levels stay exact", ok_exact);
+  check("0b1000 reads 0", alf_harq_level(8) == 0);
+  for (int code = 0; code < 16; code++) {
+    snprintf(name, sizeof(name), "code 0x%X reads %d", code, spec_level(code));
+    check(name, alf_harq_level(code) == spec_level(code));
+  }
+}
+
+/* Fresh values all alike */
+static void fresh_values(int k, int value, int8_t *ys, int8_t *yp1, int8_t *yp2) {
+  memset(ys, value, (size_t)k);
+  memset(yp1, value, (size_t)k);
+  memset(yp2, value, (size_t)k);
+}
+
+static double mean_stored(const uint8_t *image, int k) {
+  long total = 0;
+
+  for (int v = 0; v < 3 * k; v++) total += alf_harq_level(alf_harq_code(image, v));
+  return (double)total / (3 * k);
+}
+
+static void test_harq_weak_chase(void) {
+  static uint8_t src[ALF_HARQ_IMAGE_MAX], dst[ALF_HARQ_IMAGE_MAX];
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  const int k = 1024;
+  double previous = 0.0;
+  int ok_grow = 1, ok_track = 1;
+  char name[120];
+
+  printf("4-bit chase combining of weak and strong transmissions\n");
+
+  /* Store +2 twenty times over, each transmission a combining job */
+  for (int t = 1; t <= 20; t++) {
+    double mean;
+    fresh_values(k, 2, ys, yp1, yp2);
+    alf_harq_job(k, 3, t > 1, 1, ALF_HARQ_FMT_CODE4, src, ys, yp1, yp2, NULL, dst);
+    mean = mean_stored(dst, k);
+    printf("  +2 transmission %d: mean stored %.3f, header COUNT %d\n", t, mean, dst[8]);
+    ok_grow &= mean > previous + 1.0;
+    ok_track &= mean > 2.0 * t - 1.0 && mean < 2.0 * t + 1.0;
+    ok_track &= dst[8] == t && dst[0x0A] == ALF_HARQ_FMT_CODE4;
+    previous = mean;
+    memcpy(src, dst, sizeof(src));
+  }
+  check("transmissions of +2 keep growing on average", ok_grow);
+  snprintf(name, sizeof(name), "mean after t transmissions of +2 within 1 of 2t, t = 1 to 20");
+  check(name, ok_track);
+
+  /* Three of +20, then a saturated -31 */
+  {
+    int ok_pos = 1, ok_engine = 1, ok_top = 1;
+    for (int t = 1; t <= 4; t++) {
+      int fresh = t < 4 ? 20 : -31;
+      fresh_values(k, fresh, ys, yp1, yp2);
+      alf_harq_job(k, 3, t > 1, 1, ALF_HARQ_FMT_CODE4, src, ys, yp1, yp2, NULL, dst);
+      for (int v = 0; v < 3 * k; v++) {
+        int stored_before = t > 1 ? alf_harq_level(alf_harq_code(src, v)) : 0;
+        int stored = alf_harq_level(alf_harq_code(dst, v));
+        int8_t engine = v % 3 == 0 ? ys[v / 3] : (v % 3 == 1 ? yp1[v / 3] : yp2[v / 3]);
+        int sum = stored_before + fresh;
+        ok_engine &= engine == clip6(sum);
+        ok_pos &= stored > 0 && engine > 0;
+        if (t == 3) ok_top &= stored == 40 || stored == 56;
+      }
+      memcpy(src, dst, sizeof(src));
+    }
+    check("three of +20 store 40 or 56", ok_top);
+    check("three of +20, then a saturated -31, stay positive", ok_pos);
+    check("engine values are clip6 of the exact sums", ok_engine);
+  }
+}
+
+static void test_harq_formats(void) {
+  static uint8_t src[ALF_HARQ_IMAGE_MAX], dst8[ALF_HARQ_IMAGE_MAX], dst4[ALF_HARQ_IMAGE_MAX];
+  static uint8_t back[ALF_HARQ_IMAGE_MAX];
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  static int8_t fs[ALF_K_MAX], f1[ALF_K_MAX], f2[ALF_K_MAX];
+  static int8_t e8[3 * ALF_K_MAX];
+  const int k = 1280;
+  const int bytes4 = ALF_HARQ_HDR_BYTES + 3 * k / 2;
+  uint64_t rng = 91;
+  int ok, clips;
+
+  printf("HARQ buffer formats\n");
+  check("buffer sizes", alf_harq_bytes(k, 0) == 64 + 3840 && alf_harq_bytes(k, 1) == 64 + 1920 &&
+                            alf_harq_bytes(128, 1) == 64 + 3 * 64);
+
+  /* Random 8-bit source, fresh values of either sign */
+  make_src(src, 1, k, 7, 4, 0);
+  for (int v = 0; v < 3 * k; v++)
+    src[ALF_HARQ_HDR_BYTES + v] = (uint8_t)(int8_t)((int)(alf_rand64(&rng) % 255) - 127);
+  for (int i = 0; i < k; i++) {
+    fs[i] = (int8_t)((int)(alf_rand64(&rng) % 63) - 31);
+    f1[i] = (int8_t)((int)(alf_rand64(&rng) % 63) - 31);
+    f2[i] = (int8_t)((int)(alf_rand64(&rng) % 63) - 31);
+  }
+
+  /* Same job with either destination format */
+  memcpy(ys, fs, (size_t)k);
+  memcpy(yp1, f1, (size_t)k);
+  memcpy(yp2, f2, (size_t)k);
+  alf_harq_job(k, 7, 1, 1, ALF_HARQ_FMT_SUM8, src, ys, yp1, yp2, NULL, dst8);
+  for (int i = 0; i < k; i++) {
+    e8[3 * i] = ys[i];
+    e8[3 * i + 1] = yp1[i];
+    e8[3 * i + 2] = yp2[i];
+  }
+  memcpy(ys, fs, (size_t)k);
+  memcpy(yp1, f1, (size_t)k);
+  memcpy(yp2, f2, (size_t)k);
+  memset(dst4, 0x5A, sizeof(dst4));
+  clips = 33;
+  check("8-bit source into a 4-bit destination",
+        alf_harq_job(k, 7, 1, 1, ALF_HARQ_FMT_CODE4, src, ys, yp1, yp2, &clips, dst4) ==
+            ALF_ST_OK && clips == 33);
+  ok = 1;
+  for (int i = 0; i < k; i++)
+    ok &= e8[3 * i] == ys[i] && e8[3 * i + 1] == yp1[i] && e8[3 * i + 2] == yp2[i];
+  check("the decoder sees the same values whatever the destination format", ok);
+
+  /* Header and nibbles: code of byte v/2, low nibble first */
+  check("4-bit header: VALID, K, PSET, COUNT 5, FORMAT 1",
+        dst4[0] == 1 && dst4[4] == (k & 0xFF) && dst4[5] == (k >> 8) && dst4[6] == 7 &&
+            dst4[8] == 5 && dst4[0x0A] == 1 && dst8[0x0A] == 0 && dst8[8] == 5);
+  ok = 1;
+  for (int v = 0; v < 3 * k; v++) {
+    int sum = (int8_t)dst8[ALF_HARQ_HDR_BYTES + v];
+    int byte = dst4[ALF_HARQ_HDR_BYTES + v / 2];
+    int nibble = v % 2 == 0 ? byte & 0xF : byte >> 4;
+    ok &= nibble == alf_harq_quant(sum, v, 5);
+  }
+  check("4-bit data: each value the code of its 8-bit sum at COUNT 5", ok);
+  ok = 1;
+  for (int b = bytes4; b < bytes4 + 64; b++) ok &= dst4[b] == 0x5A;
+  check("nothing written past 64 + 3K/2 bytes", ok);
+
+  /* 4-bit source back into an 8-bit destination with zero fresh values */
+  memset(ys, 0, sizeof(ys));
+  memset(yp1, 0, sizeof(yp1));
+  memset(yp2, 0, sizeof(yp2));
+  alf_harq_set_code(dst4, 1, 8);
+  check("4-bit source into an 8-bit destination",
+        alf_harq_job(k, 7, 1, 1, ALF_HARQ_FMT_SUM8, dst4, ys, yp1, yp2, NULL, back) == ALF_ST_OK);
+  ok = 1;
+  for (int v = 0; v < 3 * k; v++) {
+    int level = spec_level(alf_harq_code(dst4, v));
+    ok &= (int8_t)back[ALF_HARQ_HDR_BYTES + v] == level;
+  }
+  ok &= back[ALF_HARQ_HDR_BYTES + 1] == 0 && yp1[0] == 0;
+  ok &= ys[1] == clip6(spec_level(alf_harq_code(dst4, 3)));
+  check("a 4-bit source reads as its levels, 0b1000 as 0", ok && back[8] == 6 && back[0x0A] == 0);
+
+  /* A 4-bit destination of a store-only job rounds at COUNT 1 */
+  fresh_values(k, -13, ys, yp1, yp2);
+  alf_harq_job(k, 7, 0, 1, ALF_HARQ_FMT_CODE4, NULL, ys, yp1, yp2, NULL, dst4);
+  ok = dst4[8] == 1 && ys[0] == -13;
+  for (int v = 0; v < 3 * k; v++) {
+    int want = 16 * (13 - 8) > spec_dither(v, 1) * 8 ? 0xC : 0xB;
+    ok &= alf_harq_code(dst4, v) == want;
+  }
+  check("store-only -13 gives -16 or -8 by the dither at COUNT 1", ok);
+
+  /* FORMAT 2 and 3 mismatch and change nothing */
+  for (int format = 2; format <= 3; format++) {
+    char name[64];
+    make_src(src, 1, k, 7, 4, 9);
+    src[0x0A] = (uint8_t)format;
+    memset(dst4, 0x55, 64);
+    ys[0] = 1;
+    snprintf(name, sizeof(name), "source FORMAT %d is HARQ_MISMATCH", format);
+    check(name, alf_harq_job(k, 7, 1, 1, 1, src, ys, yp1, yp2, NULL, dst4) ==
+                    ALF_ST_HARQ_MISMATCH &&
+                    ys[0] == 1 && dst4[0] == 0x55);
+  }
+  check("a destination format other than 0 or 1 is refused",
+        alf_harq_job(k, 7, 0, 1, 2, NULL, ys, yp1, yp2, NULL, dst4) == ALF_ST_DESC_INVALID);
 }
 
 int main(void) {
@@ -568,6 +850,9 @@ int main(void) {
   test_harq_header();
   test_harq_saturation();
   test_harq_combining();
+  test_harq_rounding();
+  test_harq_weak_chase();
+  test_harq_formats();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
