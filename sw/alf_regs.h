@@ -143,7 +143,8 @@ static inline uint64_t alf_read_counter(uint32_t (*read32)(uint32_t offset), uin
 #define ALF_DESC_ET 0x00020000u
 #define ALF_DESC_HARQ_COMBINE 0x00040000u
 #define ALF_DESC_HARQ_STORE 0x00080000u
-#define ALF_DESC_CTRL_RSVD_MASK 0xFFF00800u
+#define ALF_DESC_HARQ_FMT 0x00100000u
+#define ALF_DESC_CTRL_RSVD_MASK 0xFFE00800u
 
 #define ALF_DESC_K_SHIFT 0u
 #define ALF_DESC_K_MASK 0x0000FFFFu

@@ -42,6 +42,12 @@ class alf_campaign;
   int submitted[ALF_NUM_QUEUES];
   int big_jobs;
   int rep_drawn[5];
+
+  // HARQ formats are drawn unless +campaign_harq_fmt=0, which keeps every buffer at 8 bits
+  bit draw_formats = 1'b1;
+  int source_formats[4];
+  int dest_formats[2];
+  int conversions;
   bit rewriting;
   alf_job rewrite_jobs[$];
   longint unsigned harq_buffers[$];
@@ -150,14 +156,18 @@ class alf_campaign;
         j.fault_amount = int'($urandom_range(400, 1));
       end
       KIND_DESC_INVALID:
-      case ($urandom_range(6))
+      case ($urandom_range(draw_formats ? 7 : 6))
         0: j.op = $urandom_range(1) ? 0 : int'($urandom_range(15, 3));
-        1: j.ctrl_extra = 32'(1) << $urandom_range(31, 20);
+        1: j.ctrl_extra = 32'(1) << $urandom_range(31, 21);
         2: j.block_extra = 32'(1) << $urandom_range(31, 24);
         3: j.word_0c = 32'(1) << $urandom_range(31);
         4: j.tail_word[$urandom_range(5)] = 32'(1) << $urandom_range(31);
         5: j.max_iter = $urandom_range(1) ? 0 : int'($urandom_range(31, 17));
-        default: j.out_addr = host.alloc_buffer(64 + j.k / 8) + 64'($urandom_range(63, 1));
+        6: j.out_addr = host.alloc_buffer(64 + j.k / 8) + 64'($urandom_range(63, 1));
+        default: begin
+          j.op = ALF_OP_ENCODE;
+          j.harq_fmt = 1'b1;
+        end
       endcase
       KIND_K_INVALID:
       case ($urandom_range(2))
@@ -196,12 +206,15 @@ class alf_campaign;
     return j;
   endfunction
 
-  // Fresh HARQ buffers for one job. The source holds an earlier transmission with random sums,
-  // or a header that does not match; bus errors fall on the source or the destination.
+  // Fresh HARQ buffers for one job. The source holds an earlier transmission with random sums
+  // or codes, or a header that does not match; bus errors fall on the source or the destination.
   function void attach_harq(alf_job j, job_kind_e kind);
     longint unsigned src_addr = env.hx.alloc_harq();
     longint unsigned dst_addr = env.hx.alloc_harq();
-    int beats = (3 * j.k + 63) / 64;
+    int src_format = draw_formats ? int'($urandom_range(1)) : 0;
+    int dst_format = draw_formats ? int'($urandom_range(1)) : 0;
+    int src_beats = int'(harq_buffer_bytes(j.k, src_format) - 64) / 64;
+    int dst_beats = int'(harq_buffer_bytes(j.k, dst_format) - 64) / 64;
     bit combine = kind != KIND_HARQ_STORE;
     bit store = kind == KIND_HARQ_STORE || $urandom_range(3) != 0;
     j.llr_scale = int'($urandom_range(12, 2));
@@ -210,21 +223,32 @@ class alf_campaign;
       j.harq_src = src_addr;
       harq_buffers.push_back(src_addr);
       if (kind == KIND_HARQ_MISMATCH)
-        case ($urandom_range(2))
-          0: env.hx.harq_prefill(src_addr, 0, j.k, j.pset, 1, 0, int'($urandom));
+        case ($urandom_range(draw_formats ? 3 : 2))
+          0: env.hx.harq_prefill(src_addr, 0, j.k, j.pset, 1, 0, int'($urandom), src_format);
           1: env.hx.harq_prefill(src_addr, 1, j.k == 128 ? 256 : j.k - 128, j.pset, 1, 0,
-                                 int'($urandom));
-          default: env.hx.harq_prefill(src_addr, 1, j.k, (j.pset + 1) % 16, 1, 0, int'($urandom));
+                                 int'($urandom), src_format);
+          2: env.hx.harq_prefill(src_addr, 1, j.k, (j.pset + 1) % 16, 1, 0, int'($urandom),
+                                 src_format);
+          default:
+          env.hx.harq_prefill(src_addr, 1, j.k, j.pset, 1, 0, int'($urandom),
+                              2 + int'($urandom_range(1)));
         endcase
       else
         env.hx.harq_prefill(src_addr, 1, j.k, j.pset, int'($urandom_range(255, 1)), 0,
-                            int'($urandom));
+                            int'($urandom), src_format);
     end
     if (store) begin
       j.harq_store = 1'b1;
       j.harq_dst = dst_addr;
+      j.harq_fmt = dst_format == 1;
       harq_buffers.push_back(dst_addr);
-      env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5);
+      env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5, -1, dst_format);
+    end
+
+    // HARQ_FMT on a job that does not store is ignored
+    if (draw_formats && !store && $urandom_range(3) == 0) begin
+      j.harq_fmt = 1'b1;
+      j.harq_dst = dst_addr;
     end
 
     // Some combining and storing jobs also fail in their input, in mid write-back
@@ -240,7 +264,7 @@ class alf_campaign;
         env.hx.hdr_read_error[j.tag] = 1'b1;
       end
       1: begin
-        longint unsigned beat = src_addr + 64 * longint'($urandom_range(beats, 1));
+        longint unsigned beat = src_addr + 64 * longint'($urandom_range(src_beats, 1));
         env.mem.add_read_error(beat, beat + 64);
         env.hx.harq_bus_error[j.tag] = 1'b1;
       end
@@ -249,10 +273,11 @@ class alf_campaign;
         if (!store) begin
           j.harq_store = 1'b1;
           j.harq_dst = dst_addr;
+          j.harq_fmt = dst_format == 1;
           harq_buffers.push_back(dst_addr);
-          env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5);
+          env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5, -1, dst_format);
         end
-        beat = dst_addr + 64 * longint'($urandom_range(beats, 1));
+        beat = dst_addr + 64 * longint'($urandom_range(dst_beats, 1));
         env.mem.add_write_error(beat, beat + 64);
         j.sum_write_error = 1'b1;
         env.hx.harq_bus_error[j.tag] = 1'b1;
@@ -274,6 +299,10 @@ class alf_campaign;
     host.submit(j);
     submitted[j.q]++;
     rep_drawn[j.rep_count()]++;
+    if (j.harq_combine && j.src_format >= 0) source_formats[j.src_format]++;
+    if (j.harq_store && j.check_status < 0) dest_formats[j.harq_fmt]++;
+    if (j.harq_combine && j.harq_store && j.check_status < 0 && j.src_format != int'(j.harq_fmt))
+      conversions++;
     if (kind == KIND_PSET_REWRITE && j.check_status < 0) begin
       j.allowed[ALF_ST_PSET_INVALID] = 1'b1;
       rewrite_jobs.push_back(j);
@@ -325,6 +354,11 @@ class alf_campaign;
       void'($value$plusargs("campaign_rep=%d", use_rep));
       env.rep_rates = use_rep != 0;
     end
+    begin
+      int use_formats = 1;
+      void'($value$plusargs("campaign_harq_fmt=%d", use_formats));
+      draw_formats = use_formats != 0;
+    end
     env.bring_up(5, 5);
     env.check_counters = 1'b0;
     env.mem.read_latency = 200;
@@ -366,6 +400,10 @@ class alf_campaign;
     alf_log::note($sformatf("%0d jobs at K = 8,192", big_jobs));
     for (int r = 1; r <= 4; r++)
       alf_log::note($sformatf("%0d jobs drawn at REP %0d", rep_drawn[r], r));
+    alf_log::note($sformatf(
+                  "HARQ sources of FORMAT 0 to 3: %0d, %0d, %0d, %0d; destinations of 8 and 4 bits: %0d, %0d; %0d jobs convert",
+                  source_formats[0], source_formats[1], source_formats[2], source_formats[3],
+                  dest_formats[0], dest_formats[1], conversions));
     begin
       int invalid = 0;
       foreach (rewrite_jobs[i]) if (rewrite_jobs[i].seen_status == ALF_ST_PSET_INVALID) invalid++;

@@ -898,7 +898,7 @@ class alf_env;
     if (kind < 60) begin
       if ($urandom_range(9) == 0) j.mode = int'($urandom_range(5, 1));
     end else if (kind < 64) j.op = int'($urandom_range(15));
-    else if (kind < 67) j.ctrl_extra = 32'(1) << $urandom_range(31, 20);
+    else if (kind < 67) j.ctrl_extra = 32'(1) << $urandom_range(31, 21);
     else if (kind < 69) j.max_iter = $urandom_range(1) ? 0 : int'($urandom_range(31, 17));
     else if (kind < 72) j.k = 128 * 7 * int'($urandom_range(9, 1));
     else if (kind < 74) j.k = int'($urandom_range(8191));
@@ -943,8 +943,9 @@ class alf_env;
                   ));
   endtask
 
-  // Full-rate K = 8,192 blocks at R = 8/9 behind a 200-cycle memory, timed by record offers
-  task test_throughput(bit harq = 1'b0, int b_latency = 0);
+  // Full-rate K = 8,192 blocks at R = 8/9 behind a 200-cycle memory, timed by record offers.
+  // HARQ jobs read their source and write their destination in the given formats.
+  task test_throughput(bit harq = 1'b0, int b_latency = 0, int src_format = 0, int dst_format = 0);
     int total = 24;
     int first = 4;
     int last = 20;
@@ -956,6 +957,9 @@ class alf_env;
     alf_job sent[$];
     string name = harq ? "decode throughput with HARQ combine and store" : "decode throughput";
     if (b_latency > 0) name = $sformatf("%s, %0d-cycle write responses", name, b_latency);
+    if (harq && (src_format != 0 || dst_format != 0))
+      name = $sformatf("%s, %0d-bit source and %0d-bit destination", name,
+                       src_format == 1 ? 4 : 8, dst_format == 1 ? 4 : 8);
     bring_up(5, 5);
     mem.read_latency = 200;
     mem.set_backpressure(100);
@@ -971,9 +975,10 @@ class alf_env;
       if (harq) begin
         j.harq_combine = 1'b1;
         j.harq_src = hx.alloc_harq();
-        hx.harq_prefill(j.harq_src, 1, 8192, 0, 1, 0);
+        hx.harq_prefill(j.harq_src, 1, 8192, 0, 1, 0, -1, src_format);
         j.harq_store = 1'b1;
         j.harq_dst = hx.alloc_harq();
+        j.harq_fmt = dst_format == 1;
       end
       host.submit(j);
       sent.push_back(j);
@@ -999,7 +1004,8 @@ class alf_env;
   function longint watchdog_cycles();
     case (test_name)
       "campaign", "random": return 300_000 + longint'(jobs) * 6_000;
-      "throughput", "throughput_harq", "throughput_harq_bresp", "throughput_rep2", "throughput_rep4":
+      "throughput", "throughput_harq", "throughput_harq_bresp", "throughput_harq4",
+          "throughput_harq_8to4", "throughput_rep2", "throughput_rep4":
       return 400_000;
       "ship_smoke": return 600_000;
       default: return 400_000;
@@ -1084,6 +1090,8 @@ class alf_env;
       "random": test_random();
       "throughput": test_throughput();
       "throughput_harq": test_throughput(1'b1);
+      "throughput_harq4": test_throughput(1'b1, 0, 1, 1);
+      "throughput_harq_8to4": test_throughput(1'b1, 0, 0, 1);
       "throughput_harq_bresp": begin
         int b_latency = 200;
         void'($value$plusargs("b_latency=%d", b_latency));
@@ -1101,6 +1109,7 @@ class alf_env;
         if (!found) run_review_test(found);
         if (!found) run_rep_test(found);
         if (!found) run_gate_test(found);
+        if (!found) run_harq_format_test(found);
         if (!found) alf_log::fail({"unknown test ", test_name});
       end
     endcase

@@ -14,6 +14,7 @@ class alf_host_ext extends alf_host;
   chandle images[longint unsigned];
   bit image_valid[longint unsigned];
   int image_k[longint unsigned];
+  int image_format[longint unsigned];
   chandle enc_models[int unsigned];
 
   function new(alf_axil_drv axil, alf_axi_mem mem, alf_llr_src src, alf_sb_harq sb,
@@ -34,7 +35,8 @@ class alf_host_ext extends alf_host;
   virtual function int descriptor_status(alf_job job);
     alf_job plain;
     if (job.read_error) return ALF_ST_BUS_ERROR;
-    if (job.op == ALF_OP_ENCODE && (job.harq_combine || job.harq_store)) return ALF_ST_DESC_INVALID;
+    if (job.op == ALF_OP_ENCODE && (job.harq_combine || job.harq_store || job.harq_fmt))
+      return ALF_ST_DESC_INVALID;
     if (job.harq_combine && job.harq_src % 64 != 0) return ALF_ST_DESC_INVALID;
     if (job.harq_store && job.harq_dst % 64 != 0) return ALF_ST_DESC_INVALID;
     if (job.harq_combine && job.harq_store && job.harq_src == job.harq_dst)
@@ -135,16 +137,22 @@ class alf_host_ext extends alf_host;
     allow_fault(job);
   endfunction
 
-  // Source image from the expected buffers, or from memory for a buffer never stored
+  // Source image from the expected buffers, or from memory for a buffer never stored, read in
+  // the format that its header names
   function chandle source_image(longint unsigned addr, int k);
     chandle img;
+    int format;
     if (images.exists(addr)) return images[addr];
     img = alf_dpi_harq_buf_new();
-    for (int i = 0; i < 64 + 3 * k; i++)
+    for (int i = 0; i < 64; i++)
       alf_dpi_harq_buf_set_byte(img, i, int'(mem.read_byte(addr + longint'(i))));
+    format = img_header_format(img);
+    for (longint i = 64; i < harq_buffer_bytes(k, format); i++)
+      alf_dpi_harq_buf_set_byte(img, int'(i), int'(mem.read_byte(addr + i)));
     images[addr] = img;
     image_valid[addr] = img_header_valid(img);
     image_k[addr] = k;
+    image_format[addr] = format;
     return img;
   endfunction
 
@@ -152,12 +160,24 @@ class alf_host_ext extends alf_host;
     return alf_dpi_harq_buf_byte(img, 0) & 1;
   endfunction
 
-  // The destination ends with an all-zero header after any failure
-  function void expect_invalid(longint unsigned addr, int k);
+  function int img_header_format(chandle img);
+    return alf_dpi_harq_buf_byte(img, HARQ_HDR_FORMAT) & 3;
+  endfunction
+
+  // Bytes of an expected image that memory must hold: the header alone for an invalid buffer
+  function longint image_bytes(longint unsigned addr);
+    if (!image_valid[addr]) return 64;
+    return longint'(harq_buffer_bytes(image_k[addr], image_format[addr]));
+  endfunction
+
+  // After any failure the destination header is invalid, with the FORMAT of the failed job
+  function void expect_invalid(longint unsigned addr, int k, int format = 0);
     if (!images.exists(addr)) images[addr] = alf_dpi_harq_buf_new();
     alf_dpi_harq_buf_fill(images[addr], 0, 0, 0, 0, 0);
+    alf_dpi_harq_buf_set_byte(images[addr], HARQ_HDR_FORMAT, format);
     image_valid[addr] = 1'b0;
     image_k[addr] = k;
+    image_format[addr] = format;
   endfunction
 
   function void prepare_harq(alf_job job);
@@ -221,11 +241,12 @@ class alf_host_ext extends alf_host;
     src_img = null;
     if (job.harq_combine) begin
       src_img = source_image(job.harq_src, job.k);
-      sbx.add_src(job.harq_src, job.k);
+      job.src_format = img_header_format(src_img);
+      sbx.add_src(job.harq_src, job.k, job.src_format);
     end
     dst_img = alf_dpi_harq_buf_new();
-    status = alf_dpi_harq_run(model, src_img, dst_img, job.pset & 'hF, int'(job.harq_combine),
-                              int'(job.harq_store));
+    status = alf_dpi_harq_run_fmt(model, src_img, dst_img, job.pset & 'hF, int'(job.harq_combine),
+                                  int'(job.harq_store), int'(job.harq_fmt));
     if (job.harq_combine && hdr_read_error.exists(job.tag)) status = ALF_ST_BUS_ERROR;
 
     // A failed header check requests no input and writes no sums. A storing job has written
@@ -237,14 +258,14 @@ class alf_host_ext extends alf_host;
       job.buf_bytes = 0;
       job.harq_header_fail = 1'b1;
       if (job.harq_store) begin
-        sbx.add_dst(job.harq_dst, 0, job.tag);
-        expect_invalid(job.harq_dst, job.k);
+        sbx.add_dst(job.harq_dst, 0, job.tag, int'(job.harq_fmt));
+        expect_invalid(job.harq_dst, job.k, int'(job.harq_fmt));
       end
       alf_dpi_harq_buf_free(dst_img);
       alf_dpi_job_free(model);
       return;
     end
-    if (job.harq_store) sbx.add_dst(job.harq_dst, job.k, job.tag);
+    if (job.harq_store) sbx.add_dst(job.harq_dst, job.k, job.tag, int'(job.harq_fmt));
     job.model_status = alf_dpi_decode_chan(model);
     job.iterations = alf_dpi_iterations(model);
     job.clip_count = alf_dpi_clip_count(model);
@@ -267,31 +288,43 @@ class alf_host_ext extends alf_host;
         images[job.harq_dst] = dst_img;
         image_valid[job.harq_dst] = 1'b1;
         image_k[job.harq_dst] = job.k;
+        image_format[job.harq_dst] = int'(job.harq_fmt);
       end else begin
-        expect_invalid(job.harq_dst, job.k);
+        expect_invalid(job.harq_dst, job.k, int'(job.harq_fmt));
         alf_dpi_harq_buf_free(dst_img);
       end
     end else alf_dpi_harq_buf_free(dst_img);
   endfunction
 
-  // Fill a buffer in memory and in the expected images
+  // Fill a buffer in memory and in the expected images. With a seed, the sums of the 8-bit
+  // format are random in -127..127, and the codes of the 4-bit format are random over all 16,
+  // 0b1000 among them. FORMAT 2 and 3 give an 8-bit buffer whose header names no format.
   function void harq_prefill(longint unsigned addr, int valid, int k, int pset, int count,
-                             int value, int seed = -1);
+                             int value, int seed = -1, int format = 0);
     chandle img;
+    int data_format = format == 1 ? 1 : 0;
     if (!images.exists(addr)) images[addr] = alf_dpi_harq_buf_new();
     img = images[addr];
-    alf_dpi_harq_buf_fill(img, valid, k, pset, count, value);
+    alf_dpi_harq_buf_fill_fmt(img, valid, k, pset, count, data_format, value);
+    alf_dpi_harq_buf_set_byte(img, HARQ_HDR_FORMAT, format);
     if (seed >= 0) begin
       int unsigned state = seed;
-      for (int i = 0; i < 3 * k; i++) begin
-        state = state * 1103515245 + 12345;
-        alf_dpi_harq_buf_set_byte(img, 64 + i, int'((state >> 16) % 255) - 127);
-      end
+      if (data_format == 0)
+        for (int i = 0; i < 3 * k; i++) begin
+          state = state * 1103515245 + 12345;
+          alf_dpi_harq_buf_set_byte(img, 64 + i, int'((state >> 16) % 255) - 127);
+        end
+      else
+        for (int i = 0; i < 3 * k / 2; i++) begin
+          state = state * 1103515245 + 12345;
+          alf_dpi_harq_buf_set_byte(img, 64 + i, int'((state >> 16) & 'hFF));
+        end
     end
-    for (int i = 0; i < 64 + 3 * k; i++)
-      mem.write_byte(addr + longint'(i), 8'(alf_dpi_harq_buf_byte(img, i)));
+    for (longint i = 0; i < harq_buffer_bytes(k, data_format); i++)
+      mem.write_byte(addr + i, 8'(alf_dpi_harq_buf_byte(img, int'(i))));
     image_valid[addr] = valid != 0;
     image_k[addr] = k;
+    image_format[addr] = data_format;
   endfunction
 
   // Copy of the expected image of a buffer, to expect it again after a job that never wrote it
@@ -307,6 +340,7 @@ class alf_host_ext extends alf_host;
     images[addr] = img;
     image_valid[addr] = valid;
     image_k[addr] = k;
+    image_format[addr] = img_header_format(img) == 1 ? 1 : 0;
   endfunction
 
   // HARQ buffer, 64-byte aligned with room for K = 8192
@@ -325,11 +359,11 @@ class alf_host_ext extends alf_host;
       return;
     end
     k = image_k[addr];
-    if (image_valid[addr]) state = "valid";
+    if (image_valid[addr]) state = $sformatf("valid, %0d-bit", image_format[addr] == 1 ? 4 : 8);
     else state = "invalid";
     bad = 0;
     first = -1;
-    for (int i = 0; i < (image_valid[addr] ? 64 + 3 * k : 64); i++) begin
+    for (int i = 0; i < int'(image_bytes(addr)); i++) begin
       if (mem.read_byte(addr + longint'(i)) != 8'(alf_dpi_harq_buf_byte(images[addr], i))) begin
         bad++;
         if (first < 0) first = i;
@@ -347,5 +381,11 @@ class alf_host_ext extends alf_host;
 
   function int harq_sum(longint unsigned addr, int index);
     return int'($signed(mem.read_byte(addr + 64 + longint'(index))));
+  endfunction
+
+  // Code of value v of a 4-bit buffer in memory, low nibble first
+  function int harq_code(longint unsigned addr, int index);
+    byte unsigned pair = mem.read_byte(addr + 64 + longint'(index / 2));
+    return index % 2 == 0 ? int'(pair & 'hF) : int'(pair >> 4);
   endfunction
 endclass

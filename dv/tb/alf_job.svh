@@ -49,6 +49,7 @@ class alf_job;
   bit et;
   bit harq_combine;
   bit harq_store;
+  bit harq_fmt;
   int k = 1024;
   int llr_scale = 16;
   longint unsigned out_addr;
@@ -86,6 +87,7 @@ class alf_job;
   int tx_len;
   int bound;
   int buf_bytes;
+  int src_format = -1;
 
   // Tracking
   longint fetch_cycle = -1;
@@ -124,6 +126,7 @@ class alf_job;
     if (et) word |= ALF_DESC_ET;
     if (harq_combine) word |= ALF_DESC_HARQ_COMBINE;
     if (harq_store) word |= ALF_DESC_HARQ_STORE;
+    if (harq_fmt) word |= ALF_DESC_HARQ_FMT;
     return word | ctrl_extra;
   endfunction
 
@@ -179,7 +182,7 @@ class alf_job;
 
   function string describe();
     return $sformatf(
-        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d REP %0d iter %0d et %0d mode %0d seed %0d Es/N0 %0d cdB fault %s",
+        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d REP %0d iter %0d et %0d combine %0d store %0d HARQ_FMT %0d mode %0d seed %0d Es/N0 %0d cdB fault %s",
         tag,
         q,
         slot,
@@ -189,6 +192,9 @@ class alf_job;
         rep_count(),
         max_iter,
         et,
+        harq_combine,
+        harq_store,
+        harq_fmt,
         mode,
         seed,
         snr_cdb,
@@ -196,6 +202,14 @@ class alf_job;
     );
   endfunction
 endclass
+
+// Byte 0x0A of a HARQ header holds FORMAT in bits 1:0
+localparam int HARQ_HDR_FORMAT = 'h0A;
+
+// Bytes of a HARQ buffer of K values per stream in a format, header included
+function automatic longint unsigned harq_buffer_bytes(int k, int format);
+  return 64 + (format == 1 ? 3 * longint'(k) / 2 : 3 * longint'(k));
+endfunction
 
 // Greatest common divisor
 function automatic int gcd(int a, int b);

@@ -6,6 +6,7 @@ class alf_sb_harq extends alf_scoreboard;
     longint unsigned bytes;
     bit armed;
     int users;
+    int format;
   } region_t;
 
   region_t dst_regions[$];
@@ -27,15 +28,16 @@ class alf_sb_harq extends alf_scoreboard;
     super.new(mem, lanes, engines);
   endfunction
 
-  // A destination is armed until its first write, which must be the header with VALID clear,
-  // and the cycle of that write is kept for the job
-  function void add_dst(longint unsigned base, int k, int unsigned tag);
+  // A destination is armed until its first write, which must be the header with VALID clear and
+  // the job's FORMAT, and the cycle of that write is kept for the job
+  function void add_dst(longint unsigned base, int k, int unsigned tag, int format = 0);
     region_t r;
     armed_tag[base] = tag;
-    r.base  = base;
-    r.bytes = 64 + longint'(3 * k + 63) / 64 * 64;
-    r.armed = 1'b1;
-    r.users = 1;
+    r.base   = base;
+    r.bytes  = k > 0 ? harq_buffer_bytes(k, format) : 64;
+    r.armed  = 1'b1;
+    r.users  = 1;
+    r.format = format;
     foreach (dst_regions[i]) begin
       if (dst_regions[i].base == base) begin
         if (keep_busy_dst && dst_regions[i].users > 0 && !dst_regions[i].armed) return;
@@ -46,17 +48,19 @@ class alf_sb_harq extends alf_scoreboard;
     dst_regions.push_back(r);
   endfunction
 
-  function void add_src(longint unsigned base, int k);
+  // A source is read in the format of its header, and a header that names no format is read alone
+  function void add_src(longint unsigned base, int k, int format = 0);
     region_t r;
     foreach (src_regions[i])
       if (src_regions[i].base == base) begin
         src_regions[i].users++;
         return;
       end
-    r.base  = base;
-    r.bytes = 64 + longint'(3 * k + 63) / 64 * 64;
-    r.armed = 1'b0;
-    r.users = 1;
+    r.base   = base;
+    r.bytes  = format > 1 ? 64 : harq_buffer_bytes(k, format);
+    r.armed  = 1'b0;
+    r.users  = 1;
+    r.format = format;
     src_regions.push_back(r);
   endfunction
 
@@ -100,11 +104,14 @@ class alf_sb_harq extends alf_scoreboard;
                         id
                         ));
         if (dst_regions[i].armed && strb != '0) begin
-          if (addr != dst_regions[i].base || data != '0 || strb != '1)
+          bit [511:0] invalid_header = '0;
+          invalid_header[8*HARQ_HDR_FORMAT+:2] = 2'(dst_regions[i].format);
+          if (addr != dst_regions[i].base || data != invalid_header || strb != '1)
             alf_log::fail($sformatf(
-                          "first write to HARQ buffer 0x%0h is at 0x%0h, not an all-zero header",
+                          "first write to HARQ buffer 0x%0h is at 0x%0h, not an invalid header of FORMAT %0d",
                           dst_regions[i].base,
-                          addr
+                          addr,
+                          dst_regions[i].format
                           ));
           dst_regions[i].armed = 1'b0;
           header_cycle[armed_tag[dst_regions[i].base]] = longint'(now_cycle);

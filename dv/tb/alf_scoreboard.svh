@@ -198,8 +198,9 @@ class alf_scoreboard extends alf_mem_monitor;
       alf_job job = expected[q][i];
       if (!job.undefined_outcome) continue;
       if (in_region(addr, job.out_addr, 64 + longint'(job.k / 8))) return 1'b1;
-      if (job.harq_store && in_region(addr, job.harq_dst, 64 + 3 * longint'(job.k))) return 1'b1;
-      if (job.harq_combine && in_region(addr, job.harq_src, 64 + 3 * longint'(job.k)))
+      if (job.harq_store && in_region(addr, job.harq_dst, harq_buffer_bytes(job.k, job.harq_fmt)))
+        return 1'b1;
+      if (job.harq_combine && in_region(addr, job.harq_src, harq_buffer_bytes(job.k, job.src_format)))
         return 1'b1;
     end
     return 1'b0;
@@ -212,13 +213,14 @@ class alf_scoreboard extends alf_mem_monitor;
     foreach (expected[q][i]) begin
       alf_job job = expected[q][i];
       if (job.harq_store && job.check_status < 0 &&
-          in_region(addr, job.harq_dst, 64 + 3 * longint'(job.k)))
+          in_region(addr, job.harq_dst, harq_buffer_bytes(job.k, job.harq_fmt)))
         return 1'b0;
     end
     foreach (expected[q])
     foreach (expected[q][i]) begin
       alf_job job = expected[q][i];
-      if (job.harq_combine && in_region(addr, job.harq_src, 64 + 3 * longint'(job.k))) begin
+      if (job.harq_combine && in_region(addr, job.harq_src, harq_buffer_bytes(job.k, job.src_format)))
+      begin
         isolation_violations++;
         alf_log::fail($sformatf(
                       "write by ID %0d to 0x%0h inside the HARQ source of tag 0x%08h",

@@ -29,6 +29,14 @@ class alf_tb_cov;
   localparam int STREAM_BIT_GAP = 5;
   localparam int STREAM_COD_HELD = 6;
 
+  // HARQ paths, four times the source format code plus the destination format code, where a
+  // source is 0 without combining, 1 for sums, 2 for codes and 3 for FORMAT 2 or 3, and a
+  // destination is 0 without storing, 1 for sums and 2 for codes
+  localparam int FORMAT_NONE = 0;
+  localparam int FORMAT_SUMS = 1;
+  localparam int FORMAT_CODES = 2;
+  localparam int FORMAT_UNNAMED = 3;
+
   // Units seen busy at a reset
   localparam int UNIT_SCHED = 0;
   localparam int UNIT_RATE_REC = 1;
@@ -134,6 +142,29 @@ class alf_tb_cov;
     op_x_rep: cross cp_op, cp_rep;
   endgroup
 
+  // Source and destination formats of HARQ jobs that decoded, or failed on a source header that
+  // names no format, and the format of storing jobs that failed after their header check
+  covergroup cg_harq_format with function sample (int path, bit reached, bit store_failed,
+                                                  int dest_format);
+    cp_path: coverpoint path iff (reached) {
+      bins combine_sums = {4};
+      bins combine_codes = {8};
+      bins store_sums = {1};
+      bins store_codes = {2};
+      bins sums_to_sums = {5};
+      bins sums_to_codes = {6};
+      bins codes_to_sums = {9};
+      bins codes_to_codes = {10};
+      bins unnamed_alone = {12};
+      bins unnamed_to_sums = {13};
+      bins unnamed_to_codes = {14};
+    }
+    cp_store_failed: coverpoint dest_format iff (store_failed) {
+      bins sums = {0};
+      bins codes = {1};
+    }
+  endgroup
+
   covergroup cg_unknown_packet with function sample (int stream);
     cp_stream: coverpoint stream {bins llr = {0}; bins bits = {1};}
   endgroup
@@ -220,6 +251,7 @@ class alf_tb_cov;
     cg_llr_fault = new();
     cg_bit_fault = new();
     cg_rep = new();
+    cg_harq_format = new();
     cg_unknown_packet = new();
     cg_axi_read = new();
     cg_axi_write = new();
@@ -257,6 +289,22 @@ class alf_tb_cov;
       if (kind == KIND_ENCODE) cg_bit_fault.sample(job.fault);
       else cg_llr_fault.sample(job.fault);
     end
+    if (kind != KIND_DECODE && kind != KIND_ENCODE && !job.read_error &&
+        (job.check_status < 0 || job.harq_header_fail))
+      harq_format(job, status);
+  endfunction
+
+  function void harq_format(alf_job job, int status);
+    int source = FORMAT_NONE;
+    int dest = FORMAT_NONE;
+    bit unnamed;
+    if (job.harq_combine && job.src_format >= 0)
+      source = job.src_format > 1 ? FORMAT_UNNAMED : FORMAT_SUMS + job.src_format;
+    if (job.harq_store) dest = job.harq_fmt ? FORMAT_CODES : FORMAT_SUMS;
+    unnamed = source == FORMAT_UNNAMED && status == ALF_ST_HARQ_MISMATCH;
+    cg_harq_format.sample(4 * source + dest, decoded_status(status) || unnamed,
+                          job.harq_store && !job.harq_header_fail && !decoded_status(status),
+                          int'(job.harq_fmt));
   endfunction
 
   function void unknown_packet(int stream_index);

@@ -18,6 +18,8 @@ TB_QUICK_TESTS += sr4_epoch sr9_reset_store hs12_overlap desc_rewrite cq_full qu
 	store_same_dst drop_both sr3_timeout_write sr5_long_rest
 TB_QUICK_TESTS += rep_closed_loop rep_harq_scale rep_late rep_late_label rep_late_bits rep_straddle \
 	rep_short_long enc_throughput_rep
+TB_QUICK_TESTS += harq4_chase harq4_saturation harq4_mismatch harq4_dr4 harq4_dr5 harq4_bus_error \
+	harq4_reset harq_fmt_alternate harq_fmt_invalid harq_fmt_desc
 TB_SEED ?= 1
 
 # Seeds of the random initial state for the reset check, beside the one of the quick tests
@@ -95,10 +97,13 @@ tb-ship: tb-build-ship
 	TB_EXTRA="+jobs=$(TB_SHIP_CAMPAIGN_JOBS)" dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top \
 		$(TB_BUILD)/logs_ship $(TB_SEED) $(TB_SHIP_TESTS)
 
-# Throughput with every job combining and storing HARQ, with write responses at once and late
+# Throughput with every job combining and storing HARQ, with write responses at once and late,
+# and with 4-bit buffers
+TB_SHIP_HARQ_TESTS := throughput_harq throughput_harq_bresp throughput_harq4 throughput_harq_8to4
+
 tb-ship-harq: tb-build-ship
-	dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top $(TB_BUILD)/logs_ship_harq $(TB_SEED) throughput_harq \
-		throughput_harq_bresp
+	dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top $(TB_BUILD)/logs_ship_harq $(TB_SEED) \
+		$(TB_SHIP_HARQ_TESTS)
 
 # Campaign seeds run side by side, each from the same initial state
 tb-campaign: $(addprefix tb-campaign.,$(TB_CAMPAIGN_SEEDS))
