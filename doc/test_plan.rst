@@ -29,7 +29,7 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - Scoreboard
      - Holds the expected jobs per queue in ring order and checks each completion, the output buffer and the latency bound. It also checks every write and read of the block against the buffers the block may touch.
    * - HARQ buffer checks
-     - Keep the expected image of every HARQ buffer (header and sums) from the model, in submission order, and compare memory with it after each job. They also check that HARQ buffers are read with ID 8 and written with ID 9 (the committing header also with an output ID), and that the first write to a destination is an all-zero header.
+     - Keep the expected image of every HARQ buffer (header and data, sums or 4-bit codes) from the model, in submission order, and compare memory with it after each job over the size of the buffer's format. They also check that HARQ buffers are read with ID 8 and written with ID 9 (the committing header also with an output ID), that the first write to a destination is a header with VALID clear and the job's HARQ_FMT as FORMAT, and that no access falls outside the buffer's size in its format.
    * - Port monitor
      - Keeps, for every cycle, the running count of cycles in which the environment held an AXI4 write address, write data or read address offer or a coded-stream beat, and of cycles with ``s_llr_tready`` high and with ``s_bit_tready`` high. It also records the first cycle of every completion record write offer, of every HARQ read (ID 8) and write (ID 9) offer, and of every beat of a late packet within its planned length. The latency rule is evaluated from these.
 
@@ -38,7 +38,7 @@ The register header is mirrored in an SV package. At the start of every test a s
 Expected values
 ---------------
 
-Encode jobs take their expected coded stream from the model encoder, and combining jobs take the source image and the rate-recovered values of their packet through the model combiner before the model decode. Transmissions of one block share its information bits and draw their own channel noise.
+Encode jobs take their expected coded stream from the model encoder, and combining jobs take the source image and the rate-recovered values of their packet through the model combiner before the model decode. The model reads a source in the format that its header names and writes the destination image in the job's HARQ_FMT, rounding each sum of a 4-bit destination against the dither of its value index and the destination COUNT. A source that no job has stored is read from memory, header first, over the size of the format its header names. Transmissions of one block share its information bits and draw their own channel noise.
 
 The descriptor checks of the interface specification are computed in the testbench, in their stated order, from the descriptor and the host's copy of the parameter set at the time of submission. A job that passes them is run through the reference model (rate recovery and decode) with ``lanes`` set to the build's lane count and with the REP of its rate entry, so its packet is REP times the kept values, each copy with its own noise. The model gives the status, hard decisions, iterations and the clip and non-zero counts. An input fault replaces the model status with the input status it must produce.
 
@@ -77,7 +77,7 @@ The model has no stream matcher, so the testbench predicts the input statuses fr
    * - Coded stream
      - An encode job that completes OK has sent exactly the model's coded beats, bit for bit, before its completion, and blocks follow the order of their bit requests. An encode job with any other status sends none. A job whose permutation collides issues no bit request.
    * - HARQ buffers
-     - After a decoded store job, the destination holds the model's sums and the header VALID, K, PSET and COUNT. After a store job fails past its header check (input error, collision, bus error, reset), its destination header is all zero, and the all-zero header is the first write to the destination and lands before the input request. A source buffer is never written. A job that fails with HARQ_MISMATCH, or with BUS_ERROR on its header read, issues no input request and writes nothing.
+     - After a decoded store job, the destination holds the model's sums or codes and the header VALID, K, PSET, COUNT and FORMAT, and nothing is written past the size of its format (64 + 3K bytes, or 64 + 3K/2). After a store job fails past its header check (input error, collision, bus error, reset), its destination header is invalid, all zero but for FORMAT, which is the job's HARQ_FMT. That header is the first write to the destination and lands before the input request. A source buffer is never written. A job that fails with HARQ_MISMATCH, or with BUS_ERROR on its header read, issues no input request and writes nothing, and a source whose header names FORMAT 2 or 3 is read no further than its header. A decode job with HARQ_FMT set and HARQ_STORE clear touches no destination.
 
 Tests
 -----
@@ -95,7 +95,7 @@ Entry   Data mask    Parity mask    Period  REP  R
 
 At REP = 3 a run of three LLRs straddles two 64-LLR beats in every beat, and entry 7 at K = 128, 256 and 384 leaves 48, 32 and 16 LLRs in the last beat of the packet and 48, 96 and 16 bits in the last coded beat.
 
-The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput``, ``throughput_rep2``, ``throughput_rep4`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` and ``throughput_harq_bresp`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput``, ``throughput_rep2``, ``throughput_rep4`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq``, ``throughput_harq_bresp``, ``throughput_harq4`` and ``throughput_harq_8to4`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
 .. list-table::
    :header-rows: 1
@@ -183,7 +183,7 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - An error on a descriptor read, on an output write and on a completion record write (counted as a decode error with BUS_ERROR), then clears of a counter by its high word and of ST_LAST_ERROR
      - BUS_ERROR
    * - random
-     - 150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere
+     - 150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere. A reserved control bit is drawn from bits 21 to 31 of word 0x04, because bit 20 is HARQ_FMT
      - Campaign
    * - enc_mixed
      - 16 encode jobs interleaved with 8 decode jobs on all four queues, K from 128 to 2,048, all four rate entries, including P = 9, S = [3, 13, 27, 5] at K = 128
@@ -257,6 +257,24 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - harq_reset
      - Reset in mid-combine, a register access and a bit-stream beat from the first cycle after reset, an invalid destination and an intact source, then the same combine again
      - Reset, DR-4
+   * - harq4_chase
+     - Six weak R = 8/9 transmissions of one block at K = 1,024 (Es/N0 of -2 dB) and three incremental-redundancy transmissions at K = 4,096, every one stored in the 4-bit format on alternating buffers, so that most sums fall between two levels and the rounding of each value changes with COUNT. Every decision and every stored code is checked after each transmission
+     - 4-bit HARQ, rounding
+   * - harq4_saturation
+     - As ``harq_saturation``, stored in the 4-bit format. A stored magnitude must be level 5 or 6 (24 or 40) after the first transmission, 6 or 7 after the second and 7 (56) from the third on, and every code must equal the model's
+     - 4-bit HARQ, top level
+   * - harq4_mismatch, harq4_dr4, harq4_dr5, harq4_bus_error, harq4_reset
+     - ``harq_mismatch``, ``harq_dr4``, ``harq_dr5``, ``harq_bus_error`` and ``harq_reset`` with every source and destination in the 4-bit format: a header mismatch, a truncated and a mislabeled retransmission, a collision, a source read error and a destination write error after the combine has started, errors on the source header read and on the destination header write, and a reset during write-back. The sources hold random codes, 0b1000 among them. Every failed destination must end with an invalid header of FORMAT 1, the source must stay intact, and the destination whose invalidating write fails must keep its earlier 4-bit commit
+     - HARQ_MISMATCH, DR-4, DR-5, BUS_ERROR, reset
+   * - harq_fmt_alternate
+     - Retransmissions whose stored format alternates: chase at R = 8/9 and K = 1,024 stored in 8, 4, 8 and 4 bits, incremental redundancy at K = 2,048 (R = 8/9, 2/3, 1/3 and 1/3) in the same order, and chase at R = 2/3 and K = 512 in 4, 8, 4 and 8 bits, so every job but the first converts one format into the other. Decisions, codes, sums and headers are checked after each transmission
+     - Format conversion
+   * - harq_fmt_invalid
+     - Sources with FORMAT 2 and 3, combined alone and combined and stored in either format, between good jobs. Each must fail with HARQ_MISMATCH, issue no input request, read nothing beyond the header and leave its destination with an invalid header of its HARQ_FMT. Sources whose FORMAT byte is 0xFD and 0xFC, whose bits 7:2 the block ignores, must combine as 4-bit and 8-bit sources
+     - Header check
+   * - harq_fmt_desc
+     - An encode descriptor with HARQ_FMT set, which must fail with DESC_INVALID. A decode job with HARQ_FMT set, no HARQ flag and an unaligned HARQ_DST, and combining jobs with HARQ_FMT set and HARQ_STORE clear on an 8-bit and a 4-bit source, which must decode as the model says and write no HARQ buffer
+     - Descriptor checks
    * - cov_sweep
      - Decode jobs without early termination at K = 128, 256, 1,152 and 4,224, rate entries 0, 1, 2, 3 and 5, and MAX_ITER of 1, 2 and 5, one K at a time
      - Cover points
@@ -359,11 +377,17 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - throughput_harq_bresp
      - As ``throughput_harq``, with every write response returned 200 cycles after the last data beat of its burst (``+b_latency=N`` sets another latency). Fails below 9 Gb/s
      - HARQ throughput with write latency
+   * - throughput_harq4
+     - As ``throughput_harq``, with the all-zero source and the destination of every job in the 4-bit format. Fails below 9 Gb/s
+     - 4-bit HARQ throughput
+   * - throughput_harq_8to4
+     - As ``throughput_harq``, with an 8-bit source and a 4-bit destination for every job. Fails below 9 Gb/s
+     - Format conversion throughput
    * - throughput_rep2, throughput_rep4
      - Ship build, 16 jobs of K = 8,192 at R = 1/6 and 1/12 (rate entries 4 and 6), 6 iterations, no early termination, LLR stream at full rate, 200-cycle read latency. Counts the 8 blocks whose records are offered between the 4th and the 12th record offer and prints Gb/s at 533 MHz beside the bound of the LLR stream (768 and 1,536 beats per block, 5.69 and 2.84 Gb/s). Every block is checked bit-exact. Reported, not a target
      - Stream-bound decode throughput
    * - campaign
-     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn, entries 4 to 7 (REP 2, 3, 4 and 3) for 40% of the jobs, so decode, HARQ and encode jobs and every input fault also run with repetition. ``+campaign_rep=0`` keeps every entry at REP = 1. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
+     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn, entries 4 to 7 (REP 2, 3, 4 and 3) for 40% of the jobs, so decode, HARQ and encode jobs and every input fault also run with repetition. ``+campaign_rep=0`` keeps every entry at REP = 1. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums or codes, store only, fail the header check (VALID clear, another K, another set, or FORMAT 2 or 3), or meet a bus error on the source header, a source data beat or a destination data beat. The source and the destination of each HARQ job draw their format apart, so about half of the combining and storing jobs convert, and a quarter of the combining jobs that do not store set HARQ_FMT, which is ignored. Encode descriptors with HARQ_FMT set are among the descriptor failures. ``+campaign_harq_fmt=0`` keeps every buffer in the 8-bit format and draws the jobs of the campaign before the 4-bit format. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
 
 The findings of the design review of repetition are covered at the top level as follows. LW-1 (one late packet fails the jobs behind it) is covered by ``rep_late``, ``rep_late_label`` and ``rep_late_bits``, and by the late kinds of the campaign, which now run at every REP. LW-3 (LLR_SCALE lowered with REP) is covered by ``rep_harq_scale``. LW-4 (encode rate below R = 0.176) is measured by ``enc_throughput_rep``.
@@ -468,6 +492,8 @@ The tests are built so that each of these is reached at least once. The scoreboa
      - rep_straddle, rep_closed_loop, campaign
    * - A late packet on each stream, after a timeout and after a label failure (bins ``held`` and ``swapped``)
      - rep_late, rep_late_label, rep_late_bits
+   * - Every pair of source and destination format, each conversion, a source header of FORMAT 2 or 3, and a failed store in each format (covergroup ``cg_harq_format``)
+     - harq_fmt_alternate, harq_fmt_invalid, harq4_dr4, harq4_dr5, campaign
 
 Coverage
 --------
@@ -524,6 +550,9 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
    * - ``cg_llr_fault``, ``cg_bit_fault``
      - Every input fault of the LLR source and of the bit-stream source, and none
      - Every completion of a job that passed its descriptor checks
+   * - ``cg_harq_format``
+     - HARQ path by formats: combining alone from 8-bit sums or 4-bit codes, storing alone in either format, the four pairs of source and destination format, and a source header of FORMAT 2 or 3 combined alone or with a store in either format. Also the format of a storing job that failed after its header check
+     - Every published completion of a HARQ job that passed its descriptor checks, the path only when the job decoded or failed on a source of FORMAT 2 or 3
    * - ``cg_unknown_packet``
      - A packet with an unknown ID on the LLR stream and on the bit stream
      - Every such packet the sources send
