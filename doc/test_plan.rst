@@ -263,6 +263,9 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - harq4_saturation
      - As ``harq_saturation``, stored in the 4-bit format. A stored magnitude must be level 5 or 6 (24 or 40) after the first transmission, 6 or 7 after the second and 7 (56) from the third on, and every code must equal the model's
      - 4-bit HARQ, top level
+   * - harq4_levels
+     - Three noiseless R = 1/3 transmissions of one block at K = 1,024 with LLR_SCALE 5, so every value adds 20, stored in the 4-bit format, then a fourth saturated with the wrong sign. Every value must be stored as 40 or 56 after the third, so the fourth must still decode OK, as the Code and fixed-point algorithm document (section HARQ storage) says of a stored magnitude above 31
+     - 4-bit levels
    * - harq4_mismatch, harq4_dr4, harq4_dr5, harq4_bus_error, harq4_reset
      - ``harq_mismatch``, ``harq_dr4``, ``harq_dr5``, ``harq_bus_error`` and ``harq_reset`` with every source and destination in the 4-bit format: a header mismatch, a truncated and a mislabeled retransmission, a collision, a source read error and a destination write error after the combine has started, errors on the source header read and on the destination header write, and a reset during write-back. The sources hold random codes, 0b1000 among them. Every failed destination must end with an invalid header of FORMAT 1, the source must stay intact, and the destination whose invalidating write fails must keep its earlier 4-bit commit
      - HARQ_MISMATCH, DR-4, DR-5, BUS_ERROR, reset

@@ -498,12 +498,44 @@
     foreach (sources[i]) hx.check_harq(sources[i], $sformatf("%0d-bit source", i == 1 ? 4 : 8));
   endtask
 
+  // Three noiseless transmissions of +-20 stored in 4 bits leave every value at 40 or 56, so a
+  // fourth one saturated with the wrong sign still leaves the decoder every sign
+  task test_harq4_levels();
+    longint unsigned buffers[2];
+    int seed;
+    alf_job j;
+    bring_up();
+    buffers[0] = hx.alloc_harq();
+    buffers[1] = hx.alloc_harq();
+    seed = int'($urandom);
+    for (int t = 0; t < 4; t++) begin
+      int ok = 1;
+      j = job(t % 4, 1024, 0, 0, 6, t < 3 ? 1 : 5);
+      j.seed = seed;
+      j.llr_scale = t < 3 ? 5 : 16;
+      j.harq_combine = t > 0;
+      j.harq_src = t > 0 ? buffers[(t+1)%2] : 0;
+      j.harq_store = 1'b1;
+      j.harq_dst = buffers[t%2];
+      j.harq_fmt = 1'b1;
+      host.submit(j);
+      wait_done();
+      hx.check_harq(buffers[t%2], $sformatf("levels transmission %0d", t + 1));
+      if (t != 2) continue;
+      for (int i = 0; i < 3 * 1024; i++) if ((hx.harq_code(buffers[t%2], i) & 7) < 6) ok = 0;
+      alf_log::check(ok != 0, "every value stored as 40 or 56 after three transmissions of 20");
+    end
+    alf_log::check(j.seen_status == ALF_ST_OK, $sformatf(
+                   "wrong-sign saturated transmission on the stored codes: status %0d", j.seen_status));
+  endtask
+
   // Names of the HARQ format tests
   task run_harq_format_test(output bit found);
     found = 1'b1;
     case (test_name)
       "harq4_chase": test_harq4_chase();
       "harq4_saturation": test_harq_saturation(1);
+      "harq4_levels": test_harq4_levels();
       "harq4_mismatch": test_harq_mismatch(1);
       "harq4_dr4": test_harq_dr4(1);
       "harq4_dr5": test_harq_dr5(1);
