@@ -425,6 +425,8 @@ module tb_harq;
       // Reserved bits are ignored on read, so fill some of them
       hdr.reserved_hi = {$urandom, $urandom, $urandom};
       hdr.reserved_00 = 31'($urandom);
+      // FORMAT (byte 0x0A bits 1:0) stays 0, because this test stores 8-bit sums only
+      hdr.reserved_hi[9:8] = 2'b00;
       return AXI_DATA_W'(hdr);
     end
     for (int b = 0; b < 64; b++) data[8*b+:8] = t.stored[64*(line-1)+b];
