@@ -12,7 +12,7 @@ File                         Contents
 ``alf_model.c``              interleaver, encoder, puncturing, CRC, rate recovery, decoder
 ``alf_float.c``              random numbers, AWGN channel, stimulus, floating-point decoder
 ``alf_model_enc.c``          de-interleaver, two-pass encoder, coded stream and its beats
-``alf_model_harq.c``         HARQ buffer header, header check and combining
+``alf_model_harq.c``         HARQ buffer header, header check, combining and the 4-bit format
 ``alf_dpi.c``                job handles for SystemVerilog testbenches
 ``alf_model_dpi_pkg.sv``     the DPI imports, package ``alf_model_dpi_pkg``
 ``alf_model_dpi_test.sv``    a smoke test that calls every import once
@@ -63,7 +63,22 @@ Repetition
 HARQ model
 ----------
 
-``alf_harq_job`` takes the source buffer image (the 64-byte header, then byte 3i + r holding the sum of value r of position i) and the rate-recovered 6-bit values of a job. A combining job first checks the source header, and a header with VALID clear or a different K or PSET returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), with stored 0 for a store-only job, the engine value becomes clip6(sum) and, for a store job, the destination image gets the sums and the header that the output packer commits (VALID 1, K, PSET and COUNT). The clip and non-zero counts stay those of rate recovery, as neither limit on the sums is counted. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination header all zero, which the testbench checks without the model.
+``alf_harq_job`` takes the source buffer image, the rate-recovered 6-bit values of a job and the destination format, which is HARQ_FMT of the descriptor. An image is the 64-byte header followed by the values v = 3i + r (value r of position i) in the format that its FORMAT field names. In format 0 byte v holds the sum of value v. In format 1 byte v/2 holds the codes of two values, the even one in the low nibble.
+
+A combining job first checks the source header, and a header with VALID clear, a different K or PSET, or FORMAT 2 or 3 returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), where stored is the source byte, the level of the source code, or 0 for a store-only job. The engine value becomes clip6(sum) in either destination format, so a job decodes the same bits whichever format it writes. A store job writes the header that the output packer commits (VALID 1, K, PSET, COUNT and FORMAT) and then the sums in format 0 or their codes in format 1. A 4-bit destination gets 3K/2 data bytes, and the image past them is left alone. The clip and non-zero counts stay those of rate recovery, as neither limit on the sums is counted. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination image alone. The testbench expects the invalid header that the block writes (VALID 0, FORMAT = HARQ_FMT, every other bit 0) without the model.
+
+The 4-bit format has functions of its own, and the level table L(0) to L(7) sits only in ``alf_model_harq.c``:
+
+=============================  ======================================================================
+Function                       Result
+=============================  ======================================================================
+``alf_harq_dither(v, c)``      the dither d(v, c) from 0 to 15 of value v at destination COUNT c
+``alf_harq_quant(s, v, c)``    the code of a sum s (-127 to 127) of value v at destination COUNT c
+``alf_harq_level(code)``       the signed level of a code, 0 for 0b1000
+``alf_harq_bytes(k, format)``  the size of a buffer, header included
+``alf_harq_code``              the code of value v of an image, ``alf_harq_set_code`` writes it
+``alf_harq_stored``            value v of an image as a combining job reads it in a given format
+=============================  ======================================================================
 
 The radix-4 functions ``alf_r4_fwd``, ``alf_r4_bwd`` and ``alf_r4_llr`` take two trellis steps at once (index 0 is the even step). The lane testbench uses them. ``alf_r4_llr`` takes alpha at step 2c and beta at step 2c+2, subtracts the state-0 metric of each vector as the LLR units do, and maximizes over the 32 paths of the two steps.
 
@@ -79,7 +94,7 @@ Import ``alf_model_dpi_pkg`` and add the five C files and the package to the Ver
       dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c \
       dv/model/alf_model_enc.c dv/model/alf_model_harq.c
 
-A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. A new job or encoder has REP = 1. Set REP before you make the block, because ``alf_dpi_job_set_rep`` changes the packet length and leaves the LLRs as they are. A REP outside 1 to 4 stops the simulation, as a null handle does. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
+A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. A new job or encoder has REP = 1. Set REP before you make the block, because ``alf_dpi_job_set_rep`` changes the packet length and leaves the LLRs as they are. A REP outside 1 to 4 stops the simulation, as a null handle does, and so does a HARQ format other than 0 or 1 given to ``alf_dpi_harq_run_fmt`` or ``alf_dpi_harq_buf_size``. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
 
 ===============================  ==============================================================================
 Function                         Use
@@ -121,10 +136,18 @@ Function                         Use
 ``alf_dpi_enc_coded_bit``        coded bit j in transmission order
 ``alf_dpi_enc_circulation``      circulation state of constituent 0 or 1
 ``alf_dpi_enc_to_job``           coded bits through the channel into a decode job's packet and info bits, both at one REP
-``alf_dpi_harq_buf_new``         HARQ buffer image, ``_fill`` writes a header and one value for every sum
+``alf_dpi_harq_buf_new``         HARQ buffer image, ``_fill`` writes a format 0 header and one value for every sum
+``alf_dpi_harq_buf_fill_fmt``    writes a header with FORMAT, then every value as one byte (format 0) or one code (format 1)
 ``alf_dpi_harq_buf_byte``        signed byte at an offset of the image, ``_set_byte`` writes it
-``alf_dpi_harq_check``           OK or HARQ_MISMATCH for a job's K and PSET
-``alf_dpi_harq_run``             combines after ``alf_dpi_run``, before ``alf_dpi_decode_chan``
+``alf_dpi_harq_buf_code``        code of value v in the 4-bit layout whatever the header says, ``_set_code`` writes it
+``alf_dpi_harq_buf_value``       value v as a combining job reads it in the header's FORMAT (0 for FORMAT 2 or 3)
+``alf_dpi_harq_buf_size``        bytes of a buffer of K values in a format, header included
+``alf_dpi_harq_check``           OK or HARQ_MISMATCH for a job's K and PSET and the header's FORMAT
+``alf_dpi_harq_run``             combines after ``alf_dpi_run``, before ``alf_dpi_decode_chan``, into a format 0 destination
+``alf_dpi_harq_run_fmt``         the same with the destination format (HARQ_FMT) as its last argument
+``alf_dpi_harq_dither``          d(v, c) of value v at destination COUNT c
+``alf_dpi_harq_quant``           code of a sum of value v at destination COUNT c
+``alf_dpi_harq_level``           signed level of a code, 0 for 0b1000
 ===============================  ==============================================================================
 
 Stimulus
@@ -180,7 +203,12 @@ The largest values seen are a spread of 313 and a candidate of 942.
 - the repeated coded stream at REP = 1 to 4 for five mask sets, with last FIFO beats of 16, 52, 64, 86 and 128 bits, bit by bit and beat by beat against port beats built from the FIFO beats with the repeater rule (port beat r of a FIFO beat carries FIFO bits floor((128r + k)/REP)), with the count of the last beat,
 - ILV_COLLISION with no coded bits,
 - a closed loop at eight sizes and rates, three of them with REP = 2, 3 and 4: encode, channel at high Es/N0, rate recovery and the model decoder give the same bits,
-- the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third.
+- the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third,
+- the FORMAT field: 1 passes the header check, 2 and 3 give HARQ_MISMATCH and change nothing, and a destination format other than 0 or 1 is refused,
+- the dither against the hash written out bit by bit at every value of K = 8,192 and every COUNT, three values worked by hand, and every dither value once among 16 values that share v[15:4],
+- every sum from -127 to 127 at every dither value: the level is one of the two levels around the sum (56 with the sign of the sum from 56 up), it is the upper one exactly when the sixteenths in the gap exceed the dither, and the 16 levels of a sum below 56 average to the sum exactly. Levels and their negatives stay exact, no code is 0b1000, and every code reads as the table of the algorithm specification, 0b1000 as 0,
+- 4-bit chase combining of +2 twenty times, whose mean stored value grows by 2 with every transmission, and three transmissions of +20 followed by a saturated -31, which store 40 or 56 after the third and keep every stored value and engine value positive,
+- one job written in both formats, which gives the same engine values and a 4-bit image whose nibbles, low first, are the codes of the 8-bit sums at the destination COUNT, with nothing written past 64 + 3K/2 bytes, a 4-bit source that reads as its levels (0b1000 as 0) into an 8-bit destination, and a store-only -13 that gives -16 or -8 by the dither at COUNT 1.
 
 ``model-test`` also runs ``test_crc`` (``dv/tests/test_crc.c``), which checks the model's CRC against a long division of its own. The register that starts at all ones is replaced there by the inverted first n bits of the block, and a block passes when the division of the block times x^n leaves no remainder. The check takes the CRC-16/CCITT-FALSE check value 0x29B1, then 1,280 random blocks of ten sizes from K = 128 to 8,192 (every K class of the cover points) under the 16- and 24-bit polynomials of the tests, 0x07, 0x8005 and random polynomials of 1 to 24 bits. On each block it compares the verdicts, the attached CRC field, a block plus a shifted multiple of the generator, which must pass, and a block with one flipped bit, which must fail. It then rebuilds the cases in ``dv/tests/cases/crc_*.txt`` from their stimulus seeds and prints the CRC of the sent and the decoded block and the remainder of their difference.
 
