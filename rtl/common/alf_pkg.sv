@@ -62,8 +62,18 @@ package alf_pkg;
   localparam int HARQ_CNT_W = 8;
   localparam int HARQ_W = 8;
   localparam int HARQ_MAX = 127;
+  localparam int HARQ_CODE_W = 4;
+  localparam int HARQ_MAG_W = 7;
+  localparam int HARQ_LEVELS_N = 8;
   localparam int BIT_BEAT_W = 64;
   localparam int COD_BEAT_W = 128;
+
+  // HARQ buffer formats, and the levels of a 4-bit code with L(0) in the low bits
+  localparam logic HARQ_FMT_SUMS = 1'b0;
+  localparam logic HARQ_FMT_CODES = 1'b1;
+  localparam logic [HARQ_LEVELS_N-1:0][HARQ_MAG_W-1:0] HARQ_LEVELS = {
+    7'd56, 7'd40, 7'd24, 7'd16, 7'd8, 7'd4, 7'd2, 7'd0
+  };
 
   localparam int QUEUE_W = $clog2(NUM_QUEUES);
   localparam int ROB_W = $clog2(ROB_DEPTH);
@@ -107,7 +117,8 @@ package alf_pkg;
     logic [7:0]   reserved_0b;
     logic [7:0]   llr_scale;
     logic [15:0]  k;               // bytes 0x08-0x09
-    logic [11:0]  reserved_04;
+    logic [10:0]  reserved_04;
+    logic         harq_fmt;
     logic         harq_store;
     logic         harq_combine;
     logic         et_en;
@@ -159,6 +170,8 @@ package alf_pkg;
     logic [AXI_ADDR_W-1:0] out_addr;
     logic                  harq_combine;
     logic                  harq_store;
+    logic                  harq_fmt;
+    logic                  harq_src_fmt;
     logic [AXI_ADDR_W-1:0] harq_src_addr;
     logic [AXI_ADDR_W-1:0] harq_dst_addr;
     logic [HARQ_CNT_W-1:0] harq_count;
@@ -182,7 +195,9 @@ package alf_pkg;
 
   // HARQ buffer header, the first 64-byte beat of a buffer
   typedef struct packed {
-    logic [439:0]            reserved_hi;   // bytes 0x09-0x3F
+    logic [429:0]            reserved_hi;   // byte 0x0A bits 7:2 to byte 0x3F
+    logic [1:0]              format;        // byte 0x0A bits 1:0
+    logic [7:0]              reserved_09;
     logic [HARQ_CNT_W-1:0]   count;         // byte 0x08
     logic [11:0]             reserved_06;
     logic [PSET_W-1:0]       pset;          // byte 0x06 bits 3:0
@@ -304,6 +319,13 @@ package alf_pkg;
     else half_steps = K_W'(16);
     half_time = (TIME_W + 4)'(half_steps) + (TIME_W + 4)'(HALF_LAT);
     return (TIME_W + 4)'(iters) * half_time * 2 + (TIME_W + 4)'(BLOCK_OVH);
+  endfunction
+
+  // Stored value of a 4-bit code, sign and magnitude; the code 0b1000 reads as 0
+  function automatic logic signed [HARQ_W-1:0] harq_level(logic [HARQ_CODE_W-1:0] code);
+    logic [HARQ_W-1:0] level;
+    level = HARQ_W'(HARQ_LEVELS[code[HARQ_CODE_W-2:0]]);
+    return code[HARQ_CODE_W-1] ? -level : level;
   endfunction
 
   // Check word of an input request from its request number, whose low half is the ID. The high

@@ -225,6 +225,7 @@ module alf_sched_dispatch
     built_job.out_addr = pop_desc.out_addr;
     built_job.harq_combine = pop_desc.harq_combine;
     built_job.harq_store = pop_desc.harq_store;
+    built_job.harq_fmt = pop_desc.harq_fmt;
     built_job.harq_src_addr = pop_desc.harq_src_addr;
     built_job.harq_dst_addr = pop_desc.harq_dst_addr;
   end
@@ -291,6 +292,12 @@ module alf_sched_dispatch
   a_strict_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fire |-> ((go & ((NUM_QUEUES'(1) << queue) - NUM_QUEUES'(1))) == '0));
+  a_job_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_valid |-> (!job.harq_fmt || job.harq_store) && !job.harq_src_fmt);
+  a_enc_job_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enc_job_valid |-> !enc_job.harq_fmt && !enc_job.harq_src_fmt);
 `endif
 
 endmodule

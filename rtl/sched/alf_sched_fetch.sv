@@ -204,7 +204,7 @@ module alf_sched_fetch
         (rsp_desc.harq_store && (rsp_desc.harq_dst_addr[5:0] != '0)) ||
         (rsp_desc.harq_combine && rsp_desc.harq_store &&
          (rsp_desc.harq_src_addr == rsp_desc.harq_dst_addr));
-    rsp_encode_bad = rsp_desc.harq_combine || rsp_desc.harq_store;
+    rsp_encode_bad = rsp_desc.harq_combine || rsp_desc.harq_store || rsp_desc.harq_fmt;
     rsp_desc_bad = !(rsp_decode || rsp_encode) || rsp_reserved ||
         (rsp_decode && rsp_decode_bad) || (rsp_encode && rsp_encode_bad);
     rsp_k_bad = (rsp_desc.k[6:0] != '0) || (rsp_desc.k < DESC_K_W'(K_MIN)) ||
@@ -249,6 +249,8 @@ module alf_sched_fetch
           stage_desc.max_iter <= rsp_desc.max_iter;
           stage_desc.harq_combine <= rsp_desc.harq_combine;
           stage_desc.harq_store <= rsp_desc.harq_store;
+          // Drop the format of a job that stores nothing, as it is ignored
+          stage_desc.harq_fmt <= rsp_desc.harq_fmt && rsp_desc.harq_store;
           stage_desc.out_addr <= rsp_desc.out_addr;
           stage_desc.harq_src_addr <= rsp_desc.harq_src_addr;
           stage_desc.harq_dst_addr <= rsp_desc.harq_dst_addr;
@@ -401,6 +403,12 @@ module alf_sched_fetch
   assert property (@(posedge clk) disable iff (!rst_n) desc_re |-> !slot_fetched[desc_raddr]);
   a_tags_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_count) <= NUM_SLOTS);
+  a_encode_no_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_accept && rsp_encode && rsp_desc.harq_fmt |-> rsp_status != ST_OK);
+  a_format_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_valid |-> !stage_desc.harq_fmt || stage_desc.harq_store);
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_checks
     a_alloc_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(alloc_count[q]) <= PREFETCH_DEPTH);

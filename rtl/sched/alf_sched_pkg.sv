@@ -27,6 +27,7 @@ package alf_sched_pkg;
     logic [ITER_W-1:0]     max_iter;
     logic                  harq_combine;
     logic                  harq_store;
+    logic                  harq_fmt;
     logic [AXI_ADDR_W-1:0] out_addr;
     logic [AXI_ADDR_W-1:0] harq_src_addr;
     logic [AXI_ADDR_W-1:0] harq_dst_addr;

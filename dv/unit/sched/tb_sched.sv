@@ -38,6 +38,7 @@ module tb_sched;
     int op;
     logic harq_combine;
     logic harq_store;
+    logic harq_fmt;
     int reserved_bit;
     logic read_error;
     alf_pset_t set_copy;
@@ -83,6 +84,7 @@ module tb_sched;
       j.op = 1;
       j.harq_combine = 1'b0;
       j.harq_store = 1'b0;
+      j.harq_fmt = 1'b0;
       j.reserved_bit = -1;
       j.read_error = 1'b0;
       j.input_fail = 0;
@@ -131,6 +133,8 @@ module tb_sched;
           j.harq_store = 1'b1;
         end
       endcase
+      // The format is ignored without HARQ_STORE, so set it on either kind of job
+      j.harq_fmt = 1'($urandom_range(0, 1));
       j.harq_src = harq_buffer($urandom_range(0, pool - 1));
       j.harq_dst = harq_buffer($urandom_range(0, pool - 1));
       if (j.harq_combine && j.harq_store && j.harq_src == j.harq_dst) j.harq_dst += 64'h40000;
@@ -197,8 +201,11 @@ module tb_sched;
           end
           default: begin
             j.op = 2;
-            if ($urandom_range(0, 1)) j.harq_combine = 1'b1;
-            else j.harq_store = 1'b1;
+            case ($urandom_range(0, 2))
+              0: j.harq_combine = 1'b1;
+              1: j.harq_store = 1'b1;
+              default: j.harq_fmt = 1'b1;
+            endcase
           end
         endcase
       end
@@ -237,7 +244,7 @@ module tb_sched;
                       (harq_combine && harq_src[5:0] != 0) || (harq_store && harq_dst[5:0] != 0) ||
                       (harq_combine && harq_store && harq_src == harq_dst)))
         return 3;
-      if (op == 2 && (harq_combine || harq_store)) return 3;
+      if (op == 2 && (harq_combine || harq_store || harq_fmt)) return 3;
       if (k % 128 != 0 || k < 128 || int'(k) > k_max || k % 7 == 0) return 5;
       if (!set_copy.valid) return 4;
       entry = set_copy.rates[rate];
@@ -293,6 +300,7 @@ module tb_sched;
       beat[49] = et_en;
       beat[50] = harq_combine;
       beat[51] = harq_store;
+      beat[52] = harq_fmt;
       beat[64+:16] = k;
       beat[80+:8] = llr_scale;
       beat[128+:64] = out_addr;
@@ -835,7 +843,8 @@ module tb_sched;
               job.k != K_W'(j.k) || int'(job.max_iter) != j.max_iter || job.et_en != j.et_en ||
               job.llr_scale != j.llr_scale || job.out_addr != j.out_addr ||
               int'(job.pset) != j.pset || job.harq_combine != j.harq_combine ||
-              job.harq_store != j.harq_store || job.harq_src_addr != j.harq_src ||
+              job.harq_store != j.harq_store || job.harq_fmt != (j.harq_fmt && j.harq_store) ||
+              job.harq_src_fmt || job.harq_src_addr != j.harq_src ||
               job.harq_dst_addr != j.harq_dst || job.clip_count != 0 || job.nonzero_count != 0)
             fail($sformatf("job fields of tag %h differ from the descriptor", j.tag));
           if (job.rate != alf_rate_t'(j.set_copy.rates[j.rate]) || job.p != j.set_copy.p ||
@@ -959,7 +968,8 @@ module tb_sched;
               enc_job.engine != 0 || enc_job.k != K_W'(j.k) || int'(enc_job.pset) != j.pset ||
               int'(enc_job.max_iter) != j.max_iter || enc_job.et_en != j.et_en ||
               enc_job.llr_scale != j.llr_scale || enc_job.out_addr != j.out_addr ||
-              enc_job.harq_combine || enc_job.harq_store || enc_job.harq_src_addr != j.harq_src ||
+              enc_job.harq_combine || enc_job.harq_store || enc_job.harq_fmt ||
+              enc_job.harq_src_fmt || enc_job.harq_src_addr != j.harq_src ||
               enc_job.harq_dst_addr != j.harq_dst || enc_job.clip_count != 0 ||
               enc_job.nonzero_count != 0)
             fail($sformatf("encode job fields of tag %h differ from the descriptor", j.tag));
@@ -1311,12 +1321,33 @@ module tb_sched;
     j.harq_dst[5:0] = 6'h04;
     j.harq_src[5:0] = 6'h08;
     post(j);
+    // The destination format, used with HARQ_STORE and ignored without it
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_store = 1'b1;
+    j.harq_fmt = 1'b1;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_combine = 1'b1;
+    j.harq_store = 1'b1;
+    j.harq_dst = j.harq_src + 64'h40;
+    j.harq_fmt = 1'b1;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_combine = 1'b1;
+    j.harq_fmt = 1'b1;
+    post(j);
+    j = Job::create(1, 1024, 4, 0, 0);
+    j.harq_fmt = 1'b1;
+    post(j);
     // Encode field checks
     j = Job::create_encode(1, 1024, 0, 0);
     j.harq_combine = 1'b1;
     post(j);
     j = Job::create_encode(1, 1024, 0, 0);
     j.harq_store = 1'b1;
+    post(j);
+    j = Job::create_encode(1, 1024, 0, 0);
+    j.harq_fmt = 1'b1;
     post(j);
     j = Job::create_encode(1, 1024, 0, 0);
     j.max_iter = 0;
