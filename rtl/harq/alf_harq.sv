@@ -67,86 +67,105 @@ module alf_harq
     logic [7:0]     status;
     logic           combine;
     logic           store;
+    logic           src_fmt;
+    logic           fmt;
     logic [K_W-1:0] k;
   } grp_flags_t;
 
+  // Selects of the stored values, copied once per eight sums
+  typedef struct packed {
+    logic combine;
+    logic codes;
+  } stored_sel_t;
+
   typedef logic [PART_POS-1:0][POS_W-1:0] pos_part_t;
 
-  logic                                               hdr_rd_valid;
-  logic                                               hdr_rd_ready;
-  logic       [    AXI_ADDR_W-1:0]                    hdr_rd_addr;
-  logic                                               hdr_beat_valid;
-  logic       [    AXI_DATA_W-1:0]                    hdr_beat_data;
-  logic                                               hdr_beat_err;
-  logic                                               hdr_wr_valid;
-  logic                                               hdr_wr_ready;
-  logic       [    AXI_ADDR_W-1:0]                    hdr_wr_addr;
-  logic                                               hdr_rsp_valid;
-  logic                                               hdr_rsp_err;
-  logic                                               fetch_valid;
-  logic                                               fetch_ready;
-  logic       [    AXI_ADDR_W-1:0]                    fetch_addr;
-  logic       [   SRC_BEATS_W-1:0]                    fetch_beats;
-  logic                                               src_valid;
-  logic                                               src_ready;
-  logic       [    AXI_DATA_W-1:0]                    src_data;
-  logic                                               src_err;
-  logic                                               grp_on;
-  logic                                               grp_slice_valid;
-  logic                                               grp_slice_ready;
-  logic                                               comb_grp_valid;
-  logic                                               comb_grp_ready;
-  grp_t                                               comb_grp;
-  logic       [COMBINE_COPIES-1:0]                    copy_in_ready;
-  logic       [COMBINE_COPIES-1:0]                    copy_out_valid;
-  logic       [COMBINE_COPIES-1:0]                    comb_combine;
-  logic                                               sum_push;
-  logic       [    AXI_DATA_W-1:0]                    sum_data;
-  logic                                               sum_room;
-  logic       [    AXI_ADDR_W-1:0]                    sum_addr;
-  logic                                               sum_clear;
-  logic                                               sum_flush;
-  logic                                               sum_drop;
-  logic       [    WBUF_CNT_W-1:0]                    sum_uncommitted;
-  logic                                               sum_pending;
-  logic       [   SRC_BEATS_W-1:0]                    sum_total;
-  logic       [               1:0]                    sum_engine;
-  logic                                               sum_err_clear;
-  logic                                               store_room;
-  logic                                               store_reserve;
-  logic                                               cancel_valid;
-  logic       [     JOB_SEQ_W-1:0]                    cancel_seq;
-  logic                                               cancel_current;
-  logic                                               cancel_passed;
-  logic       [   SRC_BEATS_W-1:0]                    cancel_issued;
-  logic                                               outcome_valid;
-  logic       [               1:0]                    outcome_engine;
-  logic                                               outcome_err;
-  logic       [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcomes_owed;
-  logic       [   NUM_ENGINES-1:0]                    outcome_push;
-  logic       [   NUM_ENGINES-1:0]                    outcome_in_ready;
-  logic       [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcome_count;
-  logic                                               hdr_rep_valid;
-  logic                                               hdr_rep_ready;
-  rep_t                                               hdr_rep;
-  logic                                               comb_rep_valid;
-  logic                                               comb_rep_ready;
-  rep_t                                               comb_rep;
-  logic                                               rep_load;
+  logic                                                hdr_rd_valid;
+  logic                                                hdr_rd_ready;
+  logic        [    AXI_ADDR_W-1:0]                    hdr_rd_addr;
+  logic                                                hdr_beat_valid;
+  logic        [    AXI_DATA_W-1:0]                    hdr_beat_data;
+  logic                                                hdr_beat_err;
+  logic                                                hdr_wr_valid;
+  logic                                                hdr_wr_ready;
+  logic        [    AXI_ADDR_W-1:0]                    hdr_wr_addr;
+  logic                                                hdr_wr_format;
+  logic                                                hdr_rsp_valid;
+  logic                                                hdr_rsp_err;
+  logic                                                fetch_valid;
+  logic                                                fetch_ready;
+  logic        [    AXI_ADDR_W-1:0]                    fetch_addr;
+  logic        [   SRC_BEATS_W-1:0]                    fetch_beats;
+  logic                                                src_valid;
+  logic                                                src_ready;
+  logic        [    AXI_DATA_W-1:0]                    src_data;
+  logic                                                src_err;
+  logic                                                grp_on;
+  logic                                                grp_slice_valid;
+  logic                                                grp_slice_ready;
+  logic                                                comb_grp_valid;
+  logic                                                comb_grp_ready;
+  grp_t                                                comb_grp;
+  logic        [COMBINE_COPIES-1:0]                    copy_in_ready;
+  logic        [COMBINE_COPIES-1:0]                    copy_out_valid;
+  logic        [COMBINE_COPIES-1:0]                    comb_combine;
+  logic        [COMBINE_COPIES-1:0]                    comb_codes;
+  stored_sel_t                                         in_stored;
+  stored_sel_t [COMBINE_COPIES-1:0]                    comb_stored;
+  logic                                                sum_push;
+  logic        [    AXI_DATA_W-1:0]                    sum_data;
+  logic        [   SRC_BEATS_W-1:0]                    sum_cycle;
+  logic        [    HARQ_CNT_W-1:0]                    sum_count;
+  logic                                                sum_format;
+  logic                                                sum_ready;
+  logic                                                sum_busy;
+  logic                                                quant_push;
+  logic        [    AXI_DATA_W-1:0]                    quant_data;
+  logic                                                sum_room;
+  logic        [    AXI_ADDR_W-1:0]                    sum_addr;
+  logic                                                sum_clear;
+  logic                                                sum_flush;
+  logic                                                sum_drop;
+  logic        [    WBUF_CNT_W-1:0]                    sum_uncommitted;
+  logic                                                sum_pending;
+  logic        [   SRC_BEATS_W-1:0]                    sum_total;
+  logic        [               1:0]                    sum_engine;
+  logic                                                sum_err_clear;
+  logic                                                store_room;
+  logic                                                store_reserve;
+  logic                                                cancel_valid;
+  logic        [     JOB_SEQ_W-1:0]                    cancel_seq;
+  logic                                                cancel_current;
+  logic                                                cancel_passed;
+  logic        [   SRC_BEATS_W-1:0]                    cancel_issued;
+  logic                                                outcome_valid;
+  logic        [               1:0]                    outcome_engine;
+  logic                                                outcome_err;
+  logic        [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcomes_owed;
+  logic        [   NUM_ENGINES-1:0]                    outcome_push;
+  logic        [   NUM_ENGINES-1:0]                    outcome_in_ready;
+  logic        [   NUM_ENGINES-1:0][OUTCOME_CNT_W-1:0] outcome_count;
+  logic                                                hdr_rep_valid;
+  logic                                                hdr_rep_ready;
+  rep_t                                                hdr_rep;
+  logic                                                comb_rep_valid;
+  logic                                                comb_rep_ready;
+  rep_t                                                comb_rep;
+  logic                                                rep_load;
 
   // Input slice parts
-  grp_flags_t                                         in_flags;
-  grp_flags_t                                         comb_flags;
-  job_t                                               comb_job;
-  pos_part_t  [     POS_PARTS-1:0]                    comb_pos;
-  logic       [   SLICE_CNT_W-1:0]                    flags_count;
-  logic                                               job_in_ready;
-  logic                                               job_out_valid;
-  logic       [   SLICE_CNT_W-1:0]                    job_count;
-  logic       [     POS_PARTS-1:0]                    pos_in_ready;
-  logic       [     POS_PARTS-1:0]                    pos_out_valid;
-  logic       [     POS_PARTS-1:0][  SLICE_CNT_W-1:0] pos_count;
-  logic       [COMBINE_COPIES-1:0][  SLICE_CNT_W-1:0] copy_count;
+  grp_flags_t                                          in_flags;
+  grp_flags_t                                          comb_flags;
+  job_t                                                comb_job;
+  pos_part_t   [     POS_PARTS-1:0]                    comb_pos;
+  logic        [   SLICE_CNT_W-1:0]                    flags_count;
+  logic                                                job_in_ready;
+  logic                                                job_out_valid;
+  logic        [   SLICE_CNT_W-1:0]                    job_count;
+  logic        [     POS_PARTS-1:0]                    pos_in_ready;
+  logic        [     POS_PARTS-1:0]                    pos_out_valid;
+  logic        [     POS_PARTS-1:0][  SLICE_CNT_W-1:0] pos_count;
+  logic        [COMBINE_COPIES-1:0][  SLICE_CNT_W-1:0] copy_count;
 
   // Header stage
   alf_harq_hdr #(
@@ -171,6 +190,7 @@ module alf_harq
       .wr_req_valid (hdr_wr_valid),
       .wr_req_ready (hdr_wr_ready),
       .wr_req_addr  (hdr_wr_addr),
+      .wr_req_format(hdr_wr_format),
       .wr_rsp_valid (hdr_rsp_valid),
       .wr_rsp_err   (hdr_rsp_err),
       .fetch_valid  (fetch_valid),
@@ -236,6 +256,8 @@ module alf_harq
     in_flags.status = in_grp.status;
     in_flags.combine = in_grp.job.harq_combine;
     in_flags.store = in_grp.job.harq_store;
+    in_flags.src_fmt = in_grp.job.harq_src_fmt;
+    in_flags.fmt = in_grp.job.harq_fmt;
     in_flags.k = in_grp.job.k;
   end
 
@@ -285,22 +307,30 @@ module alf_harq
     );
   end
 
-  // Copy the combine flag once per eight sums, because one register cannot drive the
-  // stored-value selects of all 64 sums within a cycle
+  // Copy the combine and source format flags once per eight sums, because one register cannot
+  // drive the stored-value selects of all 64 sums within a cycle
+  assign in_stored = '{
+          combine: in_grp.job.harq_combine,
+          codes: in_grp.job.harq_combine && in_grp.job.harq_src_fmt
+      };
+
   for (genvar c = 0; c < COMBINE_COPIES; c++) begin : g_combine
     alf_harq_slice_part #(
-        .T(logic)
+        .T(stored_sel_t)
     ) u_copy (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (grp_slice_valid),
         .in_ready (copy_in_ready[c]),
-        .in_data  (in_grp.job.harq_combine),
+        .in_data  (in_stored),
         .out_valid(copy_out_valid[c]),
         .out_ready(comb_grp_ready),
-        .out_data (comb_combine[c]),
+        .out_data (comb_stored[c]),
         .count    (copy_count[c])
     );
+
+    assign comb_combine[c] = comb_stored[c].combine;
+    assign comb_codes[c]   = comb_stored[c].codes;
   end
 
   // Join the parts into the group that the combine stage sees
@@ -312,6 +342,8 @@ module alf_harq
     comb_grp.job = comb_job;
     comb_grp.job.harq_combine = comb_flags.combine;
     comb_grp.job.harq_store = comb_flags.store;
+    comb_grp.job.harq_src_fmt = comb_flags.src_fmt;
+    comb_grp.job.harq_fmt = comb_flags.fmt;
     comb_grp.job.k = comb_flags.k;
     for (int p = 0; p < POS_PARTS; p++) begin
       comb_grp.pos[p*PART_POS+:PART_POS] = comb_pos[p];
@@ -333,6 +365,7 @@ module alf_harq
       .in_ready       (comb_grp_ready),
       .in_grp         (comb_grp),
       .in_combine     (comb_combine),
+      .in_codes       (comb_codes),
       .out_valid      (out_grp_valid),
       .out_ready      (out_grp_ready),
       .out_grp        (out_grp),
@@ -347,7 +380,11 @@ module alf_harq
       .cancel_issued  (cancel_issued),
       .sum_push       (sum_push),
       .sum_data       (sum_data),
-      .sum_room       (sum_room),
+      .sum_cycle      (sum_cycle),
+      .sum_count      (sum_count),
+      .sum_format     (sum_format),
+      .sum_room       (sum_ready),
+      .sum_busy       (sum_busy),
       .sum_addr       (sum_addr),
       .sum_total      (sum_total),
       .sum_engine     (sum_engine),
@@ -363,6 +400,25 @@ module alf_harq
       .rep            (comb_rep)
   );
 
+  // Quantize and pack
+  alf_harq_quant #(
+      .CYCLE_W(SRC_BEATS_W)
+  ) u_quant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sum_push),
+      .in_ready (sum_ready),
+      .in_sums  (sum_data),
+      .in_cycle (sum_cycle),
+      .in_count (sum_count),
+      .in_format(sum_format),
+      .drop     (sum_drop),
+      .busy     (sum_busy),
+      .out_push (quant_push),
+      .out_data (quant_data),
+      .out_room (sum_room)
+  );
+
   // Header and sum writes
   alf_harq_wr #(
       .SRC_BEATS_W (SRC_BEATS_W),
@@ -375,10 +431,11 @@ module alf_harq
       .hdr_req_valid (hdr_wr_valid),
       .hdr_req_ready (hdr_wr_ready),
       .hdr_req_addr  (hdr_wr_addr),
+      .hdr_req_format(hdr_wr_format),
       .hdr_rsp_valid (hdr_rsp_valid),
       .hdr_rsp_err   (hdr_rsp_err),
-      .push          (sum_push),
-      .push_data     (sum_data),
+      .push          (quant_push),
+      .push_data     (quant_data),
       .room          (sum_room),
       .job_addr      (sum_addr),
       .job_clear     (sum_clear),

@@ -16,6 +16,7 @@ module alf_harq_comb
     output logic                   in_ready,
     input  grp_t                   in_grp,
     input  logic [     COPIES-1:0] in_combine,
+    input  logic [     COPIES-1:0] in_codes,
     output logic                   out_valid,
     input  logic                   out_ready,
     output grp_t                   out_grp,
@@ -30,7 +31,11 @@ module alf_harq_comb
     input  logic [SRC_BEATS_W-1:0] cancel_issued,
     output logic                   sum_push,
     output logic [ AXI_DATA_W-1:0] sum_data,
+    output logic [SRC_BEATS_W-1:0] sum_cycle,
+    output logic [ HARQ_CNT_W-1:0] sum_count,
+    output logic                   sum_format,
     input  logic                   sum_room,
+    input  logic                   sum_busy,
     output logic [ AXI_ADDR_W-1:0] sum_addr,
     output logic [SRC_BEATS_W-1:0] sum_total,
     output logic [            1:0] sum_engine,
@@ -51,6 +56,7 @@ module alf_harq_comb
   localparam int SUM_MAX = HARQ_MAX;
   localparam int CLIP_MAX = (1 << (CH_W - 1)) - 1;
   localparam int COPY_SUMS = VALUES / COPIES;
+  localparam int HALVES = 2;
 
   typedef enum logic {
     S_RUN,
@@ -64,19 +70,28 @@ module alf_harq_comb
   logic                                 item_valid;
   logic   [            1:0]             beat;
   logic   [     COPIES-1:0][ BEATS-1:0] beat_sel;
+  logic   [     COPIES-1:0][HALVES-1:0] half_sel;
+  logic   [SRC_BEATS_W-1:0]             cycle_index;
+  logic   [SRC_BEATS_W-1:0]             cycle_total;
   logic   [SRC_BEATS_W-1:0]             src_used;
   logic   [SRC_BEATS_W-1:0]             src_total;
+  logic   [SRC_BEATS_W-1:0]             dst_total;
+  logic   [SRC_BEATS_W-1:0]             job_src_total;
   logic                                 bad;
   logic                                 bad_now;
   part_t                                part0;
   part_t                                part1;
   part_t                                part_now;
   logic   [     VALUES-1:0][HARQ_W-1:0] sums_now;
+  logic   [     VALUES-1:0][HARQ_W-1:0] stored_values;
   logic   [     VALUES-1:0][  CH_W-1:0] new_values;
   part_t  [      BEATS-1:0]             beat_values;
   logic                                 active;
   logic                                 combine;
   logic                                 store;
+  logic                                 src_codes;
+  logic                                 dst_codes;
+  logic                                 src_pop;
   logic                                 out_free;
   logic                                 step;
   logic                                 step_ok;
@@ -109,7 +124,13 @@ module alf_harq_comb
   assign active = combine || store;
   assign out_free = !out_valid || out_ready;
   assign bad_now = bad;
-  assign src_total = SRC_BEATS_W'(3 * (32'(in_grp.job.k) >> 6));
+  assign src_codes = combine && in_grp.job.harq_src_fmt;
+  assign dst_codes = in_grp.job.harq_fmt;
+
+  // Count cycles and both buffers in beats; a 4-bit beat holds two cycles of values
+  assign cycle_total = SRC_BEATS_W'(3 * (32'(in_grp.job.k) >> 6));
+  assign src_total = src_codes ? SRC_BEATS_W'(3 * (32'(in_grp.job.k) >> 7)) : cycle_total;
+  assign dst_total = dst_codes ? SRC_BEATS_W'(3 * (32'(in_grp.job.k) >> 7)) : cycle_total;
 
   // Pick the channel values of this beat: byte 3i+c of a group is value c of position i
   always_comb begin
@@ -125,13 +146,23 @@ module alf_harq_comb
     end
   end
 
+  // Pick the stored values: a source byte, or the level of a code from this cycle's half beat
+  always_comb begin
+    for (int j = 0; j < VALUES; j++) begin
+      logic [HARQ_CODE_W-1:0] code;
+      if (half_sel[j/COPY_SUMS][1]) code = src_data[HARQ_CODE_W*(VALUES+j)+:HARQ_CODE_W];
+      else code = src_data[HARQ_CODE_W*j+:HARQ_CODE_W];
+      if (!in_combine[j/COPY_SUMS]) stored_values[j] = '0;
+      else if (in_codes[j/COPY_SUMS]) stored_values[j] = harq_level(code);
+      else stored_values[j] = src_data[HARQ_W*j+:HARQ_W];
+    end
+  end
+
   // Add, saturate and clip. Neither limit is counted, as CLIP_COUNT counts input clips only.
   always_comb begin
     for (int j = 0; j < VALUES; j++) begin
-      logic signed [HARQ_W:0] stored;
       logic signed [HARQ_W:0] total;
-      stored = in_combine[j/COPY_SUMS] ? (HARQ_W + 1)'($signed(src_data[HARQ_W*j+:HARQ_W])) : '0;
-      total  = stored + (HARQ_W + 1)'($signed(new_values[j]));
+      total = (HARQ_W + 1)'($signed(stored_values[j])) + (HARQ_W + 1)'($signed(new_values[j]));
       if (total > (HARQ_W + 1)'(SUM_MAX)) total = (HARQ_W + 1)'(SUM_MAX);
       if (total < -(HARQ_W + 1)'(SUM_MAX)) total = -(HARQ_W + 1)'(SUM_MAX);
       sums_now[j] = HARQ_W'(total);
@@ -167,7 +198,7 @@ module alf_harq_comb
   assign failing = bad || ((state == S_END) && in_grp.fail);
   assign cancel_valid = bad || ((state == S_END) && in_grp.fail && combine);
   assign cancel_seq = job_seq;
-  assign total_now = item_valid ? src_total : sum_total;
+  assign total_now = item_valid ? src_total : job_src_total;
 
   // Finish the job. A good end mark leaves once its sums are requested, without waiting for their
   // responses. A failing job first drains its requested source beats and settles its writes. An
@@ -177,22 +208,30 @@ module alf_harq_comb
   assign end_status = in_grp.fail ? in_grp.status : 8'(ST_BUS_ERROR);
   assign src_done = !combine ||
       (failing ? (target_valid && src_used == src_target) : (src_used == src_total));
-  assign store_done = !store || ((sum_uncommitted == '0) && (!end_fail || !sum_pending));
+  assign store_done = !store ||
+      ((sum_uncommitted == '0) && !sum_busy && (!end_fail || !sum_pending));
   assign end_done = (state == S_END) && src_done && store_done && out_free &&
       (!end_fail || !rep_valid);
   assign sum_err_clear = end_done && store && end_fail;
 
-  assign src_take = (step && combine) || (drain && src_valid);
+  // Pop a 4-bit source beat after its second half, or at once when it failed the job, so a
+  // failing job never leaves half a beat for the next one
+  assign src_pop = !src_codes || cycle_index[0] || src_err;
+  assign src_take = (step && combine && src_pop) || (drain && src_valid);
   assign src_ready = src_take;
   assign in_ready = pass || drop_group || (step_ok && beat == 2'd2) || end_done;
 
   assign sum_push = step_ok && store;
   assign sum_data = sums_now;
-  // Request the last sums only with an outcome entry free, as that request reserves it
-  assign sum_flush = (state == S_END) && store && !end_fail && store_room;
+  assign sum_cycle = cycle_index;
+  assign sum_count = in_grp.job.harq_count;
+  assign sum_format = dst_codes;
+  // Request the last sums only with an outcome entry free, as that request reserves it, and only
+  // once the quantize stage has handed over the last beat
+  assign sum_flush = (state == S_END) && store && !end_fail && store_room && !sum_busy;
   // Drop unrequested sums as soon as the job is known to fail, so no more of it is written
   assign sum_drop = item_valid && active && store && (bad_now || (state == S_END && in_grp.fail)) &&
-      (sum_uncommitted != '0);
+      ((sum_uncommitted != '0) || sum_busy);
   assign sum_clear = end_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,6 +239,8 @@ module alf_harq_comb
       state <= S_RUN;
       beat <= '0;
       beat_sel <= {COPIES{BEATS'(1)}};
+      half_sel <= {COPIES{HALVES'(1)}};
+      cycle_index <= '0;
       src_used <= '0;
       bad <= 1'b0;
       out_valid <= 1'b0;
@@ -207,6 +248,7 @@ module alf_harq_comb
       sum_addr <= '0;
       sum_total <= '0;
       sum_engine <= '0;
+      job_src_total <= '0;
       job_seq <= '0;
       target_valid <= 1'b0;
       src_target <= '0;
@@ -224,10 +266,17 @@ module alf_harq_comb
         else if (drop_group || (step && !step_ok)) beat_sel[c] <= BEATS'(1);
       end
 
+      // Count the cycles of the job, and keep copies of its half-beat phase for the code selects
+      if (step_ok) cycle_index <= cycle_index + SRC_BEATS_W'(1);
+      for (int c = 0; c < COPIES; c++) begin
+        if (step_ok) half_sel[c] <= {half_sel[c][0], half_sel[c][HALVES-1]};
+      end
+
       if (step) begin
-        sum_addr   <= in_grp.job.harq_dst_addr + AXI_ADDR_W'(HDR_BYTES);
-        sum_total  <= src_total;
+        sum_addr <= in_grp.job.harq_dst_addr + AXI_ADDR_W'(HDR_BYTES);
+        sum_total <= dst_total;
         sum_engine <= in_grp.job.engine;
+        job_src_total <= src_total;
       end
 
       if (cancel_valid && !target_valid) begin
@@ -243,6 +292,8 @@ module alf_harq_comb
         src_used <= '0;
         bad <= 1'b0;
         target_valid <= 1'b0;
+        cycle_index <= '0;
+        half_sel <= {COPIES{HALVES'(1)}};
         if (combine) job_seq <= job_seq + JOB_SEQ_W'(1);
       end
 
@@ -303,6 +354,11 @@ module alf_harq_comb
   assert property (@(posedge clk) disable iff (!rst_n) src_take |-> src_used < src_total);
   a_combine_copies :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_combine == {COPIES{combine}});
+  a_codes_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_codes == {COPIES{src_codes}});
+  a_half_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   half_sel == {COPIES{HALVES'(1) << cycle_index[0]}});
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) beat <= 2'd2);
   a_beat_copy :
@@ -314,7 +370,7 @@ module alf_harq_comb
   a_fail_traffic_done :
   assert property (@(posedge clk) disable iff (!rst_n)
                    end_done && end_fail |-> (!combine || (target_valid && src_used == src_target)) &&
-                       (!store || (sum_uncommitted == '0 && !sum_pending && !sum_push)));
+                       (!store || (sum_uncommitted == '0 && !sum_pending && !sum_push && !sum_busy)));
   a_good_source_used :
   assert property (@(posedge clk) disable iff (!rst_n)
                    end_done && !end_fail |-> !combine || src_used == src_total);
@@ -323,6 +379,19 @@ module alf_harq_comb
   a_good_end_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
                    to_end && !in_grp.fail && !bad_now |-> beat == '0);
+  // A good job takes 3K/64 cycles, an even number, so it ends on a whole 4-bit beat
+  a_good_end_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   to_end && !in_grp.fail && !bad_now |-> cycle_index == cycle_total &&
+                       !cycle_index[0]);
+  a_cycle_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> cycle_index < cycle_total);
+  // The second half of a 4-bit beat is the beat that the first half used
+  a_half_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   step_ok && src_codes && !cycle_index[0] |=> src_valid && $stable(
+      src_data
+  ));
 
   // Judge the ports in reset only after the flops have seen a reset event. Before the first
   // fall of rst_n or the first clock edge in reset they hold the simulator's initial values,

@@ -24,6 +24,7 @@ module alf_harq_hdr
     output logic                   wr_req_valid,
     input  logic                   wr_req_ready,
     output logic [ AXI_ADDR_W-1:0] wr_req_addr,
+    output logic                   wr_req_format,
     input  logic                   wr_rsp_valid,
     input  logic                   wr_rsp_err,
     output logic                   fetch_valid,
@@ -45,6 +46,7 @@ module alf_harq_hdr
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
+    logic                  format;
     logic [SEQ_W-1:0]      reads_before;
     logic [SEQ_W-1:0]      wait_until;
   } write_t;
@@ -55,6 +57,7 @@ module alf_harq_hdr
     logic [15:0]           k;
     logic [PSET_W-1:0]     pset;
     logic [HARQ_CNT_W-1:0] count;
+    logic [1:0]            format;
   } result_t;
 
   logic                           ports_on;
@@ -72,6 +75,7 @@ module alf_harq_hdr
   logic                           wr_in_ready;
   logic                           wr_head_valid;
   logic                           wr_head_pop;
+  write_t                         wr_entry;
   write_t                         wr_head;
   logic          [     SEQ_W-1:0] rd_queued;
   logic          [     SEQ_W-1:0] rd_returned;
@@ -139,6 +143,13 @@ module alf_harq_hdr
       .count    (rd_count)
   );
 
+  assign wr_entry = '{
+          addr: in_job.harq_dst_addr,
+          format: in_job.harq_fmt,
+          reads_before: rd_queued,
+          wait_until: wait_until
+      };
+
   alf_fifo #(
       .T    (write_t),
       .DEPTH(JOBS)
@@ -147,7 +158,7 @@ module alf_harq_hdr
       .rst_n    (rst_n),
       .in_valid (job_push && in_job.harq_store),
       .in_ready (wr_in_ready),
-      .in_data  ('{addr: in_job.harq_dst_addr, reads_before: rd_queued, wait_until: wait_until}),
+      .in_data  (wr_entry),
       .out_valid(wr_head_valid),
       .out_ready(wr_head_pop),
       .out_data (wr_head),
@@ -192,6 +203,7 @@ module alf_harq_hdr
   assign reads_back = rd_lag == '0 || rd_lag[SEQ_W-1];
   assign wr_req_valid = wr_head_valid && reads_back;
   assign wr_req_addr = wr_head.addr;
+  assign wr_req_format = wr_head.format;
   assign wr_head_pop = wr_req_valid && wr_req_ready;
 
   // Header read results and header write responses, in job order
@@ -201,7 +213,8 @@ module alf_harq_hdr
           valid: beat_hdr.valid,
           k: beat_hdr.k,
           pset: beat_hdr.pset,
-          count: beat_hdr.count
+          count: beat_hdr.count,
+          format: beat_hdr.format
       };
 
   alf_fifo #(
@@ -239,20 +252,23 @@ module alf_harq_hdr
       (!head.harq_store || status_valid);
   assign bus_error = (head.harq_combine && result.err) || (head.harq_store && status_err);
   assign mismatch = head.harq_combine &&
-      (!result.valid || result.k != 16'(head.k) || result.pset != head.pset);
+      (!result.valid || result.k != 16'(head.k) || result.pset != head.pset || result.format[1]);
   assign fail = decided && (bus_error || mismatch);
 
   // Hand the job on, and queue a combining job for its source reads
   assign out_job_valid = decided && !fail && (!head.harq_combine || fetch_ready);
   assign fetch_valid = pass && head.harq_combine;
   assign fetch_addr = head.harq_src_addr;
-  assign fetch_beats = SRC_BEATS_W'(3 * (32'(head.k) >> 6));
+  // Count the source in beats of its own format
+  assign fetch_beats = result.format[0] ? SRC_BEATS_W'(3 * (32'(head.k) >> 7)) :
+      SRC_BEATS_W'(3 * (32'(head.k) >> 6));
   assign pass = out_job_valid && out_job_ready;
 
   always_comb begin
     if (result.count == COUNT_MAX) count_next = COUNT_MAX;
     else count_next = result.count + HARQ_CNT_W'(1);
     out_job = head;
+    out_job.harq_src_fmt = head.harq_combine && result.format[0];
     if (head.harq_combine) out_job.harq_count = count_next;
     else if (head.harq_store) out_job.harq_count = HARQ_CNT_W'(1);
   end
@@ -332,6 +348,13 @@ module alf_harq_hdr
                    out_job_valid && !out_job_ready |=> out_job_valid && $stable(
       out_job
   ));
+  a_out_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_job_valid |-> (!out_job.harq_src_fmt || out_job.harq_combine) &&
+                       (!out_job.harq_fmt || out_job.harq_store));
+  a_fetch_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_valid |-> !result.format[1] && result_valid);
   a_rep_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rep_valid && !rep_ready |=> rep_valid && $stable(rep));

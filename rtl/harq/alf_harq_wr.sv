@@ -15,6 +15,7 @@ module alf_harq_wr
     input  logic                          hdr_req_valid,
     output logic                          hdr_req_ready,
     input  logic        [ AXI_ADDR_W-1:0] hdr_req_addr,
+    input  logic                          hdr_req_format,
     output logic                          hdr_rsp_valid,
     output logic                          hdr_rsp_err,
     input  logic                          push,
@@ -55,6 +56,7 @@ module alf_harq_wr
 
   typedef struct packed {
     logic             hdr;
+    logic             format;
     logic [LEN_W-1:0] beats;
   } order_t;
 
@@ -64,40 +66,41 @@ module alf_harq_wr
     logic [1:0] engine;
   } rsp_order_t;
 
-  logic                         ports_on;
-  logic       [  BUF_CNT_W-1:0] used;
-  logic       [    BURST_W-1:0] next_line;
-  logic       [      LEN_W-1:0] to_boundary;
-  logic       [      LEN_W-1:0] chunk;
-  logic                         chunk_ready;
-  logic                         slot_free;
-  logic                         order_room;
-  logic                         load_hdr;
-  logic                         load_data;
-  logic       [   OFFSET_W-1:0] offset;
-  logic       [      LEN_W-1:0] pending_count;
-  order_t                       order_in;
-  logic                         dat_order_in_ready;
-  logic                         rsp_order_in_ready;
-  logic                         dat_order_valid;
-  order_t                       dat_order;
-  logic                         dat_order_ready;
-  logic       [ORDER_CNT_W-1:0] dat_order_count;
-  logic                         rsp_order_valid;
-  rsp_order_t                   rsp_order;
-  rsp_order_t                   rsp_order_in;
-  logic                         data_err;
-  logic                         load_last;
-  logic                         rsp_order_ready;
-  logic       [ORDER_CNT_W-1:0] rsp_order_count;
-  logic                         buf_valid;
-  logic                         buf_ready;
-  logic       [ AXI_DATA_W-1:0] buf_data;
-  logic       [      LEN_W-1:0] dat_beat;
-  logic                         dat_last;
-  logic                         dat_take;
-  logic                         rsp_take;
-  logic                         data_rsp;
+  logic                            ports_on;
+  logic          [  BUF_CNT_W-1:0] used;
+  logic          [    BURST_W-1:0] next_line;
+  logic          [      LEN_W-1:0] to_boundary;
+  logic          [      LEN_W-1:0] chunk;
+  logic                            chunk_ready;
+  logic                            slot_free;
+  logic                            order_room;
+  logic                            load_hdr;
+  logic                            load_data;
+  logic          [   OFFSET_W-1:0] offset;
+  logic          [      LEN_W-1:0] pending_count;
+  order_t                          order_in;
+  logic                            dat_order_in_ready;
+  logic                            rsp_order_in_ready;
+  logic                            dat_order_valid;
+  order_t                          dat_order;
+  logic                            dat_order_ready;
+  logic          [ORDER_CNT_W-1:0] dat_order_count;
+  logic                            rsp_order_valid;
+  rsp_order_t                      rsp_order;
+  rsp_order_t                      rsp_order_in;
+  logic                            data_err;
+  logic                            load_last;
+  logic                            rsp_order_ready;
+  logic          [ORDER_CNT_W-1:0] rsp_order_count;
+  logic                            buf_valid;
+  logic                            buf_ready;
+  logic          [ AXI_DATA_W-1:0] buf_data;
+  logic          [      LEN_W-1:0] dat_beat;
+  logic                            dat_last;
+  logic                            dat_take;
+  logic                            rsp_take;
+  logic                            data_rsp;
+  alf_harq_hdr_t                   invalid_hdr;
 
   // Hold every ready and valid low until reset has been released
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,7 +174,11 @@ module alf_harq_wr
   end
 
   // Request order for the data channel and for the responses
-  assign order_in = '{hdr: load_hdr, beats: load_hdr ? LEN_W'(1) : chunk};
+  assign order_in = '{
+          hdr: load_hdr,
+          format: hdr_req_format,
+          beats: load_hdr ? LEN_W'(1) : chunk
+      };
 
   alf_fifo #(
       .T    (order_t),
@@ -205,7 +212,7 @@ module alf_harq_wr
       .count    (rsp_order_count)
   );
 
-  // Data beats: an all-zero header beat, or the committed sums
+  // Data beats: an invalid header beat with the destination format, or the committed sums
   assign dat_last = (dat_beat == dat_order.beats - LEN_W'(1));
   assign wr_dat_valid = ports_on && dat_order_valid && (dat_order.hdr || buf_valid);
   assign dat_take = wr_dat_valid && wr_dat_ready;
@@ -213,8 +220,10 @@ module alf_harq_wr
   assign dat_order_ready = dat_take && dat_last;
 
   always_comb begin
+    invalid_hdr = '0;
+    invalid_hdr.format = 2'(dat_order.format);
     wr_dat = '0;
-    wr_dat.data = dat_order.hdr ? '0 : buf_data;
+    wr_dat.data = dat_order.hdr ? AXI_DATA_W'(invalid_hdr) : buf_data;
     wr_dat.strb = '1;
     wr_dat.last = dat_last;
   end

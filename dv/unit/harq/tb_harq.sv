@@ -21,11 +21,34 @@ module tb_harq;
     int combine,
     int src_count
   );
+  import "DPI-C" function void tb_harq_model_stored(
+    input byte image[],
+    int format,
+    int k,
+    output byte stored[]
+  );
+  import "DPI-C" function int tb_harq_model_job(
+    int k,
+    int pset,
+    int combine,
+    int store,
+    int dst_format,
+    input byte src_image[],
+    input byte fresh[],
+    output byte engine[],
+    output byte dst_image[]
+  );
+  import "DPI-C" function int tb_harq_model_dither(
+    int v,
+    int count
+  );
 
   localparam alf_cfg_t CFG = ALF_CFG_SHIP;
   localparam int RD_LATENCY = 200;
   localparam int BIG_K = 8192;
   localparam int MAX_VALUES = 3 * BIG_K;
+  localparam int MAX_IMAGE = 64 + MAX_VALUES;
+  localparam int SWEEP_K = 1408;
   localparam int RATE_JOBS = 8;
   localparam logic [AXI_ID_W-1:0] RD_ID = 4'd8;
   localparam logic [AXI_ID_W-1:0] WR_ID = 4'd9;
@@ -37,7 +60,9 @@ module tb_harq;
     HDR_BAD_K,
     HDR_BAD_PSET,
     HDR_RD_ERR,
-    HDR_WR_ERR
+    HDR_WR_ERR,
+    HDR_FORMAT_2,
+    HDR_FORMAT_3
   } hdr_e;
 
   typedef enum int {
@@ -57,6 +82,12 @@ module tb_harq;
     logic     [AXI_DATA_W-1:0] src_hdr;
     bit                        rd_err;
     bit                        wr_err;
+    bit                        src_fmt;
+    bit                        dst_fmt;
+    int                        src_lines;
+    int                        dst_lines;
+    byte                       src_image       [ MAX_IMAGE];
+    byte                       model_dst       [ MAX_IMAGE];
     byte                       stored          [MAX_VALUES];
     byte                       fresh           [MAX_VALUES];
     byte                       model_sums      [MAX_VALUES];
@@ -72,6 +103,7 @@ module tb_harq;
     bit                        reported;
     bit                        src_overwritten;
     int                        sum_bursts;
+    int                        sum_beats;
     int                        src_beats;
     bit                        outcome_due;
     int                        end_hold_cycles;
@@ -355,6 +387,9 @@ module tb_harq;
   longint pass_last;
   bit owned[longint unsigned];
   bit saturate_next;
+  bit sweep_next;
+  bit poison_middle;
+  bit sweep_seen[255][16];
   tb_job regions[int];
   int rd_open_of[int];
   int wr_open_of[int];
@@ -413,29 +448,51 @@ module tb_harq;
     return longint'(addr >> 6);
   endfunction
 
+  // Source header with its reserved bits filled, as they are ignored on read
+  function automatic logic [AXI_DATA_W-1:0] src_header(tb_job t);
+    alf_harq_hdr_t hdr;
+    hdr = '0;
+    hdr.valid = (t.hdr != HDR_INVALID);
+    hdr.k = 16'(t.job.k) ^ ((t.hdr == HDR_BAD_K) ? 16'h0080 : 16'h0);
+    hdr.pset = t.job.pset ^ ((t.hdr == HDR_BAD_PSET) ? 4'h1 : 4'h0);
+    hdr.count = 8'(t.src_count);
+    case (t.hdr)
+      HDR_FORMAT_2: hdr.format = 2'd2;
+      HDR_FORMAT_3: hdr.format = 2'd3;
+      default: hdr.format = 2'(t.src_fmt);
+    endcase
+    hdr.reserved_hi = {$urandom, $urandom, $urandom};
+    hdr.reserved_09 = 8'($urandom);
+    hdr.reserved_06 = 12'($urandom);
+    hdr.reserved_00 = 31'($urandom);
+    return AXI_DATA_W'(hdr);
+  endfunction
+
   function automatic logic [AXI_DATA_W-1:0] src_line(tb_job t, int line);
     logic [AXI_DATA_W-1:0] data;
-    alf_harq_hdr_t hdr;
-    if (line == 0) begin
-      hdr = '0;
-      hdr.valid = (t.hdr != HDR_INVALID);
-      hdr.k = 16'(t.job.k) ^ ((t.hdr == HDR_BAD_K) ? 16'h0080 : 16'h0);
-      hdr.pset = t.job.pset ^ ((t.hdr == HDR_BAD_PSET) ? 4'h1 : 4'h0);
-      hdr.count = 8'(t.src_count);
-      // Reserved bits are ignored on read, so fill some of them
-      hdr.reserved_hi = {$urandom, $urandom, $urandom};
-      hdr.reserved_00 = 31'($urandom);
-      return AXI_DATA_W'(hdr);
-    end
-    for (int b = 0; b < 64; b++) data[8*b+:8] = t.stored[64*(line-1)+b];
+    for (int b = 0; b < 64; b++) data[8*b+:8] = t.src_image[64*line+b];
     return data;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] model_line(tb_job t, int line);
+    logic [AXI_DATA_W-1:0] data;
+    for (int b = 0; b < 64; b++) data[8*b+:8] = t.model_dst[64*line+b];
+    return data;
+  endfunction
+
+  function automatic bit header_fails(hdr_e hdr);
+    return hdr inside {HDR_INVALID, HDR_BAD_K, HDR_BAD_PSET, HDR_FORMAT_2, HDR_FORMAT_3};
   endfunction
 
   // Build a job, its source buffer in memory and its expected outcome
   function automatic tb_job make_job(int k, bit combine, bit store, hdr_e hdr, rr_e rr, bit rd_err,
                                      bit wr_err);
+    return make_job_fmt(k, combine, store, 1'b0, 1'b0, hdr, rr, rd_err, wr_err);
+  endfunction
+
+  function automatic tb_job make_job_fmt(int k, bit combine, bit store, bit src_fmt, bit dst_fmt,
+                                         hdr_e hdr, rr_e rr, bit rd_err, bit wr_err);
     tb_job t;
-    int lines;
     t = new();
     t.index = serial++;
     t.hdr_read_cycle = -1;
@@ -452,6 +509,8 @@ module tb_harq;
     t.job.out_addr = {$urandom, $urandom};
     t.job.harq_combine = combine;
     t.job.harq_store = store;
+    // The scheduler clears HARQ_FMT of a job that does not store
+    t.job.harq_fmt = store && dst_fmt;
     t.job.harq_count = 8'($urandom);
     t.job.clip_count = chance(10) ? 16'(65535 - $urandom_range(0, 40)) :
         16'($urandom_range(0, 3000));
@@ -465,40 +524,63 @@ module tb_harq;
     t.src_count = chance(10) ? 255 : $urandom_range(1, 254);
     t.rd_err = rd_err && combine;
     t.wr_err = wr_err && store;
+    t.src_fmt = src_fmt;
+    t.dst_fmt = store && dst_fmt;
+    t.src_lines = 3 * k / (t.src_fmt ? 128 : 64);
+    t.dst_lines = 3 * k / (t.dst_fmt ? 128 : 64);
+
+    // Source image: the header, then bytes or codes
+    t.src_hdr = src_header(t);
+    for (int b = 0; b < 64; b++) t.src_image[b] = byte'(t.src_hdr[8*b+:8]);
     for (int v = 0; v < 3 * k; v++) begin
-      if (saturate_next) begin
-        t.stored[v] = byte'(((v % 2) == 0) ? 127 : -127);
-        t.fresh[v]  = byte'(((v % 2) == 0) ? 31 : -31);
-        continue;
-      end
+      byte value;
       case ($urandom % 4)
-        0: t.stored[v] = byte'($urandom_range(96, 127));
-        1: t.stored[v] = byte'(-$urandom_range(96, 127));
-        default: t.stored[v] = byte'($urandom_range(0, 254) - 127);
+        0: value = byte'($urandom_range(96, 127));
+        1: value = byte'(-$urandom_range(96, 127));
+        default: value = byte'($urandom_range(0, 254) - 127);
       endcase
       t.fresh[v] = chance(15) ? 8'sd0 : byte'($urandom_range(0, 62) - 31);
+      if (saturate_next) begin
+        value = byte'(((v % 2) == 0) ? 127 : -127);
+        t.fresh[v] = byte'(((v % 2) == 0) ? 31 : -31);
+      end
+      // Give each run of 16 values one sum, so it meets all 16 dither values
+      if (sweep_next && v / 16 < 255) begin
+        int sum;
+        sum = v / 16 - 127;
+        t.fresh[v] = byte'($urandom_range((sum > 96) ? sum - 127 + 31 : 0,
+                                          (sum < -96) ? sum + 127 + 31 : 62) - 31);
+        value = byte'(sum - int'(t.fresh[v]));
+      end
+      if (t.src_fmt) begin
+        logic [3:0] code;
+        code = 4'($urandom);
+        if (v % 2 == 0) t.src_image[64+v/2] = byte'(code);
+        else t.src_image[64+v/2] = byte'({code, t.src_image[64+v/2][3:0]});
+      end else begin
+        t.src_image[64+v] = value;
+      end
     end
+    tb_harq_model_stored(t.src_image, int'(t.src_fmt), k, t.stored);
 
     // Source buffer and its poisoned lines
-    lines = 1 + 3 * k / 64;
-    t.src_hdr = src_line(t, 0);
     if (combine) begin
-      for (int l = 0; l < lines; l++) begin
-        u_mem.mem[line_of(t.job.harq_src_addr)+longint'(l)] = (l == 0) ? t.src_hdr : src_line(t, l);
+      for (int l = 0; l <= t.src_lines; l++) begin
+        u_mem.mem[line_of(t.job.harq_src_addr)+longint'(l)] = src_line(t, l);
         owned[line_of(t.job.harq_src_addr)+longint'(l)] = 1'b1;
       end
       if (hdr == HDR_RD_ERR) u_mem.poison_lines[line_of(t.job.harq_src_addr)] = 1'b1;
       if (t.rd_err) begin
-        u_mem.poison_lines[line_of(t.job.harq_src_addr)+longint'($urandom_range(1, lines-1))] =
-            1'b1;
+        u_mem.poison_lines[line_of(t.job.harq_src_addr)+longint'(
+                           poison_middle?t.src_lines/2+1 : $urandom_range(1, t.src_lines))] = 1'b1;
       end
     end
     if (store) begin
-      for (int l = 0; l < lines; l++) owned[line_of(t.job.harq_dst_addr)+longint'(l)] = 1'b1;
+      for (int l = 0; l <= t.dst_lines; l++) owned[line_of(t.job.harq_dst_addr)+longint'(l)] = 1'b1;
       if (hdr == HDR_WR_ERR) u_mem.poison_lines[line_of(t.job.harq_dst_addr)] = 1'b1;
       if (t.wr_err) begin
-        u_mem.poison_lines[line_of(t.job.harq_dst_addr)+longint'($urandom_range(1, lines-1))] =
-            1'b1;
+        u_mem.poison_lines[line_of(t.job.harq_dst_addr)+longint'(
+                           poison_middle?t.dst_lines/2+1 : $urandom_range(1, t.dst_lines))] = 1'b1;
       end
     end
 
@@ -520,15 +602,36 @@ module tb_harq;
       end
       for (int b = 0; b < 64; b++) header[b] = byte'(t.src_hdr[8*b+:8]);
       model_mismatch = (tb_harq_model_check(header, k, int'(t.job.pset)) != ST_OK);
-      if (model_mismatch != (hdr == HDR_INVALID || hdr == HDR_BAD_K || hdr == HDR_BAD_PSET))
-        differ++;
+      if (model_mismatch != header_fails(hdr)) differ++;
+
+      // Whole job on the images, for the engine values and the destination in its format
+      if (!combine || !model_mismatch) begin
+        byte engine [MAX_VALUES];
+        int  status;
+        status = tb_harq_model_job(
+            k,
+            int'(t.job.pset),
+            int'(combine),
+            int'(store),
+            int'(t.dst_fmt),
+            t.src_image,
+            t.fresh,
+            engine,
+            t.model_dst
+        );
+        if (status != ST_OK) differ++;
+        for (int v = 0; v < 3 * k; v++) if (engine[v] != t.model_engine[v]) differ++;
+        if (store && !t.dst_fmt) begin
+          for (int v = 0; v < 3 * k; v++) if (t.model_dst[64+v] != t.model_sums[v]) differ++;
+        end
+      end
       check(differ == 0, $sformatf(
             "job %0d: model and specification differ in %0d values", t.index, differ));
     end
 
     // Expected outcome
-    t.hdr_fail = (combine && (hdr == HDR_INVALID || hdr == HDR_BAD_K || hdr == HDR_BAD_PSET ||
-                              hdr == HDR_RD_ERR)) || (store && hdr == HDR_WR_ERR);
+    t.hdr_fail = (combine && (header_fails(hdr) || hdr == HDR_RD_ERR)) ||
+        (store && hdr == HDR_WR_ERR);
     t.hdr_status = ((combine && hdr == HDR_RD_ERR) || (store && hdr == HDR_WR_ERR)) ?
         8'(ST_BUS_ERROR) : 8'(ST_HARQ_MISMATCH);
     // A sum write error no longer fails the end mark. It reaches the packer with the outcome.
@@ -550,6 +653,7 @@ module tb_harq;
     regions[int'((t.job.harq_src_addr-REGION_BASE)>>16)] = t;
     t.passed_job = t.job;
     if (combine || store) t.passed_job.harq_count = 8'(tb_harq_model_count(combine, t.src_count));
+    t.passed_job.harq_src_fmt = combine && t.src_fmt;
     return t;
   endfunction
 
@@ -570,10 +674,11 @@ module tb_harq;
     if (chance(15)) k = BIG_K;
     flags = $urandom % 4;
     hdr   = HDR_GOOD;
-    if (chance(30)) hdr = hdr_e'($urandom_range(1, 5));
+    if (chance(30)) hdr = hdr_e'($urandom_range(1, 7));
     rr = RR_GOOD;
     if (chance(25)) rr = rr_e'($urandom_range(1, 2));
-    queue_job(make_job(k, flags[0], flags[1], hdr, rr, chance(12), chance(12)));
+    queue_job(make_job_fmt(
+              k, flags[0], flags[1], chance(50), chance(50), hdr, rr, chance(12), chance(12)));
   endfunction
 
   // Scheduler side
@@ -671,25 +776,42 @@ module tb_harq;
   function automatic void check_destination(tb_job t, bit sums);
     int errors;
     logic [AXI_DATA_W-1:0] header_line;
+    alf_harq_hdr_t invalid;
     if (!t.job.harq_store) return;
     header_line = u_mem.peek(t.job.harq_dst_addr);
+    invalid = '0;
+    invalid.format = 2'(t.job.harq_fmt);
     if (t.hdr != HDR_WR_ERR)
-      check(header_line === '0, $sformatf(
-            "job %0d destination header not written invalid: %h", t.index, header_line[127:0]));
+      check(header_line === AXI_DATA_W'(invalid), $sformatf(
+            "job %0d destination header not written invalid with format %0d: %h",
+            t.index,
+            t.job.harq_fmt,
+            header_line[127:0]
+            ));
     if (t.hdr_fail || !t.good_end || !sums) return;
     errors = 0;
-    for (int v = 0; v < 3 * int'(t.job.k); v++) begin
+    for (int l = 1; l <= t.dst_lines; l++) begin
       logic [AXI_DATA_W-1:0] line;
-      line = u_mem.peek(t.job.harq_dst_addr + AXI_ADDR_W'(64 + 64 * (v / 64)));
-      if (line[8*(v%64)+:8] !== 8'(t.model_sums[v])) begin
+      logic [AXI_DATA_W-1:0] want;
+      line = u_mem.peek(t.job.harq_dst_addr + AXI_ADDR_W'(64 * l));
+      want = model_line(t, l);
+      if (line !== want) begin
         if (errors < 4) begin
-          $display("  job %0d sum %0d: %0d expected %0d", t.index, v, int'($signed
-                   (line[8*(v%64)+:8])), int'(t.model_sums[v]));
+          $display("  job %0d destination line %0d of format %0d: %h expected %h", t.index, l,
+                   t.dst_fmt, line[127:0], want[127:0]);
         end
         errors++;
       end
     end
-    check(errors == 0, $sformatf("job %0d: %0d stored sums differ", t.index, errors));
+    check(errors == 0, $sformatf("job %0d: %0d stored lines differ", t.index, errors));
+
+    // Note every sum and dither value whose code matched the model
+    if (t.dst_fmt && errors == 0) begin
+      for (int v = 0; v < 3 * int'(t.job.k); v++) begin
+        sweep_seen[int'(t.model_sums[v])+127][
+            tb_harq_model_dither(v, int'(t.passed_job.harq_count))] = 1'b1;
+      end
+    end
   endfunction
 
   // Loader side
@@ -886,11 +1008,16 @@ module tb_harq;
         else begin
           if (t.reported)
             fail($sformatf("job %0d destination write at %h after its report", t.index, awaddr));
-          if (awaddr != t.job.harq_dst_addr) t.sum_bursts++;
-          else if (t.hdr_write_cycle < 0) t.hdr_write_cycle = cycles;
+          if (awaddr != t.job.harq_dst_addr) begin
+            t.sum_bursts++;
+            t.sum_beats += int'(awlen) + 1;
+          end else if (t.hdr_write_cycle < 0) begin
+            t.hdr_write_cycle = cycles;
+          end
           if (32'(awaddr[9:6]) + int'(awlen) + 1 > 16)
-            fail($sformatf("job %0d write at %h of %0d beats crosses 1 KB", t.index, awaddr,
-                           int'(awlen) + 1));
+            fail($sformatf(
+                 "job %0d write at %h of %0d beats crosses 1 KB", t.index, awaddr, int'(awlen) + 1
+                 ));
           wr_burst_job.push_back(t.index);
           wr_open_of[t.index] = open_of(wr_open_of, t.index) + 1;
           // A write never overtakes an open read of the same lines, as the IDs are not ordered
@@ -922,7 +1049,7 @@ module tb_harq;
       tb_job t;
       t = all_jobs[i];
       if (t.job.harq_combine && !t.src_overwritten) begin
-        for (int l = 1; l <= 3 * int'(t.job.k) / 64; l++) begin
+        for (int l = 1; l <= t.src_lines; l++) begin
           if (u_mem.peek(t.job.harq_src_addr + AXI_ADDR_W'(64 * l)) !== src_line(t, l)) changed++;
         end
         if (u_mem.peek(t.job.harq_src_addr) !== t.src_hdr) changed++;
@@ -979,6 +1106,67 @@ module tb_harq;
              name, waited, end_marks, passed, failed);
   endtask
 
+  // Back-to-back combining and storing jobs at full rate in one format
+  task automatic run_rate(bit codes);
+    good_end_cycles.delete();
+    src_beats_used = 0;
+    for (int n = 0; n < RATE_JOBS; n++) begin
+      queue_job(make_job_fmt(BIG_K, 1'b1, 1'b1, codes, codes, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    end
+    run_phase(codes ? "full rate, 4-bit buffers" : "full rate");
+    if (good_end_cycles.size() == RATE_JOBS) begin
+      longint span;
+      real per_job;
+      span = good_end_cycles[RATE_JOBS-1] - good_end_cycles[0];
+      per_job = real'(span) / real'(RATE_JOBS - 1);
+      if (codes) begin
+        $display(
+            "throughput: %0d combining and storing jobs of K %0d in 4-bit buffers, %.1f cycles per job, %.3f source beats per cycle",
+            RATE_JOBS, BIG_K, per_job, 3.0 * BIG_K / 128.0 / per_job);
+      end else begin
+        $display(
+            "throughput: %0d combining and storing jobs of K %0d, %.1f cycles per job, %.3f source beats per cycle",
+            RATE_JOBS, BIG_K, per_job, 3.0 * BIG_K / 64.0 / per_job);
+      end
+      check(per_job < 2.0 * 3.0 * BIG_K / 64.0, $sformatf("%.1f cycles per job", per_job));
+
+      // Expect one sum burst per 1 KB line that the job's sums touch
+      for (int i = all_jobs.size() - RATE_JOBS; i < all_jobs.size(); i++) begin
+        int first_line;
+        int lines;
+        first_line = int'((all_jobs[i].job.harq_dst_addr + 64) >> 10);
+        lines = int'((all_jobs[i].job.harq_dst_addr + 64 + 64 * all_jobs[i].dst_lines - 1) >> 10) -
+            first_line + 1;
+        check(all_jobs[i].sum_bursts == lines, $sformatf(
+              "job %0d wrote its sums in %0d bursts, expected %0d",
+              all_jobs[i].index,
+              all_jobs[i].sum_bursts,
+              lines
+              ));
+        check(
+            all_jobs[i].src_beats == all_jobs[i].src_lines &&
+              all_jobs[i].sum_beats == all_jobs[i].dst_lines,
+            $sformatf(
+            "job %0d read %0d and wrote %0d data beats, expected %0d and %0d",
+            all_jobs[i].index,
+            all_jobs[i].src_beats,
+            all_jobs[i].sum_beats,
+            all_jobs[i].src_lines,
+            all_jobs[i].dst_lines
+            ));
+      end
+      $display("read bursts in flight on ID %0d peaked at %0d", RD_ID, u_mem.max_rd_open_id[RD_ID]);
+      check(u_mem.max_rd_open_id[RD_ID] * 16 >= RD_LATENCY, $sformatf(
+            "only %0d read bursts in flight against a %0d-cycle latency",
+            u_mem.max_rd_open_id[RD_ID],
+            RD_LATENCY
+            ));
+    end else begin
+      fail($sformatf(
+           "full rate %0d: %0d good end marks of %0d", codes, good_end_cycles.size(), RATE_JOBS));
+    end
+  endtask
+
   function automatic void forget_all();
     foreach (outcome_expect[e]) outcome_expect[e].delete();
     to_send.delete();
@@ -1030,7 +1218,7 @@ module tb_harq;
     out_pct = 100;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    for (int h = 0; h < 6; h++) begin
+    for (int h = 0; h < 8; h++) begin
       for (int flags = 1; flags < 4; flags++) begin
         queue_job(make_job(256, flags[0], flags[1], hdr_e'(h), RR_GOOD, 1'b0, 1'b0));
       end
@@ -1080,6 +1268,103 @@ module tb_harq;
     end
     queue_job(make_job(1024, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
     run_phase("failures before input");
+
+    // Both formats and both conversions, with each flag alone, back to back
+    for (int src = 0; src < 2; src++) begin
+      for (int dst = 0; dst < 2; dst++) begin
+        queue_job(make_job_fmt(1024, 1'b1, 1'b1, src[0], dst[0], HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      end
+    end
+    queue_job(make_job_fmt(256, 1'b1, 1'b0, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    queue_job(make_job_fmt(256, 1'b0, 1'b1, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    queue_job(make_job(128, 1'b0, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    queue_job(make_job_fmt(BIG_K, 1'b1, 1'b1, 1'b1, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    queue_job(make_job_fmt(BIG_K, 1'b1, 1'b1, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    queue_job(make_job_fmt(128, 1'b1, 1'b1, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    run_phase("formats and conversions");
+
+    // Short jobs of random formats back to back, so a beat of one format follows the other's
+    for (int n = 0; n < 16; n++) begin
+      int flags;
+      flags = 1 + $urandom % 3;
+      queue_job(make_job_fmt(
+                128 * $urandom_range(
+                    1, 4
+                ),
+                flags[0],
+                flags[1],
+                chance(
+                    50
+                ),
+                chance(
+                    50
+                ),
+                HDR_GOOD,
+                RR_GOOD,
+                1'b0,
+                1'b0
+                ));
+    end
+    run_phase("back-to-back formats");
+
+    // FORMAT 2 and 3 in a source header; a storing job still writes its header invalid
+    for (int h = HDR_FORMAT_2; h <= HDR_FORMAT_3; h++) begin
+      queue_job(make_job_fmt(256, 1'b1, 1'b0, 1'b1, 1'b0, hdr_e'(h), RR_GOOD, 1'b0, 1'b0));
+      queue_job(make_job_fmt(256, 1'b1, 1'b1, 1'b0, 1'b1, hdr_e'(h), RR_GOOD, 1'b0, 1'b0));
+      queue_job(make_job_fmt(256, 1'b1, 1'b1, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    end
+    run_phase("source format 2 and 3");
+
+    // A source read error and a destination write error in the middle of 4-bit buffers
+    poison_middle = 1'b1;
+    queue_job(make_job_fmt(1024, 1'b1, 1'b1, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b1, 1'b0));
+    queue_job(make_job_fmt(1024, 1'b1, 1'b1, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b1));
+    queue_job(make_job_fmt(1024, 1'b1, 1'b0, 1'b1, 1'b0, HDR_GOOD, RR_GOOD, 1'b1, 1'b0));
+    queue_job(make_job_fmt(1024, 1'b0, 1'b1, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b1));
+    queue_job(make_job_fmt(1024, 1'b1, 1'b1, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+    poison_middle = 1'b0;
+    run_phase("bus errors in 4-bit buffers");
+
+    // Input failures after an odd number of cycles, so the last source beat is half used and
+    // its drain must take it whole
+    begin
+      tb_job half[4];
+      int after[4] = '{1, 3, 21, 5};
+      foreach (half[i]) begin
+        half[i] = make_job_fmt(BIG_K, 1'b1, i < 3, 1'b1, i[0], HDR_GOOD, RR_FAIL_MID, 1'b0, 1'b0);
+        half[i].fail_after = after[i];
+        queue_job(half[i]);
+        queue_job(make_job_fmt(BIG_K, 1'b1, 1'b1, 1'b1, i[1], HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      end
+      queue_job(make_job_fmt(BIG_K, 1'b1, 1'b1, 1'b1, 1'b1, HDR_GOOD, RR_FAIL_BEFORE, 1'b0, 1'b0));
+      queue_job(make_job_fmt(BIG_K, 1'b1, 1'b0, 1'b1, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      run_phase("half-used source beat drained");
+      // A failed job reads at most 256 beats beyond those it has combined, a half counting whole
+      foreach (half[i]) begin
+        int combined;
+        combined = (3 * half[i].fail_after + 1) / 2;
+        $display("failed job %0d after %0d cycles: %0d of %0d 4-bit source beats read",
+                 half[i].index, 3 * half[i].fail_after, half[i].src_beats, half[i].src_lines);
+        check(half[i].reported && half[i].src_beats <= combined + 256, $sformatf(
+              "failed job %0d read %0d source beats", half[i].index, half[i].src_beats));
+      end
+    end
+
+    // Every sum from -127 to 127 against every dither value, at two destination counts
+    begin
+      int missing;
+      sweep_next = 1'b1;
+      for (int n = 0; n < 2; n++) begin
+        queue_job(make_job_fmt(SWEEP_K, 1'b1, 1'b1, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      end
+      sweep_next = 1'b0;
+      run_phase("quantizer sweep");
+      missing = 0;
+      foreach (sweep_seen[sum, dither]) if (!sweep_seen[sum][dither]) missing++;
+      $display("quantizer: %0d of %0d pairs of sum and dither checked against the model",
+               255 * 16 - missing, 255 * 16);
+      check(missing == 0, $sformatf("%0d pairs of sum and dither never checked", missing));
+    end
 
     // A combining job reads A, and the next job stores to A. The memory applies a write at once
     // and answers a read 200 cycles late, so an early invalidating write would be read back.
@@ -1137,7 +1422,7 @@ module tb_harq;
         $display("failed job %0d after %0d groups: %0d of %0d source beats read", early[i].index,
                  (early[i].rr == RR_FAIL_MID) ? early[i].fail_after : 0, early[i].src_beats,
                  3 * BIG_K / 64);
-        check(early[i].reported && early[i].src_beats < 3 * BIG_K / 64, $sformatf(
+        check(early[i].reported && early[i].src_beats < early[i].src_lines, $sformatf(
               "failed job %0d read %0d source beats", early[i].index, early[i].src_beats));
       end
     end
@@ -1255,41 +1540,8 @@ module tb_harq;
     load_pct = 100;
     rep_pct = 100;
     out_pct = 100;
-    good_end_cycles.delete();
-    src_beats_used = 0;
-    for (int n = 0; n < RATE_JOBS; n++) begin
-      queue_job(make_job(BIG_K, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
-    end
-    run_phase("full rate");
-    if (good_end_cycles.size() == RATE_JOBS) begin
-      longint span;
-      real per_job;
-      span = good_end_cycles[RATE_JOBS-1] - good_end_cycles[0];
-      per_job = real'(span) / real'(RATE_JOBS - 1);
-      $display(
-          "throughput: %0d combining and storing jobs of K %0d, %.1f cycles per job, %.3f source beats per cycle",
-          RATE_JOBS, BIG_K, per_job, 3.0 * BIG_K / 64.0 / per_job);
-      check(per_job < 2.0 * 3.0 * BIG_K / 64.0, $sformatf("%.1f cycles per job", per_job));
-
-      // Expect one sum burst per 1 KB line that the job's sums touch
-      for (int i = all_jobs.size() - RATE_JOBS; i < all_jobs.size(); i++) begin
-        int first_line;
-        int lines;
-        first_line = int'((all_jobs[i].job.harq_dst_addr + 64) >> 10);
-        lines = int'((all_jobs[i].job.harq_dst_addr + 64 + 3 * BIG_K - 1) >> 10) - first_line + 1;
-        check(all_jobs[i].sum_bursts == lines, $sformatf(
-              "job %0d wrote its sums in %0d bursts, expected %0d", all_jobs[i].index,
-              all_jobs[i].sum_bursts, lines));
-      end
-      $display("read bursts in flight on ID %0d peaked at %0d", RD_ID, u_mem.max_rd_open_id[RD_ID]);
-      check(u_mem.max_rd_open_id[RD_ID] * 16 >= RD_LATENCY, $sformatf(
-            "only %0d read bursts in flight against a %0d-cycle latency",
-            u_mem.max_rd_open_id[RD_ID],
-            RD_LATENCY
-            ));
-    end else begin
-      fail($sformatf("full rate: %0d good end marks of %0d", good_end_cycles.size(), RATE_JOBS));
-    end
+    run_rate(1'b0);
+    run_rate(1'b1);
 
     // Jobs without HARQ flags pass at one group or end mark per cycle, with at most one
     // cycle of the rate recovery model between jobs
