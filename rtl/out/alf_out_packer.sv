@@ -79,6 +79,7 @@ module alf_out_packer
     logic [AXI_ADDR_W-1:LINE_LSB] harq_line;
     logic [PSET_W-1:0]            pset;
     logic [HARQ_CNT_W-1:0]        harq_count;
+    logic                         harq_fmt;
   } job_info_t;
 
   logic ports_on;
@@ -89,9 +90,7 @@ module alf_out_packer
     else ports_on <= 1'b1;
   end
 
-  // ---------------------------------------------------------------------------
   // Front: requests, packing and header
-  // ---------------------------------------------------------------------------
 
   front_state_e                             state;
   job_info_t                                job;
@@ -187,6 +186,7 @@ module alf_out_packer
     harq_header.k = 16'(job.k);
     harq_header.pset = job.pset;
     harq_header.count = job.harq_count;
+    harq_header.format = 2'(job.harq_fmt);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,6 +273,7 @@ module alf_out_packer
       job.harq_line <= res.job.harq_dst_addr[AXI_ADDR_W-1:LINE_LSB];
       job.pset <= res.job.pset;
       job.harq_count <= res.job.harq_count;
+      job.harq_fmt <= res.job.harq_fmt;
       iterations <= res.iterations;
       data_addr <= {res.job.out_addr[AXI_ADDR_W-1:LINE_LSB] + 1'b1, LINE_LSB'(0)};
     end else if (req_take && state == F_DATA) begin
@@ -328,9 +329,7 @@ module alf_out_packer
   assign pend_in_valid = (res_take && (!res.decoded || outcome_bad)) ||
       (state == F_HEADER && out_take);
 
-  // ---------------------------------------------------------------------------
   // Back: write responses and the report
-  // ---------------------------------------------------------------------------
 
   logic                          pend_valid;
   logic                          pend_pop;

@@ -284,6 +284,7 @@ module tb_packer;
     j.res.job.harq_dst_addr = next_region + 64'h8000 + AXI_ADDR_W'(64 * ($urandom % 64));
     j.res.job.pset = PSET_W'($urandom);
     j.res.job.harq_count = HARQ_CNT_W'(1 + $urandom % 255);
+    j.res.job.harq_fmt = 1'($urandom);
     j.res.iterations = 5'(1 + $urandom % 16);
     j.res.decoded = chance(80);
     j.res.status = j.res.decoded ? 8'($urandom % 3) : 8'(3 + $urandom % 10);
@@ -323,6 +324,7 @@ module tb_packer;
     want.k = 16'(j.res.job.k);
     want.pset = j.res.job.pset;
     want.count = j.res.job.harq_count;
+    want.format = 2'(j.res.job.harq_fmt);
     if (line !== AXI_DATA_W'(want)) begin
       $display("HARQ header %h expected %h", line[127:0], AXI_DATA_W'(want));
       return 1'b0;
