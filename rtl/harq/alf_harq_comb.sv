@@ -161,8 +161,10 @@ module alf_harq_comb
   // Add, saturate and clip. Neither limit is counted, as CLIP_COUNT counts input clips only.
   always_comb begin
     for (int j = 0; j < VALUES; j++) begin
+      logic signed [HARQ_W:0] stored;
       logic signed [HARQ_W:0] total;
-      total = (HARQ_W + 1)'($signed(stored_values[j])) + (HARQ_W + 1)'($signed(new_values[j]));
+      stored = (HARQ_W + 1)'($signed(stored_values[j]));
+      total  = stored + (HARQ_W + 1)'($signed(new_values[j]));
       if (total > (HARQ_W + 1)'(SUM_MAX)) total = (HARQ_W + 1)'(SUM_MAX);
       if (total < -(HARQ_W + 1)'(SUM_MAX)) total = -(HARQ_W + 1)'(SUM_MAX);
       sums_now[j] = HARQ_W'(total);
