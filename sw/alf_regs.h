@@ -143,7 +143,8 @@ static inline uint64_t alf_read_counter(uint32_t (*read32)(uint32_t offset), uin
 #define ALF_DESC_ET 0x00020000u
 #define ALF_DESC_HARQ_COMBINE 0x00040000u
 #define ALF_DESC_HARQ_STORE 0x00080000u
-#define ALF_DESC_CTRL_RSVD_MASK 0xFFF00800u
+#define ALF_DESC_HARQ_FMT 0x00100000u
+#define ALF_DESC_CTRL_RSVD_MASK 0xFFE00800u
 
 #define ALF_DESC_K_SHIFT 0u
 #define ALF_DESC_K_MASK 0x0000FFFFu
@@ -195,6 +196,18 @@ struct alf_cpl {
   uint32_t block;
   uint32_t reserved[12];
 };
+
+/* HARQ buffer header, 64 bytes, little-endian */
+#define ALF_HARQ_HDR_COUNT_WORD 0x08u
+
+#define ALF_HARQ_HDR_COUNT_SHIFT 0u
+#define ALF_HARQ_HDR_COUNT_MASK 0x000000FFu
+#define ALF_HARQ_HDR_FORMAT_SHIFT 16u
+#define ALF_HARQ_HDR_FORMAT_MASK 0x00030000u
+
+/* HARQ_FMT and FORMAT values: 8-bit sums or 4-bit codes */
+#define ALF_HARQ_FMT_SUMS 0u
+#define ALF_HARQ_FMT_CODES 1u
 
 /* Hard decisions start after the header in the output buffer */
 #define ALF_OUT_HD_OFFSET 0x40u
