@@ -197,6 +197,18 @@ struct alf_cpl {
   uint32_t reserved[12];
 };
 
+/* HARQ buffer header, 64 bytes, little-endian */
+#define ALF_HARQ_HDR_COUNT_WORD 0x08u
+
+#define ALF_HARQ_HDR_COUNT_SHIFT 0u
+#define ALF_HARQ_HDR_COUNT_MASK 0x000000FFu
+#define ALF_HARQ_HDR_FORMAT_SHIFT 16u
+#define ALF_HARQ_HDR_FORMAT_MASK 0x00030000u
+
+/* HARQ_FMT and FORMAT values: 8-bit sums or 4-bit codes */
+#define ALF_HARQ_FMT_SUMS 0u
+#define ALF_HARQ_FMT_CODES 1u
+
 /* Hard decisions start after the header in the output buffer */
 #define ALF_OUT_HD_OFFSET 0x40u
 

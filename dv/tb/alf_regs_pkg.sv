@@ -153,6 +153,13 @@ package alf_regs_pkg;
   localparam int unsigned ALF_CPL_K_SHIFT = 0;
   localparam int unsigned ALF_CPL_K_MASK = 32'h0000_FFFF;
   localparam int unsigned ALF_OUT_HD_OFFSET = 'h40;
+  localparam int unsigned ALF_HARQ_HDR_COUNT_WORD = 'h08;
+  localparam int unsigned ALF_HARQ_HDR_COUNT_SHIFT = 0;
+  localparam int unsigned ALF_HARQ_HDR_COUNT_MASK = 32'h0000_00FF;
+  localparam int unsigned ALF_HARQ_HDR_FORMAT_SHIFT = 16;
+  localparam int unsigned ALF_HARQ_HDR_FORMAT_MASK = 32'h0003_0000;
+  localparam int unsigned ALF_HARQ_FMT_SUMS = 0;
+  localparam int unsigned ALF_HARQ_FMT_CODES = 1;
 
   // Status codes
   localparam int unsigned ALF_ST_OK = 0;
@@ -360,6 +367,13 @@ package alf_regs_pkg;
     entries.push_back('{"ALF_CPL_K_SHIFT", 0, ALF_CPL_K_SHIFT});
     entries.push_back('{"ALF_CPL_K_MASK", 0, ALF_CPL_K_MASK});
     entries.push_back('{"ALF_OUT_HD_OFFSET", 0, ALF_OUT_HD_OFFSET});
+    entries.push_back('{"ALF_HARQ_HDR_COUNT_WORD", 0, ALF_HARQ_HDR_COUNT_WORD});
+    entries.push_back('{"ALF_HARQ_HDR_COUNT_SHIFT", 0, ALF_HARQ_HDR_COUNT_SHIFT});
+    entries.push_back('{"ALF_HARQ_HDR_COUNT_MASK", 0, ALF_HARQ_HDR_COUNT_MASK});
+    entries.push_back('{"ALF_HARQ_HDR_FORMAT_SHIFT", 0, ALF_HARQ_HDR_FORMAT_SHIFT});
+    entries.push_back('{"ALF_HARQ_HDR_FORMAT_MASK", 0, ALF_HARQ_HDR_FORMAT_MASK});
+    entries.push_back('{"ALF_HARQ_FMT_SUMS", 0, ALF_HARQ_FMT_SUMS});
+    entries.push_back('{"ALF_HARQ_FMT_CODES", 0, ALF_HARQ_FMT_CODES});
     entries.push_back('{"ALF_ST_OK", 0, ALF_ST_OK});
     entries.push_back('{"ALF_ST_CRC_FAIL", 0, ALF_ST_CRC_FAIL});
     entries.push_back('{"ALF_ST_NO_CRC", 0, ALF_ST_NO_CRC});
