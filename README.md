@@ -89,8 +89,10 @@ Every figure below was measured on the design as released, except where the row 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9, 6 iterations, 200-cycle read latency | at least 9 Gb/s | 9.63 Gb/s (16 blocks in 7,256 cycles) | `make -f dv/tb/tb.mk tb-ship` |
-| Decoded throughput as above, every job combining and storing HARQ | at least 9 Gb/s | 9.91 Gb/s (16 blocks in 7,051 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq`) |
-| Decoded throughput as above, with HARQ and write responses 200 cycles late | at least 9 Gb/s | 9.93 Gb/s (16 blocks in 7,037 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_bresp`) |
+| Decoded throughput as above, every job combining and storing HARQ | at least 9 Gb/s | 9.91 Gb/s (16 blocks in 7,050 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq`) |
+| Decoded throughput as above, with HARQ and write responses 200 cycles late | at least 9 Gb/s | 9.93 Gb/s (16 blocks in 7,036 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_bresp`) |
+| Decoded throughput as above, every job combining a 4-bit source and storing a 4-bit destination | at least 9 Gb/s | 9.69 Gb/s (16 blocks in 7,213 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq4`) |
+| Decoded throughput as above, every job combining an 8-bit source and storing a 4-bit destination | at least 9 Gb/s | 9.69 Gb/s (16 blocks in 7,213 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_8to4`) |
 | HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 387 cycles per job, 0.99 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
 | Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates | `make -f dv/tb/tb.mk tb-test` (`enc_throughput`) |
 | Decoded throughput with repetition, 4 engines, K = 8,192, 6 iterations, 200-cycle read latency | reported beside the bound of the LLR stream (5.69 Gb/s at R = 1/6, 2.84 Gb/s at R = 1/12) | 5.68 Gb/s at R = 1/6 (8 blocks in 6,151 cycles), 2.84 Gb/s at R = 1/12 (8 blocks in 12,301 cycles) | `make -f dv/tb/tb.mk tb-ship` (`throughput_rep2`, `throughput_rep4`) |
@@ -101,7 +103,7 @@ Every figure below was measured on the design as released, except where the row 
 | Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, a REP = 1 and a REP = 4 transmission of the 1/3 entry combined in HARQ at one LLR scale | reported | 0.016 dB | `make fer` |
 | Late packets, REP = 4, source at 30 % of the stream rate, one packet held back 2,100 cycles, 20 jobs | only the held job fails | only the held job fails, the 19 others decode bit-exact, on the LLR stream with a timeout and with a label swap, and on the bit stream | `make -f dv/tb/tb.mk tb-test` (`rep_late`, `rep_late_label`, `rep_late_bits`) |
 | RTL bit-exact to the model | every block | every block of every unit and top-level test, checked bit by bit | `make test` |
-| Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs, smallest margin 2,238 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
+| Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs and HARQ buffers in both formats, smallest margin 2,254 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +163.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, encoder +219.7 ps, HARQ combiner +230.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
