@@ -269,12 +269,18 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - harq4_mismatch, harq4_dr4, harq4_dr5, harq4_bus_error, harq4_reset
      - ``harq_mismatch``, ``harq_dr4``, ``harq_dr5``, ``harq_bus_error`` and ``harq_reset`` with every source and destination in the 4-bit format: a header mismatch, a truncated and a mislabeled retransmission, a collision, a source read error and a destination write error after the combine has started, errors on the source header read and on the destination header write, and a reset during write-back. The sources hold random codes, 0b1000 among them. Every failed destination must end with an invalid header of FORMAT 1, the source must stay intact, and the destination whose invalidating write fails must keep its earlier 4-bit commit
      - HARQ_MISMATCH, DR-4, DR-5, BUS_ERROR, reset
+   * - harq4_reset_store
+     - ``sr9_reset_store`` with every buffer in the 4-bit format: resets while the invalidating header write is held on either write channel, after which the destination must still hold its earlier 4-bit commit, byte for byte, and retransmissions must combine with both kept commits
+     - SR-9, reset
    * - harq_fmt_alternate
      - Retransmissions whose stored format alternates: chase at R = 8/9 and K = 1,024 stored in 8, 4, 8 and 4 bits, incremental redundancy at K = 2,048 (R = 8/9, 2/3, 1/3 and 1/3) in the same order, and chase at R = 2/3 and K = 512 in 4, 8, 4 and 8 bits, so every job but the first converts one format into the other. Decisions, codes, sums and headers are checked after each transmission
      - Format conversion
    * - harq_fmt_invalid
      - Sources with FORMAT 2 and 3, combined alone and combined and stored in either format, between good jobs. Each must fail with HARQ_MISMATCH, issue no input request, read nothing beyond the header and leave its destination with an invalid header of its HARQ_FMT. Sources whose FORMAT byte is 0xFD and 0xFC, whose bits 7:2 the block ignores, must combine as 4-bit and 8-bit sources
      - Header check
+   * - harq_fmt_mixed
+     - Eight combining and storing jobs at K from 128 to 2,048, two on each queue, submitted together, whose source format changes with every job and destination format with every second job, once without and once with 30% readiness on every AXI channel, 120-cycle read latency and slow write responses. Then two jobs on one queue that name each other's buffers, one reading 4 bits and writing 8, the other the reverse, and an 8-bit STORE job followed by a 4-bit STORE job on the same destination from a higher-priority queue, whose header writes must reach memory as invalid, commit, invalid, commit
+     - Format changes between jobs, buffer hazards
    * - harq_fmt_desc
      - An encode descriptor with HARQ_FMT set, which must fail with DESC_INVALID. A decode job with HARQ_FMT set, no HARQ flag and an unaligned HARQ_DST, and combining jobs with HARQ_FMT set and HARQ_STORE clear on an 8-bit and a 4-bit source, which must decode as the model says and write no HARQ buffer
      - Descriptor checks
@@ -435,7 +441,7 @@ These are the results of the targets as last run on the merged design, one after
      - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,050 cycles), and ``throughput_harq_bresp`` passes, 9.93 Gb/s (16 blocks in 7,036 cycles). With 4-bit buffers, ``throughput_harq4`` passes at 9.69 Gb/s (16 blocks in 7,213 cycles), and ``throughput_harq_8to4`` with 8-bit sources and 4-bit destinations also at 9.69 Gb/s (7,213 cycles). Run with ``+b_latency`` before the 4-bit format, ``throughput_harq_bresp`` gave 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
      - 55 seconds, and about 40 seconds for the four tests three at a time
 
-The rows above for ``tb-test`` and the tests of ``tb-ship`` other than the campaign are those of the design before the 4-bit format. On the merged design with the 4-bit format, the quick tests of the HARQ combiner were run: the eleven ``harq4_*`` and ``harq_fmt_*`` tests, the eleven ``harq_*`` tests of the 8-bit format, ``cov_harq_kinds``, ``sr9_reset_store``, ``store_same_dst``, ``hs12_overlap``, ``rep_harq_scale`` and ``match_timer``, with ``regs``, ``smoke``, ``desc_checks``, ``random`` and ``gate``, and every one passed (1,902 checks). ``tb-campaign`` also passed on seeds 5 to 8 (2,754 checks, smallest margin 2,233 cycles). The rest of ``tb-test``, the reset check of smoke from six initial states, ``tb-test-macro`` and the other tests of ``tb-ship`` were not run on it. Before the 4-bit RTL was merged, the campaign seeds 1 to 4 with ``+campaign_harq_fmt=0`` passed on the released design with the stimulus of the earlier campaign (smallest margin 2,238 cycles, as before).
+The rows above for ``tb-test`` and the tests of ``tb-ship`` other than the campaign are those of the design before the 4-bit format. On the merged design with the 4-bit format, the quick tests of the HARQ combiner were run: the eleven ``harq4_*`` and ``harq_fmt_*`` tests (and afterwards ``harq4_reset_store`` and ``harq_fmt_mixed``, which passed with 141 checks), the eleven ``harq_*`` tests of the 8-bit format, ``cov_harq_kinds``, ``sr9_reset_store``, ``store_same_dst``, ``hs12_overlap``, ``rep_harq_scale`` and ``match_timer``, with ``regs``, ``smoke``, ``desc_checks``, ``random`` and ``gate``, and every one passed (1,902 checks). ``tb-campaign`` also passed on seeds 5 to 8 (2,754 checks, smallest margin 2,233 cycles). The rest of ``tb-test``, the reset check of smoke from six initial states, ``tb-test-macro`` and the other tests of ``tb-ship`` were not run on it. Before the 4-bit RTL was merged, the campaign seeds 1 to 4 with ``+campaign_harq_fmt=0`` passed on the released design with the stimulus of the earlier campaign (smallest margin 2,238 cycles, as before).
 
 Repetition figures
 ------------------

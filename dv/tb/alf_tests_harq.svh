@@ -529,6 +529,77 @@
                    "wrong-sign saturated transmission on the stored codes: status %0d", j.seen_status));
   endtask
 
+  // Eight combining and storing jobs submitted together, whose source and destination formats
+  // change from one job to the next
+  task harq_mixed_batch(string name, int first_seed);
+    longint unsigned sources[8];
+    longint unsigned dests[8];
+    int sizes[8] = '{1024, 384, 2048, 128, 1152, 640, 256, 1024};
+    foreach (sources[i]) begin
+      sources[i] = hx.alloc_harq();
+      dests[i]   = hx.alloc_harq();
+      hx.harq_prefill(sources[i], 1, sizes[i], 0, i + 1, 0, first_seed + i, i % 2);
+    end
+    foreach (sources[i])
+      host.submit(harq_tx(i % 4, sizes[i], i % 3, sources[i], dests[i], -1, 200, 0, (i / 2) % 2));
+    wait_done();
+    foreach (dests[i]) hx.check_harq(dests[i], $sformatf("%s destination %0d", name, i));
+    foreach (sources[i]) hx.check_harq(sources[i], $sformatf("%s source %0d", name, i));
+  endtask
+
+  // Formats mixed back to back, with and without backpressure, in buffer hazards and in a second
+  // STORE job on one destination
+  task test_harq_fmt_mixed();
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned source;
+    alf_job first;
+    int expected[$] = '{0, 1, 0, 1};
+    int seen[$];
+    bring_up();
+    harq_mixed_batch("mixed", 181);
+    mem.set_backpressure(30);
+    mem.b_delay_max = 80;
+    mem.read_latency = 120;
+    src.valid_pct = 60;
+    harq_mixed_batch("mixed under backpressure", 191);
+
+    // Back to the usual readiness of the memory model and the LLR source
+    mem.set_backpressure(70);
+    mem.r_valid_pct = 80;
+    mem.b_valid_pct = 80;
+    mem.b_delay_max = 8;
+    mem.read_latency = 20;
+    src.valid_pct = 80;
+
+    // Two jobs that name each other's buffers, each reading one format and writing the other
+    a = hx.alloc_harq();
+    b = hx.alloc_harq();
+    hx.harq_prefill(a, 1, 1024, 0, 3, 0, 201, 1);
+    host.submit(harq_tx(0, 1024, 1, a, b, 200, 100, 0, 0));
+    host.submit(harq_tx(0, 1024, 0, b, a, 200, 100, 0, 1));
+    wait_done();
+    hx.check_harq(a, "4-bit destination written after its own read as a source");
+    hx.check_harq(b, "8-bit destination read by the next job");
+
+    // An 8-bit commit, then a 4-bit STORE job on the same destination from a higher queue
+    source = hx.alloc_harq();
+    hx.harq_prefill(source, 1, 2048, 0, 3, 0, 202, 1);
+    b = hx.alloc_harq();
+    sbx.keep_busy_dst = 1'b1;
+    first = harq_tx(2, 2048, 2, 0, b, -1, 300, 0, 0);
+    host.submit(first);
+    while (first.req_cycle < 0 && first.done_cycle < 0) @(posedge ctl.clk);
+    host.submit(harq_tx(1, 2048, 0, source, b, -1, 300, 0, 1));
+    wait_done();
+    sbx.keep_busy_dst = 1'b0;
+    if (sbx.dst_header_valid.exists(b)) seen = sbx.dst_header_valid[b];
+    alf_log::check(seen == expected, $sformatf(
+                   "header writes of the destination in memory order %p, expected %p", seen,
+                   expected));
+    hx.check_harq(b, "destination stored in 8 bits and then in 4 bits");
+  endtask
+
   // Names of the HARQ format tests
   task run_harq_format_test(output bit found);
     found = 1'b1;
@@ -541,6 +612,8 @@
       "harq4_dr5": test_harq_dr5(1);
       "harq4_bus_error": test_harq_bus_error(1);
       "harq4_reset": test_harq_reset(1);
+      "harq4_reset_store": test_sr9_reset_store(1);
+      "harq_fmt_mixed": test_harq_fmt_mixed();
       "harq_fmt_alternate": test_harq_fmt_alternate();
       "harq_fmt_invalid": test_harq_fmt_invalid();
       "harq_fmt_desc": test_harq_fmt_desc();

@@ -127,7 +127,7 @@ endtask
 // A reset before the invalidating header write of a storing job leaves the destination as it
 // was, here a valid earlier commit, and the source untouched (SR-9). The write is held on its
 // address channel, or on its data channel after the address was taken.
-task test_sr9_reset_store();
+task test_sr9_reset_store(int format = 0);
   longint unsigned source;
   longint unsigned dests[2];
   longint unsigned spare;
@@ -143,9 +143,9 @@ task test_sr9_reset_store();
   source = hx.alloc_harq();
   foreach (dests[i]) dests[i] = hx.alloc_harq();
   spare = hx.alloc_harq();
-  hx.harq_prefill(source, 1, 1024, 0, 2, 0, 111);
-  hx.harq_prefill(dests[0], 1, 1024, 0, 5, 0, 112);
-  hx.harq_prefill(dests[1], 1, 1024, 0, 7, 0, 113);
+  hx.harq_prefill(source, 1, 1024, 0, 2, 0, 111, format);
+  hx.harq_prefill(dests[0], 1, 1024, 0, 5, 0, 112, format);
+  hx.harq_prefill(dests[1], 1, 1024, 0, 7, 0, 113, format);
 
   foreach (cases[c]) begin
     longint unsigned dst = dests[c%2];
@@ -158,7 +158,7 @@ task test_sr9_reset_store();
     // Hold the write until the reset
     if (c == 2) mem.w_hold_until = longint'(now_cycle) + 1_000_000;
     else mem.aw_hold_until = longint'(now_cycle) + 1_000_000;
-    j = harq_tx(c, 1024, c, c == 1 ? source : 0, dst, -1, 300);
+    j = harq_tx(c, 1024, c, c == 1 ? source : 0, dst, -1, 300, 0, format);
     host.submit(j);
     while ((!port_mon.header_offer.exists(
         dst
@@ -192,9 +192,9 @@ task test_sr9_reset_store();
   end
 
   // The earlier commits are still valid, so retransmissions combine with them
-  host.submit(harq_tx(0, 1024, 1, dests[0], spare, -1, 300));
+  host.submit(harq_tx(0, 1024, 1, dests[0], spare, -1, 300, 0, format));
   wait_done();
-  host.submit(harq_tx(1, 1024, 2, dests[1], source, -1, 300));
+  host.submit(harq_tx(1, 1024, 2, dests[1], source, -1, 300, 0, format));
   wait_done();
   hx.check_harq(spare, "destination of a retransmission on the first kept commit");
   hx.check_harq(source, "destination of a retransmission on the second kept commit");

@@ -19,7 +19,7 @@ TB_QUICK_TESTS += sr4_epoch sr9_reset_store hs12_overlap desc_rewrite cq_full qu
 TB_QUICK_TESTS += rep_closed_loop rep_harq_scale rep_late rep_late_label rep_late_bits rep_straddle \
 	rep_short_long enc_throughput_rep
 TB_QUICK_TESTS += harq4_chase harq4_saturation harq4_levels harq4_mismatch harq4_dr4 harq4_dr5 harq4_bus_error \
-	harq4_reset harq_fmt_alternate harq_fmt_invalid harq_fmt_desc
+	harq4_reset harq4_reset_store harq_fmt_alternate harq_fmt_invalid harq_fmt_desc harq_fmt_mixed
 TB_SEED ?= 1
 
 # Seeds of the random initial state for the reset check, beside the one of the quick tests
