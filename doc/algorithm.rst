@@ -79,6 +79,8 @@ The dither is a fixed 4-bit hash of the value index v (0 to 3K - 1) and the dest
 
 where v[j:i] are bits j to i of v, and rev4 reverses the order of four bits (bit 0 becomes bit 3). Over any 16 values that share v[15:4] the dither takes each of its 16 values once, and the COUNT term moves the dither of a value from one transmission to the next.
 
+You should not use the 4-bit format for chase combining of four or more transmissions, because every combining job rounds the stored sums again and the loss grows with each transmission. Nor should you use it where a transmission can arrive saturated with the wrong sign after good ones, because the rounded buffer then keeps the FER above 1e-2 at every Eb/N0 measured. The Reference model document gives both losses in its section Fixed-point loss.
+
 Decoder
 -------
 

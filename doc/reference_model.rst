@@ -247,4 +247,40 @@ Both required rates meet the 0.2 dB target of the requirements, with the same fr
 
 Repetition adds no coding gain, so the three lower points need the Eb/N0 of R = 1/3 within the noise of the measurement, and their fixed-point loss stays near that of R = 1/3. The HARQ point shows that a REP = 1 and a REP = 4 transmission at one LLR scale combine without a loss of their own, because the scale weighs every copy alike.
 
-The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over.
+HARQ storage points
+~~~~~~~~~~~~~~~~~~~
+
+Six more points measure what the 4-bit HARQ format costs against the 8-bit one. A frame of a storage point is sent as a series of transmissions at one Es/N0, each with its own noise. Every transmission goes through the 8-bit quantization and rate recovery, and then through ``alf_harq_job`` twice, once on 8-bit and once on 4-bit buffer images. The first transmission is stored alone, every later one is combined with the image of the one before and stored again, and the last one is combined without being stored. The fixed-point model with 32 lanes then decodes the engine values of each format, so both decoders see the same noise. These points have no floating-point decoder. Eb/N0 counts the energy of every transmission sent, the saturated one included. Each point is swept as above, with 100 frame errors or 30,000 frames for each decoder at each Eb/N0.
+
+=========================  ===================================================  ==============  =========
+Point                      Transmissions                                        Steps per unit  LLR scale
+=========================  ===================================================  ==============  =========
+Chase 2                    R = 8/9, twice                                       32              4
+Chase 4                    R = 8/9, four times                                  32              2
+Chase 8                    R = 8/9, eight times                                 32              1
+IR                         R = 8/9, then the values that the 1/3 entry adds     32              4
+REP 1 with REP 4, stored   1/3 entry with REP = 1, then with REP = 4            16              2
+Chase 4, last wrong        R = 8/9 three times, then once saturated and wrong   32              8
+=========================  ===================================================  ==============  =========
+
+The second IR transmission has the data mask 1000000010000000 and the parity mask 0101111111111111 of period 16, which keep exactly the values that the 1/3 masks keep and the 8/9 masks do not. The saturated transmission carries the LLR -128 for a sent 0 and +127 for a sent 1, which rate recovery turns into -31 and +31. The steps per unit are those of the rate points with the same masks. A chase point puts the 6-bit clip near the mean of the combined value plus two of its deviations, as above, and the IR and REP points keep the scales of R = 1/3 and of the REP 1 with REP 4 point. The last-wrong point keeps the scale of a single R = 8/9 copy, because at the scale of four copies the saturated copy outweighs the three good ones and no Eb/N0 decodes.
+
+The table gives the Eb/N0 at a FER of 1e-2 from the same run of ``make -f dv/model/model.mk fer FER_WORKERS=4``. The run fails only when the 8-bit decoder of a storage point finds no crossing. A 4-bit decoder that stays above a FER of 1e-2 to the end of its sweep is reported as a bound.
+
+=========================  =============  ==============  ==================  ======
+Point                      8-bit buffers  4-bit buffers   4-bit storage loss  Target
+=========================  =============  ==============  ==================  ======
+Chase 2                    4.571 dB       4.703 dB        0.133 dB            none
+Chase 4                    4.603 dB       5.127 dB        0.524 dB            none
+Chase 8                    4.624 dB       6.336 dB        1.712 dB            none
+IR                         0.837 dB       0.915 dB        0.078 dB            none
+REP 1 with REP 4, stored   0.826 dB       0.907 dB        0.081 dB            none
+Chase 4, last wrong        14.905 dB      above 21.75 dB  above 6.8 dB        none
+=========================  =============  ==============  ==================  ======
+
+At the IR and REP points every value is rounded at most once, because the last transmission is never stored, and the 4-bit format costs less than 0.1 dB. A chase point rounds the stored sum of every value again in every combining job. Its LLR scale also leaves one copy only a few units (an amplitude of 2 at eight copies), so the rounding noise in the gaps of 2 to 16 becomes comparable with the channel noise, and the loss grows from 0.13 dB at two copies to 1.7 dB at eight. At the last-wrong point the 4-bit decoder failed every frame up to 21.75 dB, about 7 dB beyond the 8-bit crossing. Three good copies of about 16 give sums near 48, which the gaps of 16 above 24 round with the noise of the earlier roundings, and a value stored as 24 turns negative when the saturated -31 is added.
+
+Run time
+~~~~~~~~
+
+The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five rate points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over. With the storage points, the whole run took 38 minutes of wall time and 41 minutes of processor time with its 4 workers pinned to two cores (``taskset``) of a loaded machine: 19 minutes for the five rate points, whose figures were unchanged, and 18.5 minutes for the six storage points.

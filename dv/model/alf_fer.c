@@ -4,6 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 #include <sys/wait.h>
+#include <time.h>
 #include <unistd.h>
 
 #include "alf_model.h"
@@ -52,6 +53,38 @@ static const rate_t rates[] = {{"1/3", 0x0001, 0x0001, 1, 0.25, 2.5, 4, 1, 32, 0
                                {"1/3 REP 1 + REP 4", 0x0001, 0x0001, 1, 0.25, 2.5, 2, 4, 16, 1, 0}};
 
 #define RATES ((int)(sizeof(rates) / sizeof(rates[0])))
+
+/* HARQ storage scenarios, decoded with 8-bit and with 4-bit buffers */
+enum { STORE_CHASE, STORE_IR, STORE_REP, STORE_WRONG };
+enum { DEC_SUM8, DEC_CODE4 };
+
+typedef struct {
+  const char *name;
+  int kind;
+  int transmissions;
+  int llr_scale;
+  int steps;
+  double first_db;
+  double last_db;
+} storage_t;
+
+static const char *const storage_decoders[2] = {"8-bit", "4-bit"};
+
+/*
+ * Chase points put the 6-bit clip near the combined value as the rates above do. The last of
+ * the four transmissions of STORE_WRONG is saturated against the sent bits, and every one of
+ * them has the LLR scale of a single R = 8/9 copy. At a lower scale the saturated copy
+ * outweighs the three good ones and no Eb/N0 decodes.
+ */
+static const storage_t storage[] = {{"chase 2 x 8/9", STORE_CHASE, 2, 4, 32, 4.0, 6.5},
+                                    {"chase 4 x 8/9", STORE_CHASE, 4, 2, 32, 4.0, 6.5},
+                                    {"chase 8 x 8/9", STORE_CHASE, 8, 1, 32, 4.0, 8.0},
+                                    {"IR 8/9 + 1/3", STORE_IR, 2, 4, 32, 0.25, 2.5},
+                                    {"1/3 REP 1 + REP 4", STORE_REP, 2, 2, 16, 0.25, 2.5},
+                                    {"chase 4 x 8/9, last wrong", STORE_WRONG, 4, 8, 32, 14.0,
+                                     21.75}};
+
+#define STORES ((int)(sizeof(storage) / sizeof(storage[0])))
 
 static long max_errors = 100;
 static long max_frames = 30000;
@@ -123,7 +156,7 @@ static int frame_wrong(const uint8_t *hd, const uint8_t *info, int k) {
 }
 
 /* Run every stride-th frame of one point until each decoder has its share of errors */
-static void run_share(int rate_index, point_t *pt, const int *active, int first, int stride) {
+static void run_rate_share(int rate_index, point_t *pt, const int *active, int first, int stride) {
   const rate_t *r = &rates[rate_index];
   alf_code_t c = code_of(r);
   alf_code_t single = c;
@@ -216,6 +249,106 @@ static void run_share(int rate_index, point_t *pt, const int *active, int first,
   }
 }
 
+/* Code of transmission t of a storage scenario */
+static alf_code_t storage_code(const storage_t *st, int t) {
+  rate_t r = {st->name, 0xFEFE, 0x0005, 16, 0.0, 0.0, st->llr_scale, 1, st->steps, 0, 0};
+
+  /* Send what the 1/3 entry adds to R = 8/9, or the 1/3 entry at REP 1, then REP 4 */
+  if (st->kind == STORE_IR && t > 0) {
+    r.data_mask = 0x0101;
+    r.parity_mask = 0xFFFA;
+  }
+  if (st->kind == STORE_REP) {
+    r.data_mask = 1;
+    r.parity_mask = 1;
+    r.period = 1;
+    r.rep = t == 0 ? 1 : 4;
+  }
+  return code_of(&r);
+}
+
+static void run_storage_share(int index, point_t *pt, const int *active, int first, int stride) {
+  const storage_t *st = &storage[index - RATES];
+  alf_code_t c = storage_code(st, 0);
+  int last = st->transmissions - 1;
+  int sent = 0;
+  double es_n0_db;
+  long error_share = (max_errors + stride - 1) / stride;
+  static uint8_t info[K_FER], s[K_FER], p1[K_FER], p2[K_FER], hd[K_FER];
+  static uint8_t image[2][2][ALF_HARQ_HDR_BYTES + 3 * K_FER];
+  static int8_t cs[K_FER], c1[K_FER], c2[K_FER], bits[ALF_REP_MAX * 3 * K_FER];
+  static int8_t x8[ALF_REP_MAX * 3 * K_FER], chan[3 * K_FER];
+  static int8_t fs[K_FER], f1[K_FER], f2[K_FER];
+  static int8_t ys[2][K_FER], yp1[2][K_FER], yp2[2][K_FER];
+  static double llr[ALF_REP_MAX * 3 * K_FER];
+
+  /* Eb/N0 counts every transmission sent, the saturated one too */
+  for (int t = 0; t <= last; t++) {
+    alf_code_t tc = storage_code(st, t);
+    sent += alf_tx_len(&tc);
+  }
+  es_n0_db = pt->eb_n0_db + 10.0 * log10(2.0 * c.k / sent);
+
+  for (long frame = first; frame < max_frames; frame += stride) {
+    uint64_t state = 0x5EED000000000000ull ^ ((uint64_t)index << 40) ^
+                     ((uint64_t)(pt->eb_n0_db * 100.0 + 0.5) << 24) ^ (uint64_t)frame;
+    int need[2], any = 0;
+    alf_dec_result_t res;
+
+    /* Retire a decoder once it has its errors */
+    for (int d = 0; d < 2; d++) {
+      need[d] = active[d] && pt->errors[d] < error_share;
+      any |= need[d];
+    }
+    if (!any) break;
+
+    /* Encode one frame */
+    for (int i = 0; i < c.k; i++) info[i] = (uint8_t)(alf_rand64(&state) >> 63);
+    alf_encode(&c, info, s, p1, p2);
+    for (int i = 0; i < c.k; i++) {
+      cs[i] = (int8_t)s[i];
+      c1[i] = (int8_t)p1[i];
+      c2[i] = (int8_t)p2[i];
+    }
+
+    /* Send every transmission and combine it in both formats */
+    for (int t = 0; t <= last; t++) {
+      alf_code_t tc = storage_code(st, t);
+      int kept = alf_puncture(&tc, cs, c1, c2, bits);
+      int n = alf_repeat(&tc, bits, kept, bits);
+
+      if (st->kind == STORE_WRONG && t == last) {
+        for (int j = 0; j < n; j++) x8[j] = (int8_t)(bits[j] ? 127 : -128);
+      } else {
+        alf_awgn_qpsk(bits, n, es_n0_db, &state, llr);
+        quantize(llr, n, es_n0_db, st->steps, x8);
+      }
+      alf_rate_recover(&tc, x8, chan, NULL, NULL);
+      alf_depuncture(&tc, chan, fs, f1, f2);
+      for (int f = 0; f < 2; f++) {
+        memcpy(ys[f], fs, sizeof(fs));
+        memcpy(yp1[f], f1, sizeof(f1));
+        memcpy(yp2[f], f2, sizeof(f2));
+        alf_harq_job(c.k, 0, t > 0, t < last, f, image[f][t % 2], ys[f], yp1[f], yp2[f], NULL,
+                     image[f][(t + 1) % 2]);
+      }
+    }
+
+    /* Decode the last combination of each format */
+    for (int d = 0; d < 2; d++) {
+      if (!need[d]) continue;
+      alf_decode(&c, ys[d], yp1[d], yp2[d], hd, &res);
+      pt->errors[d] += frame_wrong(hd, info, c.k);
+      pt->frames[d]++;
+    }
+  }
+}
+
+static void run_share(int index, point_t *pt, const int *active, int first, int stride) {
+  if (index < RATES) run_rate_share(index, pt, active, first, stride);
+  else run_storage_share(index, pt, active, first, stride);
+}
+
 /* Run one point over all workers and add up their counts */
 static int run_point(int rate_index, point_t *pt, const int *active, int workers) {
   pid_t pid[64];
@@ -272,8 +405,47 @@ static double crossing(const point_t *pts, int count, int dec) {
   return NAN;
 }
 
-int main(int argc, char **argv) {
+/* Sweep upwards in 0.25 dB steps, each decoder until it is below the target FER */
+static int sweep(int index, const char *name, double first_db, double last_db, int decoders,
+                 const char *const *names, int workers, double *at, double *reached_db) {
   static point_t pts[MAX_POINTS];
+  int count = 0;
+  int active[DECODERS] = {0, 0, 0};
+  time_t started = time(NULL);
+
+  for (int d = 0; d < decoders; d++) active[d] = 1;
+  for (double db = first_db; db <= last_db + 1e-9 && count < MAX_POINTS; db += 0.25) {
+    point_t *pt = &pts[count++];
+    int more = 0;
+
+    memset(pt, 0, sizeof(*pt));
+    pt->eb_n0_db = db;
+    if (run_point(index, pt, active, workers) != 0) {
+      printf("%s, Eb/N0 = %.2f dB: a worker did not finish\n", name, db);
+      return -1;
+    }
+    printf("%s  Eb/N0 %5.2f dB", name, db);
+    for (int d = 0; d < decoders; d++) {
+      if (!active[d]) continue;
+      printf("  %s %.3e (%ld/%ld)", names[d], fer_of(pt, d), pt->errors[d], pt->frames[d]);
+      if (fer_of(pt, d) < TARGET_FER) active[d] = 0;
+      more |= active[d];
+    }
+    printf("\n");
+    fflush(stdout);
+    if (!more) break;
+  }
+
+  for (int d = 0; d < decoders; d++) {
+    at[d] = crossing(pts, count, d);
+    printf("%s: FER 1e-2 at %.3f dB (%s)\n", name, at[d], names[d]);
+  }
+  *reached_db = pts[count - 1].eb_n0_db;
+  printf("%s: %d points in %ld s\n", name, count, (long)(time(NULL) - started));
+  return 0;
+}
+
+int main(int argc, char **argv) {
   int workers = argc > 1 ? atoi(argv[1]) : 8;
   int fails = 0, passes = 0;
 
@@ -287,54 +459,53 @@ int main(int argc, char **argv) {
   fflush(stdout);
 
   for (int r = 0; r < RATES; r++) {
-    int count = 0;
-    int active[DECODERS] = {1, 1, 1};
-    double at[DECODERS], gap;
+    char name[64];
+    double at[DECODERS], reached, gap;
     int ok;
 
-    /* Sweep upwards, each decoder until it is below the target FER */
-    for (double db = rates[r].first_db; db <= rates[r].last_db + 1e-9 && count < MAX_POINTS;
-         db += 0.25) {
-      point_t *pt = &pts[count++];
-      int more = 0;
-
-      memset(pt, 0, sizeof(*pt));
-      pt->eb_n0_db = db;
-      if (run_point(r, pt, active, workers) != 0) {
-        printf("R = %s, Eb/N0 = %.2f dB: a worker did not finish\n", rates[r].name, db);
-        return 2;
-      }
-      printf("R = %s  Eb/N0 %5.2f dB", rates[r].name, db);
-      for (int d = 0; d < DECODERS; d++) {
-        if (!active[d]) continue;
-        printf("  %s %.3e (%ld/%ld)", decoder_names[d], fer_of(pt, d), pt->errors[d],
-               pt->frames[d]);
-        if (fer_of(pt, d) < TARGET_FER) active[d] = 0;
-        more |= active[d];
-      }
-      printf("\n");
-      fflush(stdout);
-      if (!more) break;
-    }
-
-    /* Compare the crossings */
-    for (int d = 0; d < DECODERS; d++) {
-      at[d] = crossing(pts, count, d);
-      printf("R = %s: FER 1e-2 at %.3f dB (%s)\n", rates[r].name, at[d], decoder_names[d]);
-    }
-    printf("R = %s: one-window loss %.3f dB\n", rates[r].name, at[DEC_ONE_WINDOW] - at[DEC_FLOAT]);
+    snprintf(name, sizeof(name), "R = %s", rates[r].name);
+    if (sweep(r, name, rates[r].first_db, rates[r].last_db, DECODERS, decoder_names, workers, at,
+              &reached) != 0)
+      return 2;
+    printf("%s: one-window loss %.3f dB\n", name, at[DEC_ONE_WINDOW] - at[DEC_FLOAT]);
     gap = at[DEC_FIXED] - at[DEC_FLOAT];
 
     /* Only the required rates have a target, every point must find its crossings */
     if (rates[r].required) {
       ok = !isnan(gap) && gap <= TARGET_GAP_DB;
-      printf("R = %s: fixed-point loss %.3f dB, target %.1f dB: %s\n", rates[r].name, gap,
-             TARGET_GAP_DB, ok ? "pass" : "FAIL");
+      printf("%s: fixed-point loss %.3f dB, target %.1f dB: %s\n", name, gap, TARGET_GAP_DB,
+             ok ? "pass" : "FAIL");
     } else {
       ok = !isnan(gap);
-      printf("R = %s: fixed-point loss %.3f dB, no target: %s\n", rates[r].name, gap,
+      printf("%s: fixed-point loss %.3f dB, no target: %s\n", name, gap,
              ok ? "measured" : "FAIL, no crossing");
     }
+    fflush(stdout);
+    if (ok) passes++;
+    else fails++;
+  }
+
+  /* HARQ storage: the loss of 4-bit buffers against 8-bit ones, no target */
+  for (int j = 0; j < STORES; j++) {
+    const storage_t *st = &storage[j];
+    double at[DECODERS], reached;
+    int ok;
+
+    if (sweep(RATES + j, st->name, st->first_db, st->last_db, 2, storage_decoders, workers, at,
+              &reached) != 0)
+      return 2;
+
+    /* A 4-bit decoder still above the target FER at the end of the sweep gives a bound */
+    ok = !isnan(at[DEC_SUM8]);
+    if (!ok)
+      printf("%s: FAIL, no crossing of the 8-bit decoder\n", st->name);
+    else if (isnan(at[DEC_CODE4]))
+      printf("%s: 4-bit storage loss above %.3f dB, FER above 1e-2 up to %.2f dB, no target:"
+             " measured\n",
+             st->name, reached - at[DEC_SUM8], reached);
+    else
+      printf("%s: 4-bit storage loss %.3f dB, no target: measured\n", st->name,
+             at[DEC_CODE4] - at[DEC_SUM8]);
     fflush(stdout);
     if (ok) passes++;
     else fails++;
