@@ -39,6 +39,7 @@ module alf_harq_quant
     return shifts;
   endfunction
 
+  // Levels that the shift can place: L(0) = 0 and every gap a power of two up to 16
   function automatic logic gaps_valid();
     for (int m = 0; m < HARQ_LEVELS_N - 1; m++) begin
       int gap;

@@ -74,6 +74,7 @@ module alf_harq_wr
   logic                            chunk_ready;
   logic                            slot_free;
   logic                            order_room;
+  logic                            room_ahead;
   logic                            load_hdr;
   logic                            load_data;
   logic          [   OFFSET_W-1:0] offset;
@@ -127,7 +128,14 @@ module alf_harq_wr
       .uncommitted (uncommitted)
   );
 
-  assign room = ports_on && (32'(used) < BUF_DEPTH);
+  // Decide the room a cycle ahead, counting this cycle's push but not its pop, so the step of the
+  // combine stage starts at a flop. A popped entry is offered one cycle late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) room_ahead <= 1'b0;
+    else room_ahead <= 32'(used) + 32'(push) < BUF_DEPTH;
+  end
+
+  assign room = ports_on && room_ahead;
 
   // End every request on a 16-beat boundary, so the master never splits one at 4 KB
   assign next_line = job_addr[BEAT_LSB+:BURST_W] + offset[BURST_W-1:0];
@@ -266,6 +274,8 @@ module alf_harq_wr
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> rsp_order_valid);
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> room && !drop);
+  a_room_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) room |-> 32'(used) < BUF_DEPTH);
   a_data_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    dat_order_valid && !dat_order.hdr && !buf_valid |-> !dat_take);
