@@ -357,16 +357,19 @@ The matcher's proof shows, with two request entries, four kept entries, two item
 HARQ combiner
 -------------
 
-``alf_harq`` sits between the scheduler and rate recovery for jobs, and between rate recovery and the loader for position groups. It owns read client 1 (AXI ID 8), write client E+1 (AXI ID 9), reporter E+1 and the store outcome ports. It is split into four parts, which keep jobs in dispatch order.
+``alf_harq`` sits between the scheduler and rate recovery for jobs, and between rate recovery and the loader for position groups. It owns read client 1 (AXI ID 8), write client E+1 (AXI ID 9), reporter E+1 and the store outcome ports. It is split into five parts, which keep jobs in dispatch order.
 
-=================  ====================================================================================
-Part               Work
-=================  ====================================================================================
-``alf_harq_hdr``   job queue, header read and check, invalid header write, hand-over to rate recovery
-``alf_harq_rd``    header and source read requests, read order queue, source buffer
-``alf_harq_comb``  combine, position groups to the loader, end marks and reports
-``alf_harq_wr``    write buffer, header and sum write requests, write response routing
-=================  ====================================================================================
+==================  ====================================================================================
+Part                Work
+==================  ====================================================================================
+``alf_harq_hdr``    job queue, header read and check, invalid header write, hand-over to rate recovery
+``alf_harq_rd``     header and source read requests, read order queue, source buffer
+``alf_harq_comb``   combine, position groups to the loader, end marks and reports
+``alf_harq_quant``  rounding of the sums to 4-bit codes and packing of two cycles into one beat
+``alf_harq_wr``     write buffer, header and sum write requests, write response routing
+==================  ====================================================================================
+
+Every buffer is counted in beats of its own format: a job has 3K/64 cycles of 64 values, an 8-bit buffer 3K/64 data beats and a 4-bit buffer 3K/128. The source format comes from the source header and travels with the job in ``harq_src_fmt``, and the destination format is HARQ_FMT, which the scheduler places in ``harq_fmt`` (0 when the job does not store).
 
 ==============================  =========  =============================================
 Resource                        Size       Note
@@ -379,41 +382,58 @@ Read order queue                32         one entry per read request
 Write order queues              16         one entry per write request, with a last flag
 Store outcome queues            4 per      one entry per good storing job, reserved
                                 engine     by its last sum request
+Quantize stage                  1 cycle    64 sums, with the cycle index, COUNT and format
+Code half                       64 codes   the first half of a 4-bit beat
 ==============================  =========  =============================================
+
+The quantize stage adds 512 flip-flops of sums, 256 of codes and 64 rounders of 8-bit sums to the released combiner, and the combine stage gains eight copies of the half-beat phase, one level table per sum and a cycle counter. The source buffer, the write buffer and the queues keep their sizes in beats, so a 4-bit buffer takes half of their space per cycle of values.
 
 Header stage
 ~~~~~~~~~~~~
 
-A job is taken from the scheduler into the job queue when the queue has room. In the same cycle a combining job queues a one-beat read of its source header and a storing job a one-beat all-zero write of its destination header, so the header traffic of up to four jobs is in flight together. IDs 8 and 9 are not ordered, so a header write could overtake the header read of an older combining job whose source is this job's destination. To avoid this, the destination of a storing job is compared, when the job is taken, with the source of every header read that is queued or in flight. Its header write waits until the newest matching read has returned, and a write that matches none is issued at once. Header reads of other buffers never delay it.
+A job is taken from the scheduler into the job queue when the queue has room. In the same cycle a combining job queues a one-beat read of its source header and a storing job a one-beat write of its invalid destination header, which holds only FORMAT = HARQ_FMT, so the header traffic of up to four jobs is in flight together. IDs 8 and 9 are not ordered, so a header write could overtake the header read of an older combining job whose source is this job's destination. To avoid this, the destination of a storing job is compared, when the job is taken, with the source of every header read that is queued or in flight. Its header write waits until the newest matching read has returned, and a write that matches none is issued at once. Header reads of other buffers never delay it.
 
-The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0 or another K or PSET gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set. A combining job is also queued for the source reads when it leaves. A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
+The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0, another K or PSET, or FORMAT 2 or 3 gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set and, for a combining job, ``harq_src_fmt`` set to bit 0 of FORMAT. A combining job is also queued for the source reads when it leaves, with its source beat count (3K/64 or 3K/128). A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
 
 Source reads
 ~~~~~~~~~~~~
 
-Header reads go first. Source data is read from HARQ_SRC + 64 in requests that end on 16-beat (1 KB) boundaries, job after job, for all 3K/64 beats of the job. A request therefore holds at most 16 beats, only the first and last of a job are shorter, and the master never splits one at a 4 KB boundary, so each request takes one of the client's 16 bursts. A request is issued only when the source buffer has room for it, counting the beats that are requested and not yet consumed, so the read data is always accepted. With 256 beats, 16 requests are in flight, enough for one beat per cycle against a 200-cycle read latency. The source reads of the next job start as soon as it has left the header stage, while the current job is still combining.
+Header reads go first. Source data is read from HARQ_SRC + 64 in requests that end on 16-beat (1 KB) boundaries, job after job, for all source beats of the job (3K/64 of an 8-bit source, 3K/128 of a 4-bit one). A request therefore holds at most 16 beats, only the first and last of a job are shorter, and the master never splits one at a 4 KB boundary, so each request takes one of the client's 16 bursts. A request is issued only when the source buffer has room for it, counting the beats that are requested and not yet consumed, so the read data is always accepted. With 256 beats, 16 requests are in flight, enough for one beat per cycle against a 200-cycle read latency. The source reads of the next job start as soon as it has left the header stage, while the current job is still combining.
 
-Each combining job gets a sequence number when it is queued for its source reads, and the combine stage counts its combining jobs in the same order. A failing job in the combine stage cancels its reads with its sequence number. If the fetcher is on that job, it requests nothing more for it, and if the job has not reached the fetcher yet, the fetcher skips it when it comes. In the cycle of the cancel the fetcher loads no request for the job, and the combine stage records the beats of every request loaded for it before (none, some, or all of them if the fetcher has moved past it). It then consumes source beats without combining them until the beats combined and drained reach that count, so the next job starts on its own first beat.
+Each combining job gets a sequence number when it is queued for its source reads, and the combine stage counts its combining jobs in the same order. A failing job in the combine stage cancels its reads with its sequence number. If the fetcher is on that job, it requests nothing more for it, and if the job has not reached the fetcher yet, the fetcher skips it when it comes. In the cycle of the cancel the fetcher loads no request for the job, and the combine stage records the beats of every request loaded for it before (none, some, or all of them if the fetcher has moved past it). It then consumes source beats without combining them until the beats combined and drained reach that count, so the next job starts on its own first beat. Both counts are in beats of the source's own format. A 4-bit beat of which only the first half was combined when the job fails has not been consumed, so the drain consumes it whole. A 4-bit beat that returned with an error fails the job at its first half, and that step consumes it, as an 8-bit beat with an error is consumed.
 
 Combine
 ~~~~~~~
 
-Every group and end mark from rate recovery first enters a two-entry input queue, so the job flags that select the sums start at a register next to the combine logic. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), consumes one source beat of a combining job, pushes one beat of sums into the write buffer for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Groups and end marks of a job without HARQ flags pass through the queue and one more register stage at one per cycle.
+Every group and end mark from rate recovery first enters a two-entry input queue, so the job flags that select the sums start at a register next to the combine logic. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), adds the stored values of a combining job, passes 64 sums to the quantize stage for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle.
+
+A cycle of an 8-bit source uses one whole source beat and consumes it. A 4-bit source beat serves two cycles: the first uses its low half (bytes 0 to 31, two values per byte, low nibble first) and leaves the beat in the source buffer, and the second uses the high half and consumes it. The stored value of a code is its level, and the code 0b1000 reads as 0. The half is bit 0 of the job's cycle counter, which counts from 0 at the first group of the job, so a beat can span the last cycle of one group and the first of the next. A job has 3K/64 cycles, an even number, so a good job always ends on a whole beat. Eight copies of the half, one-hot like the beat copies, select the nibbles of each eight sums, and the ``g_combine`` parts carry, beside the combine flag, a flag for a 4-bit source, which selects the level instead of the byte. The sum is sat8(stored + new) in both formats. Groups and end marks of a job without HARQ flags pass through the queue and one more register stage at one per cycle.
 
 The decision to take a beat arrives late in the cycle, so it never enables a wide register. An entry of the input queue is written when the input is valid and the part has room by its own count, which is a flip-flop, and the combine stage's ready moves only the queue's read pointer and count. The queue's ready is the room of its ``u_flags`` part, and every part fills and empties in the same cycles. The queue is built from parts that each keep their own pointers and count, so that no pointer selects more than about 450 bits:
 
 ================================  =====  ==============================================================
 Part                              Count  Contents
 ================================  =====  ==============================================================
-``u_flags``                       1      end mark, fail, status, both HARQ flags and K, which decide the
-                                         handshakes
+``u_flags``                       1      end mark, fail, status, both HARQ flags, both formats and K,
+                                         which decide the handshakes
 ``u_job``                         1      the rest of the job
 ``g_pos``                         8      eight positions each
-``g_combine``                     8      the combine flag, each copy selecting the stored values of
-                                         eight sums
+``g_combine``                     8      the combine flag and the 4-bit source flag, each copy
+                                         selecting the stored values of eight sums
 ================================  =====  ==============================================================
 
 Every part is written and read in the same cycles as ``u_flags`` (assertions ``a_parts_step`` and ``a_parts_handshake``). Behind the queue, the registers of the first two beats load in every cycle of their beat, and the output group register in every cycle in which it is free, so only the output valid flag waits for the decision. Eight one-hot copies of the beat counter, one for each eight sums, select the values of each beat and enable the beat registers, and the counter itself drives only the decision.
+
+Quantize stage
+~~~~~~~~~~~~~~
+
+``alf_harq_quant`` is a pipeline stage of its own between the combine stage and the write buffer. It registers the 64 sums of a storing cycle with the job's cycle index, the destination COUNT and HARQ_FMT. Its registers load whenever the stage can take a cycle, which depends on flip-flops only (its own valid flag, the format and half of the held cycle, and the room of the write buffer), and only the valid flag follows the combine stage's late step decision. In the next cycle an 8-bit destination writes the 64 sums as one beat into the write buffer. A 4-bit destination rounds each sum to a code in the same cycle:
+
+1. The magnitude (seven bits, as a sum lies in -127..127) is compared with the seven levels L(1) to L(7) from the level table ``HARQ_LEVELS`` of ``alf_pkg``. The compares give the index m0 of the gap.
+2. The offset from L(m0) is shifted left by 4 - log2(g(m0)), a constant for each gap, to give the position in sixteenths.
+3. The position is compared with the dither d(v, c) of the value, a 4-bit XOR of the value index v = 64 * cycle + j and COUNT, and a larger position rounds up. L(7) and above give index 7, and an index of 0 gives the code 0, without a sign.
+
+The codes of the first cycle of a beat are held in a 256-bit register, and the second cycle writes {second codes, first codes} as one beat. A beat of sums, or the second half of a beat of codes, is written only when the write buffer has room (``room``). The write buffer decides its room a cycle ahead from its fill count and that cycle's write, so the room is a flip-flop, and a beat that leaves the buffer frees its entry for the room one cycle later. While it waits, the stage holds it and tells the combine stage that it has no room, which replaces the write buffer's room in the step. The first half never waits. The stage is busy while it holds a cycle or a first half, and the end logic waits for it: the last request of a good job is flushed only when the stage is empty, and a failing job's drop clears the stage, including a first half of codes that no second half will follow. A write into the buffer never meets the drop that rewinds it. Assertions check that the halves of a beat arrive in pairs (``a_half_pairs``, ``a_half_next``), that a sum never reads -128 (``a_sum_range``), and that every gap of the level table is a power of two of at most 16 (``a_levels``), so a change of the levels in ``alf_pkg`` that the shift cannot serve fails at once.
 
 Write-back
 ~~~~~~~~~~
@@ -425,7 +445,7 @@ The write order queues send each response to the header stage or to the sum outc
 End marks and reports
 ~~~~~~~~~~~~~~~~~~~~~
 
-The good end mark of a storing job leaves as soon as the rest of its sums is requested. It does not wait for the write responses, and the next job's groups follow in the next cycle. The good end mark of a combining job has consumed every source beat of the job, because each group consumes three.
+The good end mark of a storing job leaves as soon as the rest of its sums is requested. It does not wait for the write responses, and the next job's groups follow in the next cycle. The good end mark of a combining job has consumed every source beat of the job, because each cycle consumes one 8-bit beat or half of a 4-bit beat, and the job ends on a whole beat.
 
 A job fails when its end mark from rate recovery has ``fail`` set, or when it consumes a source beat that returned with an error. The error bit travels with the beat through the source buffer, so a beat of a later job never fails the job in the combine stage. From that cycle on it cancels its source reads, drops its remaining groups and every sum not yet requested, and drains the source beats requested for it. Its end mark leaves with ``fail`` set once those beats are drained and every sum request in flight has its response, and the report leaves with it. Every source read of a failed job has then returned and every sum write has its response.
 
@@ -445,7 +465,7 @@ Output packer
 
 Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned. Every data beat and the header go out as one-beat requests, each issued only when its beat is complete. The packer takes a data beat only every eight cycles, and a request issued ahead of its data would hold the shared write data channel, and the HARQ sums behind it, for that long. The result of a storing job is taken with its store outcome (see HARQ outcomes to the packers). An outcome with ``store_err`` set makes the job BUS_ERROR: the packer reads and drops its hard decisions, writes nothing and reports BUS_ERROR, also for a result with ``decoded`` clear.
 
-A decoded storing job with a clean outcome enters the four-entry commit queue once both responses of its output have returned without error, and otherwise reports BUS_ERROR. Whenever the packer is between results, also while it is idle, it writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``) of every job in the commit queue that has not been written, oldest first, before it takes the next result. It reports each job after the response of its commit. The commit write follows the responses of its own output, not the output of later jobs, so the packer takes the next result while the previous job waits for its responses and its commit. It takes a new result only while fewer than four decoded storing jobs with a clean outcome are between their result and their report. This keeps the commit queue from filling while a response that would free it is still queued behind another job's response. Reports of one packer can therefore leave out of result order, each after every write of its job has its response.
+A decoded storing job with a clean outcome enters the four-entry commit queue once both responses of its output have returned without error, and otherwise reports BUS_ERROR. Whenever the packer is between results, also while it is idle, it writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``, FORMAT = ``harq_fmt``) of every job in the commit queue that has not been written, oldest first, before it takes the next result. It reports each job after the response of its commit. The commit write follows the responses of its own output, not the output of later jobs, so the packer takes the next result while the previous job waits for its responses and its commit. It takes a new result only while fewer than four decoded storing jobs with a clean outcome are between their result and their report. This keeps the commit queue from filling while a response that would free it is still queued behind another job's response. Reports of one packer can therefore leave out of result order, each after every write of its job has its response.
 
 Encoder
 -------

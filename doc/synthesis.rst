@@ -329,8 +329,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=enc``
    * - HARQ combiner
      - ``alf_harq``
-     - 69,296
-     - +230
+     - 81,348
+     - +113.8
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=harq``
@@ -629,7 +629,7 @@ The table gives every run of the scheduler with its RAMs on register files, each
 
 The failing endpoints of release 1.0 hung on ``fire``, which selected the HARQ_DST of the added job and enabled its register, and cleared the current bits. The shipped scheduler takes the add from the dispatch stage and loads the hold of each head from the compare alone, relying on the rule that no job is dispatched in the cycle after a dispatch (asserted). Each slot also keeps the outcome of its checks as a flag beside its status, so the dispatch choice no longer compares the 8-bit status of each head. No dispatch moves to another cycle, and the scheduler unit test runs the same number of cycles as on release 1.0 in both of its configurations.
 
-The HARQ combiner meets timing after placement with +230.0 ps (``make synth SYNTH_UNITS=harq``), after the changes of section HARQ input slice. Its worst path runs from the read pointer of the source buffer's output stage (``u_rd`` ``u_source``) through the select of the stored values, the saturating add and the clip to the output group register of ``u_comb`` (19 levels). The next start at the read pointer of the slice's job part and end at the destination address register ``sum_addr`` (+250.8 ps, 20 levels), and at the data pins of the write buffer's register file (+253.5 ps, 19 levels).
+The HARQ combiner of release 1.1 met timing after placement with +230.0 ps (``make synth SYNTH_UNITS=harq``), after the changes of section HARQ input slice. Its worst path ran from the read pointer of the source buffer's output stage (``u_rd`` ``u_source``) through the select of the stored values, the saturating add and the clip to the output group register of ``u_comb`` (19 levels). With the 4-bit format it meets timing with +113.8 ps, see section HARQ input slice.
 
 The channel loader registers each group in an input stage, registers the chunk, bank enables and bank addresses computed from it, and rotates and writes the data in the next cycle, so no path runs from its input ports to the bank write data. With the output queue (see Timing between units) the loader missed by 137.3 ps after placement, and its ten worst endpoints were all ``ld_job`` bits, on paths from ``copy_sel`` through the job multiplexer (18 levels). ``copy_sel`` also selects the bank read data, the lane map and the bank enables, and synthesis built that fanout as a chain of 15 buffers and an inverter (1.45 ns) ahead of the job multiplexer and the 20 % output delay. Before the queue the same path had +47.7 ps (13 levels).
 
@@ -787,12 +787,22 @@ The beat register is now kept in eight one-hot copies, one for each eight sums, 
      - 69,518
      - -26.9
      - one-hot beat register through nine buffers to the write buffer's register file (16 levels)
-   * - As above, with eight copies of the beat register (as shipped)
+   * - As above, with eight copies of the beat register (release 1.1)
      - 69,296
      - +230.0
      - source buffer's read pointer through the add and clip to the output group register (19 levels)
+   * - 4-bit format with the quantize stage, room of the write buffer from its fill count
+     - 81,312
+     - -153.1
+     - write pointer of the write buffer through the room compare, the quantize stage's ready and the step to the read enable of the source buffer macros (31 levels)
+   * - As above, with the room of the write buffer decided a cycle ahead (as shipped)
+     - 81,348
+     - +113.8
+     - room flip-flop of the write buffer through the quantize stage's ready and the step to the read enable of the source buffer macros (23 levels)
 
-Each row was measured with ``make synth SYNTH_UNITS=harq`` on the design of its row. The runs of the last two rows took 13 and 16 minutes.
+Each row was measured with ``make synth SYNTH_UNITS=harq`` on the design of its row. The runs of the rows of release 1.1 took 13 and 16 minutes, and those of the 4-bit format 12 and 10 minutes on two cores (``NUM_CORES=2 SYNTH_JOBS=1``).
+
+The 4-bit format adds 12,052 cells to the combiner. The quantize stage (``u_quant``) is 10,825 cells, with 1,271 um\ :sup:`2` of the 16,885 um\ :sup:`2` of the unit, and the combine stage (``u_comb``) is 22,245 cells. In the first run the ten worst paths started at the write pointer of the write buffer (``u_wr``), whose fill count and compare gave its room, which the quantize stage turned into its ready. That ready also enables the stage's 530 wide register bits, and the step of the combine stage took it at the end of their buffer chain, then ran on through the source buffer's pop to the read enables of its macros. The write buffer now registers its room, computed from its fill count and the write of the same cycle, so a beat that leaves it frees its entry for the room one cycle later. In the second run the ten worst paths start at that room flip-flop and end at the same read enables and at the source buffer's read pointer and reserved count (22 to 24 levels, +113.8 ps to +179.4 ps). The next endpoint is the offset of the write path, from the read pointer of the slice's ``u_flags`` part (+181.4 ps, 25 levels). No path of the quantizer itself is among the ten worst. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass on the shipped design, and the combining and storing job at K = 8,192 still takes 387 cycles in both formats. The scheduler and the output packer, which now carry HARQ_FMT in the descriptor store and the commit header, have not been synthesized again since, so their rows above are those of the design before.
 
 
 Layout

@@ -640,7 +640,7 @@ Encoder unit test
 HARQ combiner unit test
 -----------------------
 
-``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery, the loader and the four packers. Every group is compared with the reference model's combiner, every handed-on job with its expected ``harq_count``, and every report with the expected status. The destination header is checked when the end mark leaves. A good storing job must then get exactly one store outcome on its engine's port, with ``store_err`` set only for a poisoned destination line, and its sums are compared with the model when the outcome is taken, with no destination write of the job open. Like a packer, which takes an outcome with its result, the testbench takes an outcome only after the job's end mark has left. A monitor on the write client fails every cycle in which a sum burst has started and the combiner offers no data beat. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
+``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery, the loader and the four packers. It writes each source buffer as an image in its format (random bytes, or random codes including 0b1000), and the model's whole HARQ job on that image gives the expected group values and the expected destination image in the job's HARQ_FMT. Every group is compared with those values, every handed-on job with its expected ``harq_count`` and ``harq_src_fmt``, and every report with the expected status. The destination header must hold VALID = 0 and FORMAT = HARQ_FMT when the end mark leaves. A good storing job must then get exactly one store outcome on its engine's port, with ``store_err`` set only for a poisoned destination line, and its destination lines are compared with the model's image when the outcome is taken, with no destination write of the job open. Like a packer, which takes an outcome with its result, the testbench takes an outcome only after the job's end mark has left. A monitor on the write client fails every cycle in which a sum burst has started and the combiner offers no data beat. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
 
 .. list-table::
    :header-rows: 1
@@ -649,9 +649,21 @@ HARQ combiner unit test
    * - Phase
      - What it does
    * - Directed
-     - Every header case (good, VALID clear, another K, another PSET, read error, write error) for each combination of flags, failed end marks mid-job and before the packet, source read and destination write errors, input failures of jobs with a source read error or a destination write error (the input status is reported), a job without flags, one K = 8,192 job, and a combining job whose sums all lie outside -31..31, whose CLIP_COUNT must stay rate recovery's
+     - Every header case (good, VALID clear, another K, another PSET, read error, write error, FORMAT 2, FORMAT 3) for each combination of flags, failed end marks mid-job and before the packet, source read and destination write errors, input failures of jobs with a source read error or a destination write error (the input status is reported), a job without flags, one K = 8,192 job, and a combining job whose sums all lie outside -31..31, whose CLIP_COUNT must stay rate recovery's
    * - Failures before input
      - For each combination of flags, a HARQ job failed with INPUT_LABEL and one failed with INPUT_TIMEOUT before any group, each followed by a job without flags, then a good combining job. The failed jobs are reported by ``alf_harq`` with their input status, and the later jobs get their own source data.
+   * - Formats and conversions
+     - K = 1,024 combining and storing jobs for each pair of source and destination formats, a combine-only job from a 4-bit source, a store-only job to a 4-bit destination, K = 8,192 jobs from 4-bit to 8-bit and from 8-bit to 4-bit, and a K = 128 job in 4-bit buffers, back to back
+   * - Back-to-back formats
+     - 16 jobs of K = 128 to 512 with random flags and random formats, back to back, so that a job of one format follows a job of the other in the combine and quantize stages
+   * - Source format 2 and 3
+     - For FORMAT 2 and 3 in the source header, a combine-only job and a combining and storing job to a 4-bit destination, each of which must report HARQ_MISMATCH, and the second must still write its invalid header with FORMAT 1. Each pair is followed by a good job in 4-bit buffers.
+   * - Bus errors in 4-bit buffers
+     - K = 1,024 jobs with a poisoned line in the middle of a 4-bit source (combining and storing, and combine-only) or of a 4-bit destination (combining and storing, and store-only), then a good job. They must report BUS_ERROR, or carry ``store_err`` in their outcome, as in the 8-bit format.
+   * - Half-used source beat drained
+     - Four K = 8,192 jobs from a 4-bit source that fail in their input after 1, 3, 21 and 5 groups, an odd number of cycles, so the last source beat has had only its first half combined. Three of them also store. Each is followed by a good job from a 4-bit source, then a 4-bit job that fails before its packet and a good one. Each failed job must report with no read open and read at most 256 beats beyond the halves it combined, a half counting whole, and the next job must get its own source data, which fails if the drain leaves the half-used beat behind.
+   * - Quantizer sweep
+     - Two K = 1,408 jobs from an 8-bit source to a 4-bit destination with different COUNTs, in which the 16 values 16b to 16b+15 share the sum b - 127 for b from 0 to 254. Because the dither of 16 such values takes each of its 16 values once, every sum from -127 to 127 meets every dither value. The testbench marks each pair of sum and dither (from the model's dither) whose code matched the model, over every 4-bit destination of the run, and fails unless all 4,080 pairs are marked.
    * - Store to a source being read
      - A combine-only job reading buffer A, then a store-only job writing A. The memory applies writes at once and answers reads 200 cycles late, so the combining job passes only if its header read returns before the invalidating write is issued.
    * - Store beside a read of another buffer
@@ -667,13 +679,13 @@ HARQ combiner unit test
    * - Slow write-back
      - Three K = 8,192 HARQ jobs that fail in their input after 40 to 60 groups, one of them with a poisoned destination line, with write responses at least 600 cycles late. Each must have written at least one sum burst and must report its input status with no source read or destination write open.
    * - Random
-     - 40 jobs of random K, flags, header case, input outcome and bus errors, with backpressure on every port and channel
+     - 40 jobs of random K, flags, formats, header case, input outcome and bus errors, with backpressure on every port and channel
    * - Full rate
-     - Eight K = 8,192 combining and storing jobs back to back. The test fails at 768 cycles per job or more, with fewer than 13 read bursts in flight, or when a job's sums do not take exactly one burst per 1 KB block they touch. In every phase, a HARQ write that crosses a 1 KB boundary fails the test.
+     - Eight K = 8,192 combining and storing jobs back to back in 8-bit buffers, then eight in 4-bit buffers. The test fails at 768 cycles per job or more, with fewer than 13 read bursts in flight, when a job's sums do not take exactly one burst per 1 KB block they touch, or when a job does not read and write exactly its 3K/64 (8-bit) or 3K/128 (4-bit) data beats. In every phase, a HARQ write that crosses a 1 KB boundary fails the test.
    * - Reset
      - Three resets in mid-job, each followed by jobs offered from the first cycle after reset
 
-The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A write request offered without its data beat fails the test. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
+The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A write request offered without its data beat fails the test. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header, with FORMAT equal to the job's ``harq_fmt``, only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
 
 The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported. The ID and check word of every request are checked against the request's number since reset.
 
@@ -702,7 +714,7 @@ Six directed phases of the stream matcher come next. The testbench counts the cy
    * - Request ID reuse
      - A job times out without a packet, 255 good jobs follow, and the 256th takes its ID. Its packet is sent after the first job's packet, which carries the same ID and must be drained.
 
-The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares every completion record with the one it computes from the descriptor and its own order of the checks. Its case ``failed descriptors reported in dispatch cycle 2`` posts six descriptors that fail different checks, with no other report pending, and requires that the report of each is taken in the cycle that writes its reorder entry's descriptor fields. It then posts twelve failing descriptors among twelve good jobs and requires at least one such report. The case ``failed descriptors on a buffer being stored`` holds the report of a STORE job to one HARQ buffer for 3,000 cycles. Meanwhile another queue gets four descriptors that fail with K_INVALID or DESC_INVALID and name that buffer as HARQ_DST or HARQ_SRC, and behind them a good job that combines from it. Each failed descriptor must complete with its status within 200 cycles of its read data and never reach the job port, and the combining job must not be dispatched before the STORE report. The host register unit test (``make -f dv/unit/host/host.mk host-test``) checks in every cycle that the INPUT_TIMEOUT output changes only in the first cycle of the response to a write of the register, and its phase ``INPUT_TIMEOUT writes`` makes twelve such writes and one of 0, which must leave the output unchanged.
+The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares every completion record with the one it computes from the descriptor and its own order of the checks. Its case ``every descriptor check`` includes an encode descriptor with HARQ_FMT set, which must fail with DESC_INVALID, and decode descriptors with HARQ_FMT set with and without HARQ_STORE, which must pass. Every dispatched job must carry ``harq_fmt`` equal to HARQ_FMT and HARQ_STORE together and a clear ``harq_src_fmt``, and random HARQ descriptors set HARQ_FMT in half of the cases. Its case ``failed descriptors reported in dispatch cycle 2`` posts six descriptors that fail different checks, with no other report pending, and requires that the report of each is taken in the cycle that writes its reorder entry's descriptor fields. It then posts twelve failing descriptors among twelve good jobs and requires at least one such report. The case ``failed descriptors on a buffer being stored`` holds the report of a STORE job to one HARQ buffer for 3,000 cycles. Meanwhile another queue gets four descriptors that fail with K_INVALID or DESC_INVALID and name that buffer as HARQ_DST or HARQ_SRC, and behind them a good job that combines from it. Each failed descriptor must complete with its status within 200 cycles of its read data and never reach the job port, and the combining job must not be dispatched before the STORE report. The host register unit test (``make -f dv/unit/host/host.mk host-test``) checks in every cycle that the INPUT_TIMEOUT output changes only in the first cycle of the response to a write of the register, and its phase ``INPUT_TIMEOUT writes`` makes twelve such writes and one of 0, which must leave the output unchanged.
 
 Formal proofs
 -------------

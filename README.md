@@ -29,7 +29,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule, a 16-step warm-up on each side of every window and next-iteration initialization of window boundaries.
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
 - Input requests with block-assigned IDs and check words that change every 256 requests, input timeout, short and long stream detection and error containment per job, by one stream matcher that serves both input streams at one beat per cycle. The matcher keeps the last four requests of each stream that failed by timeout or label, so that their late packets are drained without failing the requests behind them.
-- HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums written in bursts aligned to 1 KB, write-back with an invalid header first and a commit after the decoded output, end marks that do not wait for write responses, source reads cancelled on a failure, up to sixteen storing jobs in flight, and a wait on any job that touches the destination of a job in flight.
+- HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums written in bursts aligned to 1 KB, each buffer kept as 8-bit sums or as 4-bit codes of eight levels with dithered rounding, in either direction, write-back with an invalid header first and a commit after the decoded output, end marks that do not wait for write responses, source reads cancelled on a failure, up to sixteen storing jobs in flight, and a wait on any job that touches the destination of a job in flight.
 - AXI4 master with 16 read bursts in flight per read client and 32 write bursts in flight.
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
@@ -91,7 +91,7 @@ Every figure below was measured on the design as released, except where the row 
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9, 6 iterations, 200-cycle read latency | at least 9 Gb/s | 9.63 Gb/s (16 blocks in 7,256 cycles) | `make -f dv/tb/tb.mk tb-ship` |
 | Decoded throughput as above, every job combining and storing HARQ | at least 9 Gb/s | 9.91 Gb/s (16 blocks in 7,051 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq`) |
 | Decoded throughput as above, with HARQ and write responses 200 cycles late | at least 9 Gb/s | 9.93 Gb/s (16 blocks in 7,037 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_bresp`) |
-| HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 387 cycles per job, 0.99 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
+| HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 387 cycles per job, 0.99 source beats per cycle; in 4-bit buffers 387 cycles per job, 0.50 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
 | Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates | `make -f dv/tb/tb.mk tb-test` (`enc_throughput`) |
 | Decoded throughput with repetition, 4 engines, K = 8,192, 6 iterations, 200-cycle read latency | reported beside the bound of the LLR stream (5.69 Gb/s at R = 1/6, 2.84 Gb/s at R = 1/12) | 5.68 Gb/s at R = 1/6 (8 blocks in 6,151 cycles), 2.84 Gb/s at R = 1/12 (8 blocks in 12,301 cycles) | `make -f dv/tb/tb.mk tb-ship` (`throughput_rep2`, `throughput_rep4`) |
 | Encoder throughput with repetition, K = 8,192, 1/3 masks | 12 Gb/s, not reachable below R = 0.176 (see the known issues) | 384 cycles per block and 11.37 Gb/s at R = 1/6, 768 cycles and 5.69 Gb/s at R = 1/12, each the bound of the coded stream | `make -f dv/unit/enc/enc.mk enc-test`, `make -f dv/tb/tb.mk tb-test` (`enc_throughput_rep`) |
@@ -104,7 +104,7 @@ Every figure below was measured on the design as released, except where the row 
 | Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs, smallest margin 2,238 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +163.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, encoder +219.7 ps, HARQ combiner +230.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, HARQ combiner +113.8 ps, extrinsic memory +157.4 ps, rate recovery +163.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, encoder +219.7 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps); the scheduler and the output packer were last run before they carried HARQ_FMT | `make synth` |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | -50.5 ps from the channel loader's group ready into the HARQ combiner, which misses, and +433 ps or more between every other pair, on the synthesized netlist without placement (834,657 cells), made before the loader's registered group ready and the last unit timing changes; a third run on the changed design has not finished its timing (see the known issues) | `make synth-top` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um²; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
