@@ -429,7 +429,7 @@ These are the results of the targets as last run on the merged design, one after
      - Every quick test passes, the repetition tests included, and smoke leaves one output signature from the six initial states
      - 25 to 65 seconds, three tests at a time
    * - ``tb-campaign``
-     - 2,000 jobs on seeds 1 to 4 with every job kind drawn, 1,194 at REP 1, 203 at REP 2, 419 at REP 3 and 184 at REP 4, all passing, smallest latency margin 2,254 cycles. Of their HARQ jobs, 126 read a source (51 of FORMAT 0, 71 of FORMAT 1, 3 of FORMAT 2 and 1 of FORMAT 3) and 130 stored a destination (67 in 8 bits and 63 in 4 bits), and 40 converted one format into the other. The four seeds took 279.3 s of simulation CPU time for 1,272,239 cycles
+     - 2,000 jobs on seeds 1 to 4 with every job kind drawn, 1,194 at REP 1, 203 at REP 2, 419 at REP 3 and 184 at REP 4, all passing, smallest latency margin 2,254 cycles. Of their HARQ jobs, 126 read a source (51 of FORMAT 0, 71 of FORMAT 1, 3 of FORMAT 2 and 1 of FORMAT 3) and 130 stored a destination (67 in 8 bits and 63 in 4 bits), and 40 converted one format into the other. The four seeds took 275.0 s of simulation CPU time for 1,272,239 cycles
      - 35 seconds to 2.5 minutes, four seeds side by side, and 4.5 to 5 minutes on a machine loaded to two or three times its cores
    * - ``tb-build-ship`` (shipped build)
      - Builds
@@ -438,10 +438,10 @@ These are the results of the targets as last run on the merged design, one after
      - ``ship_smoke``, ``throughput`` (9.63 Gb/s), ``throughput_rep2`` (5.68 Gb/s, 8 blocks in 6,151 cycles, against the LLR stream bound of 5.69 Gb/s), ``throughput_rep4`` (2.84 Gb/s, 8 blocks in 12,301 cycles, bound 2.84 Gb/s) and the campaign of 200 jobs pass. With the HARQ formats drawn, the campaign of 200 jobs passes again (299 checks, 6 of its jobs converting)
      - 35 seconds, and about 1 minute with the repetition tests
    * - ``tb-ship-harq``
-     - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,050 cycles), and ``throughput_harq_bresp`` passes, 9.93 Gb/s (16 blocks in 7,036 cycles). With 4-bit buffers, ``throughput_harq4`` passes at 9.69 Gb/s (16 blocks in 7,213 cycles), and ``throughput_harq_8to4`` with 8-bit sources and 4-bit destinations also at 9.69 Gb/s (7,213 cycles). Run with ``+b_latency`` before the 4-bit format, ``throughput_harq_bresp`` gave 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
+     - ``throughput_harq`` passes, 9.89 Gb/s (16 blocks in 7,066 cycles), and ``throughput_harq_bresp`` passes, 9.88 Gb/s (16 blocks in 7,068 cycles). With 4-bit buffers, ``throughput_harq4`` passes at 9.69 Gb/s (16 blocks in 7,213 cycles), and ``throughput_harq_8to4`` with 8-bit sources and 4-bit destinations also at 9.69 Gb/s (7,213 cycles). Run with ``+b_latency`` before the 4-bit format, ``throughput_harq_bresp`` gave 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
      - 55 seconds, and about 40 seconds for the four tests three at a time
 
-The rows above for ``tb-test`` and the tests of ``tb-ship`` other than the campaign are those of the design before the 4-bit format. On the merged design with the 4-bit format, the quick tests of the HARQ combiner were run: the eleven ``harq4_*`` and ``harq_fmt_*`` tests (and afterwards ``harq4_reset_store`` and ``harq_fmt_mixed``, which passed with 141 checks), the eleven ``harq_*`` tests of the 8-bit format, ``cov_harq_kinds``, ``sr9_reset_store``, ``store_same_dst``, ``hs12_overlap``, ``rep_harq_scale`` and ``match_timer``, with ``regs``, ``smoke``, ``desc_checks``, ``random`` and ``gate``, and every one passed (1,902 checks). ``tb-campaign`` also passed on seeds 5 to 8 (2,754 checks, smallest margin 2,233 cycles). The rest of ``tb-test``, the reset check of smoke from six initial states, ``tb-test-macro`` and the other tests of ``tb-ship`` were not run on it. Before the 4-bit RTL was merged, the campaign seeds 1 to 4 with ``+campaign_harq_fmt=0`` passed on the released design with the stimulus of the earlier campaign (smallest margin 2,238 cycles, as before).
+The rows above for ``tb-test`` and the tests of ``tb-ship`` other than the campaign are those of the design before the 4-bit format. On the merged design with the 4-bit format, the quick tests of the HARQ combiner were run: the thirteen ``harq4_*`` and ``harq_fmt_*`` tests, the eleven ``harq_*`` tests of the 8-bit format, ``cov_harq_kinds``, ``sr9_reset_store``, ``store_same_dst``, ``hs12_overlap``, ``rep_harq_scale`` and ``match_timer``, with ``regs``, ``smoke``, ``desc_checks``, ``random`` and ``gate``, and every one passed (2,043 checks). ``tb-campaign`` on seeds 1 to 4, ``tb-ship-harq`` and the shipped campaign of 200 jobs passed on it as well. On the design one change earlier, before the HARQ write buffer decided its room a cycle ahead, the campaign also passed on seeds 5 to 8 (2,754 checks, smallest margin 2,233 cycles), and ``throughput_harq`` gave 9.91 Gb/s and ``throughput_harq_bresp`` 9.93 Gb/s. The rest of ``tb-test``, the reset check of smoke from six initial states, ``tb-test-macro`` and the other tests of ``tb-ship`` were not run on the merged design. Before the 4-bit RTL was merged, the campaign seeds 1 to 4 with ``+campaign_harq_fmt=0`` passed on the released design with the stimulus of the earlier campaign (smallest margin 2,238 cycles, as before).
 
 Repetition figures
 ------------------

@@ -89,8 +89,8 @@ Every figure below was measured on the design as released, except where the row 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Decoded throughput, 4 engines, K = 8,192, R = 8/9, 6 iterations, 200-cycle read latency | at least 9 Gb/s | 9.63 Gb/s (16 blocks in 7,256 cycles) | `make -f dv/tb/tb.mk tb-ship` |
-| Decoded throughput as above, every job combining and storing HARQ | at least 9 Gb/s | 9.91 Gb/s (16 blocks in 7,050 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq`) |
-| Decoded throughput as above, with HARQ and write responses 200 cycles late | at least 9 Gb/s | 9.93 Gb/s (16 blocks in 7,036 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_bresp`) |
+| Decoded throughput as above, every job combining and storing HARQ | at least 9 Gb/s | 9.89 Gb/s (16 blocks in 7,066 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq`) |
+| Decoded throughput as above, with HARQ and write responses 200 cycles late | at least 9 Gb/s | 9.88 Gb/s (16 blocks in 7,068 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_bresp`) |
 | Decoded throughput as above, every job combining a 4-bit source and storing a 4-bit destination | at least 9 Gb/s | 9.69 Gb/s (16 blocks in 7,213 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq4`) |
 | Decoded throughput as above, every job combining an 8-bit source and storing a 4-bit destination | at least 9 Gb/s | 9.69 Gb/s (16 blocks in 7,213 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_8to4`) |
 | HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 387 cycles per job, 0.99 source beats per cycle; in 4-bit buffers 387 cycles per job, 0.50 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
