@@ -245,7 +245,7 @@ class alf_campaign;
       env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5, -1, dst_format);
     end
 
-    // HARQ_FMT on a job that does not store is ignored
+    // Set HARQ_FMT on some jobs that do not store, which ignore it
     if (draw_formats && !store && $urandom_range(3) == 0) begin
       j.harq_fmt = 1'b1;
       j.harq_dst = dst_addr;

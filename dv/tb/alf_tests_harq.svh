@@ -323,8 +323,8 @@
     j.sum_write_error = 1'b1;
     hx.harq_bus_error[j.tag] = 1'b1;
     host.submit(j);
-    // A failed invalidating write leaves the header as it was, which in the 4-bit run is an
-    // earlier commit
+    // Prefill an earlier commit in the 4-bit run, which a failed invalidating write must leave
+    // as it was
     if (format == 1) begin
       hx.harq_prefill(dests[3], 1, 512, 0, 4, 0, 84, format);
       kept = hx.copy_image(dests[3]);
@@ -439,7 +439,7 @@
       alf_dpi_harq_buf_set_byte(hx.images[sources[i]], HARQ_HDR_FORMAT, int'(byte_value));
     end
 
-    // Combining alone, then combining and storing in either format
+    // Combine alone, then combine and store in either format
     for (int i = 0; i < 4; i++) begin
       j = harq_tx(i, 512, 0, sources[i], i < 2 ? 0 : dests[i], -1, 300, 0, i % 2);
       bad.push_back(j);
@@ -471,7 +471,7 @@
     checked.push_back(j);
     host.submit(enc_job(0, 512, 0, 1));
 
-    // HARQ_DST is left unaligned to show that it is ignored as well
+    // Leave HARQ_DST unaligned, as it is ignored as well
     j = job(1, 1024, 0, 1, 4, 0, 300);
     j.harq_fmt = 1'b1;
     j.harq_dst = hx.alloc_harq() + 8;
@@ -564,7 +564,7 @@
     src.valid_pct = 60;
     harq_mixed_batch("mixed under backpressure", 191);
 
-    // Back to the usual readiness of the memory model and the LLR source
+    // Restore the usual readiness of the memory model and the LLR source
     mem.set_backpressure(70);
     mem.r_valid_pct = 80;
     mem.b_valid_pct = 80;
@@ -572,7 +572,7 @@
     mem.read_latency = 20;
     src.valid_pct = 80;
 
-    // Two jobs that name each other's buffers, each reading one format and writing the other
+    // Run two jobs that name each other's buffers, each reading one format and writing the other
     a = hx.alloc_harq();
     b = hx.alloc_harq();
     hx.harq_prefill(a, 1, 1024, 0, 3, 0, 201, 1);
@@ -582,7 +582,7 @@
     hx.check_harq(a, "4-bit destination written after its own read as a source");
     hx.check_harq(b, "8-bit destination read by the next job");
 
-    // An 8-bit commit, then a 4-bit STORE job on the same destination from a higher queue
+    // Commit in 8 bits, then store in 4 bits on the same destination from a higher queue
     source = hx.alloc_harq();
     hx.harq_prefill(source, 1, 2048, 0, 3, 0, 202, 1);
     b = hx.alloc_harq();
