@@ -12,7 +12,7 @@ File                         Contents
 ``alf_model.c``              interleaver, encoder, puncturing, CRC, rate recovery, decoder
 ``alf_float.c``              random numbers, AWGN channel, stimulus, floating-point decoder
 ``alf_model_enc.c``          de-interleaver, two-pass encoder, coded stream and its beats
-``alf_model_harq.c``         HARQ buffer header, header check and combining
+``alf_model_harq.c``         HARQ buffer header, header check, combining and the 4-bit format
 ``alf_dpi.c``                job handles for SystemVerilog testbenches
 ``alf_model_dpi_pkg.sv``     the DPI imports, package ``alf_model_dpi_pkg``
 ``alf_model_dpi_test.sv``    a smoke test that calls every import once
@@ -63,7 +63,22 @@ Repetition
 HARQ model
 ----------
 
-``alf_harq_job`` takes the source buffer image (the 64-byte header, then byte 3i + r holding the sum of value r of position i) and the rate-recovered 6-bit values of a job. A combining job first checks the source header, and a header with VALID clear or a different K or PSET returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), with stored 0 for a store-only job, the engine value becomes clip6(sum) and, for a store job, the destination image gets the sums and the header that the output packer commits (VALID 1, K, PSET and COUNT). The clip and non-zero counts stay those of rate recovery, as neither limit on the sums is counted. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination header all zero, which the testbench checks without the model.
+``alf_harq_job`` takes the source buffer image, the rate-recovered 6-bit values of a job and the destination format, which is HARQ_FMT of the descriptor. An image is the 64-byte header followed by the values v = 3i + r (value r of position i) in the format that its FORMAT field names. In format 0 byte v holds the sum of value v. In format 1 byte v/2 holds the codes of two values, the even one in the low nibble.
+
+A combining job first checks the source header, and a header with VALID clear, a different K or PSET, or FORMAT 2 or 3 returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), where stored is the source byte, the level of the source code, or 0 for a store-only job. The engine value becomes clip6(sum) in either destination format, so a job decodes the same bits whichever format it writes. A store job writes the header that the output packer commits (VALID 1, K, PSET, COUNT and FORMAT) and then the sums in format 0 or their codes in format 1. A 4-bit destination gets 3K/2 data bytes, and the image past them is left alone. The clip and non-zero counts stay those of rate recovery, as neither limit on the sums is counted. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination image alone. The testbench expects the invalid header that the block writes (VALID 0, FORMAT = HARQ_FMT, every other bit 0) without the model.
+
+The 4-bit format has functions of its own, and the level table L(0) to L(7) sits only in ``alf_model_harq.c``:
+
+=============================  ======================================================================
+Function                       Result
+=============================  ======================================================================
+``alf_harq_dither(v, c)``      the dither d(v, c) from 0 to 15 of value v at destination COUNT c
+``alf_harq_quant(s, v, c)``    the code of a sum s (-127 to 127) of value v at destination COUNT c
+``alf_harq_level(code)``       the signed level of a code, 0 for 0b1000
+``alf_harq_bytes(k, format)``  the size of a buffer, header included
+``alf_harq_code``              the code of value v of an image, ``alf_harq_set_code`` writes it
+``alf_harq_stored``            value v of an image as a combining job reads it in a given format
+=============================  ======================================================================
 
 The radix-4 functions ``alf_r4_fwd``, ``alf_r4_bwd`` and ``alf_r4_llr`` take two trellis steps at once (index 0 is the even step). The lane testbench uses them. ``alf_r4_llr`` takes alpha at step 2c and beta at step 2c+2, subtracts the state-0 metric of each vector as the LLR units do, and maximizes over the 32 paths of the two steps.
 
@@ -79,7 +94,7 @@ Import ``alf_model_dpi_pkg`` and add the five C files and the package to the Ver
       dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c \
       dv/model/alf_model_enc.c dv/model/alf_model_harq.c
 
-A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. A new job or encoder has REP = 1. Set REP before you make the block, because ``alf_dpi_job_set_rep`` changes the packet length and leaves the LLRs as they are. A REP outside 1 to 4 stops the simulation, as a null handle does. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
+A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. A new job or encoder has REP = 1. Set REP before you make the block, because ``alf_dpi_job_set_rep`` changes the packet length and leaves the LLRs as they are. A REP outside 1 to 4 stops the simulation, as a null handle does, and so does a HARQ format other than 0 or 1 given to ``alf_dpi_harq_run_fmt`` or ``alf_dpi_harq_buf_size``. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
 
 ===============================  ==============================================================================
 Function                         Use
@@ -121,10 +136,18 @@ Function                         Use
 ``alf_dpi_enc_coded_bit``        coded bit j in transmission order
 ``alf_dpi_enc_circulation``      circulation state of constituent 0 or 1
 ``alf_dpi_enc_to_job``           coded bits through the channel into a decode job's packet and info bits, both at one REP
-``alf_dpi_harq_buf_new``         HARQ buffer image, ``_fill`` writes a header and one value for every sum
+``alf_dpi_harq_buf_new``         HARQ buffer image, ``_fill`` writes a format 0 header and one value for every sum
+``alf_dpi_harq_buf_fill_fmt``    writes a header with FORMAT, then every value as one byte (format 0) or one code (format 1)
 ``alf_dpi_harq_buf_byte``        signed byte at an offset of the image, ``_set_byte`` writes it
-``alf_dpi_harq_check``           OK or HARQ_MISMATCH for a job's K and PSET
-``alf_dpi_harq_run``             combines after ``alf_dpi_run``, before ``alf_dpi_decode_chan``
+``alf_dpi_harq_buf_code``        code of value v in the 4-bit layout whatever the header says, ``_set_code`` writes it
+``alf_dpi_harq_buf_value``       value v as a combining job reads it in the header's FORMAT (0 for FORMAT 2 or 3)
+``alf_dpi_harq_buf_size``        bytes of a buffer of K values in a format, header included
+``alf_dpi_harq_check``           OK or HARQ_MISMATCH for a job's K and PSET and the header's FORMAT
+``alf_dpi_harq_run``             combines after ``alf_dpi_run``, before ``alf_dpi_decode_chan``, into a format 0 destination
+``alf_dpi_harq_run_fmt``         the same with the destination format (HARQ_FMT) as its last argument
+``alf_dpi_harq_dither``          d(v, c) of value v at destination COUNT c
+``alf_dpi_harq_quant``           code of a sum of value v at destination COUNT c
+``alf_dpi_harq_level``           signed level of a code, 0 for 0b1000
 ===============================  ==============================================================================
 
 Stimulus
@@ -180,7 +203,12 @@ The largest values seen are a spread of 313 and a candidate of 942.
 - the repeated coded stream at REP = 1 to 4 for five mask sets, with last FIFO beats of 16, 52, 64, 86 and 128 bits, bit by bit and beat by beat against port beats built from the FIFO beats with the repeater rule (port beat r of a FIFO beat carries FIFO bits floor((128r + k)/REP)), with the count of the last beat,
 - ILV_COLLISION with no coded bits,
 - a closed loop at eight sizes and rates, three of them with REP = 2, 3 and 4: encode, channel at high Es/N0, rate recovery and the model decoder give the same bits,
-- the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third.
+- the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third,
+- the FORMAT field: 1 passes the header check, 2 and 3 give HARQ_MISMATCH and change nothing, and a destination format other than 0 or 1 is refused,
+- the dither against the hash written out bit by bit at every value of K = 8,192 and every COUNT, three values worked by hand, and every dither value once among 16 values that share v[15:4],
+- every sum from -127 to 127 at every dither value: the level is one of the two levels around the sum (56 with the sign of the sum from 56 up), it is the upper one exactly when the sixteenths in the gap exceed the dither, and the 16 levels of a sum below 56 average to the sum exactly. Levels and their negatives stay exact, no code is 0b1000, and every code reads as the table of the algorithm specification, 0b1000 as 0,
+- 4-bit chase combining of +2 twenty times, whose mean stored value grows by 2 with every transmission, and three transmissions of +20 followed by a saturated -31, which store 40 or 56 after the third and keep every stored value and engine value positive,
+- one job written in both formats, which gives the same engine values and a 4-bit image whose nibbles, low first, are the codes of the 8-bit sums at the destination COUNT, with nothing written past 64 + 3K/2 bytes, a 4-bit source that reads as its levels (0b1000 as 0) into an 8-bit destination, and a store-only -13 that gives -16 or -8 by the dither at COUNT 1.
 
 ``model-test`` also runs ``test_crc`` (``dv/tests/test_crc.c``), which checks the model's CRC against a long division of its own. The register that starts at all ones is replaced there by the inverted first n bits of the block, and a block passes when the division of the block times x^n leaves no remainder. The check takes the CRC-16/CCITT-FALSE check value 0x29B1, then 1,280 random blocks of ten sizes from K = 128 to 8,192 (every K class of the cover points) under the 16- and 24-bit polynomials of the tests, 0x07, 0x8005 and random polynomials of 1 to 24 bits. On each block it compares the verdicts, the attached CRC field, a block plus a shifted multiple of the generator, which must pass, and a block with one flipped bit, which must fail. It then rebuilds the cases in ``dv/tests/cases/crc_*.txt`` from their stimulus seeds and prints the CRC of the sent and the decoded block and the remainder of their difference.
 
@@ -219,4 +247,40 @@ Both required rates meet the 0.2 dB target of the requirements, with the same fr
 
 Repetition adds no coding gain, so the three lower points need the Eb/N0 of R = 1/3 within the noise of the measurement, and their fixed-point loss stays near that of R = 1/3. The HARQ point shows that a REP = 1 and a REP = 4 transmission at one LLR scale combine without a loss of their own, because the scale weighs every copy alike.
 
-The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over.
+HARQ storage points
+~~~~~~~~~~~~~~~~~~~
+
+Six more points measure what the 4-bit HARQ format costs against the 8-bit one. A frame of a storage point is sent as a series of transmissions at one Es/N0, each with its own noise. Every transmission goes through the 8-bit quantization and rate recovery, and then through ``alf_harq_job`` twice, once on 8-bit and once on 4-bit buffer images. The first transmission is stored alone, every later one is combined with the image of the one before and stored again, and the last one is combined without being stored. The fixed-point model with 32 lanes then decodes the engine values of each format, so both decoders see the same noise. These points have no floating-point decoder. Eb/N0 counts the energy of every transmission sent, the saturated one included. Each point is swept as above, with 100 frame errors or 30,000 frames for each decoder at each Eb/N0.
+
+=========================  ===================================================  ==============  =========
+Point                      Transmissions                                        Steps per unit  LLR scale
+=========================  ===================================================  ==============  =========
+Chase 2                    R = 8/9, twice                                       32              4
+Chase 4                    R = 8/9, four times                                  32              2
+Chase 8                    R = 8/9, eight times                                 32              1
+IR                         R = 8/9, then the values that the 1/3 entry adds     32              4
+REP 1 with REP 4, stored   1/3 entry with REP = 1, then with REP = 4            16              2
+Chase 4, last wrong        R = 8/9 three times, then once saturated and wrong   32              8
+=========================  ===================================================  ==============  =========
+
+The second IR transmission has the data mask 1000000010000000 and the parity mask 0101111111111111 of period 16, which keep exactly the values that the 1/3 masks keep and the 8/9 masks do not. The saturated transmission carries the LLR -128 for a sent 0 and +127 for a sent 1, which rate recovery turns into -31 and +31. The steps per unit are those of the rate points with the same masks. A chase point puts the 6-bit clip near the mean of the combined value plus two of its deviations, as above, and the IR and REP points keep the scales of R = 1/3 and of the REP 1 with REP 4 point. The last-wrong point keeps the scale of a single R = 8/9 copy, because at the scale of four copies the saturated copy outweighs the three good ones and no Eb/N0 decodes.
+
+The table gives the Eb/N0 at a FER of 1e-2 from the same run of ``make -f dv/model/model.mk fer FER_WORKERS=4``. The run fails only when the 8-bit decoder of a storage point finds no crossing. A 4-bit decoder that stays above a FER of 1e-2 to the end of its sweep is reported as a bound.
+
+=========================  =============  ==============  ==================  ======
+Point                      8-bit buffers  4-bit buffers   4-bit storage loss  Target
+=========================  =============  ==============  ==================  ======
+Chase 2                    4.571 dB       4.703 dB        0.133 dB            none
+Chase 4                    4.603 dB       5.127 dB        0.524 dB            none
+Chase 8                    4.624 dB       6.336 dB        1.712 dB            none
+IR                         0.837 dB       0.915 dB        0.078 dB            none
+REP 1 with REP 4, stored   0.826 dB       0.907 dB        0.081 dB            none
+Chase 4, last wrong        14.905 dB      above 21.75 dB  above 6.8 dB        none
+=========================  =============  ==============  ==================  ======
+
+At the IR and REP points every value is rounded at most once, because the last transmission is never stored, and the 4-bit format costs less than 0.1 dB. A chase point rounds the stored sum of every value again in every combining job. Its LLR scale also leaves one copy only a few units (an amplitude of 2 at eight copies), so the rounding noise in the gaps of 2 to 16 becomes comparable with the channel noise, and the loss grows from 0.13 dB at two copies to 1.7 dB at eight. At the last-wrong point the 4-bit decoder failed every frame up to 21.75 dB, about 7 dB beyond the 8-bit crossing. Three good copies of about 16 give sums near 48, which the gaps of 16 above 24 round with the noise of the earlier roundings, and a value stored as 24 turns negative when the saturated -31 is added.
+
+Run time
+~~~~~~~~
+
+The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five rate points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over. With the storage points, the whole run took 38 minutes of wall time and 41 minutes of processor time with its 4 workers pinned to two cores (``taskset``) of a loaded machine: 19 minutes for the five rate points, whose figures were unchanged, and 18.5 minutes for the six storage points.

@@ -29,7 +29,7 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - Scoreboard
      - Holds the expected jobs per queue in ring order and checks each completion, the output buffer and the latency bound. It also checks every write and read of the block against the buffers the block may touch.
    * - HARQ buffer checks
-     - Keep the expected image of every HARQ buffer (header and sums) from the model, in submission order, and compare memory with it after each job. They also check that HARQ buffers are read with ID 8 and written with ID 9 (the committing header also with an output ID), and that the first write to a destination is an all-zero header.
+     - Keep the expected image of every HARQ buffer (header and data, sums or 4-bit codes) from the model, in submission order, and compare memory with it after each job over the size of the buffer's format. They also check that HARQ buffers are read with ID 8 and written with ID 9 (the committing header also with an output ID), that the first write to a destination is a header with VALID clear and the job's HARQ_FMT as FORMAT, and that no access falls outside the buffer's size in its format.
    * - Port monitor
      - Keeps, for every cycle, the running count of cycles in which the environment held an AXI4 write address, write data or read address offer or a coded-stream beat, and of cycles with ``s_llr_tready`` high and with ``s_bit_tready`` high. It also records the first cycle of every completion record write offer, of every HARQ read (ID 8) and write (ID 9) offer, and of every beat of a late packet within its planned length. The latency rule is evaluated from these.
 
@@ -38,7 +38,7 @@ The register header is mirrored in an SV package. At the start of every test a s
 Expected values
 ---------------
 
-Encode jobs take their expected coded stream from the model encoder, and combining jobs take the source image and the rate-recovered values of their packet through the model combiner before the model decode. Transmissions of one block share its information bits and draw their own channel noise.
+Encode jobs take their expected coded stream from the model encoder, and combining jobs take the source image and the rate-recovered values of their packet through the model combiner before the model decode. The model reads a source in the format that its header names and writes the destination image in the job's HARQ_FMT, rounding each sum of a 4-bit destination against the dither of its value index and the destination COUNT. A source that no job has stored is read from memory, header first, over the size of the format its header names. Transmissions of one block share its information bits and draw their own channel noise.
 
 The descriptor checks of the interface specification are computed in the testbench, in their stated order, from the descriptor and the host's copy of the parameter set at the time of submission. A job that passes them is run through the reference model (rate recovery and decode) with ``lanes`` set to the build's lane count and with the REP of its rate entry, so its packet is REP times the kept values, each copy with its own noise. The model gives the status, hard decisions, iterations and the clip and non-zero counts. An input fault replaces the model status with the input status it must produce.
 
@@ -77,7 +77,7 @@ The model has no stream matcher, so the testbench predicts the input statuses fr
    * - Coded stream
      - An encode job that completes OK has sent exactly the model's coded beats, bit for bit, before its completion, and blocks follow the order of their bit requests. An encode job with any other status sends none. A job whose permutation collides issues no bit request.
    * - HARQ buffers
-     - After a decoded store job, the destination holds the model's sums and the header VALID, K, PSET and COUNT. After a store job fails past its header check (input error, collision, bus error, reset), its destination header is all zero, and the all-zero header is the first write to the destination and lands before the input request. A source buffer is never written. A job that fails with HARQ_MISMATCH, or with BUS_ERROR on its header read, issues no input request and writes nothing.
+     - After a decoded store job, the destination holds the model's sums or codes and the header VALID, K, PSET, COUNT and FORMAT, and nothing is written past the size of its format (64 + 3K bytes, or 64 + 3K/2). After a store job fails past its header check (input error, collision, bus error, reset), its destination header is invalid, all zero but for FORMAT, which is the job's HARQ_FMT. That header is the first write to the destination and lands before the input request. A source buffer is never written. A job that fails with HARQ_MISMATCH, or with BUS_ERROR on its header read, issues no input request and writes nothing, and a source whose header names FORMAT 2 or 3 is read no further than its header. A decode job with HARQ_FMT set and HARQ_STORE clear touches no destination.
 
 Tests
 -----
@@ -95,7 +95,7 @@ Entry   Data mask    Parity mask    Period  REP  R
 
 At REP = 3 a run of three LLRs straddles two 64-LLR beats in every beat, and entry 7 at K = 128, 256 and 384 leaves 48, 32 and 16 LLRs in the last beat of the packet and 48, 96 and 16 bits in the last coded beat.
 
-The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput``, ``throughput_rep2``, ``throughput_rep4`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq`` and ``throughput_harq_bresp`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput``, ``throughput_rep2``, ``throughput_rep4`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq``, ``throughput_harq_bresp``, ``throughput_harq4`` and ``throughput_harq_8to4`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
 .. list-table::
    :header-rows: 1
@@ -183,7 +183,7 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - An error on a descriptor read, on an output write and on a completion record write (counted as a decode error with BUS_ERROR), then clears of a counter by its high word and of ST_LAST_ERROR
      - BUS_ERROR
    * - random
-     - 150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere
+     - 150 jobs on four queues (``+jobs=N`` for more), about 60% well formed, the rest malformed descriptors, sets and input faults, with backpressure everywhere. A reserved control bit is drawn from bits 21 to 31 of word 0x04, because bit 20 is HARQ_FMT
      - Campaign
    * - enc_mixed
      - 16 encode jobs interleaved with 8 decode jobs on all four queues, K from 128 to 2,048, all four rate entries, including P = 9, S = [3, 13, 27, 5] at K = 128
@@ -257,6 +257,33 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - harq_reset
      - Reset in mid-combine, a register access and a bit-stream beat from the first cycle after reset, an invalid destination and an intact source, then the same combine again
      - Reset, DR-4
+   * - harq4_chase
+     - Six weak R = 8/9 transmissions of one block at K = 1,024 (Es/N0 of -2 dB) and three incremental-redundancy transmissions at K = 4,096, every one stored in the 4-bit format on alternating buffers, so that most sums fall between two levels and the rounding of each value changes with COUNT. Every decision and every stored code is checked after each transmission
+     - 4-bit HARQ, rounding
+   * - harq4_saturation
+     - As ``harq_saturation``, stored in the 4-bit format. A stored magnitude must be level 5 or 6 (24 or 40) after the first transmission, 6 or 7 after the second and 7 (56) from the third on, and every code must equal the model's
+     - 4-bit HARQ, top level
+   * - harq4_levels
+     - Three noiseless R = 1/3 transmissions of one block at K = 1,024 with LLR_SCALE 5, so every value adds 20, stored in the 4-bit format, then a fourth saturated with the wrong sign. Every value must be stored as 40 or 56 after the third, so the fourth must still decode OK, as the Code and fixed-point algorithm document (section HARQ storage) says of a stored magnitude above 31
+     - 4-bit levels
+   * - harq4_mismatch, harq4_dr4, harq4_dr5, harq4_bus_error, harq4_reset
+     - ``harq_mismatch``, ``harq_dr4``, ``harq_dr5``, ``harq_bus_error`` and ``harq_reset`` with every source and destination in the 4-bit format: a header mismatch, a truncated and a mislabeled retransmission, a collision, a source read error and a destination write error after the combine has started, errors on the source header read and on the destination header write, and a reset during write-back. The sources hold random codes, 0b1000 among them. Every failed destination must end with an invalid header of FORMAT 1, the source must stay intact, and the destination whose invalidating write fails must keep its earlier 4-bit commit
+     - HARQ_MISMATCH, DR-4, DR-5, BUS_ERROR, reset
+   * - harq4_reset_store
+     - ``sr9_reset_store`` with every buffer in the 4-bit format: resets while the invalidating header write is held on either write channel, after which the destination must still hold its earlier 4-bit commit, byte for byte, and retransmissions must combine with both kept commits
+     - SR-9, reset
+   * - harq_fmt_alternate
+     - Retransmissions whose stored format alternates: chase at R = 8/9 and K = 1,024 stored in 8, 4, 8 and 4 bits, incremental redundancy at K = 2,048 (R = 8/9, 2/3, 1/3 and 1/3) in the same order, and chase at R = 2/3 and K = 512 in 4, 8, 4 and 8 bits, so every job but the first converts one format into the other. Decisions, codes, sums and headers are checked after each transmission
+     - Format conversion
+   * - harq_fmt_invalid
+     - Sources with FORMAT 2 and 3, combined alone and combined and stored in either format, between good jobs. Each must fail with HARQ_MISMATCH, issue no input request, read nothing beyond the header and leave its destination with an invalid header of its HARQ_FMT. Sources whose FORMAT byte is 0xFD and 0xFC, whose bits 7:2 the block ignores, must combine as 4-bit and 8-bit sources
+     - Header check
+   * - harq_fmt_mixed
+     - Eight combining and storing jobs at K from 128 to 2,048, two on each queue, submitted together, whose source format changes with every job and destination format with every second job, once without and once with 30% readiness on every AXI channel, 120-cycle read latency and slow write responses. Then two jobs on one queue that name each other's buffers, one reading 4 bits and writing 8, the other the reverse, and an 8-bit STORE job followed by a 4-bit STORE job on the same destination from a higher-priority queue, whose header writes must reach memory as invalid, commit, invalid, commit
+     - Format changes between jobs, buffer hazards
+   * - harq_fmt_desc
+     - An encode descriptor with HARQ_FMT set, which must fail with DESC_INVALID. A decode job with HARQ_FMT set, no HARQ flag and an unaligned HARQ_DST, and combining jobs with HARQ_FMT set and HARQ_STORE clear on an 8-bit and a 4-bit source, which must decode as the model says and write no HARQ buffer
+     - Descriptor checks
    * - cov_sweep
      - Decode jobs without early termination at K = 128, 256, 1,152 and 4,224, rate entries 0, 1, 2, 3 and 5, and MAX_ITER of 1, 2 and 5, one K at a time
      - Cover points
@@ -359,11 +386,17 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - throughput_harq_bresp
      - As ``throughput_harq``, with every write response returned 200 cycles after the last data beat of its burst (``+b_latency=N`` sets another latency). Fails below 9 Gb/s
      - HARQ throughput with write latency
+   * - throughput_harq4
+     - As ``throughput_harq``, with the all-zero source and the destination of every job in the 4-bit format. Fails below 9 Gb/s
+     - 4-bit HARQ throughput
+   * - throughput_harq_8to4
+     - As ``throughput_harq``, with an 8-bit source and a 4-bit destination for every job. Fails below 9 Gb/s
+     - Format conversion throughput
    * - throughput_rep2, throughput_rep4
      - Ship build, 16 jobs of K = 8,192 at R = 1/6 and 1/12 (rate entries 4 and 6), 6 iterations, no early termination, LLR stream at full rate, 200-cycle read latency. Counts the 8 blocks whose records are offered between the 4th and the 12th record offer and prints Gb/s at 533 MHz beside the bound of the LLR stream (768 and 1,536 beats per block, 5.69 and 2.84 Gb/s). Every block is checked bit-exact. Reported, not a target
      - Stream-bound decode throughput
    * - campaign
-     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn, entries 4 to 7 (REP 2, 3, 4 and 3) for 40% of the jobs, so decode, HARQ and encode jobs and every input fault also run with repetition. ``+campaign_rep=0`` keeps every entry at REP = 1. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums, store only, fail the header check (VALID clear, another K or another set), or meet a bus error on the source header, a source data beat or a destination data beat. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
+     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn, entries 4 to 7 (REP 2, 3, 4 and 3) for 40% of the jobs, so decode, HARQ and encode jobs and every input fault also run with repetition. ``+campaign_rep=0`` keeps every entry at REP = 1. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums or codes, store only, fail the header check (VALID clear, another K, another set, or FORMAT 2 or 3), or meet a bus error on the source header, a source data beat or a destination data beat. The source and the destination of each HARQ job draw their format apart, so about half of the combining and storing jobs convert, and a quarter of the combining jobs that do not store set HARQ_FMT, which is ignored. Encode descriptors with HARQ_FMT set are among the descriptor failures. ``+campaign_harq_fmt=0`` keeps every buffer in the 8-bit format and draws the jobs of the campaign before the 4-bit format. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
 
 The findings of the design review of repetition are covered at the top level as follows. LW-1 (one late packet fails the jobs behind it) is covered by ``rep_late``, ``rep_late_label`` and ``rep_late_bits``, and by the late kinds of the campaign, which now run at every REP. LW-3 (LLR_SCALE lowered with REP) is covered by ``rep_harq_scale``. LW-4 (encode rate below R = 0.176) is measured by ``enc_throughput_rep``.
@@ -391,22 +424,24 @@ These are the results of the targets as last run on the merged design, one after
      - Wall time
    * - ``tb-build`` (reduced build)
      - Builds
-     - 2 to 3.5 minutes
+     - 2 to 3.5 minutes, and 8 to 11 minutes under a load of about 17
    * - ``tb-test``
      - Every quick test passes, the repetition tests included, and smoke leaves one output signature from the six initial states
      - 25 to 65 seconds, three tests at a time
    * - ``tb-campaign``
-     - 2,000 jobs on seeds 1 to 4 with every job kind drawn, 1,219 at REP 1, 186 at REP 2, 408 at REP 3 and 187 at REP 4, all passing, smallest latency margin 2,272 cycles. The four seeds took 317.5 s of simulation CPU time for 1,221,609 cycles, against 312.4 s for 1,244,963 cycles before repetition was drawn (2% more)
-     - 35 seconds to 2.5 minutes, four seeds side by side, and 4.5 minutes on a machine loaded to three times its cores
+     - 2,000 jobs on seeds 1 to 4 with every job kind drawn, 1,194 at REP 1, 203 at REP 2, 419 at REP 3 and 184 at REP 4, all passing, smallest latency margin 2,254 cycles. Of their HARQ jobs, 126 read a source (51 of FORMAT 0, 71 of FORMAT 1, 3 of FORMAT 2 and 1 of FORMAT 3) and 130 stored a destination (67 in 8 bits and 63 in 4 bits), and 40 converted one format into the other. The four seeds took 275.0 s of simulation CPU time for 1,272,239 cycles
+     - 35 seconds to 2.5 minutes, four seeds side by side, and 4.5 to 5 minutes on a machine loaded to two or three times its cores
    * - ``tb-build-ship`` (shipped build)
      - Builds
      - 4 to 7.5 minutes
    * - ``tb-ship``
-     - ``ship_smoke``, ``throughput`` (9.63 Gb/s), ``throughput_rep2`` (5.68 Gb/s, 8 blocks in 6,151 cycles, against the LLR stream bound of 5.69 Gb/s), ``throughput_rep4`` (2.84 Gb/s, 8 blocks in 12,301 cycles, bound 2.84 Gb/s) and the campaign of 200 jobs pass
+     - ``ship_smoke``, ``throughput`` (9.63 Gb/s), ``throughput_rep2`` (5.68 Gb/s, 8 blocks in 6,151 cycles, against the LLR stream bound of 5.69 Gb/s), ``throughput_rep4`` (2.84 Gb/s, 8 blocks in 12,301 cycles, bound 2.84 Gb/s) and the campaign of 200 jobs pass. With the HARQ formats drawn, the campaign of 200 jobs passes again (299 checks, 6 of its jobs converting)
      - 35 seconds, and about 1 minute with the repetition tests
    * - ``tb-ship-harq``
-     - ``throughput_harq`` passes, 9.91 Gb/s (16 blocks in 7,051 cycles), and ``throughput_harq_bresp`` passes, 9.93 Gb/s (16 blocks in 7,037 cycles). Run with ``+b_latency``, ``throughput_harq_bresp`` gives 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
-     - 55 seconds, both tests side by side
+     - ``throughput_harq`` passes, 9.89 Gb/s (16 blocks in 7,066 cycles), and ``throughput_harq_bresp`` passes, 9.88 Gb/s (16 blocks in 7,068 cycles). With 4-bit buffers, ``throughput_harq4`` passes at 9.69 Gb/s (16 blocks in 7,213 cycles), and ``throughput_harq_8to4`` with 8-bit sources and 4-bit destinations also at 9.69 Gb/s (7,213 cycles). Run with ``+b_latency`` before the 4-bit format, ``throughput_harq_bresp`` gave 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
+     - 55 seconds, and about 40 seconds for the four tests three at a time
+
+The rows above for ``tb-test`` and the tests of ``tb-ship`` other than the campaign are those of the design before the 4-bit format. On the merged design with the 4-bit format, the quick tests of the HARQ combiner were run: the thirteen ``harq4_*`` and ``harq_fmt_*`` tests, the eleven ``harq_*`` tests of the 8-bit format, ``cov_harq_kinds``, ``sr9_reset_store``, ``store_same_dst``, ``hs12_overlap``, ``rep_harq_scale`` and ``match_timer``, with ``regs``, ``smoke``, ``desc_checks``, ``random`` and ``gate``, and every one passed (2,043 checks). ``tb-campaign`` on seeds 1 to 4, ``tb-ship-harq`` and the shipped campaign of 200 jobs passed on it as well. On the design one change earlier, before the HARQ write buffer decided its room a cycle ahead, the campaign also passed on seeds 5 to 8 (2,754 checks, smallest margin 2,233 cycles), and ``throughput_harq`` gave 9.91 Gb/s and ``throughput_harq_bresp`` 9.93 Gb/s. The rest of ``tb-test``, the reset check of smoke from six initial states, ``tb-test-macro`` and the other tests of ``tb-ship`` were not run on the merged design. Before the 4-bit RTL was merged, the campaign seeds 1 to 4 with ``+campaign_harq_fmt=0`` passed on the released design with the stimulus of the earlier campaign (smallest margin 2,238 cycles, as before).
 
 Repetition figures
 ------------------
@@ -468,6 +503,8 @@ The tests are built so that each of these is reached at least once. The scoreboa
      - rep_straddle, rep_closed_loop, campaign
    * - A late packet on each stream, after a timeout and after a label failure (bins ``held`` and ``swapped``)
      - rep_late, rep_late_label, rep_late_bits
+   * - Every pair of source and destination format, each conversion, a source header of FORMAT 2 or 3, and a failed store in each format (covergroup ``cg_harq_format``)
+     - harq_fmt_alternate, harq_fmt_invalid, harq4_dr4, harq4_dr5, campaign
 
 Coverage
 --------
@@ -524,6 +561,9 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
    * - ``cg_llr_fault``, ``cg_bit_fault``
      - Every input fault of the LLR source and of the bit-stream source, and none
      - Every completion of a job that passed its descriptor checks
+   * - ``cg_harq_format``
+     - HARQ path by formats: combining alone from 8-bit sums or 4-bit codes, storing alone in either format, the four pairs of source and destination format, and a source header of FORMAT 2 or 3 combined alone or with a store in either format. Also the format of a storing job that failed after its header check
+     - Every published completion of a HARQ job that passed its descriptor checks, the path only when the job decoded or failed on a source of FORMAT 2 or 3
    * - ``cg_unknown_packet``
      - A packet with an unknown ID on the LLR stream and on the bit stream
      - Every such packet the sources send
@@ -640,7 +680,7 @@ Encoder unit test
 HARQ combiner unit test
 -----------------------
 
-``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery, the loader and the four packers. Every group is compared with the reference model's combiner, every handed-on job with its expected ``harq_count``, and every report with the expected status. The destination header is checked when the end mark leaves. A good storing job must then get exactly one store outcome on its engine's port, with ``store_err`` set only for a poisoned destination line, and its sums are compared with the model when the outcome is taken, with no destination write of the job open. Like a packer, which takes an outcome with its result, the testbench takes an outcome only after the job's end mark has left. A monitor on the write client fails every cycle in which a sum burst has started and the combiner offers no data beat. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
+``make -f dv/unit/harq/harq.mk harq-test`` drives ``alf_harq`` through its ports with seeds 1 and 2, behind the AXI master and a memory model with a 200-cycle read latency. The testbench plays the scheduler, rate recovery, the loader and the four packers. It writes each source buffer as an image in its format (random bytes, or random codes including 0b1000), and the model's whole HARQ job on that image gives the expected group values and the expected destination image in the job's HARQ_FMT. Every group is compared with those values, every handed-on job with its expected ``harq_count`` and ``harq_src_fmt``, and every report with the expected status. The destination header must hold VALID = 0 and FORMAT = HARQ_FMT when the end mark leaves. A good storing job must then get exactly one store outcome on its engine's port, with ``store_err`` set only for a poisoned destination line, and its destination lines are compared with the model's image when the outcome is taken, with no destination write of the job open. Like a packer, which takes an outcome with its result, the testbench takes an outcome only after the job's end mark has left. A monitor on the write client fails every cycle in which a sum burst has started and the combiner offers no data beat. An AXI monitor assigns each HARQ burst to its job. It fails a write that overlaps a read still open, and a read or write of a job that is open when the job's report leaves or is issued after it. The phases run in this order.
 
 .. list-table::
    :header-rows: 1
@@ -649,9 +689,21 @@ HARQ combiner unit test
    * - Phase
      - What it does
    * - Directed
-     - Every header case (good, VALID clear, another K, another PSET, read error, write error) for each combination of flags, failed end marks mid-job and before the packet, source read and destination write errors, input failures of jobs with a source read error or a destination write error (the input status is reported), a job without flags, one K = 8,192 job, and a combining job whose sums all lie outside -31..31, whose CLIP_COUNT must stay rate recovery's
+     - Every header case (good, VALID clear, another K, another PSET, read error, write error, FORMAT 2, FORMAT 3) for each combination of flags, failed end marks mid-job and before the packet, source read and destination write errors, input failures of jobs with a source read error or a destination write error (the input status is reported), a job without flags, one K = 8,192 job, and a combining job whose sums all lie outside -31..31, whose CLIP_COUNT must stay rate recovery's
    * - Failures before input
      - For each combination of flags, a HARQ job failed with INPUT_LABEL and one failed with INPUT_TIMEOUT before any group, each followed by a job without flags, then a good combining job. The failed jobs are reported by ``alf_harq`` with their input status, and the later jobs get their own source data.
+   * - Formats and conversions
+     - K = 1,024 combining and storing jobs for each pair of source and destination formats, a combine-only job from a 4-bit source, a store-only job to a 4-bit destination, K = 8,192 jobs from 4-bit to 8-bit and from 8-bit to 4-bit, and a K = 128 job in 4-bit buffers, back to back
+   * - Back-to-back formats
+     - 16 jobs of K = 128 to 512 with random flags and random formats, back to back, so that a job of one format follows a job of the other in the combine and quantize stages
+   * - Source format 2 and 3
+     - For FORMAT 2 and 3 in the source header, a combine-only job and a combining and storing job to a 4-bit destination, each of which must report HARQ_MISMATCH, and the second must still write its invalid header with FORMAT 1. Each pair is followed by a good job in 4-bit buffers.
+   * - Bus errors in 4-bit buffers
+     - K = 1,024 jobs with a poisoned line in the middle of a 4-bit source (combining and storing, and combine-only) or of a 4-bit destination (combining and storing, and store-only), then a good job. They must report BUS_ERROR, or carry ``store_err`` in their outcome, as in the 8-bit format.
+   * - Half-used source beat drained
+     - Four K = 8,192 jobs from a 4-bit source that fail in their input after 1, 3, 21 and 5 groups, an odd number of cycles, so the last source beat has had only its first half combined. Three of them also store. Each is followed by a good job from a 4-bit source, then a 4-bit job that fails before its packet and a good one. Each failed job must report with no read open and read at most 256 beats beyond the halves it combined, a half counting whole, and the next job must get its own source data, which fails if the drain leaves the half-used beat behind.
+   * - Quantizer sweep
+     - Two K = 1,408 jobs from an 8-bit source to a 4-bit destination with different COUNTs, in which the 16 values 16b to 16b+15 share the sum b - 127 for b from 0 to 254. Because the dither of 16 such values takes each of its 16 values once, every sum from -127 to 127 meets every dither value. The testbench marks each pair of sum and dither (from the model's dither) whose code matched the model, over every 4-bit destination of the run, and fails unless all 4,080 pairs are marked.
    * - Store to a source being read
      - A combine-only job reading buffer A, then a store-only job writing A. The memory applies writes at once and answers reads 200 cycles late, so the combining job passes only if its header read returns before the invalidating write is issued.
    * - Store beside a read of another buffer
@@ -667,13 +719,13 @@ HARQ combiner unit test
    * - Slow write-back
      - Three K = 8,192 HARQ jobs that fail in their input after 40 to 60 groups, one of them with a poisoned destination line, with write responses at least 600 cycles late. Each must have written at least one sum burst and must report its input status with no source read or destination write open.
    * - Random
-     - 40 jobs of random K, flags, header case, input outcome and bus errors, with backpressure on every port and channel
+     - 40 jobs of random K, flags, formats, header case, input outcome and bus errors, with backpressure on every port and channel
    * - Full rate
-     - Eight K = 8,192 combining and storing jobs back to back. The test fails at 768 cycles per job or more, with fewer than 13 read bursts in flight, or when a job's sums do not take exactly one burst per 1 KB block they touch. In every phase, a HARQ write that crosses a 1 KB boundary fails the test.
+     - Eight K = 8,192 combining and storing jobs back to back in 8-bit buffers, then eight in 4-bit buffers. The test fails at 768 cycles per job or more, with fewer than 13 read bursts in flight, when a job's sums do not take exactly one burst per 1 KB block they touch, or when a job does not read and write exactly its 3K/64 (8-bit) or 3K/128 (4-bit) data beats. In every phase, a HARQ write that crosses a 1 KB boundary fails the test.
    * - Reset
      - Three resets in mid-job, each followed by jobs offered from the first cycle after reset
 
-The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A write request offered without its data beat fails the test. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
+The output packer unit test (``make -f dv/unit/packer/packer.mk packer-test``) plays the engine and the store outcome port. It matches each report with its job by queue, reorder index and engine, because a storing job reports after its commit and later jobs can report before it. A write request offered without its data beat fails the test. A storing job with a failed outcome must report BUS_ERROR and write nothing, and every other storing job must commit its header, with FORMAT equal to the job's ``harq_fmt``, only after the responses of its own output writes. In its phase of 30 storing jobs back to back against 200-cycle write responses, at least one result must be taken while an earlier job waits for its commit.
 
 The rate recovery unit test (``make -f dv/unit/rate_rec/rate_rec.mk rate-rec-test``) gives a quarter of its jobs a HARQ flag. It checks that a failed end mark carries the input status, that a good one carries status 0, and that only jobs without HARQ flags are reported. The ID and check word of every request are checked against the request's number since reset.
 
@@ -702,7 +754,7 @@ Six directed phases of the stream matcher come next. The testbench counts the cy
    * - Request ID reuse
      - A job times out without a packet, 255 good jobs follow, and the 256th takes its ID. Its packet is sent after the first job's packet, which carries the same ID and must be drained.
 
-The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares every completion record with the one it computes from the descriptor and its own order of the checks. Its case ``failed descriptors reported in dispatch cycle 2`` posts six descriptors that fail different checks, with no other report pending, and requires that the report of each is taken in the cycle that writes its reorder entry's descriptor fields. It then posts twelve failing descriptors among twelve good jobs and requires at least one such report. The case ``failed descriptors on a buffer being stored`` holds the report of a STORE job to one HARQ buffer for 3,000 cycles. Meanwhile another queue gets four descriptors that fail with K_INVALID or DESC_INVALID and name that buffer as HARQ_DST or HARQ_SRC, and behind them a good job that combines from it. Each failed descriptor must complete with its status within 200 cycles of its read data and never reach the job port, and the combining job must not be dispatched before the STORE report. The host register unit test (``make -f dv/unit/host/host.mk host-test``) checks in every cycle that the INPUT_TIMEOUT output changes only in the first cycle of the response to a write of the register, and its phase ``INPUT_TIMEOUT writes`` makes twelve such writes and one of 0, which must leave the output unchanged.
+The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares every completion record with the one it computes from the descriptor and its own order of the checks. Its case ``every descriptor check`` includes an encode descriptor with HARQ_FMT set, which must fail with DESC_INVALID, and decode descriptors with HARQ_FMT set with and without HARQ_STORE, which must pass. Every dispatched job must carry ``harq_fmt`` equal to HARQ_FMT and HARQ_STORE together and a clear ``harq_src_fmt``, and random HARQ descriptors set HARQ_FMT in half of the cases. Its case ``failed descriptors reported in dispatch cycle 2`` posts six descriptors that fail different checks, with no other report pending, and requires that the report of each is taken in the cycle that writes its reorder entry's descriptor fields. It then posts twelve failing descriptors among twelve good jobs and requires at least one such report. The case ``failed descriptors on a buffer being stored`` holds the report of a STORE job to one HARQ buffer for 3,000 cycles. Meanwhile another queue gets four descriptors that fail with K_INVALID or DESC_INVALID and name that buffer as HARQ_DST or HARQ_SRC, and behind them a good job that combines from it. Each failed descriptor must complete with its status within 200 cycles of its read data and never reach the job port, and the combining job must not be dispatched before the STORE report. The host register unit test (``make -f dv/unit/host/host.mk host-test``) checks in every cycle that the INPUT_TIMEOUT output changes only in the first cycle of the response to a write of the register, and its phase ``INPUT_TIMEOUT writes`` makes twelve such writes and one of 0, which must leave the output unchanged.
 
 Formal proofs
 -------------
