@@ -65,7 +65,7 @@ L(m)   0     2     4     8     16    24    40    56
 
 Every gap g(m) = L(m+1) - L(m) is a power of two of at most 16. The decoder takes clip6(stored + new), so a stored magnitude above 31 still matters: three transmissions of +20 stored as 56, followed by a saturated -31, still give the decoder +25.
 
-A sum s of value v in a job whose destination COUNT is c is rounded as follows, with a = |s|:
+A sum s of value v in a job whose destination COUNT is c is rounded as follows, with a the magnitude of s:
 
 1. If a is L(7) or more, m = 7.
 2. Otherwise let m0 be the largest index with L(m0) <= a, and f = 16 * (a - L(m0)) / g(m0), the position of a in its gap in sixteenths (an integer from 0 to 15, because g(m0) divides 16). Then m = m0 + 1 when f > d(v, c), and m = m0 otherwise.
@@ -75,9 +75,9 @@ A sum on a level is therefore kept exactly, and a sum between two levels is roun
 
 The dither is a fixed 4-bit hash of the value index v (0 to 3K - 1) and the destination COUNT c (1 to 255):
 
-  d(v, c) = rev4(v[3:0]) xor v[7:4] xor v[11:8] xor v[15:12] xor ((c[3:0] + c[7:4]) mod 16)
+  d(v, c) = rev4(v[3:0]) xor v[7:4] xor v[11:8] xor v[15:12] xor rev4((c[3:0] + c[7:4]) mod 16)
 
-where v[j:i] are bits j to i of v, and rev4 reverses the order of four bits (bit 0 becomes bit 3). Over any 16 values that share v[15:4] the dither takes each of its 16 values once. The COUNT term changes at every step of COUNT from 1 to 255, so the dither of a value moves from one transmission to the next. Once COUNT has saturated at 255 the dither of each value stays fixed, and a buffer that keeps being combined from then on can stop gaining on weak transmissions.
+where v[j:i] are bits j to i of v, and rev4 reverses the order of four bits (bit 0 becomes bit 3). Over any 16 values that share v[15:4] the dither takes each of its 16 values once. The COUNT term changes at every step of COUNT from 1 to 255, so the dither of a value moves from one transmission to the next. It is bit-reversed so that a few transmissions in a row already spread their dithers over the whole range (COUNT 1, 2 and 3 give 8, 4 and 12). Once COUNT has saturated at 255 the dither of each value stays fixed, and a buffer that keeps being combined from then on can stop gaining on weak transmissions.
 
 You should not use the 4-bit format for chase combining of four or more transmissions, because every combining job rounds the stored sums again and the loss grows with each transmission. Nor should you use it where a transmission can arrive saturated with the wrong sign after good ones, because the rounded buffer then keeps the FER above 1e-2 at every Eb/N0 measured. The Reference model document gives both losses in its section Fixed-point loss.
 

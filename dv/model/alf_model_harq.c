@@ -45,11 +45,14 @@ int alf_harq_check(const uint8_t *src_image, int k, int pset) {
 }
 
 /* Dither hash of value index v and destination COUNT */
-int alf_harq_dither(int v, int count) {
-  int low = v & 0xF;
-  int reversed = ((low & 1) << 3) | ((low & 2) << 1) | ((low & 4) >> 1) | ((low & 8) >> 3);
+static int reverse4(int x) {
+  return ((x & 1) << 3) | ((x & 2) << 1) | ((x & 4) >> 1) | ((x & 8) >> 3);
+}
 
-  return (reversed ^ (v >> 4) ^ (v >> 8) ^ (v >> 12) ^ count ^ (count >> 4)) & 0xF;
+int alf_harq_dither(int v, int count) {
+  int count_term = reverse4(((count & 0xF) + ((count >> 4) & 0xF)) & 0xF);
+
+  return (reverse4(v & 0xF) ^ (v >> 4) ^ (v >> 8) ^ (v >> 12) ^ count_term) & 0xF;
 }
 
 /* Round a sum to a code, up when its sixteenths in the gap exceed the dither */

@@ -581,8 +581,7 @@ static int spec_dither(int v, int count) {
 
   for (int b = 0; b < 4; b++) d |= ((v >> b) & 1) << (3 - b);
   for (int nibble = 1; nibble < 4; nibble++) d ^= (v >> (4 * nibble)) & 0xF;
-  d ^= count & 0xF;
-  d ^= (count >> 4) & 0xF;
+  for (int b = 0; b < 4; b++) d ^= ((((count & 0xF) + ((count >> 4) & 0xF)) >> b) & 1) << (3 - b);
   return d;
 }
 
@@ -595,15 +594,15 @@ static int value_with_dither(int dither, int count) {
 
 static void test_harq_rounding(void) {
   int ok_dither = 1, ok_spread = 1, ok_between = 1, ok_rule = 1, ok_mean = 1, ok_exact = 1;
-  int ok_code = 1;
+  int ok_code = 1, ok_step = 1;
   char name[120];
 
   printf("4-bit format: dither, rounding and levels\n");
 
   /* Dither values worked by hand */
-  check("d(0, 1) = 1 and d(1, 1) = 9", alf_harq_dither(0, 1) == 1 && alf_harq_dither(1, 1) == 9);
-  check("d(0x1234, 0x56) = 1", alf_harq_dither(0x1234, 0x56) == 1);
-  check("d(0x5A7C, 0xFF) = 11", alf_harq_dither(0x5A7C, 0xFF) == 11);
+  check("d(0, 1) = 8 and d(1, 1) = 0", alf_harq_dither(0, 1) == 8 && alf_harq_dither(1, 1) == 0);
+  check("d(0x1234, 0x56) = 15", alf_harq_dither(0x1234, 0x56) == 15);
+  check("d(0x5A7C, 0xFF) = 12", alf_harq_dither(0x5A7C, 0xFF) == 12);
 
   /* Every value index of the largest block at every COUNT */
   for (int count = 1; count <= 255; count++) {
@@ -619,6 +618,11 @@ static void test_harq_rounding(void) {
   }
   check("dither matches the hash at every value of K = 8192 and every COUNT", ok_dither);
   check("16 values sharing v[15:4] take every dither once", ok_spread);
+
+  /* Dither of a value moves at every COUNT step */
+  for (int count = 1; count < 255; count++)
+    for (int v = 0; v < 64; v++) ok_step &= alf_harq_dither(v, count) != alf_harq_dither(v, count + 1);
+  check("the dither of a value changes at every COUNT step up to 255", ok_step);
 
   /* Every sum at every dither */
   for (int sum = -127; sum <= 127; sum++) {

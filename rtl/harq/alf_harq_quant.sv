@@ -51,11 +51,20 @@ module alf_harq_quant
 
   localparam shifts_t GAP_SHIFTS = gap_shifts();
 
-  // Dither of value v in a job whose destination COUNT is c
-  function automatic logic [DITHER_W-1:0] dither(logic [INDEX_W-1:0] v, logic [HARQ_CNT_W-1:0] c);
+  // COUNT term of the dither, bit-reversed
+  function automatic logic [DITHER_W-1:0] count_term(logic [HARQ_CNT_W-1:0] c);
+    logic [DITHER_W-1:0] count_sum;
+    logic [DITHER_W-1:0] reversed;
+    count_sum = c[3:0] + c[7:4];
+    for (int b = 0; b < DITHER_W; b++) reversed[b] = count_sum[DITHER_W-1-b];
+    return reversed;
+  endfunction
+
+  // Dither of value v, with the COUNT term taken from its stage register
+  function automatic logic [DITHER_W-1:0] dither(logic [INDEX_W-1:0] v, logic [DITHER_W-1:0] term);
     logic [DITHER_W-1:0] reversed;
     for (int b = 0; b < DITHER_W; b++) reversed[b] = v[DITHER_W-1-b];
-    return reversed ^ v[7:4] ^ v[11:8] ^ v[15:12] ^ c[3:0] ^ c[7:4];
+    return reversed ^ v[7:4] ^ v[11:8] ^ v[15:12] ^ term;
   endfunction
 
   // Round a sum to a code: find its gap, place it in sixteenths, and round up above the dither
@@ -84,15 +93,15 @@ module alf_harq_quant
     return {sum[HARQ_W-1], rounded};
   endfunction
 
-  logic                                   stage_valid;
-  logic [    VALUES-1:0][     HARQ_W-1:0] stage_sums;
-  logic [   CYCLE_W-1:0]                  stage_cycle;
-  logic [HARQ_CNT_W-1:0]                  stage_count;
-  logic                                   stage_format;
-  logic                                   stage_push;
-  logic [    VALUES-1:0][HARQ_CODE_W-1:0] codes;
-  logic [   CODES_W-1:0]                  first_half;
-  logic                                   half_held;
+  logic                                 stage_valid;
+  logic [  VALUES-1:0][     HARQ_W-1:0] stage_sums;
+  logic [ CYCLE_W-1:0]                  stage_cycle;
+  logic [DITHER_W-1:0]                  stage_term;
+  logic                                 stage_format;
+  logic                                 stage_push;
+  logic [  VALUES-1:0][HARQ_CODE_W-1:0] codes;
+  logic [ CODES_W-1:0]                  first_half;
+  logic                                 half_held;
 
   // A beat of sums, or the second half of a beat of codes, waits for room in the write buffer.
   // The first half of a beat of codes moves on at once.
@@ -106,7 +115,7 @@ module alf_harq_quant
     for (int j = 0; j < VALUES; j++) begin
       logic [INDEX_W-1:0] v;
       v = INDEX_W'({stage_cycle, VALUE_LSB'(j)});
-      codes[j] = quantize(stage_sums[j], dither(v, stage_count));
+      codes[j] = quantize(stage_sums[j], dither(v, stage_term));
     end
   end
 
@@ -132,7 +141,7 @@ module alf_harq_quant
     if (in_ready) begin
       stage_sums   <= in_sums;
       stage_cycle  <= in_cycle;
-      stage_count  <= in_count;
+      stage_term   <= count_term(in_count);
       stage_format <= in_format;
     end
     if (stage_valid && !stage_cycle[0]) first_half <= codes;
