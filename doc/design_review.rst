@@ -482,7 +482,7 @@ The HARQ combiner's two-entry input slice was split into 18 two-entry FIFO parts
 Review of repetition
 --------------------
 
-Before repetition and compressed HARQ storage were designed, their plan was reviewed by a reviewer who had only the requirements, the plan and the released interface specification. The rows below are its findings on repetition, and its finding on compressed storage joins this document with that feature. The plan said that the excused beats of a late packet do not count toward the oldest request's timeout. Read that way, the gaps inside a late packet sent at 30 % of the stream rate would still be counted and would fail the next job, so this specification restarts the count on each excused beat instead, as a beat of the request's own packet does.
+Before repetition and compressed HARQ storage were designed, their plan was reviewed by a reviewer who had only the requirements, the plan and the released interface specification. The rows below are its findings on repetition, and its finding on compressed storage, LW-2, is in section Review of compressed HARQ storage. The plan said that the excused beats of a late packet do not count toward the oldest request's timeout. Read that way, the gaps inside a late packet sent at 30 % of the stream rate would still be counted and would fail the next job, so this specification restarts the count on each excused beat instead, as a beat of the request's own packet does.
 
 .. list-table::
    :header-rows: 1
@@ -553,3 +553,43 @@ The late-packet rule of the stream matcher changed its schedule, so it was revie
      - minor
      - Wording. The reason is that the outstanding requests are matched first, which the matcher proof checks.
      - Proof task ``late`` of the stream matcher (``make formal``).
+
+Review of compressed HARQ storage
+---------------------------------
+
+Row LW-2 comes from the review of the plan. The changed specification (the 4-bit format, the rounding and its dither, and the combiner's half-beat source, quantize stage and drain rule) was then reviewed from the requirements and that specification alone. The review worked conversions in both directions at K = 128 and 8,192, failures in either half of a 4-bit beat, back-to-back jobs of different source formats, the prefetch and 1 KB rules at many bases, FORMAT 2 and 3 beside other header faults, every sum at every dither value, a reset during a 4-bit write-back, and the 9 Gb/s and latency budgets, and found them sound. CH-1 to CH-4 are what it found otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - LW-2
+     - 4-bit storage with nearest-level rounding and levels up to 31. Chase transmissions of +2 each freeze the stored value at 6, and three transmissions of +20 stored as 31 followed by a saturated -31 give the decoder 0 instead of +29.
+     - medium
+     - The levels reach 56, and a sum between two levels is rounded up or down against a 4-bit dither of the value index and COUNT, so the stored value is unbiased on average and bit-exact in the model (Code and fixed-point algorithm, section HARQ storage).
+     - Quantizer sweep of the HARQ unit test, every sum from -127 to 127 at every dither value against the model (``make -f dv/unit/harq/harq.mk harq-test``). Model self test of the rounding. Top-level test ``harq4_levels``. The storage points of ``make fer``.
+   * - CH-1
+     - The COUNT term of the dither was c[3:0] xor c[7:4], which gives the same dither at COUNT 127 and 128, so a value could round the same way in two transmissions in a row. Its bit 3 also stays 0 for COUNT 1 to 7.
+     - minor
+     - The COUNT term is the bit-reversed sum (c[3:0] + c[7:4]) mod 16, which changes at every step of COUNT up to 255. The specification states that the dither is fixed once COUNT has saturated at 255.
+     - Model self test, the dither of a value changes at every COUNT step (``make -f dv/model/model.mk model-test``). Quantizer sweep of the HARQ unit test.
+   * - CH-2
+     - With a quantize stage between the combine step and the write buffer, the last beat of a storing job enters the write buffer a cycle after its last combine cycle. An end mark that issued the flagged request at once would issue it ahead of its data, or size it from the beats already in the buffer and leave the last beat unwritten under a committed header.
+     - minor
+     - The last request of a good job is flushed only when the quantize stage is empty (Microarchitecture, section Quantize stage), and the flagged request holds the job's last beat in either format.
+     - Assertions ``a_last_whole`` and ``a_good_end_whole``. Formats and conversions, back-to-back formats and full-rate 4-bit phases of the HARQ unit test. Top-level tests ``harq4_chase`` and ``harq_fmt_alternate``.
+   * - CH-3
+     - The number of source beats that a combining job reads depends on its source header at read time. A buffer given 64 + 3K/2 bytes for 4-bit codes still holds an 8-bit header when the invalidating write of the job that was to rewrite it failed, and a combining job then reads 3K bytes past it, into another job's buffer.
+     - minor
+     - The interface states that a buffer that may ever hold the 8-bit format must be given 64 + 3K bytes, also while it holds 4-bit codes (Interface, section HARQ buffers).
+     - No test, as no behaviour changed. The top-level memory model sizes every buffer by its format and fails any access past the end.
+   * - CH-4
+     - The text did not say how the source format reaches the fetcher and the combine stage. A conversion job that took the destination's HARQ_FMT as the source format would wait for source beats that are never read, or take the next job's beats.
+     - minor
+     - The header stage writes the source header's FORMAT into the job as ``harq_src_fmt``, and the fetcher, the combine stage and the cancel count use it (Microarchitecture, section HARQ combiner).
+     - Assertions ``a_good_source_used`` and ``a_src_bound``. Back-to-back formats and conversions of the HARQ unit test. Top-level tests ``harq_fmt_alternate`` and ``harq_fmt_mixed``, and the campaign's format draws.
