@@ -1046,6 +1046,31 @@ Five former survivors were settled as follows, each run alone with ``dv/mutants/
      - Killed by ``engine-test-32`` (225 s)
      - The fault stops zeroing lane M of the channel rows given to the lanes in a block of M windows. Lane M is idle then, so its outputs are masked and no decoded bit changes, and ``engine-test`` with four lanes never has an idle lane. The Microarchitecture document states that idle lanes take zero items in every cycle, so their inputs never toggle. The assertion ``a_idle_lanes_zero`` of the channel buffers checks that at the lane stage, and fires in the first short block of ``engine-test-32``, whose blocks of 128 to 640 bits leave lanes idle.
 
+Rows M102 to M106 were drawn on the lines that the 4-bit HARQ format added or changed, with ``DRAW_SINCE`` set to the commit of its specification: four in the HARQ combiner (``dv/mutants/draw.sh 4 1221 rtl/harq/``) and one in the descriptor checker (``dv/mutants/draw.sh 1 1221 rtl/sched/``). Each was run with ``dv/mutants/run_one.sh ID``, two side by side, and every one is killed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Verdict
+     - Fault and the check that catches it
+   * - M102
+     - Killed by ``harq-test`` (59 s)
+     - The header check takes an equal K for a mismatch, and the first combining job is handed on with the wrong tag and COUNT.
+   * - M103
+     - Killed by ``harq-test`` (73 s)
+     - Every step consumes a source beat, also for a job that does not combine, and ``a_src_bound`` fires.
+   * - M104
+     - Killed by ``harq-test`` (81 s)
+     - Every combining job reads its source as 4-bit codes, and ``a_codes_copies`` fires.
+   * - M105
+     - Killed by ``harq-test`` (84 s)
+     - The shift of the gap positions is wrong, and 24 lines of a 4-bit destination in the formats phase differ from the model.
+   * - M106
+     - Killed by ``sched-test`` (59 s)
+     - A job carries ``harq_fmt`` when it sets HARQ_FMT or HARQ_STORE instead of both, and case ``every descriptor check`` finds the job fields wrong.
+
 The table below counts the rows of each unit and how many of them change a control line, as the draw classifies lines.
 
 .. list-table::
@@ -1065,9 +1090,9 @@ The table below counts the rows of each unit and how many of them change a contr
      - 2
      - M03, M45, M46, M47, M48
    * - Scheduler
-     - 4
-     - 1
-     - M06, M54, M55, M56
+     - 5
+     - 2
+     - M06, M54, M55, M56, M106
    * - AXI master
      - 5
      - 5
@@ -1077,9 +1102,9 @@ The table below counts the rows of each unit and how many of them change a contr
      - 3
      - M59, M60, M73, M74, M75, M76
    * - HARQ combiner
+     - 10
      - 6
-     - 4
-     - M31, M32, M33, M34, M61, M85
+     - M31, M32, M33, M34, M61, M85, M102, M103, M104, M105
    * - Channel loader
      - 5
      - 5
@@ -1109,8 +1134,8 @@ The table below counts the rows of each unit and how many of them change a contr
      - 3
      - M36, M37, M66, M67, M68
    * - All units
-     - 66
-     - 42
+     - 71
+     - 45
      -
 
 Planned tests
