@@ -405,9 +405,9 @@ Each combining job gets a sequence number when it is queued for its source reads
 Combine
 ~~~~~~~
 
-Every group and end mark from rate recovery first enters a two-entry input queue, so the job flags that select the sums start at a register next to the combine logic. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), adds the stored values of a combining job, passes 64 sums to the quantize stage for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle.
+Every group and end mark from rate recovery first enters a two-entry input queue, so the job flags that select the sums start at a register next to the combine logic. A data group of a combining or storing job then takes three cycles. In cycle b (0 to 2) it uses values 64b to 64b+63 of the group (byte 3i+c of the group is value c of position i), adds the stored values of a combining job, passes 64 sums to the quantize stage for a storing job, and keeps clip6 of the sums. The group goes to the loader in its third cycle. Groups and end marks of a job without HARQ flags pass through the queue and one more register stage at one per cycle.
 
-A cycle of an 8-bit source uses one whole source beat and consumes it. A 4-bit source beat serves two cycles: the first uses its low half (bytes 0 to 31, two values per byte, low nibble first) and leaves the beat in the source buffer, and the second uses the high half and consumes it. The stored value of a code is its level, and the code 0b1000 reads as 0. The half is bit 0 of the job's cycle counter, which counts from 0 at the first group of the job, so a beat can span the last cycle of one group and the first of the next. A job has 3K/64 cycles, an even number, so a good job always ends on a whole beat. Eight copies of the half, one-hot like the beat copies, select the nibbles of each eight sums, and the ``g_combine`` parts carry, beside the combine flag, a flag for a 4-bit source, which selects the level instead of the byte. The sum is sat8(stored + new) in both formats. Groups and end marks of a job without HARQ flags pass through the queue and one more register stage at one per cycle.
+A cycle of an 8-bit source uses one whole source beat and consumes it. A 4-bit source beat serves two cycles: the first uses its low half (bytes 0 to 31, two values per byte, low nibble first) and leaves the beat in the source buffer, and the second uses the high half and consumes it. The stored value of a code is its level, and the code 0b1000 reads as 0. The half is bit 0 of the job's cycle counter, which counts from 0 at the first group of the job, so a beat can span the last cycle of one group and the first of the next. A job has 3K/64 cycles, an even number, so a good job always ends on a whole beat. Eight copies of the half, one-hot like the beat copies, select the nibbles of each eight sums, and the ``g_combine`` parts carry, beside the combine flag, a flag for a 4-bit source, which selects the level instead of the byte. The sum is sat8(stored + new) in both formats.
 
 The decision to take a beat arrives late in the cycle, so it never enables a wide register. An entry of the input queue is written when the input is valid and the part has room by its own count, which is a flip-flop, and the combine stage's ready moves only the queue's read pointer and count. The queue's ready is the room of its ``u_flags`` part, and every part fills and empties in the same cycles. The queue is built from parts that each keep their own pointers and count, so that no pointer selects more than about 450 bits:
 
