@@ -41,12 +41,14 @@ module alf_harq_quant
 
   // Levels that the shift can place: L(0) = 0 and every gap a power of two up to 16
   function automatic logic gaps_valid();
+    logic valid;
+    valid = HARQ_LEVELS[0] == '0;
     for (int m = 0; m < HARQ_LEVELS_N - 1; m++) begin
       int gap;
-      gap = int'(HARQ_LEVELS[m+1]) - int'(HARQ_LEVELS[m]);
-      if (gap <= 0 || gap > GAP_MAX || (gap & (gap - 1)) != 0) return 1'b0;
+      gap   = int'(HARQ_LEVELS[m+1]) - int'(HARQ_LEVELS[m]);
+      valid = valid && gap > 0 && gap <= GAP_MAX && (gap & (gap - 1)) == 0;
     end
-    return HARQ_LEVELS[0] == '0;
+    return valid;
   endfunction
 
   localparam shifts_t GAP_SHIFTS = gap_shifts();
@@ -66,6 +68,7 @@ module alf_harq_quant
     logic [LEVEL_W-1:0] lower;
     logic [DITHER_W-1:0] position;
     logic [LEVEL_W-1:0] rounded;
+    logic [HARQ_CODE_W-1:0] code;
     magnitude = HARQ_MAG_W'(sum[HARQ_W-1] ? -sum : sum);
     for (int m = 0; m < HARQ_LEVELS_N; m++) above[m] = magnitude >= HARQ_LEVELS[m];
     lower = '0;
@@ -80,8 +83,9 @@ module alf_harq_quant
     end
     rounded = lower;
     if (!above[HARQ_LEVELS_N-1] && position > threshold) rounded = lower + LEVEL_W'(1);
-    if (rounded == '0) return '0;
-    return {sum[HARQ_W-1], rounded};
+    code = {sum[HARQ_W-1], rounded};
+    if (rounded == '0) code = '0;
+    return code;
   endfunction
 
   logic                                   stage_valid;
@@ -143,10 +147,10 @@ module alf_harq_quant
   assert property (@(posedge clk) gaps_valid());
   // A sum is limited to -127..127, so its magnitude fits seven bits
   function automatic logic sums_in_range(logic [VALUES-1:0][HARQ_W-1:0] sums);
-    for (int j = 0; j < VALUES; j++) begin
-      if (sums[j] == {1'b1, (HARQ_W - 1)'(0)}) return 1'b0;
-    end
-    return 1'b1;
+    logic in_range;
+    in_range = 1'b1;
+    for (int j = 0; j < VALUES; j++) in_range = in_range && sums[j] != {1'b1, (HARQ_W - 1)'(0)};
+    return in_range;
   endfunction
 
   a_sum_range :
