@@ -431,7 +431,7 @@ Quantize stage
 
 1. The magnitude (seven bits, as a sum lies in -127..127) is compared with the seven levels L(1) to L(7) from the level table ``HARQ_LEVELS`` of ``alf_pkg``. The compares give the index m0 of the gap.
 2. The offset from L(m0) is shifted left by 4 - log2(g(m0)), a constant for each gap, to give the position in sixteenths.
-3. The position is compared with the dither d(v, c) of the value, a 4-bit XOR of the value index v = 64 * cycle + j and COUNT, and a larger position rounds up. L(7) and above give index 7, and an index of 0 gives the code 0, without a sign.
+3. The position is compared with the dither d(v, c) of the value, a 4-bit XOR of bits of the value index v = 64 * cycle + j and of the COUNT term, and a larger position rounds up. The COUNT term is computed from COUNT as the stage loads and registered beside the sums, so its add is not on the rounding path. L(7) and above give index 7, and an index of 0 gives the code 0, without a sign.
 
 The codes of the first cycle of a beat are held in a 256-bit register, and the second cycle writes {second codes, first codes} as one beat. A beat of sums, or the second half of a beat of codes, is written only when the write buffer has room (``room``). The write buffer decides its room a cycle ahead from its fill count and that cycle's write, so the room is a flip-flop, and a beat that leaves the buffer frees its entry for the room one cycle later. While it waits, the stage holds it and tells the combine stage that it has no room, which replaces the write buffer's room in the step. The first half never waits. The stage is busy while it holds a cycle or a first half, and the end logic waits for it: the last request of a good job is flushed only when the stage is empty, and a failing job's drop clears the stage, including a first half of codes that no second half will follow. A write into the buffer never meets the drop that rewinds it. Assertions check that the halves of a beat arrive in pairs (``a_half_pairs``, ``a_half_next``), that a sum never reads -128 (``a_sum_range``), and that every gap of the level table is a power of two of at most 16 (``a_levels``), so a change of the levels in ``alf_pkg`` that the shift cannot serve fails at once.
 
