@@ -1,6 +1,7 @@
 # Top-level testbench build and runs
 
 include dv/coverage/coverage.mk
+include dv/verilator.mk
 
 TB_BUILD ?= build/tb
 TB_QUICK_TESTS := regs smoke masks k_invalid desc_checks p_not_coprime dr3_crc_poly dr6_et \

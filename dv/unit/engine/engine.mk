@@ -1,6 +1,7 @@
 # Decoder engine unit test, run from the repository root
 
 include dv/coverage/coverage.mk
+include dv/verilator.mk
 
 ENGINE_BUILD := build/engine
 ENGINE_TB := dv/unit/engine/tb_engine.sv
@@ -36,7 +37,7 @@ engine-test-32: $(ENGINE_BUILD)/l32/Vtb_engine
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
 	mkdir -p $(ENGINE_BUILD)/l$*
 	verilator $(ENGINE_VFLAGS) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
-	  -j 2 $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
+	  -j 2 $(TB_SPLIT) $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
 
 engine-lint:
 	verilator --lint-only -Wall dv/unit/engine/engine_lint.vlt $(addprefix -f ,$(ENGINE_RTL_F)) \

@@ -2,6 +2,7 @@
 
 
 include dv/coverage/coverage.mk
+include dv/verilator.mk
 SHELL := /bin/bash
 ILV_BUILD ?= build/ilv
 ILV_SEED ?= 1
@@ -9,7 +10,7 @@ BANK_NET_STAGE ?= finish
 
 # The unrolled crossbars give large C++ files, so they are compiled without optimization
 ILV_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-              --timescale 1ns/1ps --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+              --timescale 1ns/1ps --build-jobs 2 $(TB_SPLIT) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
               -CFLAGS -I$(abspath dv/model) dv/unit/ilv/lint.vlt
 
 ILV_RTL := rtl/common/alf_pkg.sv $(shell cat rtl/ilv/ilv.f)

@@ -1,6 +1,7 @@
 # Scheduler unit test, run from the repository root
 
 include dv/coverage/coverage.mk
+include dv/verilator.mk
 
 SCHED_BUILD ?= build/sched
 SCHED_SEED ?= 1
@@ -29,13 +30,13 @@ sched-lint:
 
 $(SCHED_BUILD)/ship/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
 	@mkdir -p $(SCHED_BUILD)/ship
-	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 --output-split 4000 \
+	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 $(TB_SPLIT) \
 		--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(SCHED_BUILD)/ship \
 		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=0
 
 $(SCHED_BUILD)/small/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
 	@mkdir -p $(SCHED_BUILD)/small
-	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 --output-split 4000 \
+	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 $(TB_SPLIT) \
 		--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(SCHED_BUILD)/small \
 		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=1
 
