@@ -10,16 +10,19 @@ known=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' dv/mutants/survivors.tsv 2>/d
 echo "mutants: running ${#ids[@]} on ${MUTANT_JOBS:-$(nproc)} jobs"
 start=$SECONDS
 
-# Run the longest tests first, so that the last jobs to start are short
+# Run the longest tests first, so that the last jobs to start are short. Survivors run their whole
+# test, so they go before the rest.
 order() {
   local id test rank
   for id in "$@"; do
     test=$(awk -F'\t' -v id="$id" '$1 == id { print $6 }' dv/mutants/mutants.tsv)
     case "$test" in
-      *engine-test | *harq-test | *sched-test) rank=1 ;;
-      *lane-test | *enc-test | *rate-rec-test | *host-test) rank=2 ;;
-      *) rank=3 ;;
+      *engine-test-32 | *sched-test) rank=1 ;;
+      *engine-test | *harq-test | *host-test) rank=2 ;;
+      *lane-test | *enc-test | *rate-rec-test) rank=3 ;;
+      *) rank=4 ;;
     esac
+    if printf '%s\n' "$waived" "$known" | grep -qx "$id"; then rank=0; fi
     echo "$rank $id"
   done | sort -s -k1,1n | cut -d' ' -f2
 }

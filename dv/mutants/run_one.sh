@@ -13,22 +13,15 @@ IFS=$'\t' read -r _ _ _ _ _ test <<< "$row"
 copy=build/mutants/$id
 dv/mutants/apply.sh "$id" "$copy" || exit $?
 
-# Link the Verilator runtime objects of an earlier mutant of the same test, as they never change
+# Build exactly as make test does, so that ccache supplies every object but those of the changed
+# line, and stop the testbench at its first failed check
 mk=${test%%:*}
 target=${test##*:}
 limit=${MUTANT_TIMEOUT:-1800}
-key=$(cat "$mk" dv/mutants/cxx_light.sh <(verilator --version) | md5sum | cut -c1-12)
-runtime=$root/build/mutants/runtime/$target-$key
-reuse=()
-if [ -d "$runtime" ]; then
-  reuse=(VK_GLOBAL_OBJS= "LOADLIBES=$(echo "$runtime"/*.o)")
-fi
-
-# Build with light C++ optimization and without coverage counters, and stop the testbench at its
-# first failed check
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 start=$SECONDS
-(cd "$copy" && exec setsid make --no-print-directory -f "$mk" "$target" \
-  OBJCACHE="$root/dv/mutants/cxx_light.sh" COV_VFLAGS= SIM_ARGS=+stop_on_fail "${reuse[@]}" \
+(cd "$copy" && exec setsid make --no-print-directory -f "$mk" "$target" SIM_ARGS=+stop_on_fail \
   > mutant.log 2>&1) &
 pid=$!
 
@@ -56,17 +49,6 @@ else
   status=$?
 fi
 echo "mutant $id: ran $((SECONDS - start)) s"
-
-# Keep the runtime objects of the first complete build of this test
-if [ ! -d "$runtime" ] && [ -n "$(find "$copy/build" -name "V*" -type f -perm -u+x 2> /dev/null)" ]; then
-  mkdir -p "$runtime.$id"
-  find "$copy/build" -name 'verilated*.o' -exec cp -n {} "$runtime.$id/" \;
-  if ls "$runtime.$id"/*.o > /dev/null 2>&1; then
-    mv -T "$runtime.$id" "$runtime" 2> /dev/null || rm -rf "$runtime.$id"
-  else
-    rm -rf "$runtime.$id"
-  fi
-fi
 
 if [ "$verdict" = killed ] || grep -Eq "$kill_re" "$copy/mutant.log"; then
   echo "mutant $id: killed"
