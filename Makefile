@@ -31,6 +31,16 @@ mk.tb-test := dv/tb/tb.mk
 # Macro variants: every RAM user's test with the wrappers mapped onto the macro models of dv/ram
 UNIT_TESTS += sched-test-macro engine-test-macro loader-test-macro harq-test-macro enc-test-macro
 UNIT_TESTS += lane-xstart
+
+# The 32-lane engine test stands in for the uninstrumented shipped build in make coverage. It runs
+# in make test as well, where it fills the cores that the top-level builds leave idle.
+UNIT_TESTS += engine-test-32
+mk.engine-test-32 := dv/unit/engine/engine.mk
+
+# Unit tests by build and run time, longest first. A unit test missing here runs after them.
+UNIT_ORDER := rate-rec-test enc-test engine-test-32 sched-test sched-test-macro host-test engine-test \
+	harq-test axi-test loader-test enc-test-macro harq-test-macro engine-test-macro lane-test \
+	loader-test-macro packer-test ilv-test crc-test lane-xstart model-test
 mk.sched-test-macro := dv/unit/sched/sched.mk
 mk.engine-test-macro := dv/unit/engine/engine.mk
 mk.loader-test-macro := dv/unit/loader/loader.mk
@@ -38,21 +48,27 @@ mk.harq-test-macro := dv/unit/harq/harq.mk
 mk.enc-test-macro := dv/unit/enc/enc.mk
 mk.tb-test-macro := dv/tb/tb.mk
 
-.PHONY: all ci lint elab test coverage unit-test top-test tb-build-small fer synth synth-top synth-lane synth-bank-net lane-formal lane-xstart lane-gate lane-lec lane-gate-xstart top-gate top-gate-xstart tb-ship tb-campaign mutants pnr formal clean
+.PHONY: all ci lint lint-ship lint-small lint-slang elab test coverage unit-test top-test tb-build-small tb-build-ship fer synth synth-top synth-lane synth-bank-net lane-formal lane-xstart lane-gate lane-lec lane-gate-xstart top-gate top-gate-xstart tb-ship tb-campaign mutants pnr formal clean
 
 all: ci
 
 ci: lint elab test coverage formal mutants
 
-# Verilator and slang on the shipped and the reduced configuration
-lint:
+# Verilator and slang on the shipped and the reduced configuration, side by side under make -j
+lint: lint-ship lint-small lint-slang
+	@echo "lint: passed"
+
+lint-ship:
 	@echo "lint: verilator, shipped configuration"
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) --top-module alf_top
+
+lint-small:
 	@echo "lint: verilator, reduced configuration"
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) dv/lint/alf_top_small.sv --top-module alf_top_small
+
+lint-slang:
 	@echo "lint: slang, both configurations"
 	slang --quiet -Werror -f $(RTL_F) dv/lint/alf_top_small.sv --top alf_top --top alf_top_small
-	@echo "lint: passed"
 
 # Yosys reads the whole design and checks its structure
 elab:
@@ -62,30 +78,40 @@ elab:
 	  echo "elab: undriven nets above"; exit 1; fi
 	@echo "elab: passed"
 
-test: unit-test top-test
+# Start the longest builds first, so that make -j ends on short jobs
+test: top-test unit-test
 
 # Each test runs in its own build folder, so they run side by side under make -j
-unit-test: $(addprefix run.,$(UNIT_TESTS))
+unit-test: $(addprefix run.,$(UNIT_ORDER) $(filter-out $(UNIT_ORDER),$(UNIT_TESTS)))
 
-top-test: run.tb-test run.tb-ship run.tb-ship-harq run.tb-campaign run.tb-test-macro
+top-test: run.tb-ship run.tb-ship-harq run.tb-test run.tb-campaign run.tb-test-macro
 
-# The HARQ throughput test reuses the shipped build, so it starts once tb-ship has made it
-run.tb-ship-harq: run.tb-ship
+# Both shipped-configuration targets share one build, made once before either starts
+run.tb-ship run.tb-ship-harq: tb-build-ship
+
+tb-build-ship:
+	@mkdir -p $(BUILD)/logs && start=$$(date +%s) && \
+	  $(MAKE) --no-print-directory -f dv/tb/tb.mk tb-build-ship > $(BUILD)/logs/tb-build-ship.log 2>&1 && \
+	  echo "test: shipped top-level build in $$(($$(date +%s) - start)) s" || \
+	  { tail -30 $(BUILD)/logs/tb-build-ship.log; echo "test: shipped top-level build FAILED"; exit 1; }
 
 # The quick tests and the campaign share one build, made once before either starts
 run.tb-test run.tb-campaign: tb-build-small
 
 tb-build-small:
-	@mkdir -p $(BUILD)/logs && $(MAKE) --no-print-directory -f dv/tb/tb.mk tb-build > $(BUILD)/logs/tb-build.log 2>&1 || \
+	@mkdir -p $(BUILD)/logs && start=$$(date +%s) && \
+	  $(MAKE) --no-print-directory -f dv/tb/tb.mk tb-build > $(BUILD)/logs/tb-build.log 2>&1 && \
+	  echo "test: top-level build in $$(($$(date +%s) - start)) s" || \
 	  { tail -30 $(BUILD)/logs/tb-build.log; echo "test: top-level build FAILED"; exit 1; }
 
 run.%:
 	@mkdir -p $(BUILD)/logs
 	@echo "test: $* started"
-	@if $(MAKE) --no-print-directory -f $(mk.$*) $* > $(BUILD)/logs/$*.log 2>&1; then \
-	  echo "test: $* passed ($$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/logs/$*.log | tail -1))"; \
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory -f $(mk.$*) $* > $(BUILD)/logs/$*.log 2>&1; then \
+	  echo "test: $* passed ($$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/logs/$*.log | tail -1)) in $$(($$(date +%s) - start)) s"; \
 	else \
-	  tail -30 $(BUILD)/logs/$*.log; echo "test: $* FAILED, log in $(BUILD)/logs/$*.log"; exit 1; \
+	  tail -30 $(BUILD)/logs/$*.log; echo "test: $* FAILED after $$(($$(date +%s) - start)) s, log in $(BUILD)/logs/$*.log"; exit 1; \
 	fi
 
 # Targets kept in the Makefile fragments beside their sources
@@ -111,9 +137,7 @@ formal:
 
 # Merge what the test runs left and report. A target whose data is missing or older than a
 # source is run again first, because its line numbers and bins may have moved.
-# The 32-lane engine test is not part of make test; it stands in for the uninstrumented shipped build.
-COV_TESTS := $(filter-out model-test lane-xstart %-macro,$(UNIT_TESTS)) engine-test-32 tb-test tb-campaign
-mk.engine-test-32 := dv/unit/engine/engine.mk
+COV_TESTS := $(filter-out model-test lane-xstart %-macro,$(UNIT_TESTS)) tb-test tb-campaign
 
 coverage:
 	@newest=$$(ls -t $$(find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h') | head -1); \
