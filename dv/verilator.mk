@@ -17,3 +17,7 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 export CCACHE_MAXSIZE ?= 20G
 export CCACHE_NOCOMPRESS ?= 1
 endif
+
+# Compile the code that runs once (constructors, coverage points, initial blocks) without
+# optimization, because gcc spends minutes on its largest pieces at -O1 for no gain in run time
+TB_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"

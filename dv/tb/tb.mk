@@ -44,7 +44,7 @@ TB_JOBS ?= 2
 TB_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	dv/lint/waivers.vlt dv/tb/tb_waivers.vlt --x-assign unique --x-initial unique \
 	--top-module alf_tb_top -f rtl/alf.f -Idv/tb -Irtl/common \
-	-CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(TB_JOBS)
+	-CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(TB_JOBS) $(TB_SPLIT) $(TB_OPT)
 
 # Shipped build: each SISO lane is verilated and compiled once and reused by all 128 instances.
 # It is built without coverage counters, which cost the reduced build 2.6 times its compile time.

@@ -18,7 +18,7 @@ $(AXI_BUILD)/Vtb_axi: $(AXI_SRCS)
 	@echo "Building AXI master testbench"
 	@mkdir -p $(AXI_BUILD)
 	verilator --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-	  --build-jobs 2 $(TB_SPLIT) -CFLAGS -O1 --top-module tb_axi -Mdir $(AXI_BUILD) -o Vtb_axi $(AXI_SRCS) > $(AXI_BUILD).build.log 2>&1 \
+	  --build-jobs 2 $(TB_SPLIT) $(TB_OPT) --top-module tb_axi -Mdir $(AXI_BUILD) -o Vtb_axi $(AXI_SRCS) > $(AXI_BUILD).build.log 2>&1 \
 	  || (cat $(AXI_BUILD).build.log; exit 1)
 
 axi-test: $(AXI_BUILD)/Vtb_axi

@@ -8,7 +8,7 @@ CRC_BUILD ?= build/ilv/crc
 CRC_SEED ?= 1
 
 CRC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-              --timescale 1ns/1ps --build-jobs 2 $(TB_SPLIT) dv/unit/ilv/lint.vlt
+              --timescale 1ns/1ps --build-jobs 2 $(TB_SPLIT) $(TB_OPT) dv/unit/ilv/lint.vlt
 CRC_RTL := rtl/common/alf_pkg.sv rtl/common/alf_crc_par.sv
 CRC_TB := dv/unit/crc/alf_crc_tb.sv
 

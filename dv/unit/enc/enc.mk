@@ -18,7 +18,7 @@ ENC_C := $(shell grep -L "^int main" $(ENC_MODEL)/*.c)
 # An elaboration check of the RTL ($error in a generate block) stops the build
 ENC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR \
               --x-assign unique --x-initial unique \
-              -O2 -j 2 $(TB_SPLIT) -CFLAGS -O1 -CFLAGS -I$(abspath $(ENC_MODEL)) dv/unit/enc/lint.vlt
+              -O2 -j 2 $(TB_SPLIT) $(TB_OPT) -CFLAGS -I$(abspath $(ENC_MODEL)) dv/unit/enc/lint.vlt
 
 .PHONY: enc-test enc-lint
 

@@ -19,7 +19,7 @@ $(HARQ_BUILD)/Vtb_harq: $(HARQ_SRCS) $(HARQ_C) dv/model/alf_model.h dv/unit/harq
 	@echo "Building HARQ combiner testbench"
 	@mkdir -p $(HARQ_BUILD)
 	verilator --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-	  --build-jobs 2 $(TB_SPLIT) -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) --top-module tb_harq -Mdir $(HARQ_BUILD) \
+	  --build-jobs 2 $(TB_SPLIT) $(TB_OPT) -CFLAGS -I$(abspath dv/model) --top-module tb_harq -Mdir $(HARQ_BUILD) \
 	  -o Vtb_harq $(HARQ_SRCS) $(HARQ_C) \
 	  > $(HARQ_BUILD).build.log 2>&1 || (cat $(HARQ_BUILD).build.log; exit 1)
 

@@ -18,7 +18,7 @@ $(HOST_BUILD)/Vtb_host: $(HOST_SRCS)
 	@echo "Building host register testbench"
 	@mkdir -p $(HOST_BUILD)
 	verilator --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-	  --build-jobs 2 $(TB_SPLIT) -CFLAGS -O1 --top-module tb_host -Mdir $(HOST_BUILD) -o Vtb_host $(HOST_SRCS) \
+	  --build-jobs 2 $(TB_SPLIT) $(TB_OPT) --top-module tb_host -Mdir $(HOST_BUILD) -o Vtb_host $(HOST_SRCS) \
 	  > $(HOST_BUILD).build.log 2>&1 || (cat $(HOST_BUILD).build.log; exit 1)
 
 host-test: $(HOST_BUILD)/Vtb_host

@@ -29,7 +29,7 @@ $(LANE_BUILD)/model/libalfmodel.a: $(LANE_MODEL) dv/model/alf_model.h
 $(LANE_BUILD)/sim/Valf_lane_tb: $(LANE_RTL) $(LANE_TB) $(LANE_VLT) $(LANE_BUILD)/model/libalfmodel.a
 	@mkdir -p $(LANE_BUILD)/sim
 	verilator --binary $(COV_VFLAGS) --timing --assert -Wall --x-assign unique --x-initial unique \
-	  -j $(LANE_JOBS) $(TB_SPLIT) --Mdir $(LANE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
+	  -j $(LANE_JOBS) $(TB_SPLIT) $(TB_OPT) --Mdir $(LANE_BUILD)/sim --top-module alf_lane_tb -o Valf_lane_tb \
 	  $(LANE_VLT) $(LANE_RTL) $(LANE_TB) $(CURDIR)/$(LANE_BUILD)/model/libalfmodel.a -LDFLAGS -lm
 
 lane-test: $(LANE_BUILD)/sim/Valf_lane_tb

@@ -10,7 +10,7 @@ LOADER_SEEDS ?= 1 2
 LOADER_RTL := rtl/common/alf_pkg.sv rtl/common/alf_ram_sp.sv rtl/front/alf_loader_map.sv \
               rtl/front/alf_loader_sel_copy.sv rtl/front/alf_chan_loader.sv
 LOADER_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-                 -O2 -j 2 $(TB_SPLIT) -CFLAGS -O1 dv/unit/rate_rec/lint.vlt
+                 -O2 -j 2 $(TB_SPLIT) $(TB_OPT) dv/unit/rate_rec/lint.vlt
 
 .PHONY: loader-test
 

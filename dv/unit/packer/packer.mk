@@ -16,7 +16,7 @@ $(PACKER_BUILD)/Vtb_packer: $(PACKER_SRCS)
 	@echo "Building output packer testbench"
 	@mkdir -p $(PACKER_BUILD)
 	verilator --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-	  --build-jobs 2 $(TB_SPLIT) -CFLAGS -O1 --top-module tb_packer -Mdir $(PACKER_BUILD) -o Vtb_packer $(PACKER_SRCS) \
+	  --build-jobs 2 $(TB_SPLIT) $(TB_OPT) --top-module tb_packer -Mdir $(PACKER_BUILD) -o Vtb_packer $(PACKER_SRCS) \
 	  > $(PACKER_BUILD).build.log 2>&1 || (cat $(PACKER_BUILD).build.log; exit 1)
 
 packer-test: $(PACKER_BUILD)/Vtb_packer

@@ -14,7 +14,7 @@ RATE_REC_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/rate_rec/tb_rate_rec.sv
 RATE_REC_TB += dv/formal/stream_match/alf_stream_match_props.sv dv/formal/stream_match/alf_stream_match_bind.sv
 RATE_REC_C := $(shell grep -L "^int main" dv/model/*.c)
 RATE_REC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-                   -O2 -j 2 $(TB_SPLIT) -CFLAGS -O1 -CFLAGS -I$(abspath dv/model) dv/unit/rate_rec/lint.vlt
+                   -O2 -j 2 $(TB_SPLIT) $(TB_OPT) -CFLAGS -I$(abspath dv/model) dv/unit/rate_rec/lint.vlt
 
 .PHONY: rate-rec-test rate-rec-lint
 

@@ -30,14 +30,12 @@ sched-lint:
 
 $(SCHED_BUILD)/ship/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
 	@mkdir -p $(SCHED_BUILD)/ship
-	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 $(TB_SPLIT) \
-		--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(SCHED_BUILD)/ship \
+	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 $(TB_SPLIT) $(TB_OPT) --Mdir $(SCHED_BUILD)/ship \
 		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=0
 
 $(SCHED_BUILD)/small/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
 	@mkdir -p $(SCHED_BUILD)/small
-	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 $(TB_SPLIT) \
-		--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(SCHED_BUILD)/small \
+	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 $(TB_SPLIT) $(TB_OPT) --Mdir $(SCHED_BUILD)/small \
 		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=1
 
 sched-test: $(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched
