@@ -479,7 +479,7 @@ Code coverage
 
 A line is a source line of a statement block that Verilator marks, and it is reached when any block that holds it has run. A branch is one arm of an ``if``, of a ``case`` or of the conditional operator. Counts are summed over instances, configurations and testbenches. The target is at least 90 % of lines and 90 % of branches in every RTL file, after exclusions.
 
-The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. In its place ``make coverage`` also runs the 32-lane engine test (``make -f dv/unit/engine/engine.mk engine-test-32``), which is not part of ``make test``. Paths that only four engines of 32 lanes reach at the top level are not covered.
+The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. In its place ``make test`` also runs the 32-lane engine test (``make -f dv/unit/engine/engine.mk engine-test-32``), and ``make coverage`` merges its data. Paths that only four engines of 32 lanes reach at the top level are not covered.
 
 Verilator counts no arm of an ``if`` that ends in a ``return`` inside a function, so a function with branches assigns its result to a variable and returns it at the end, as ``windows_of_k`` of ``alf_engine_ctrl`` does. ``steps_of_k`` of ``alf_chan_loader`` and ``clamp_size`` of ``alf_host_regs`` still return from an arm, and those arms show as not reached whether they run or not.
 
@@ -875,14 +875,15 @@ The table follows these rules:
 Cost of a run
 ~~~~~~~~~~~~~
 
-Most of the time of one mutant goes into building its testbench, so the mutant run builds and stops differently from ``make test``. It checks nothing less:
+Most of the time of one mutant goes into building its testbench, so the mutant run reuses the objects of ``make test`` and stops early. It checks nothing less:
 
-- The C++ of each testbench is compiled at ``-O0`` (``dv/mutants/cxx_light.sh``), which Verilator places in front of every compile.
-- The Verilator runtime objects of the first complete build of a test are kept and linked into every later build of that test.
+- Every testbench is verilated with ``--output-split 6000 --output-groups 0`` (``TB_SPLIT`` in ``dv/verilator.mk``), so its C++ comes in pieces of about 6,000 statements that are compiled one by one. The pieces that run once are compiled at ``-O0`` (``TB_OPT``), because gcc spent over 8 minutes of CPU time at ``-O1`` on the largest group of them in the reduced top-level build.
+- Every compile goes through ccache (``OBJCACHE``), whose cache is ``build/ccache``. The base folder is the clone, so a piece that a mutant copy leaves unchanged has the same key as in ``make test`` and is taken from the cache. A piece is reused only when the compiler, its options, the piece and every header it reads are identical, so a changed line is always compiled again.
+- ``run_one.sh`` builds each copy with exactly the options of ``make test``, coverage counters included, so only the pieces that hold the changed line are compiled. A copy is therefore built in seconds after ``make test`` has run.
 - Only the Makefile, ``rtl/``, ``dv/`` and ``sw/`` are copied.
 - The testbench gets ``+stop_on_fail`` and ends at its first failed check, and the run is stopped at the first verdict, so later seeds and configurations are not run once the mutant is killed.
 - Every unit testbench has a cycle watchdog of about four times the length of its longest seed, so a hung mutant is killed early. Each run prints its length against the watchdog (``run length: N cycles of M allowed``). When a test grows past a quarter of its watchdog, the watchdog is raised with it.
-- The mutants of the longest tests are started first.
+- The listed and waived survivors are started first, because they run their whole test, and then the mutants of the longest tests.
 
 .. list-table::
    :header-rows: 1
@@ -945,49 +946,72 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 2,000,000
      - 4.1
 
-The table below gives wall-clock and CPU time (user and system, with every child process) of single mutants before and after these changes. They ran one at a time beside two to four build jobs of other tests on the shared 8-core machine, so the wall-clock times vary with its load and the CPU times are the better comparison. The ``engine-test`` mutant hangs the engine and ends on the watchdog. The runtime objects of each test were already kept from an earlier mutant.
-
+The table below gives the wall-clock time of one mutant per test in the old flow (``-O0`` builds without counters, runtime objects kept after the first build of a test) and in the present one. The old times were taken with ``MUTANT_JOBS=1`` on one core of the shared 8-core machine under a load average of about 17, and with a cold start, as a clean clone has. The 13 rows took 977 s and 13.3 minutes of CPU time (user and system, with every child process). The new times are those of the same rows in the two-core run of ``.ci/run`` given in section Results, two at a time, after ``make test`` had filled the cache.
 .. list-table::
    :header-rows: 1
-   :widths: 12 28 30 30
+   :widths: 15 35 25 25
 
    * - Row
      - Test
-     - Before (wall, CPU)
-     - After (wall, CPU)
-   * - M20
-     - ``crc-test``
-     - 19.8 s, 34.9 s
-     - 20.0 s, 15.6 s
+     - Old flow
+     - Present flow
    * - M03
      - ``host-test``
-     - 68.2 s, 116.4 s
-     - 48.1 s, 36.1 s
-   * - M21
-     - ``loader-test``
-     - 55.3 s, 57.5 s
-     - 33.1 s, 25.6 s
+     - 48 s
+     - 10 s
+   * - M04
+     - ``engine-test``
+     - 44 s
+     - 15 s
+   * - M06
+     - ``sched-test``
+     - 81 s
+     - 15 s
    * - M09
      - ``axi-test``
-     - 27.6 s, 48.8 s
-     - 35.7 s, 27.9 s
-   * - M28
+     - 47 s
+     - 19 s
+   * - M17
      - ``ilv-test``
-     - 60.8 s, 47.8 s
-     - 41.3 s, 32.5 s
-   * - M16
-     - ``engine-test``
-     - 148.5 s, 136.3 s
-     - 101.6 s, 78.7 s
-   * - All six
-     - Six unit tests
-     - 380 s, 442 s
-     - 300 s, 216 s
+     - 62 s
+     - 13 s
+   * - M20
+     - ``crc-test``
+     - 41 s
+     - 6 s
+   * - M21
+     - ``loader-test``
+     - 61 s
+     - 9 s
+   * - M31
+     - ``harq-test``
+     - 92 s
+     - 16 s
+   * - M36
+     - ``enc-test``
+     - 72 s
+     - 21 s
+   * - M41
+     - ``packer-test``
+     - 51 s
+     - 8 s
+   * - M59
+     - ``rate-rec-test``
+     - 108 s
+     - 22 s
+   * - M65
+     - ``lane-test``
+     - 41 s
+     - 15 s
+   * - M69
+     - ``engine-test-32``
+     - 214 s
+     - 68 s
 
 Results
 ~~~~~~~
 
-``MUTANT_JOBS=3 make mutants`` on the first 49 rows of the table took 18 minutes 50 seconds of wall-clock time and 41.9 minutes of CPU time (user and system, with every child process). It ran on the shared 8-core machine beside the jobs of other engineers, with a load average of about 30, and started without kept runtime objects, as a clean clone does. The 17 rows drawn next (M54 to M70) took 6 minutes 45 seconds and 14.6 minutes of CPU time with ``MUTANT_JOBS=3`` and kept runtime objects. Together that is about 56 minutes of CPU time, or 52 seconds per row, for 66 runs. On two cores with ``MUTANT_JOBS=2`` you should therefore expect about 30 minutes for the whole table. A full run of the table as it now stands has not been made.
+In the run of ``.ci/run`` on a clean clone pinned to two cores (6 and 7) of the shared machine, ``make mutants`` ran all 83 rows with ``MUTANT_JOBS=2`` in 1,017 s, with 79 killed, M49 and M56 waived and M62 and M94 listed. The four survivors ran their whole tests first, in 16 to 30 s each. Most rows took 6 to 25 s. The longest were M88 (``rate-rec-test``, 305 s), M85 (``harq-test``, 199 s), three ``engine-test`` rows that end on the watchdog of the unoptimized engine build (85 to 118 s) and M69 (``engine-test-32``, 68 s). Over the whole run, ccache answered 5,754 compiles and compiled 2,604. The same table took about 85 minutes of CPU time in the old flow (61 s per row from the 13 rows above), or about 42 minutes on two cores.
 
 Every row is killed except those below. M64 and the first M71 left the table because their faults do not build, and ``dv/mutants/dropped.tsv`` keeps them with that reason. M72 was drawn in their place and is killed by ``lane-test`` (34 seconds).
 
