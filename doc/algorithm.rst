@@ -79,7 +79,7 @@ The dither is a fixed 4-bit hash of the value index v (0 to 3K - 1) and the dest
 
 where v[j:i] are bits j to i of v, and rev4 reverses the order of four bits (bit 0 becomes bit 3). Over any 16 values that share v[15:4] the dither takes each of its 16 values once. The COUNT term changes at every step of COUNT from 1 to 255, so the dither of a value moves from one transmission to the next. It is bit-reversed so that a few transmissions in a row already spread their dithers over the whole range (COUNT 1, 2 and 3 give 8, 4 and 12). Once COUNT has saturated at 255 the dither of each value stays fixed, and a buffer that keeps being combined from then on can stop gaining on weak transmissions.
 
-You should not use the 4-bit format for chase combining of four or more transmissions, because every combining job rounds the stored sums again and the loss grows with each transmission. Nor should you use it where a transmission can arrive saturated with the wrong sign after good ones, because the rounded buffer then keeps the FER above 1e-2 at every Eb/N0 measured. The Reference model document gives both losses in its section Fixed-point loss.
+You should not use the 4-bit format for chase combining of more than four transmissions, because every combining job rounds the stored sums again and the loss grows with each transmission, to about 0.5 dB at eight. Nor should you use it where a transmission can arrive saturated with the wrong sign after good ones, because the rounded buffer then keeps the FER above 1e-2 at every Eb/N0 measured. The Reference model document gives both losses in its section Fixed-point loss.
 
 Decoder
 -------

@@ -205,7 +205,7 @@ The largest values seen are a spread of 313 and a candidate of 942.
 - a closed loop at eight sizes and rates, three of them with REP = 2, 3 and 4: encode, channel at high Es/N0, rate recovery and the model decoder give the same bits,
 - the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third,
 - the FORMAT field: 1 passes the header check, 2 and 3 give HARQ_MISMATCH and change nothing, and a destination format other than 0 or 1 is refused,
-- the dither against the hash written out bit by bit at every value of K = 8,192 and every COUNT, three values worked by hand, and every dither value once among 16 values that share v[15:4],
+- the dither against the hash written out bit by bit at every value of K = 8,192 and every COUNT, three values worked by hand, every dither value once among 16 values that share v[15:4], and a change of the dither of a value at every step of COUNT up to 255,
 - every sum from -127 to 127 at every dither value: the level is one of the two levels around the sum (56 with the sign of the sum from 56 up), it is the upper one exactly when the sixteenths in the gap exceed the dither, and the 16 levels of a sum below 56 average to the sum exactly. Levels and their negatives stay exact, no code is 0b1000, and every code reads as the table of the algorithm specification, 0b1000 as 0,
 - 4-bit chase combining of +2 twenty times, whose mean stored value grows by 2 with every transmission, and three transmissions of +20 followed by a saturated -31, which store 40 or 56 after the third and keep every stored value and engine value positive,
 - one job written in both formats, which gives the same engine values and a 4-bit image whose nibbles, low first, are the codes of the 8-bit sums at the destination COUNT, with nothing written past 64 + 3K/2 bytes, a 4-bit source that reads as its levels (0b1000 as 0) into an 8-bit destination, and a store-only -13 that gives -16 or -8 by the dither at COUNT 1.
@@ -270,17 +270,17 @@ The table gives the Eb/N0 at a FER of 1e-2 from the same run of ``make -f dv/mod
 =========================  =============  ==============  ==================  ======
 Point                      8-bit buffers  4-bit buffers   4-bit storage loss  Target
 =========================  =============  ==============  ==================  ======
-Chase 2                    4.571 dB       4.703 dB        0.133 dB            none
-Chase 4                    4.603 dB       5.127 dB        0.524 dB            none
-Chase 8                    4.624 dB       6.336 dB        1.712 dB            none
-IR                         0.837 dB       0.915 dB        0.078 dB            none
-REP 1 with REP 4, stored   0.826 dB       0.907 dB        0.081 dB            none
+Chase 2                    4.571 dB       4.698 dB        0.128 dB            none
+Chase 4                    4.603 dB       4.842 dB        0.240 dB            none
+Chase 8                    4.624 dB       5.142 dB        0.518 dB            none
+IR                         0.837 dB       0.914 dB        0.077 dB            none
+REP 1 with REP 4, stored   0.826 dB       0.888 dB        0.061 dB            none
 Chase 4, last wrong        14.905 dB      above 21.75 dB  above 6.8 dB        none
 =========================  =============  ==============  ==================  ======
 
-At the IR and REP points every value is rounded at most once, because the last transmission is never stored, and the 4-bit format costs less than 0.1 dB. A chase point rounds the stored sum of every value again in every combining job. Its LLR scale also leaves one copy only a few units (an amplitude of 2 at eight copies), so the rounding noise in the gaps of 2 to 16 becomes comparable with the channel noise, and the loss grows from 0.13 dB at two copies to 1.7 dB at eight. At the last-wrong point the 4-bit decoder failed every frame up to 21.75 dB, about 7 dB beyond the 8-bit crossing. Three good copies of about 16 give sums near 48, which the gaps of 16 above 24 round with the noise of the earlier roundings, and a value stored as 24 turns negative when the saturated -31 is added.
+At the IR and REP points every value is rounded at most once, because the last transmission is never stored, and the 4-bit format costs less than 0.1 dB. A chase point rounds the stored sum of every value again in every combining job. Its LLR scale also leaves one copy only a few units (an amplitude of 2 at eight copies), so the rounding noise in the gaps of 2 to 16 becomes comparable with the channel noise, and the loss grows from 0.13 dB at two copies to 0.52 dB at eight. An earlier dither, whose COUNT term was c[3:0] xor c[7:4] without the bit reversal, kept bit 3 of the term at 0 for COUNT 1 to 7, so a value tended to round the same way in consecutive transmissions. With it the same run gave losses of 0.52 dB at four copies and 1.71 dB at eight, and the other points within 0.02 dB of the table. At the last-wrong point the 4-bit decoder failed every frame up to 21.75 dB, about 7 dB beyond the 8-bit crossing. Three good copies of about 16 give sums near 48, which the gaps of 16 above 24 round with the noise of the earlier roundings, and a value stored as 24 turns negative when the saturated -31 is added.
 
 Run time
 ~~~~~~~~
 
-The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five rate points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over. With the storage points, the whole run took 38 minutes of wall time and 41 minutes of processor time with its 4 workers pinned to two cores (``taskset``) of a loaded machine: 19 minutes for the five rate points, whose figures were unchanged, and 18.5 minutes for the six storage points.
+The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five rate points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over. With the storage points, the whole run took 38 minutes of wall time and 41 minutes of processor time with its 4 workers pinned to two cores (``taskset``) of a loaded machine: 19 minutes for the five rate points, whose figures were unchanged, and 18.5 minutes for the six storage points. The run of the table above, with the present dither, took 21 minutes of wall time with 4 workers pinned to two cores of a loaded machine.
