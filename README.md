@@ -1,4 +1,4 @@
-# Allegheny-FEC 1.1
+# Allegheny-FEC 1.2
 
 Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsystem in SystemVerilog for the baseband SoC of a D-band point-to-point backhaul radio. Software queues jobs in four prioritized descriptor rings in memory. The block fetches and checks each descriptor, takes the soft input from an LLR stream, optionally combines it with a stored HARQ buffer, decodes it on one of four radix-4 engines of 32 SISO lanes, writes the hard decisions over AXI4 and returns one completion record per descriptor. Encode jobs from the same rings take their bits from a bit stream and leave on a coded stream. The block runs on one 533 MHz clock on ASAP7.
 
@@ -29,12 +29,12 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule, a 16-step warm-up on each side of every window and next-iteration initialization of window boundaries.
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
 - Input requests with block-assigned IDs and check words that change every 256 requests, input timeout, short and long stream detection and error containment per job, by one stream matcher that serves both input streams at one beat per cycle. The matcher keeps the last four requests of each stream that failed by timeout or label, so that their late packets are drained without failing the requests behind them.
-- HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums written in bursts aligned to 1 KB, each buffer kept as 8-bit sums or as 4-bit codes of eight levels with dithered rounding, in either direction, write-back with an invalid header first and a commit after the decoded output, end marks that do not wait for write responses, source reads cancelled on a failure, up to sixteen storing jobs in flight, and a wait on any job that touches the destination of a job in flight.
+- HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums written in bursts aligned to 1 KB, each buffer kept as 8-bit sums (64 + 3K bytes) or as 4-bit codes of eight levels with dithered rounding (64 + 3K/2 bytes), read and written in either format by one job, write-back with an invalid header first and a commit after the decoded output, end marks that do not wait for write responses, source reads cancelled on a failure, up to sixteen storing jobs in flight, and a wait on any job that touches the destination of a job in flight.
 - AXI4 master with 16 read bursts in flight per read client and 32 write bursts in flight.
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
-Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. Nine units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
+Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. Release 1.2 adds compressed HARQ storage: a descriptor's HARQ_FMT writes its destination buffer as 4-bit codes, which halves the buffer and its memory traffic, and a source is read in the format that its header names. Only the stored copy is rounded, so a job decodes the same bits in either format. The 4-bit format costs little where a value is stored once or twice and more with each chase transmission, and the Code and fixed-point algorithm document says where not to use it. Nine units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
 
 ## Layout
 
@@ -101,6 +101,7 @@ Every figure below was measured on the design as released, except where the row 
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9, 8 iterations | at most 0.2 dB | 0.141 dB | `make fer` |
 | Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, R = 1/6 and 1/12 (REP 2 and 4 on the 1/3 masks) | reported | 0.023 dB at R = 1/6, 0.018 dB at R = 1/12 | `make fer` |
 | Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, a REP = 1 and a REP = 4 transmission of the 1/3 entry combined in HARQ at one LLR scale | reported | 0.016 dB | `make fer` |
+| Loss of 4-bit against 8-bit HARQ buffers at FER 1e-2, K = 1,024, 8 iterations | reported | 0.128, 0.240 and 0.518 dB for 2, 4 and 8 chase transmissions at R = 8/9; 0.077 dB for incremental redundancy (R = 8/9, then the 1/3 positions); 0.061 dB for a REP = 1 and a REP = 4 transmission; no crossing up to 21.75 dB (above 6.8 dB) for four transmissions of which the last is saturated with the wrong sign | `make fer` |
 | Late packets, REP = 4, source at 30 % of the stream rate, one packet held back 2,100 cycles, 20 jobs | only the held job fails | only the held job fails, the 19 others decode bit-exact, on the LLR stream with a timeout and with a label swap, and on the bit stream | `make -f dv/tb/tb.mk tb-test` (`rep_late`, `rep_late_label`, `rep_late_bits`) |
 | RTL bit-exact to the model | every block | every block of every unit and top-level test, checked bit by bit | `make test` |
 | Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs and HARQ buffers in both formats, smallest margin 2,254 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
