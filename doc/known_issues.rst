@@ -101,5 +101,7 @@ Weaknesses found
      - The stream matcher keeps four failed requests per stream. When a source falls further behind, for example after a fade in which five or more requests time out, the packet of an evicted request is counted as an ordinary drained packet, and with a source at 30 % of the stream rate every later request can time out while jobs keep coming (finding LP-3). The interface asks you to reset the source with the block, or to stop issuing jobs on the stream until the source has sent its backlog.
    * - Completion latency with a raised LEAD_TIME
      - The completion latency bound holds with LEAD_TIME at its reset value. With LEAD_TIME raised far above it (0xFFFF was tried), a job can be assigned to an engine behind a whole block and miss the bound by up to about 3,200 cycles (one engine, 20 jobs of K = 8,192 with MAX_ITER 4 on one queue). The interface does not yet state the largest LEAD_TIME for which the bound holds.
+   * - 4-bit HARQ buffers
+     - The 4-bit format rounds a stored sum again in every combining job. Against 8-bit buffers it loses 0.52 dB at FER 1e-2 with eight chase transmissions, and with four transmissions of which the last is saturated with the wrong sign it stays above FER 1e-2 up to 21.75 dB, where the 8-bit buffers cross at 14.9 dB (``make fer``). Once COUNT has saturated at 255 the dither of each value stays fixed, so further weak transmissions can stop adding. The Code and fixed-point algorithm document, section HARQ storage, names the cases in which the format should not be used.
    * - Scheduler hazard tests
      - The unit-test cases for the registered HARQ hazard hold also pass on the design before their fix, because dispatch never fires in the cycle after a dispatch. The hold now relies on that rule, which the assertion ``a_dispatch_spaced`` checks in every test, and another assertion checks every dispatched head against the table and the entry being added.
