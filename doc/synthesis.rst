@@ -182,8 +182,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - Make target
    * - Scheduler
      - ``alf_sched``
-     - 96,702
-     - +189.6
+     - 97,229
+     - +162.7
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=sched``
@@ -315,8 +315,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=crc``
    * - Output packer
      - ``alf_out_packer``
-     - 6,361
-     - +888
+     - 10,842
+     - +516.5
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=packer``
@@ -839,7 +839,7 @@ The beat register is now kept in eight one-hot copies, one for each eight sums, 
 
 Each row was measured with ``make synth SYNTH_UNITS=harq`` on the design of its row. The runs of the rows of release 1.1 took 13 and 16 minutes, and those of the 4-bit format 12, 10 and 12 minutes on two cores (``NUM_CORES=2 SYNTH_JOBS=1``).
 
-The 4-bit format adds 12,052 cells to the combiner. The quantize stage (``u_quant``) is 10,825 cells, with 1,271 um\ :sup:`2` of the 16,885 um\ :sup:`2` of the unit, and the combine stage (``u_comb``) is 22,245 cells. In the first run the ten worst paths started at the write pointer of the write buffer (``u_wr``), whose fill count and compare gave its room, which the quantize stage turned into its ready. That ready also enables the stage's 530 wide register bits, and the step of the combine stage took it at the end of their buffer chain, then ran on through the source buffer's pop to the read enables of its macros. The write buffer now registers its room, computed from its fill count and the write of the same cycle, so a beat that leaves it frees its entry for the room one cycle later. In the second run the ten worst paths start at that room flip-flop and end at the same read enables and at the source buffer's read pointer and reserved count (22 to 24 levels, +113.8 ps to +179.4 ps). The next endpoint is the offset of the write path, from the read pointer of the slice's ``u_flags`` part (+181.4 ps, 25 levels). No path of the quantizer itself is among the ten worst. The rounding function of the quantizer was then rewritten with a single return, for the coverage counters, and the COUNT term of the dither was bit-reversed and moved into a register of the quantize stage. The third run, on that design, has +232.0 ps, and its worst path runs inside the input queue, which the 4-bit format did not change. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass on the shipped design, and the combining and storing job at K = 8,192 still takes 387 cycles in both formats. The scheduler and the output packer, which now carry HARQ_FMT in the descriptor store and the commit header, have not been synthesized again since, so their rows above are those of the design before.
+The 4-bit format adds 12,052 cells to the combiner. The quantize stage (``u_quant``) is 10,825 cells, with 1,271 um\ :sup:`2` of the 16,885 um\ :sup:`2` of the unit, and the combine stage (``u_comb``) is 22,245 cells. In the first run the ten worst paths started at the write pointer of the write buffer (``u_wr``), whose fill count and compare gave its room, which the quantize stage turned into its ready. That ready also enables the stage's 530 wide register bits, and the step of the combine stage took it at the end of their buffer chain, then ran on through the source buffer's pop to the read enables of its macros. The write buffer now registers its room, computed from its fill count and the write of the same cycle, so a beat that leaves it frees its entry for the room one cycle later. In the second run the ten worst paths start at that room flip-flop and end at the same read enables and at the source buffer's read pointer and reserved count (22 to 24 levels, +113.8 ps to +179.4 ps). The next endpoint is the offset of the write path, from the read pointer of the slice's ``u_flags`` part (+181.4 ps, 25 levels). No path of the quantizer itself is among the ten worst. The rounding function of the quantizer was then rewritten with a single return, for the coverage counters, and the COUNT term of the dither was bit-reversed and moved into a register of the quantize stage. The third run, on that design, has +232.0 ps, and its worst path runs inside the input queue, which the 4-bit format did not change. ``make -f dv/unit/harq/harq.mk harq-test harq-test-macro`` pass on the shipped design, and the combining and storing job at K = 8,192 still takes 387 cycles in both formats. The scheduler and the output packer, which now carry HARQ_FMT in the descriptor store and the commit header, were synthesized again with it: the scheduler has 97,229 cells and +162.7 ps after placement (96,702 cells and +189.6 ps before), and the output packer 10,842 cells and +516.5 ps, against 6,361 cells and +888 ps in a run made several changes of the packer earlier (``make synth SYNTH_UNITS="sched packer"``, 10 minutes on two cores each).
 
 
 Layout
