@@ -446,7 +446,8 @@ module alf_axi_master
   end
 
   alf_axi_slice #(
-      .T(w_beat_t)
+      .T         (w_beat_t),
+      .RESET_DATA(1'b1)
   ) u_w_slice (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -225,12 +225,17 @@ module alf_stream_match
   // Request channel
   assign req_valid = (issue_ptr != fill_ptr);
   assign req_fire = req_valid && req_ready;
+
+  // Zero the table fields while no request is offered, because the table has no reset and the
+  // port must be known from reset on.
   always_comb begin
     req = '0;
     req.id = issue_id;
-    req.check = entry_check[ptr_slot(issue_ptr)];
-    req.qid = entry_qid[ptr_slot(issue_ptr)];
-    req.tag = entry_tag[ptr_slot(issue_ptr)];
+    if (req_valid) begin
+      req.check = entry_check[ptr_slot(issue_ptr)];
+      req.qid   = entry_qid[ptr_slot(issue_ptr)];
+      req.tag   = entry_tag[ptr_slot(issue_ptr)];
+    end
   end
 
   // Retired entries, oldest first
@@ -597,6 +602,9 @@ module alf_stream_match
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(
       req
   ));
+  a_req_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !req_valid |-> req.check == '0 && req.qid == '0 && req.tag == '0);
   a_ret_stable :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid && !ret_ready |=> ret_valid && $stable(
       ret_status

@@ -38,11 +38,13 @@ module alf_enc_repeat
     else if (fire) phase <= at_final ? '0 : phase + REP_W'(1);
   end
 
-  // Select one fixed wiring, numbered by REP = q + 1 and port beat r
+  // Select one fixed wiring, numbered by REP = q + 1 and port beat r. No wiring is selected
+  // while the FIFO is empty, so TDATA is zero and not the FIFO's unreset storage.
   for (genvar q = 0; q < REP_MAX; q++) begin : g_sel_rep
     for (genvar r = 0; r <= q; r++) begin : g_sel_beat
       localparam int INDEX = q * (q + 1) / 2 + r;
-      assign wiring_sel[INDEX] = (in_beat.rep_code == REP_W'(q)) && (phase == REP_W'(r));
+      assign wiring_sel[INDEX] = in_valid && (in_beat.rep_code == REP_W'(q)) &&
+          (phase == REP_W'(r));
     end
   end
 
@@ -59,10 +61,10 @@ module alf_enc_repeat
     assign m_tdata[k] = |terms;
   end
 
-  // Port fields
-  assign m_tlast   = in_beat.last && at_final;
-  assign m_count   = at_final ? in_beat.count : '0;
-  assign m_tag     = in_beat.tag;
+  // Zero the port fields while the FIFO is empty
+  assign m_tlast   = in_valid && in_beat.last && at_final;
+  assign m_count   = (in_valid && at_final) ? in_beat.count : '0;
+  assign m_tag     = in_valid ? in_beat.tag : '0;
   assign m_cpl_idx = in_beat.cpl_idx;
 
 `ifndef SYNTHESIS
@@ -125,6 +127,9 @@ module alf_enc_repeat
   a_one_last_per_fifo_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fire && in_ready |-> sent_lasts + int'(m_tlast) == int'(in_beat.last));
+  a_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !m_tvalid |-> m_tdata == '0 && !m_tlast && m_count == '0 && m_tag == '0);
   a_full_port_beats :
   assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && !at_final |-> m_count == '0);
   a_zero_beyond_count :
