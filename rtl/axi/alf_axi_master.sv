@@ -446,8 +446,7 @@ module alf_axi_master
   end
 
   alf_axi_slice #(
-      .T         (w_beat_t),
-      .RESET_DATA(1'b1)
+      .T(w_beat_t)
   ) u_w_slice (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -459,9 +458,11 @@ module alf_axi_master
       .out_data (w_out)
   );
 
-  assign m_axi_wdata = w_out.data;
-  assign m_axi_wstrb = w_out.strb;
-  assign m_axi_wlast = w_out.last;
+  // Zero the W payload while WVALID is low. The slice registers have no reset, and a gate
+  // at the port costs fewer cells and less slack than a reset on all 577 of them.
+  assign m_axi_wdata = m_axi_wvalid ? w_out.data : '0;
+  assign m_axi_wstrb = m_axi_wvalid ? w_out.strb : '0;
+  assign m_axi_wlast = m_axi_wvalid && w_out.last;
 
   // ---------------------------------------------------------------------------
   // Write response path
@@ -632,6 +633,9 @@ module alf_axi_master
                    $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
+  a_w_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !m_axi_wvalid |-> m_axi_wdata == '0 && m_axi_wstrb == '0 && !m_axi_wlast);
   a_aw_no_4k_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_awvalid |-> 32'(m_axi_awaddr[11:6]) + 32'(m_axi_awlen) < 64);

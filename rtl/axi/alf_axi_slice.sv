@@ -1,8 +1,7 @@
 // Two-entry register slice
 
 module alf_axi_slice #(
-    parameter type T = logic [7:0],
-    parameter bit RESET_DATA = 1'b0
+    parameter type T = logic [7:0]
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -34,28 +33,14 @@ module alf_axi_slice #(
     end
   end
 
-  // Load the output payload. RESET_DATA clears it where it drives a port that must be known
-  // from reset on, even while its valid is low.
-  if (RESET_DATA) begin : g_data_reset
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) out_data <= '0;
-      else if (!out_valid || out_ready) begin
-        if (skid_valid) out_data <= skid_data;
-        else if (push) out_data <= in_data;
-      end
-    end
-  end else begin : g_data
-    always_ff @(posedge clk) begin
-      if (!out_valid || out_ready) begin
-        if (skid_valid) out_data <= skid_data;
-        else if (push) out_data <= in_data;
-      end
-    end
-  end
-
-  // Load the skid payload
+  // Payload
   always_ff @(posedge clk) begin
-    if (out_valid && !out_ready && push) skid_data <= in_data;
+    if (!out_valid || out_ready) begin
+      if (skid_valid) out_data <= skid_data;
+      else if (push) out_data <= in_data;
+    end else if (push) begin
+      skid_data <= in_data;
+    end
   end
 
 `ifndef SYNTHESIS
