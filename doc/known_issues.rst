@@ -25,7 +25,7 @@ Missed targets
    * - Target
      - Best measured figure and reason
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
-     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The read bank network in its first detailed-route pass (3,915 violations at its halfway point, 41 % utilization), because neither could finish in the time available. The write bank network at 30 % utilization passed clock tree synthesis with 7 hold buffers and global route, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master failed in clock tree synthesis: hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left, on paths from its input ports into the burst splitters, where the hold slack was as low as -149 ps before repair against the 120 ps minimum input delay once the clock tree of its 100 um die was built.
+     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The read bank network was stopped in its first detailed-route pass (3,915 violations at its halfway point, 41 % utilization), because it could not finish in the time available. The engine output stage (21,298 cells after synthesis) at 40 % utilization passed clock tree synthesis and global route and was stopped in its first detailed-route pass with 4,104 violations at 20 % of it, after about 50 minutes. The write bank network at 30 % utilization passed clock tree synthesis with 7 hold buffers and global route, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master failed in clock tree synthesis: hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left, on paths from its input ports into the burst splitters, where the hold slack was as low as -149 ps before repair against the 120 ps minimum input delay once the clock tree of its 100 um die was built.
    * - Encoder throughput of 12 Gb/s below R = 0.176
      - Not met at K = 8,192 with repetition on the 1/3 masks: 384 cycles per block and 11.37 Gb/s at REP = 2 (R = 1/6), 768 cycles and 5.69 Gb/s at REP = 4 (R = 1/12), each exactly the bound of the coded stream (``make -f dv/unit/enc/enc.mk enc-test``). The 128-bit coded stream carries at most 68.2 Gb/s times R, so no rate below 0.176 can reach 12 Gb/s (finding LW-4 of the design review). The target holds at R = 1/3 and 8/9 with REP = 1.
    * - Layout of the units above 30,000 cells
