@@ -321,13 +321,6 @@ package alf_pkg;
     return (TIME_W + 4)'(iters) * half_time * 2 + (TIME_W + 4)'(BLOCK_OVH);
   endfunction
 
-  // Stored value of a 4-bit code, sign and magnitude; the code 0b1000 reads as 0
-  function automatic logic signed [HARQ_W-1:0] harq_level(logic [HARQ_CODE_W-1:0] code);
-    logic [HARQ_W-1:0] level;
-    level = HARQ_W'(HARQ_LEVELS[code[HARQ_CODE_W-2:0]]);
-    return code[HARQ_CODE_W-1] ? -level : level;
-  endfunction
-
   // Check word of an input request from its request number, whose low half is the ID. The high
   // half changes the check word every 256 requests, so an ID repeats with the same check word
   // only after 65,536 requests.
