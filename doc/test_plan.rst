@@ -1135,6 +1135,31 @@ Rows M102 to M106 were drawn on the lines that the 4-bit HARQ format added or ch
      - Killed by ``sched-test`` (59 s)
      - A job carries ``harq_fmt`` when it sets HARQ_FMT or HARQ_STORE instead of both, and case ``every descriptor check`` finds the job fields wrong.
 
+Rows M107 to M111 were drawn on the lines that zero the payloads of the AXI write data channel, the input request channels and the coded stream while their valid is low (``DRAW_SINCE`` set to the commit of the compressed HARQ specification, ``dv/mutants/draw.sh 5 1221`` over the AXI master, the stream matcher and the coded-stream repeater). The draw took one row from the AXI master and four from the repeater. Each was run with ``dv/mutants/run_one.sh ID``, five side by side, and every one is killed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Verdict
+     - Fault and the check that catches it
+   * - M107
+     - Killed by ``axi-test`` (44 s)
+     - WLAST is driven while WVALID is low, and ``a_w_idle_zero`` fires.
+   * - M108
+     - Killed by ``enc-test`` (99 s)
+     - A wiring is selected at every phase but its own, and the first port beat differs from the model.
+   * - M109
+     - Killed by ``enc-test`` (100 s)
+     - TLAST is driven while the queue is empty, and ``a_idle_zero`` fires.
+   * - M110
+     - Killed by ``enc-test`` (98 s)
+     - The wiring of every other REP is selected, and the first port beat differs from the model.
+   * - M111
+     - Killed by ``enc-test`` (101 s)
+     - The count of a last beat is driven while the queue is empty, and ``a_idle_zero`` fires.
+
 The table below counts the rows of each unit and how many of them change a control line, as the draw classifies lines.
 
 .. list-table::
@@ -1158,9 +1183,9 @@ The table below counts the rows of each unit and how many of them change a contr
      - 2
      - M06, M54, M55, M56, M106
    * - AXI master
-     - 5
-     - 5
-     - M09, M11, M14, M15, M52
+     - 6
+     - 6
+     - M09, M11, M14, M15, M52, M107
    * - Rate recovery and stream matcher
      - 6
      - 3
@@ -1194,12 +1219,12 @@ The table below counts the rows of each unit and how many of them change a contr
      - 2
      - M41, M82, M83, M84
    * - Encoder
-     - 5
-     - 3
-     - M36, M37, M66, M67, M68
+     - 9
+     - 7
+     - M36, M37, M66, M67, M68, M108, M109, M110, M111
    * - All units
-     - 71
-     - 45
+     - 76
+     - 50
      -
 
 Planned tests
