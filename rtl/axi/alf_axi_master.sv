@@ -459,7 +459,7 @@ module alf_axi_master
   );
 
   // Zero the W payload while WVALID is low. The slice registers have no reset, and a gate
-  // at the port costs fewer cells and less slack than a reset on all 577 of them.
+  // at the port costs fewer cells than a reset on all 577 of them.
   assign m_axi_wdata = m_axi_wvalid ? w_out.data : '0;
   assign m_axi_wstrb = m_axi_wvalid ? w_out.strb : '0;
   assign m_axi_wlast = m_axi_wvalid && w_out.last;
