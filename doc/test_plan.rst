@@ -819,7 +819,7 @@ The reduced top (``alf_top_small``, one engine of four lanes, largest K 8,192) i
    * - Target
      - What it checks
    * - ``make top-gate``
-     - The quick test ``gate`` of the top-level testbench (section Tests) on the netlist. Yosys writes the cell functions of the Liberty files as Verilog modules, which Verilator inlines, and the wrapper ``alf_top`` in ``dv/gate`` takes the place of the RTL top under ``alf_tb_top``, with the netlist's ports connected by name. Verilator builds it with ``--x-initial unique --x-assign unique`` and the test runs with ``+verilator+rand+reset+2`` on seed 1 (``GATE_SEED``). The target fails unless the summary line shows no failed check.
+     - The quick test ``gate`` of the top-level testbench (section Tests) on the netlist. Yosys flattens the netlist onto the cell functions of the Liberty files, with the macros kept as boxes, and writes it as one module. The wrapper ``alf_top`` in ``dv/gate`` takes the place of the RTL top under ``alf_tb_top``, with the netlist's ports connected by name. Verilator builds it with ``--x-initial unique --x-assign unique`` and without its data-flow optimization (``-fno-dfg``), and the test runs with ``+verilator+rand+reset+2`` on seed 1 (``GATE_SEED``). The target fails unless the summary line shows no failed check.
    * - ``make top-gate-xstart``
      - The four-state start below, on the netlist with the platform's cell models (``*_RVT_*.v`` and ``empty.v``) in Icarus
 

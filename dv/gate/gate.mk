@@ -48,29 +48,44 @@ $(GATE_NETLIST): syn/gate/gate.ys dv/lint/alf_top_small.sv $(shell find rtl -nam
 
 top-gate-synth: $(GATE_NETLIST)
 
-# Write the cell functions of the Liberty files as Verilog modules for Verilator, which inlines
-# them. A flattened copy of the netlist would need more memory than the shared machine has free.
+# Flatten the netlist onto the cell functions of the Liberty files for Verilator, with the macros
+# as boxes. Verilator inlining 900,000 cell instances ran for over 10 minutes at 8.5 GB without
+# finishing, and the flat copy builds in a fraction of the time and memory. Remove the unused
+# second flip-flop of each cell and purge the internal names, because every net costs memory.
+GATE_FLAT := $(GATE_BUILD)/alf_top_small_flat.v
 READ_CELLS := $(foreach lib,$(GATE_CELL_LIBS),read_liberty -ignore_miss_func $(lib);)
+READ_MACROS := $(foreach lib,$(GATE_MACRO_LIBS),read_liberty -lib $(lib);)
 
-$(GATE_BUILD)/asap7_cells.v: | gate-libs
-	yosys -q -p "$(READ_CELLS) write_verilog -noattr $@"
+$(GATE_FLAT): $(GATE_NETLIST) dv/gate/gate.mk | gate-libs
+	@echo "gate: flattening the netlist onto the cell functions, started $$(date +%T)"
+	@start=$$(date +%s); \
+	TMPDIR=/tmp nice -n 5 yosys -q -l $(GATE_BUILD)/flatten.log -p "$(READ_CELLS) opt_clean -purge; $(READ_MACROS) \
+	  read_verilog $(GATE_NETLIST); hierarchy -check -top alf_top_small; flatten -noscopeinfo; \
+	  opt_clean -purge; write_verilog -noattr $@" > $(GATE_BUILD)/flatten.out 2>&1 || \
+	  { tail -20 $(GATE_BUILD)/flatten.out; echo "gate: flattening FAILED"; exit 1; }; \
+	echo "gate: flattening finished in $$(( $$(date +%s) - start )) s"
 
 # Compile the generated code unoptimized to keep the build short, since the test runs only a few
-# thousand cycles
+# thousand cycles. Skip the data-flow optimization, which takes most of the Verilator time on a
+# flat netlist. Verilate and compile in two steps, so that Verilator's 10 GB are released
+# before the compilers start, and join the generated files into one group per job, because each
+# file would otherwise load the 360 MB precompiled header again.
 GATE_OPT ?= -O0
 
-GATE_SIM_SOURCES := rtl/common/alf_pkg.sv dv/gate/alf_top_gate.sv $(GATE_NETLIST) $(GATE_BUILD)/asap7_cells.v \
-	$(GATE_RAM_MODELS)
+GATE_SIM_SOURCES := rtl/common/alf_pkg.sv dv/gate/alf_top_gate.sv $(GATE_FLAT) $(GATE_RAM_MODELS)
 
-$(GATE_BUILD)/sim/Valf_tb_top: $(GATE_NETLIST) $(GATE_BUILD)/asap7_cells.v dv/gate/alf_top_gate.sv $(wildcard dv/tb/*.svh) \
+$(GATE_BUILD)/sim/Valf_tb_top: $(GATE_FLAT) dv/gate/alf_top_gate.sv $(wildcard dv/tb/*.svh) \
 		$(TB_SOURCES) $(TB_C_SOURCES) $(GATE_RAM_MODELS)
 	@mkdir -p $(GATE_BUILD)/sim
 	@echo "gate: building the top-level testbench on the netlist, started $$(date +%T)"
 	@start=$$(date +%s); \
-	nice -n 5 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	nice -n 5 verilator --main --exe --timing --assert -fno-dfg -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	  dv/tb/tb_waivers.vlt --x-assign unique --x-initial unique --top-module alf_tb_top -Idv/tb -Irtl/common \
-	  -CFLAGS "$(GATE_OPT) -I$(CURDIR)/dv/model -I$(CURDIR)/sw" -j $(GATE_JOBS) --Mdir $(GATE_BUILD)/sim \
+	  -CFLAGS "$(GATE_OPT) -I$(CURDIR)/dv/model -I$(CURDIR)/sw" --output-groups $(GATE_JOBS) --Mdir $(GATE_BUILD)/sim \
 	  $(GATE_SIM_SOURCES) $(TB_SOURCES) $(TB_C_SOURCES) > $(GATE_BUILD)/build.log 2>&1 || \
+	  { tail -30 $(GATE_BUILD)/build.log; echo "gate: verilation FAILED"; exit 1; }; \
+	echo "gate: verilation finished in $$(( $$(date +%s) - start )) s"; \
+	nice -n 5 $(MAKE) -C $(GATE_BUILD)/sim -f Valf_tb_top.mk -j $(GATE_JOBS) >> $(GATE_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(GATE_BUILD)/build.log; echo "gate: build FAILED"; exit 1; }; \
 	echo "gate: build finished in $$(( $$(date +%s) - start )) s"
 
