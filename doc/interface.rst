@@ -61,6 +61,8 @@ Reset
 
 The block has one clock domain and one reset. While ``rst_n`` is low, and for two clock edges after it rises (the reset synchronizer), every valid and ready output is low, so no port accepts or offers a transfer. Reset returns every register to its reset value and abandons every job, every queued descriptor and every outstanding bus transaction. The memory model and the stream sources must be reset with the block. Packets that were meant for requests issued before the reset are kept out by resetting the stream sources with the block. Software should also write a new EPOCH value after reset and before it enables a queue. This changes the check words of the new requests, but because the check word also holds bits 15:8 of the request number, which reset clears, a new EPOCH alone does not keep every old packet out (see Input requests).
 
+Every output port is at a known level from the first clock edge after reset ends, also while its valid is low. The write data channel (``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``), the check word, queue and tag of both input request channels (``llr_req_check``, ``llr_req_queue``, ``llr_req_tag`` and the same fields of ``bit_req``) and the coded stream payload (``m_cod_tdata``, ``m_cod_tlast``, ``m_cod_tuser``) are zero whenever their valid is low. Any other payload may hold an old value while its valid is low, and you must not read meaning into it.
+
 AXI4-Lite register port
 -----------------------
 

@@ -52,10 +52,6 @@ Checks that fail or have not run
      - Survives ``harq-test`` and is proven equivalent with eqy (``dv/mutants/prove.sh M62``, 3 minutes 15 seconds on the shipped combiner with its input slice parts), because at a sum equal to the negative limit the changed compare assigns the same limit. It stays in the table as a listed survivor in ``dv/mutants/survivors.tsv``, because both waivers are taken and a row leaves the table only when it does not build or its line is gone.
    * - Surviving mutant M94 (``make mutants``)
      - Survives ``enc-test`` and is proven equivalent with eqy (``dv/mutants/prove.sh M94``, 16 minutes on the loaded machine), because the fault only narrows the constant 1 of a subtraction in the encoder's second pass from FILL_W + REP_W to FILL_W - REP_W bits, and the constant is extended to the other operand's width either way. It stays in the table as a listed survivor in ``dv/mutants/survivors.tsv``, because both waivers are taken.
-   * - Reset from unknown state in four-state simulation
-     - ``make lane-xstart`` (in ``make test``) and ``make lane-gate-xstart`` start the lane RTL and its netlist from unknown state in Icarus and find no unknown control output after reset (16,222 checks each). ``make top-gate-xstart`` on the netlist of the reduced top fails. Every valid, ready and interrupt output is known in each of the 401 cycles after reset and the registers read back as expected (1,630 checks passed), but the write data channel, the check word, queue and TAG of both request channels and the coded stream payload are unknown while their valid is low, because they come from storage without reset (the W slice of the AXI master, the request tables of the two stream matchers and the output FIFO of the encoder's second pass). The four payloads fail 1,604 checks (Synthesis and timing document, section Top netlist results). At the top level, ``tb-test`` runs smoke from six random two-state initial states of every register and requires one output signature (Test plan, section Reset).
-   * - Gate-level top test (``make top-gate``)
-     - Not run. Verilator needs more than 9.3 GB for the flat netlist of the reduced top (933,200 cells), more than the shared machine had free. The test ``gate`` passes on the RTL in ``tb-test``.
    * - Placement of the engine
      - The engine is placed in parts (``make synth``), its top (``engine_top``, 82,697 cells with boxes, +938.2 ps) holding every submodule that has a row of its own as a box. Paths across a box are timed in two parts, each against the 20 % port delay, and never in one piece. The fast corner and hold timing are checked only in the layout runs.
    * - Yosys elaboration of the shipped configuration

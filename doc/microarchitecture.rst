@@ -104,6 +104,8 @@ Memory clients
 
 A client request (``alf_mem_req_t``) gives a 64-byte aligned address and 1 to 256 beats. For a read, the master returns the beats in order, with ``last`` on the final beat of the request and ``err`` on every beat whose AXI response was an error. For a write, the client presents the data beats of its requests in request order, with ``last`` on the final beat of each request, and receives one response per request, in order, with ``err`` set if any burst of it returned an error. The master splits requests into bursts of at most 16 beats that never cross a 4 KB boundary. Read and write data are not accepted ahead of their request. Each read client has its own 16 bursts in flight, so descriptor prefetch never holds back HARQ reads. The write clients share one limit on write bursts in flight (see the interface specification, section "AXI4 master"). Its order queue and every client's burst tracker are as deep as that limit, and each client can hold as many requests awaiting their responses, so one client can take every burst while the others are idle. A K = 8,192 block with HARQ storing issues about 45 write bursts, so the deeper limit keeps the writes flowing when responses come 200 cycles late.
 
+The registers of the W slice have no reset, so WDATA, WSTRB and WLAST are gated with WVALID at the port and are zero while it is low (``a_w_idle_zero``).
+
 ======  =========  ====================================
 Client  AXI ID     Use
 ======  =========  ====================================
@@ -307,6 +309,8 @@ Payload          reorder entry, engine, HARQ flag     buffer, completion entry
 ===============  ===================================  ======================================
 
 The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. The request number beside the alloc pointer is 16 bits wide. Its low byte is the ID, and its high byte enters the check word, which is stored with the entry when the job is taken. A late packet of a failed request therefore never matches the request that takes its ID 256 requests later, because the check words differ. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
+
+The table entries have no reset, so the check word, queue and tag of the request are zero while ``req_valid`` is low (``a_req_idle_zero``). The ID comes from a reset register and is not gated.
 
 Every beat taken is written into the front register, or into the second register while the front one waits. The items of a TLAST beat (its TKEEP bits set) are counted as it is captured, and every beat records the issue pointer of its cycle, so it is matched only against requests that were outstanding when it arrived. In the next cycle the front register is classified: its TUSER is compared with the head entry and with every later outstanding entry, its item count with the items still owed (the length at the first beat of a packet, else a running count), and the outcome moves the packet state and retires the head. A TLAST beat is good only when it carries exactly the items owed and at least one. A TLAST beat with no TKEEP bit set therefore ends the packet with INPUT_SHORT, also when no item is owed, and so does a beat of another TUSER after the last item of a packet without TLAST. The classification starts from flip-flops only, and ``s_tready`` is a flip-flop too. It is low in every cycle in which the second register holds a beat, and in every cycle in which a ready cycle without a beat is owed while the front register holds a beat, so the second register never overflows and no idle cycle is lost. In steady state one beat is classified per cycle.
 
@@ -525,7 +529,7 @@ A FIFO beat of c bits (128 for every beat but the last of a block) leaves as REP
 
 The repeater adds no register. ``m_tvalid`` is the FIFO's output valid, and at REP = 1 the port shows the head of the FIFO as before, so every beat leaves in the same cycle as in release 1.0. The port handshakes of the released encoder unit test (seed 1, every job at REP = 1) were traced on release 1.0 and on this design, and the two traces are the same cycle by cycle. The FIFO drains one entry per REP port beats, which holds back pass 2 through the room check above exactly as coded-stream backpressure does, and nothing else stalls. The FIFO holds up to 16*REP port beats, enough to keep the port busy across the block boundaries of pass 2.
 
-With the product ahead of the FIFO, ``make synth SYNTH_UNITS=enc`` gives +219.7 ps of setup slack after placement at the slow corner, on a path from the job port into the bit-stream matcher's request number (19 levels). The worst path through the repeater runs from the FIFO read pointer through the head's read select and the wiring select to ``m_tdata`` (+312.3 ps, 16 levels, against the 20 % output delay). The encoder has 201,262 cells and 28,441 um\ :sup:`2`, of which the repeater is 740 cells.
+With the product ahead of the FIFO, ``make synth SYNTH_UNITS=enc`` gives +219.7 ps of setup slack after placement at the slow corner, on a path from the job port into the bit-stream matcher's request number (19 levels). The worst path through the repeater runs from the FIFO read pointer through the head's read select and the wiring select to ``m_tdata`` (+312.3 ps, 16 levels, against the 20 % output delay). The encoder has 201,262 cells and 28,441 um\ :sup:`2`, of which the repeater is 740 cells. With the coded stream payload zeroed while the FIFO is empty (see Reset below), the unit has +210.2 ps on a path of the same kind (from the job port into the matcher's request number, 22 levels), the repeater path has +313.4 ps (18 levels), and the encoder has 202,043 cells and 28,552 um\ :sup:`2`, of which the repeater is 862 cells.
 
 Pass 2 asserts that the stored fields give REP*c for the bit count c of the packer (``a_last_count``, ``a_full_count``). The repeater asserts that a held port beat is stable (``a_port_stable``), that every FIFO beat leaves in exactly ceil(REP*c/128) port beats carrying REP*c bits in all (``a_beats_per_fifo_beat``), and that a FIFO beat gives exactly one TLAST if it is the last of its block and none otherwise (``a_one_last_per_fifo_beat``). Pass 2 already asserts one last FIFO beat per block (``a_one_last``), so the two give TLAST exactly once per block.
 
@@ -533,3 +537,5 @@ Reset
 ~~~~~
 
 The encoder abandons every job on reset. ``job_ready``, ``req_valid``, ``s_tready``, ``m_tvalid`` and ``rep_valid`` are low during reset and in the first cycle after it.
+
+The output FIFO has no reset. The repeater therefore enables its ten wiring selects, TLAST, the count and the tag with the FIFO's output valid, so the coded stream payload is zero whenever ``m_tvalid`` is low (``a_idle_zero``). The valid joins the existing AND of each wiring select, so ``m_tdata`` has no extra gate level.

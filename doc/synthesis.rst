@@ -189,8 +189,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=sched``
    * - AXI master
      - ``alf_axi_master``
-     - 25,529
-     - +515
+     - 26,162
+     - +276.7
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=axi``
@@ -217,15 +217,15 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=rate_rec``
    * - Stream matcher with the parameters of rate recovery
      - ``alf_stream_match``
-     - 13,332
-     - +274.2
+     - 13,321
+     - +310.7
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=rr_match``
    * - Bit-stream matcher of the encoder
      - ``alf_enc_match``
-     - 3,909
-     - +469.2
+     - 3,966
+     - +428.1
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=enc_match``
@@ -322,8 +322,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=packer``
    * - Encoder
      - ``alf_encoder``
-     - 201,262
-     - +219.7
+     - 202,043
+     - +210.2
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=enc``
@@ -584,7 +584,7 @@ The first run of release 1.1 after placement missed 533 MHz by 204 ps, at 175,59
 Failing paths
 -------------
 
-Every unit in the table has positive slack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels). With the late-packet table of release 1.1 and 17-bit lengths the matcher has +274.2 ps at 13,332 cells, on the same path from the head pointer to the item outputs (23 levels), because the kept entries are compared from flip-flops in the cycle of the head compare. The encoder's matcher has +469.2 ps at 3,909 cells.
+Every unit in the table has positive slack. Rate recovery missed timing by 179 ps on its earlier synthesized netlist, on a path from ``s_tkeep`` through the LLR count of a last beat, the comparison with the planned length and the beat classification to the stream ready and the table pointers (34 levels). Its matcher has since been replaced by ``alf_stream_match``, which captures every beat in a register together with the item count of a last beat, classifies it from flip-flops in the next cycle, and drives ``s_tready`` from a flip-flop (see the Microarchitecture document, section Stream matcher). The matcher alone has +268 ps after placement (``make synth SYNTH_UNITS=rr_match``). Its worst path runs from the head pointer through the table multiplexers and the classification to the item status (21 levels), and the capture path from ``s_tkeep`` through the item count to its register has +508 ps (19 levels). The encoder's matcher has +492 ps, on a path from the head pointer to the buffer write enable (18 levels). With the late-packet table of release 1.1 and 17-bit lengths the matcher has +274.2 ps at 13,332 cells, on the same path from the head pointer to the item outputs (23 levels), because the kept entries are compared from flip-flops in the cycle of the head compare. The encoder's matcher has +469.2 ps at 3,909 cells. With the request fields zeroed while no request is offered (section Top netlist results), the matcher has +310.7 ps at 13,321 cells, on the path from the head pointer to the item status (20 levels), and the encoder's matcher has +428.1 ps at 3,966 cells, from the head pointer to the buffer write valid (18 levels).
 
 Rate recovery as a whole then failed by 689 ps after placement. Its ten worst endpoints were all product registers of the scale stage, on a path from the LLR scale in the stage-1 register of the depuncturing pipeline (``u_depunct`` ``it1``), which fed the multipliers of all 64 LLRs, through a chain of 15 buffers (2.1 ns). The scale stage is now eight slices of eight LLRs, and each slice loads its own copy of the scale from the item as it enters stage 1, in the same cycle and under the same enable as ``it1``. Every copy therefore equals ``it1``'s scale (asserted), no bit and no latency changes, and the copies sit in separate slice instances because synthesis merges equal flip-flops within one module.
 
@@ -937,7 +937,7 @@ Gate-level checks
 
 Four targets check the lane's netlists: ``make lane-lec`` proves the synthesized netlist equivalent to the RTL, ``make lane-gate`` runs the lane unit test on a netlist, and ``make lane-gate-xstart`` and ``make lane-xstart`` start the netlist and the RTL from unknown state in Icarus. The Test plan document, section Gate-level checks of the lane, says what each one checks and how.
 
-Two more targets check a flat netlist of the reduced top (``alf_top_small``, one engine of four lanes, largest K 8,192): ``make top-gate`` runs the top-level test ``gate`` on it in Verilator, and ``make top-gate-xstart`` starts it from unknown state in Icarus. They make the netlist with Yosys alone, outside the stock flow. The script ``syn/gate/gate.ys`` reads the RTL with the slang frontend and ``ALF_RAM_MACROS`` defined, synthesizes it flat, maps the flip-flops with ``dfflibmap`` and the logic with ABC onto the slow-corner RVT cells, and keeps the RAM macros as boxes, which the simulations take from the macro models. ABC runs its ``&nf`` mapper alone (``syn/gate/map.abc``), because its default script had not finished after 53 minutes on this netlist. The Test plan document, section Gate-level checks of the top, says what each check does.
+Two more targets check a flat netlist of the reduced top (``alf_top_small``, one engine of four lanes, largest K 8,192): ``make top-gate`` runs the top-level test ``gate`` on it in Verilator, and ``make top-gate-xstart`` starts it from unknown state in Icarus. They make the netlist with Yosys alone, outside the stock flow. The script ``syn/gate/gate.ys`` reads the RTL with the slang frontend and ``ALF_RAM_MACROS`` defined, synthesizes it flat, maps the flip-flops with ``dfflibmap`` and the logic with ABC onto the slow-corner RVT cells, and keeps the RAM macros as boxes, which the simulations take from the macro models. ABC runs its ``&nf`` mapper alone (``syn/gate/map.abc``), because its default script had not finished after 53 minutes on this netlist. For Verilator, ``make top-gate`` has Yosys flatten the netlist once more, onto the cell functions of the Liberty files, because Verilator could not inline that many cell instances in the memory and time available (section Top netlist results). The Test plan document, section Gate-level checks of the top, says what each check does.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -971,7 +971,32 @@ Once the layout finished detailed route, the checks were run again from its resu
 Top netlist results
 ~~~~~~~~~~~~~~~~~~~
 
-The netlist was made in two steps with the commands of ``syn/gate/gate.ys``: the script up to the flip-flop mapping, with the design saved there, and the logic mapping with ``&nf`` from the saved design. Run times are wall times on the shared eight-core machine, with layout runs and other builds beside them.
+Three groups of payloads at the ports of the reduced top come from storage without reset: the write data channel from the W slice of the AXI master, the check word, queue and tag of both input request channels from the request tables of the stream matchers, and the coded stream from the output FIFO of the encoder's second pass. Each is gated with its valid, so it is zero while the valid is low (Interface specification, section Reset), and an assertion in the module that drives it checks this. No transfer, latency or handshake changes. The table gives the cost of each gate from the unit runs of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 24 32
+
+   * - Payload
+     - Storage
+     - Gated with
+     - Unit run after the change
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - W slice, two registers of 577 bits
+     - WVALID, at the port (``a_w_idle_zero``)
+     - AXI master 26,162 cells and +276.7 ps, against 25,529 cells and +515.1 ps before
+   * - Check word, queue and tag of ``llr_req`` and ``bit_req``
+     - request tables of 16 and 3 entries of 42 bits
+     - ``req_valid`` (``a_req_idle_zero``)
+     - stream matchers 13,321 cells and +310.7 ps (``rr_match``), 3,966 cells and +428.1 ps (``enc_match``)
+   * - ``m_cod_tdata``, ``m_cod_tlast``, ``m_cod_tuser``
+     - output FIFO of 16 entries of 176 bits
+     - ``m_tvalid``, inside the ten wiring selects of the repeater (``a_idle_zero``)
+     - encoder 202,043 cells and +210.2 ps, repeater 862 cells (740 before), path to ``m_tdata`` +313.4 ps (+312.3 ps before)
+
+A reset on the 577 output registers of the W slice was timed first. It gave 26,473 cells, 3,470 um\ :sup:`2` and +430.0 ps, on the path from the read pointer of the W order queue into those registers (18 levels), where the design without it has +574 ps. The flow maps a register with reset and enable onto ``DFFASRHQNx1`` with an inverter and a wider enable gate on every bit. The gate at the port gives 26,162 cells and 3,444 um\ :sup:`2`, so it was kept. Its worst path (+276.7 ps, 14 levels) runs from the same read pointer through the client select to ``wr_dat_ready``, logic that neither change touches, behind a chain of buffers that placement built differently. The gate adds one level on the paths from WVALID and the slice registers to the port, and none of them is among the ten worst.
+
+The table gives the runs on the design with the gates, each made with its make target, which synthesized the netlist in one Yosys run. Run times are wall times on the shared eight-core machine, with layout runs and other builds beside them.
 
 .. list-table::
    :header-rows: 1
@@ -981,17 +1006,20 @@ The netlist was made in two steps with the commands of ``syn/gate/gate.ys``: the
      - Result
      - Run time
    * - Synthesis
-     - 933,200 cells with a cell area of 127,310 um² without the macros. They are 139,660 flip-flops (25,701 ``DFFASRHQNx1`` with asynchronous reset or set and 113,959 ``DFFHQx4`` without, most of them the arrays of 4,096 bits or less), 793,405 logic cells and 135 RAM macros (52 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 28 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``).
-     - 25 min up to the flip-flop mapping, 3 min 43 s for the logic mapping
-   * - ``make top-gate``
-     - Not run to the end. Verilator was stopped twice in its front end, at 9.3 GB after about 3 minutes, before the shared machine ran out of memory.
-     - None
+     - 891,895 cells with a cell area of 125,223 um² without the macros. They are 143,285 flip-flops (26,026 ``DFFASRHQNx1`` with asynchronous reset or set and 117,259 ``DFFHQx4`` without, most of them the arrays of 4,096 bits or less), 748,475 logic cells and 135 RAM macros (52 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 28 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``).
+     - 18 min 21 s, 3.4 GB
    * - ``make top-gate-xstart``
-     - Failed, 1,630 checks passed and 1,604 failed. Every valid, ready and interrupt output, the register port payload and the AW and AR payloads were known in each of the 401 cycles after reset. ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response. Four payloads were unknown in all 401 cycles while their valid was low: the write data channel (``WDATA``, ``WSTRB``, ``WLAST``), the check word, queue and TAG of both request channels, and the coded stream (``TDATA``, ``TLAST``, ``TUSER``).
-     - 26 min 50 s, of which about 20 min for the Icarus compilation
-   * - ``make top-gate-xstart``, first run
-     - Its check of unknown values was wrong in Icarus (``$isunknown`` of a concatenation as a task argument) and counted every check as failed. It printed the same outputs in the first cycle after reset.
-     - 33 min
+     - Passed, 3,234 checks and none failed. Every output port was known in each of the 401 cycles after reset, payloads included, whether or not their valid was high. ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response.
+     - 14 min 48 s after the synthesis, nearly all of it the Icarus compilation, with a peak of 9.8 GB
+   * - ``make top-gate``
+     - Passed, 37 checks and none failed (seed 1, 2,850 cycles), with the same port signature as the test ``gate`` on the RTL in ``tb-test`` (9AF96038FF757D8E). Yosys flattened the netlist onto the cell functions into 145 MB of Verilog, and the C++ compilers started only after Verilator had released its memory.
+     - 28 min in all: 5 min 13 s to flatten (9.1 GB), 13 min 54 s to verilate (9.7 GB), 8 min 15 s to compile with two jobs (8.2 GB together) and 38 s to run
+
+Icarus needs close to 10 GB to compile the netlist. Two earlier compilations were killed at 6.8 GB and 8.9 GB when the machine ran out of memory, while other jobs held the rest of it.
+
+Before the gates, ``make top-gate-xstart`` failed on a netlist of 933,200 cells (26 min 50 s). Every valid, ready and interrupt output, the register port payload and the AW and AR payloads were known after reset and the registers read back as above, but the three groups of payloads were unknown in all 401 cycles while their valid was low, which failed 1,604 of 3,234 checks.
+
+Verilator cannot build the netlist as it is written, with one instance per cell. An earlier build was stopped twice at 9.3 GB. A build with the unused second flip-flop and the copy wires removed from the cell modules was stopped after 13 minutes at 8.6 GB, below the 14 GB limit that it ran under, when its memory had not grown for nine minutes. Verilated alone with the same options, flat netlists of two units made with the same script show the cause. The host registers (71,051 cells) took 245 s and 1.42 GB (1.75 GB with the cell modules as first written), of which 164 s went to inlining the cell instances, and the AXI master (26,388 cells) took 27 s, of which 7.5 s went to inlining, so the inlining time grows much faster than the cell count. Flattened by Yosys first, the host registers took 58 s and 0.91 GB. None of the Verilator options tried lowers the peak of the build with cell instances, because the peak is reached in its scope step, before any optimization. With ``-fno-inline`` it rose to 1.97 GB, and ``-fno-dfg`` left it unchanged. ``make top-gate`` therefore flattens the netlist in Yosys first.
 
 What was not run
 ----------------
@@ -1004,7 +1032,7 @@ The following was not run or did not finish:
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
-* Simulation of the netlists of every unit except the lane, with or without the macros, and the gate test on the netlist of the reduced top (``make top-gate``), which needs more memory in Verilator than the shared machine had free. The RTL runs with the macro models (see RAM macros).
+* Simulation of the netlists of every unit except the lane and the reduced top, with or without the macros. The RTL runs with the macro models (see RAM macros).
 * A four-state start from unknown state of any unit but the lane and the reduced top.
 * Paths through the logic of a submodule and the engine top in one piece. Each part times its side of a box boundary against the 20 % port delay.
 * ``make synth-top`` on the released design. The second run (section Timing between units) came before the scheduler, HARQ slice, loader, hard-decision store and metric stack changes, which moved no port of a unit.

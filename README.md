@@ -104,7 +104,7 @@ Every figure below was measured on the design as released, except where the row 
 | Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs, smallest margin 2,238 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +163.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, encoder +219.7 ps, HARQ combiner +230.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, rate recovery +163.4 ps, metric stack +163.9 ps, scheduler +189.6 ps, encoder +210.2 ps, HARQ combiner +230.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | -50.5 ps from the channel loader's group ready into the HARQ combiner, which misses, and +433 ps or more between every other pair, on the synthesized netlist without placement (834,657 cells), made before the loader's registered group ready and the last unit timing changes; a third run on the changed design has not finished its timing (see the known issues) | `make synth-top` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um²; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
@@ -114,13 +114,15 @@ Every figure below was measured on the design as released, except where the row 
 | Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out lane, 189 s of proof (4 min 52 s in all) | `make lane-lec` |
 | Lane unit test on the lane netlist | no failed check | 117,849 checks, 0 failed, on the routed netlist (and on the synthesized one) | `make lane-gate` |
 | Lane started from unknown state, every control output known after reset | no unknown output | 16,222 checks, 0 failed, on the RTL and on the routed netlist | `make lane-xstart`, `make lane-gate-xstart` |
+| Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (891,895 cells), every output port known in each of the 401 cycles after reset | `make top-gate-xstart` |
+| Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`); 314 of the 320 covergroup bins hit and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 26 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 79 of 83 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers | `make mutants` |
 | CI time | within 45 minutes on eight cores, under 100 minutes on two | release 1.1 on eight cores: 54 minutes (3,226 s: lint 3.3, test 28.5, coverage 3.4, formal 2.6 and mutants 16.0 minutes), every step passed, on a clean clone with an empty HOME while a top synthesis run and other builds kept the machine busy, so the eight-core target is not shown; release 1.0 took 32 minutes on eight cores and 86 minutes on two (`taskset`), and release 1.1 has not been timed on two cores (see the known issues) | `.ci/run` |
 
-The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,233 um², with its three macros), the scheduler (13,598 um²) and the laid-out units were read.
+The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,552 um², with its three macros), the scheduler (13,598 um²) and the laid-out units were read.
 
 The top-level tests run in the reduced configuration, except those of `tb-ship` and `tb-ship-harq`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes. Tests that fail a check and are listed in the Known issues document are reported by `dv/tb/known_failures.tsv` without failing the run.
 
