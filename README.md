@@ -121,7 +121,7 @@ Every figure below was measured on the design as released, except where the row 
 | Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (891,895 cells), every output port known in each of the 401 cycles after reset | `make top-gate-xstart` |
 | Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
-| Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`); 314 of the 320 covergroup bins hit and 6 excluded with reasons | `make coverage` |
+| Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`), the new quantize stage of the HARQ combiner at 100 % of both; 327 of the 333 covergroup bins hit and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 26 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 79 of 83 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers; the five rows drawn since (M102 to M106) were run alone with `dv/mutants/run_one.sh` and are killed, and the whole table has not been run since | `make mutants` |
 | CI time | under 30 minutes on eight cores, under 90 minutes on two | 69 minutes (4,114 s: lint 142 s, test 2,730 s, coverage 4 s, formal 221 s, mutants 1,017 s) pinned to two cores with `taskset` on a clean clone with an empty HOME, every step passed, while layout, synthesis and other builds loaded the machine; the eight-core time of this build is not measured, and the one before it took 41 minutes on the idle machine (see the known issues) | `.ci/run` |
