@@ -123,7 +123,7 @@ Every figure below was measured on the design as released, except where the row 
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`), the new quantize stage of the HARQ combiner at 100 % of both; 327 of the 333 covergroup bins hit and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 26 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
-| Mutants | every row killed, or proved equivalent and waived (at most two) | 79 of 83 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers; the five rows drawn since (M102 to M106) were run alone with `dv/mutants/run_one.sh` and are killed, and the whole table has not been run since | `make mutants` |
+| Mutants | every row killed, or proved equivalent and waived (at most two) | 89 of 93 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers | `make mutants` |
 | CI time | under 30 minutes on eight cores, under 90 minutes on two | release 1.2 on eight cores: 22 minutes (1,294 s: lint 132 s, test 740 s, coverage 5 s, formal 93 s, mutants 324 s, elab beside them), every step passed, on a clean clone with an empty HOME while a netlist build ran beside it for its first minutes; on two cores (`taskset`): 69 minutes (4,114 s) for the build before compressed HARQ storage, every step passed, while layout, synthesis and other builds loaded the machine, and release 1.2 has not been timed on two cores (see the known issues) | `.ci/run` |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,552 um², with its three macros), the scheduler (13,598 um²) and the laid-out units were read.
