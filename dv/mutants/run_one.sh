@@ -50,6 +50,11 @@ else
 fi
 echo "mutant $id: ran $((SECONDS - start)) s"
 
+# Drop the copy's build output once the verdict is known: a few hundred megabytes per row, and
+# ninety rows left in place fill a small disk before the last ones build. The log and the
+# changed sources stay for a look at a survivor.
+rm -rf "$copy/build"
+
 if [ "$verdict" = killed ] || grep -Eq "$kill_re" "$copy/mutant.log"; then
   echo "mutant $id: killed"
   exit 0
