@@ -20,11 +20,18 @@ export TNS_END_PERCENT = 100
 pnr_util.agen := 30
 
 # Give both bank networks the same room: at 41 % the read network's first detailed-route pass
-# still had 3,915 violations at its halfway point
-pnr_util.bank_net_read := 30
-pnr_util.bank_net_write := 30
+# still had 3,915 violations at its halfway point, and at 30 % the write network's had 3,733 at 40 %
+pnr_util.bank_net_read := 20
+pnr_util.bank_net_write := 20
 ifneq ($(pnr_util.$(UNIT)),)
 export CORE_UTILIZATION = $(pnr_util.$(UNIT))
 endif
+
+# Count the port delays of the units on a die sized for their pins from the clock's arrival at one
+# of their registers: at 120 ps against the ideal port clock, the AXI master's inputs missed hold by
+# up to 149 ps once its tree was built, and hold repair stopped at the flow's buffer limit
+port_ref.axi := 1
+port_ref.host := 1
+export ALF_PORT_REF = $(or $(port_ref.$(UNIT)),0)
 
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/report.tcl

@@ -12,10 +12,22 @@ set io_min_out 0
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $io_min_in -clock core_clock $data_inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min_out -clock core_clock [all_outputs]
+
+# A unit on a die sized for its pins (ALF_PORT_REF set) grows a clock tree far deeper than 120 ps.
+# Its neighbours hang on the same balanced tree, so its port delays count from the clock's arrival
+# at one of its own registers, and an input's minimum is a clock-to-q alone. Before the tree is
+# built that arrival is 0, and the delays are the ones above.
+if {[info exists ::env(ALF_PORT_REF)] && $::env(ALF_PORT_REF) == 1} {
+  set io_min_in 20
+  set ref_pin [lindex [all_registers -clock_pins] 0]
+  set ref_args [list -reference_pin $ref_pin]
+} else {
+  set ref_args {}
+}
+set_input_delay -max $io_max -clock core_clock {*}$ref_args $data_inputs
+set_input_delay -min $io_min_in -clock core_clock {*}$ref_args $data_inputs
+set_output_delay -max $io_max -clock core_clock {*}$ref_args [all_outputs]
+set_output_delay -min $io_min_out -clock core_clock {*}$ref_args [all_outputs]
 
 # Leave the reset out of setup timing because its tree is only built after placement
 set_false_path -from [get_ports rst_n]
