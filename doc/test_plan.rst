@@ -932,7 +932,7 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
 - Every testbench is verilated with ``--output-split 6000 --output-groups 0`` (``TB_SPLIT`` in ``dv/verilator.mk``), so its C++ comes in pieces of about 6,000 statements that are compiled one by one. The pieces that run once are compiled at ``-O0`` (``TB_OPT``), because gcc spent over 8 minutes of CPU time at ``-O1`` on the largest group of them in the reduced top-level build.
 - Every compile goes through ccache (``OBJCACHE``), whose cache is ``build/ccache``. The base folder is the clone, so a piece that a mutant copy leaves unchanged has the same key as in ``make test`` and is taken from the cache. A piece is reused only when the compiler, its options, the piece and every header it reads are identical, so a changed line is always compiled again.
 - ``run_one.sh`` builds each copy with exactly the options of ``make test``, coverage counters included, so only the pieces that hold the changed line are compiled. A copy is therefore built in seconds after ``make test`` has run.
-- Only the Makefile, ``rtl/``, ``dv/`` and ``sw/`` are copied.
+- Only the Makefile, ``rtl/``, ``dv/`` and ``sw/`` are copied, and ``run_one.sh`` deletes the copy's build folder as soon as the verdict is known, keeping its log and its changed sources. The build of one copy of the AXI master's test holds about 200 MB, and with every copy of the 93 rows kept to the end of the run, the mutant step once stopped on a full disk: 19 rows ended with write errors and no verdict.
 - The testbench gets ``+stop_on_fail`` and ends at its first failed check, and the run is stopped at the first verdict, so later seeds and configurations are not run once the mutant is killed.
 - Every unit testbench has a cycle watchdog of about four times the length of its longest seed, so a hung mutant is killed early. Each run prints its length against the watchdog (``run length: N cycles of M allowed``). When a test grows past a quarter of its watchdog, the watchdog is raised with it.
 - The listed and waived survivors are started first, because they run their whole test, and then the mutants of the longest tests.
