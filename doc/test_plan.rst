@@ -299,6 +299,9 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - cov_harq_kinds
      - For combining, storing and combining-and-storing jobs, one job at a time ending with each status (OK, CRC_FAIL, NO_CRC, every check, every input failure, ILV_COLLISION, BUS_ERROR, and HARQ_MISMATCH for the combining kinds). Also a set invalidated and restored while a job that does not name it is queued, an encode descriptor with HARQ_STORE set, and a record write error on an encode job
      - HARQ, cover points
+   * - cov_regs_checks
+     - Ring sizes 0, 1, 13 and 15 written to DQ_SIZE and CQ_SIZE of every queue, which must read back clamped to 2 or 12. Writes and reads of the unmapped words 0x1C to 0x3C of parameter set 14, which must return SLVERR and read 0, while the S words of that set stay 0. Then decode descriptors with K of 129, 1,001 and 8,191, which fail with K_INVALID, and a good decode job
+     - Register map, K_INVALID
    * - match_timer
      - With INPUT_TIMEOUT of 4 and then 7, packets whose beats are offered so that each is taken in an exact counted cycle after the beat before it, every other one in the last counted cycle, for plain jobs and for combining jobs whose source reads see a 200-cycle latency and 30% read-data readiness, which stalls the stream. The jobs must decode as the model says. A packet whose middle beat comes one counted cycle after the last one must fail with INPUT_TIMEOUT, and its rest is drained and counted in DROP_COUNT
      - MR-2
@@ -441,7 +444,7 @@ These are the results of the targets as last run on the merged design, one after
      - ``throughput_harq`` passes, 9.89 Gb/s (16 blocks in 7,066 cycles), and ``throughput_harq_bresp`` passes, 9.88 Gb/s (16 blocks in 7,068 cycles). With 4-bit buffers, ``throughput_harq4`` passes at 9.69 Gb/s (16 blocks in 7,213 cycles), and ``throughput_harq_8to4`` with 8-bit sources and 4-bit destinations also at 9.69 Gb/s (7,213 cycles). Run with ``+b_latency`` before the 4-bit format, ``throughput_harq_bresp`` gave 9.72 Gb/s at 256 cycles, 7.70 at 320 and 6.16 at 400
      - 55 seconds, and about 40 seconds for the four tests three at a time
 
-The rows above for ``tb-test`` and the tests of ``tb-ship`` other than the campaign are those of the design before the 4-bit format. On the merged design with the 4-bit format, the quick tests of the HARQ combiner were run: the thirteen ``harq4_*`` and ``harq_fmt_*`` tests, the eleven ``harq_*`` tests of the 8-bit format, ``cov_harq_kinds``, ``sr9_reset_store``, ``store_same_dst``, ``hs12_overlap``, ``rep_harq_scale`` and ``match_timer``, with ``regs``, ``smoke``, ``desc_checks``, ``random`` and ``gate``, and every one passed (2,043 checks). ``tb-campaign`` on seeds 1 to 4, ``tb-ship-harq`` and the shipped campaign of 200 jobs passed on it as well. On the design one change earlier, before the HARQ write buffer decided its room a cycle ahead, the campaign also passed on seeds 5 to 8 (2,754 checks, smallest margin 2,233 cycles), and ``throughput_harq`` gave 9.91 Gb/s and ``throughput_harq_bresp`` 9.93 Gb/s. The rest of ``tb-test``, the reset check of smoke from six initial states, ``tb-test-macro`` and the other tests of ``tb-ship`` were not run on the merged design. Before the 4-bit RTL was merged, the campaign seeds 1 to 4 with ``+campaign_harq_fmt=0`` passed on the released design with the stimulus of the earlier campaign (smallest margin 2,238 cycles, as before).
+The rows above for ``tb-test`` and the tests of ``tb-ship`` other than the campaign are those of the design before the 4-bit format. On the merged design with the 4-bit format, the quick tests of the HARQ combiner were run: the thirteen ``harq4_*`` and ``harq_fmt_*`` tests, the eleven ``harq_*`` tests of the 8-bit format, ``cov_harq_kinds``, ``sr9_reset_store``, ``store_same_dst``, ``hs12_overlap``, ``rep_harq_scale`` and ``match_timer``, with ``regs``, ``smoke``, ``desc_checks``, ``random`` and ``gate``, and every one passed (2,043 checks). ``tb-campaign`` on seeds 1 to 4, ``tb-ship-harq`` and the shipped campaign of 200 jobs passed on it as well. On the design one change earlier, before the HARQ write buffer decided its room a cycle ahead, the campaign also passed on seeds 5 to 8 (2,754 checks, smallest margin 2,233 cycles), and ``throughput_harq`` gave 9.91 Gb/s and ``throughput_harq_bresp`` 9.93 Gb/s. The rest of ``tb-test``, the reset check of smoke from six initial states, ``tb-test-macro`` and the other tests of ``tb-ship`` were not run on their own on the merged design. Release 1.2 then passed ``.ci/run`` on a clean clone on all eight cores, and with it every target of ``make test``, ``tb-test-macro`` and the reset check included (740 s). Before the 4-bit RTL was merged, the campaign seeds 1 to 4 with ``+campaign_harq_fmt=0`` passed on the released design with the stimulus of the earlier campaign (smallest margin 2,238 cycles, as before).
 
 Repetition figures
 ------------------
@@ -561,6 +564,9 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
    * - ``cg_llr_fault``, ``cg_bit_fault``
      - Every input fault of the LLR source and of the bit-stream source, and none
      - Every completion of a job that passed its descriptor checks
+   * - ``cg_rep``
+     - Decode and encode crossed with REP 1 to 4
+     - Every published completion of a decode job that decoded or of an encode job that ended OK
    * - ``cg_harq_format``
      - HARQ path by formats: combining alone from 8-bit sums or 4-bit codes, storing alone in either format, the four pairs of source and destination format, and a source header of FORMAT 2 or 3 combined alone or with a store in either format. Also the format of a storing job that failed after its header check
      - Every published completion of a HARQ job that passed its descriptor checks, the path only when the job decoded or failed on a source of FORMAT 2 or 3
@@ -586,7 +592,7 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
 Last coverage results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` on the merged design, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with no listed gap. Every RTL file meets both targets, and 297 of the 303 covergroup bins are hit and 6 are excluded. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed.
+``make coverage`` on release 1.2, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with no listed gap. Every RTL file meets both targets, the lowest at 93.0 % of branches (``alf_rr_depunct``), and the quantize stage of the HARQ combiner (``alf_harq_quant``) is at 100 % of both. Of the 333 covergroup bins, 327 are hit and 6 are excluded. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed.
 
 The three files below were listed gaps before. Each branch that they did not reach is either counted now or ruled out by an assertion and excluded with it. The figures are after exclusions.
 
@@ -653,7 +659,7 @@ Encoder unit test
    * - First cycle after reset
      - A K = 128 job is offered from reset on, so that it is present in the first cycle after reset. Every valid and ready output is checked low in reset and in that cycle, here and after the later reset.
    * - Throughput
-     - Eight K = 8,192 jobs back to back at R = 1/3 and then at R = 8/9, with a full-rate source and no backpressure. The cycles between the last beats of blocks 3 to 8 are averaged, and the test fails above 364 cycles per block.
+     - Eight K = 8,192 jobs back to back at R = 1/3 and then at R = 8/9, with a full-rate source and no backpressure. The cycles between the last beats of blocks 3 to 8 are averaged, and the test fails above 364 cycles per block. The same runs at REP = 2 and 4 on the 1/3 masks fail above the coded beats of a block (384 and 768), because the coded stream bounds them.
    * - Full last beat
      - K = 8,192 and K = 1,024 at R = 1/3, 2/3 and 8/9, whose coded lengths are whole numbers of beats, first with ``m_tready`` always high and then with it low in 40% of cycles. Each block must end with exactly one TLAST beat that carries 128 bits (count 0).
    * - Timeout sweep
@@ -674,6 +680,16 @@ Encoder unit test
      - K/64 beats without TLAST followed by a beat of another ID (INPUT_SHORT), then long packets with and without TLAST at K = 384, 1,024 and 8,192. A monitor on the buffer write port checks in every phase that each write lands in a row below K/64 of its own job, and in this phase every job must write its last row.
    * - Random
      - 40 jobs of random K, rate and kind, with gaps on the bit stream and random backpressure on the request, coded and report channels
+   * - REP 1 to 4
+     - K = 128 and 8,192 on the 1/3 and 8/9 masks at every REP, with the coded stream held in 30% of cycles
+   * - Last FIFO beats
+     - For every REP, blocks whose last FIFO beat spreads over each possible number of port beats, partly filled or full, first with ``m_tready`` always high and then low in 40% of cycles
+   * - Different REP back to back
+     - Ten jobs of different REP behind a held coded stream, so that a buffer takes the next job while the beats of a job of another REP still wait in the FIFO, then 24 jobs of random REP with the coded stream held in 60% of cycles
+   * - Long backpressure
+     - K = 8,192 jobs at REP 3, 4, 1 and 2, with the coded stream held for 3,000 cycles twice while a beat waits, and no beat may leave meanwhile
+   * - Random REP
+     - 40 jobs at REP 1 to 4 with input faults, gaps on the bit stream and backpressure on the request, coded and report channels
    * - Reset
      - Reset while K = 8,192 blocks are loading, in pass 1 and in pass 2 with the coded stream held, then a new EPOCH and two jobs offered in the first cycle after reset
 
@@ -712,16 +728,20 @@ HARQ combiner unit test
      - Four K = 8,192 combining jobs that fail in their input after 4, 0, 1 and 20 groups, each followed by a good combining and storing job. Each failed job must read fewer than its 384 source beats, report with no read open, and leave the next job its own source data.
    * - Stalled input beside a storing job's write
      - A K = 8,192 combining and storing job whose groups stop for 3,000 cycles after group 61, then a store-only job. No sum burst may have a gap in its data, and every burst of the stalled job must be written.
-   * - End marks held
+   * - End marks held while sums are answered
      - Six K = 1,024 storing jobs, half of them also combining. The loader holds the last group of each for 400 cycles while its sum responses return, and at least one outcome must be offered before its end mark leaves.
    * - Full outcome queue
      - Six K = 1,024 storing jobs on engine 0 while its packer takes no outcome for 3,000 cycles. The fifth job's good end mark must wait for an outcome entry, and every outcome must then arrive.
-   * - Slow write-back
+   * - Input failures during slow write-back
      - Three K = 8,192 HARQ jobs that fail in their input after 40 to 60 groups, one of them with a poisoned destination line, with write responses at least 600 cycles late. Each must have written at least one sum burst and must report its input status with no source read or destination write open.
+   * - Header reports under a held report port
+     - Header failures of K = 128 jobs back to back (another K, VALID clear, another PSET) while the report port is ready in 5% of cycles, so that a header report meets a full report register, then a combining and storing job that fails in mid-packet and one more header failure
    * - Random
      - 40 jobs of random K, flags, formats, header case, input outcome and bus errors, with backpressure on every port and channel
    * - Full rate
      - Eight K = 8,192 combining and storing jobs back to back in 8-bit buffers, then eight in 4-bit buffers. The test fails at 768 cycles per job or more, with fewer than 13 read bursts in flight, when a job's sums do not take exactly one burst per 1 KB block they touch, or when a job does not read and write exactly its 3K/64 (8-bit) or 3K/128 (4-bit) data beats. In every phase, a HARQ write that crosses a 1 KB boundary fails the test.
+   * - Pass-through rate
+     - Eight K = 8,192 jobs without HARQ flags back to back. Their groups and end marks must all pass within one cycle each plus one cycle per job.
    * - Reset
      - Three resets in mid-job, each followed by jobs offered from the first cycle after reset
 
@@ -759,9 +779,9 @@ The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys proof under ``dv/formal``, two at a time, and prints one line per proof. A proof passes only when it is decided unbounded in prove mode. A failed or undecided proof, a time-out (600 s by default, ``FORMAL_TIMEOUT``) or a missing status fails the target. Each proof directory holds the proof file, a harness that drives the unit from free inputs under the stated assumptions, and a property module. The property module is also bound into the unit's own testbench, so the same properties run as concurrent assertions in ``axi-test``, ``host-test``, ``sched-test``, ``harq-test``, ``rate-rec-test`` and ``enc-test``. The two data checks of ``write_order`` run only in the proof, because the data of the AXI unit test carries no client tag. Strengthening invariants that reach into the unit are kept in the harness or the property module, and no RTL file carries a proof assertion.
+``make formal`` runs every SymbiYosys proof task under ``dv/formal``, as many at a time as the machine has cores (``FORMAL_JOBS`` sets the number), and prints one line per task. A proof passes only when it is decided unbounded in prove mode. A failed or undecided proof, a time-out (600 s by default, ``FORMAL_TIMEOUT``) or a missing status fails the target. Each proof directory holds the proof file, a harness that drives the unit from free inputs under the stated assumptions and, except for ``acs_spread``, a property module. The property module is also bound into the unit's own testbench, so the same properties run as concurrent assertions in ``axi-test``, ``host-test``, ``sched-test``, ``harq-test``, ``rate-rec-test`` and ``enc-test``. The two data checks of ``write_order`` run only in the proof, because the data of the AXI unit test carries no client tag. Strengthening invariants that reach into the unit are kept in the harness or the property module, and no RTL file carries a proof assertion.
 
-On the shared eight-core machine, ``make formal`` took between 95 seconds and 6 minutes with its default two jobs, depending on the load. The longest proof is the ``order`` task of ``sched_cpl``, at 70 to 300 seconds. After ``enc_table`` was added, ``FORMAL_JOBS=2 make formal`` passed all 25 tasks in 9 minutes 28 seconds (11 minutes of CPU time) under a load average of about 27, with ``enc_table`` at 36 seconds, and ``enc_table`` took 118 seconds when run alone.
+On the shared eight-core machine, ``make formal`` took between 95 seconds and 6 minutes with two jobs, depending on the load. The longest proof is the ``order`` task of ``sched_cpl``, at 70 to 300 seconds. After ``enc_table`` was added, ``FORMAL_JOBS=2 make formal`` passed all 25 tasks in 9 minutes 28 seconds (11 minutes of CPU time) under a load average of about 27, with ``enc_table`` at 36 seconds, and ``enc_table`` took 118 seconds when run alone. In the eight-core run of ``.ci/run`` on release 1.2, ``make formal`` decided all 26 tasks of the 8 proofs in 93 seconds.
 
 Every proof starts in reset and lets reset return at any time. Interfaces are constrained only as the microarchitecture specification states: a sender holds valid and its payload until ready, and memory answers only requests that are in flight.
 
@@ -773,6 +793,10 @@ Every proof starts in reset and lets reset return at any time. Interfaces are co
      - Properties
      - Size and assumptions
      - Engine
+   * - ``acs_spread``, tasks ``forward_0`` to ``forward_7`` and ``backward_0`` to ``backward_7``
+     - After every radix-4 step, the state pairs of the task's group meet their pair bounds, and the four candidates of the group's state lie within the candidate gap (Microarchitecture document, section Spread proof). The lane checks the same pair bounds in every simulation with ``a_metric_pair_bound``.
+     - One add-compare-select unit as shipped, forward or backward. Branch inputs anywhere in range, a settled start vector on every load, and the pair bounds of the other groups one cycle earlier, which their own tasks prove.
+     - smtbmc bitwuzla, induction depth 2
    * - ``sched_cpl``, task ``order``
      - Every reservation takes the free reorder entry at the tail of its queue. Records are picked in reservation order per queue, only for reported entries, and released in the same order. A completion event is published only for a queue with a reserved job, and never more than 16 per queue are pending, so each accepted descriptor gets exactly one event.
      - Shipped size (four queues of 16 entries, eight records). Reports name a reserved entry that is not yet done, reservations come with room and never in two cycles in a row, and write responses follow accepted record writes. Ring indices are left free.
@@ -797,10 +821,14 @@ Every proof starts in reset and lets reset return at any time. Interfaces are co
      - A header write is one beat at the address its request gave. Every sum write has 1 to 16 beats and lies inside the sums pushed for its job, from the job's sum address to that address plus 64 bytes times the sums pushed since the job started, so a job writes nothing outside its destination buffer, and never its source buffer while the two buffers are apart. ``pending`` is high while any sum write is loaded or waits for its response, and every sum response belongs to a loaded sum write. The end mark of a storing job waits for ``pending`` to fall, so it leaves, and the output packer writes the valid header, only after every data response of the job.
      - The HARQ write path alone, shipped widths, at most 384 sums per job. The combine stage holds the sum address for a job, pushes only with room, and starts a job only when the buffer is idle and no sum write is pending. Write responses follow accepted requests.
      - smtbmc yices, induction depth 2
-   * - ``stream_match``, tasks ``bit`` and ``llr``
-     - While a request is outstanding and the downstream takes items, the matcher moves the packet of its oldest request (a beat of it is taken, or the request retires) at least once in every INPUT_TIMEOUT + 1 cycles for the LLR stream and every INPUT_TIMEOUT cycles for the bit stream. Both bounds are tight: one cycle less fails. The LLR stream needs the extra cycle because it lowers ``s_llr_tready`` at the limit and fails the job in the next cycle. The property bounds the count by the largest INPUT_TIMEOUT since the count started, which is the held value in the proof, and which keeps it true in ``rate-rec-test`` when a value is lowered below a count already reached.
-     - Shipped sizes of both matchers (16 LLR and 4 bit-stream table entries), INPUT_TIMEOUT from 1 to 6 and held, any stream traffic, bit-stream jobs of at least one beat. For the LLR stream, job and report room are held and ``run`` is free, and a cycle with ``run`` low restarts the count.
+   * - ``stream_match``, task ``progress``
+     - While a request is open and ``run`` is high, the matcher offers an item or takes an excused beat of a late packet at least once in every INPUT_TIMEOUT + 1 cycles. The bound is tight: one cycle less fails. The property bounds the count by the largest INPUT_TIMEOUT since the count started, which is the held value in the proof, and which keeps it true in ``rate-rec-test`` when a value is lowered below a count already reached. The same property runs on both streams in ``rate-rec-test`` and ``enc-test``.
+     - The common matcher with two request entries, four kept entries, two items per beat and 4-bit lengths. INPUT_TIMEOUT from 1 to 6 and held, EPOCH held, jobs only with room, each length given once after its job, free stream traffic and free ``run``. The kept entries are left free, because an excused beat counts like a beat of the head's packet.
      - abc pdr
+   * - ``stream_match``, task ``late``
+     - The properties of the late-packet table given in the Microarchitecture document, section Late packets: no TUSER is kept twice, an entry is written exactly when a request fails with INPUT_TIMEOUT or INPUT_LABEL, a late packet excuses at most its planned length, and a beat that matches an outstanding request is never taken as late.
+     - As for ``progress``, with the kept entries in the proof
+     - smtbmc yices, induction depth 3
    * - ``host_regs``
      - BVALID and RVALID are held with a stable response until ready. Each write response follows exactly one address and one data handshake, and each read response one address handshake. A complete request is answered within one cycle.
      - Reduced configuration, free register traffic and events
@@ -954,9 +982,9 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 70,000
      - 4.1
    * - ``enc-test``
-     - 23,357
-     - 100,000
-     - 4.3
+     - not recorded since the repetition phases (23,357 before them, against 100,000)
+     - 400,000
+     - not recorded
    * - ``engine-test``
      - 32,564
      - 100,000
@@ -999,6 +1027,7 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 4.1
 
 The table below gives the wall-clock time of one mutant per test in the old flow (``-O0`` builds without counters, runtime objects kept after the first build of a test) and in the present one. The old times were taken with ``MUTANT_JOBS=1`` on one core of the shared 8-core machine under a load average of about 17, and with a cold start, as a clean clone has. The 13 rows took 977 s and 13.3 minutes of CPU time (user and system, with every child process). The new times are those of the same rows in the two-core run of ``.ci/run`` given in section Results, two at a time, after ``make test`` had filled the cache.
+
 .. list-table::
    :header-rows: 1
    :widths: 15 35 25 25
@@ -1064,6 +1093,8 @@ Results
 ~~~~~~~
 
 In the run of ``.ci/run`` on a clean clone pinned to two cores (6 and 7) of the shared machine, ``make mutants`` ran all 83 rows with ``MUTANT_JOBS=2`` in 1,017 s, with 79 killed, M49 and M56 waived and M62 and M94 listed. The four survivors ran their whole tests first, in 16 to 30 s each. Most rows took 6 to 25 s. The longest were M88 (``rate-rec-test``, 305 s), M85 (``harq-test``, 199 s), three ``engine-test`` rows that end on the watchdog of the unoptimized engine build (85 to 118 s) and M69 (``engine-test-32``, 68 s). Over the whole run, ccache answered 5,754 compiles and compiled 2,604. The same table took about 85 minutes of CPU time in the old flow (61 s per row from the 13 rows above), or about 42 minutes on two cores.
+
+In the eight-core run of ``.ci/run`` on release 1.2, ``make mutants`` ran all 93 rows, M102 to M111 included, in 324 s, with 89 killed, M49 and M56 waived and M62 and M94 listed.
 
 Every row is killed except those below. M64 and the first M71 left the table because their faults do not build, and ``dv/mutants/dropped.tsv`` keeps them with that reason. M72 was drawn in their place and is killed by ``lane-test`` (34 seconds).
 
@@ -1187,17 +1218,17 @@ The table below counts the rows of each unit and how many of them change a contr
      - 6
      - M09, M11, M14, M15, M52, M107
    * - Rate recovery and stream matcher
-     - 6
-     - 3
-     - M59, M60, M73, M74, M75, M76
+     - 14
+     - 7
+     - M59, M60, M73, M74, M75, M76, M86, M87, M88, M89, M90, M91, M92, M93
    * - HARQ combiner
-     - 10
+     - 11
      - 6
-     - M31, M32, M33, M34, M61, M85, M102, M103, M104, M105
+     - M31, M32, M33, M34, M61, M62, M85, M102, M103, M104, M105
    * - Channel loader
-     - 5
-     - 5
-     - M21, M22, M23, M30, M53
+     - 9
+     - 9
+     - M21, M22, M23, M30, M53, M98, M99, M100, M101
    * - Engine controller and memories
      - 9
      - 6
@@ -1219,26 +1250,10 @@ The table below counts the rows of each unit and how many of them change a contr
      - 2
      - M41, M82, M83, M84
    * - Encoder
+     - 13
      - 9
-     - 7
-     - M36, M37, M66, M67, M68, M108, M109, M110, M111
+     - M36, M37, M66, M67, M68, M94, M95, M96, M97, M108, M109, M110, M111
    * - All units
-     - 76
-     - 50
+     - 93
+     - 60
      -
-
-Planned tests
--------------
-
-These tests are not written yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 62 20
-
-   * - Test
-     - What it does
-     - Covers
-   * - encoder_throughput
-     - K = 8,192 encode jobs back to back, at least 22.5 information bits per cycle
-     - DR-7, target
