@@ -34,7 +34,7 @@ First review
      - A truncated retransmission overwrites the stored HARQ buffer in place, so the earlier transmissions are lost.
      - major
      - Separate source and destination buffers, and a commit only after a good decode.
-     - HARQ unit test (``make -f dv/unit/harq/harq.mk harq-test``): failed end marks mid-job and before the packet, bus errors, reset in mid-job, and the source checked unchanged. Top-level test ``harq_dr4`` once HARQ descriptors are accepted.
+     - HARQ unit test (``make -f dv/unit/harq/harq.mk harq-test``): failed end marks mid-job and before the packet, bus errors, reset in mid-job, and the source checked unchanged. Top-level tests ``harq_dr4`` and ``harq4_dr4``.
    * - DR-5
      - A permutation that is not contention-free commits HARQ data before the collision is found.
      - major

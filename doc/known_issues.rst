@@ -25,7 +25,7 @@ Missed targets
    * - Target
      - Best measured figure and reason
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
-     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The read bank network was stopped in its first detailed-route pass (3,915 violations at its halfway point, 41 % utilization), because it could not finish in the time available. The engine output stage (21,298 cells after synthesis) at 40 % utilization passed clock tree synthesis and global route and was stopped in its first detailed-route pass with 4,104 violations at 20 % of it, after about 50 minutes. The write bank network at 30 % utilization passed clock tree synthesis with 7 hold buffers and global route, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master failed in clock tree synthesis: hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left, on paths from its input ports into the burst splitters, where the hold slack was as low as -149 ps before repair against the 120 ps minimum input delay once the clock tree of its 100 um die was built.
+     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation, the output packer and the bit-stream matcher on earlier designs (Synthesis and timing document, section Layout). The read bank network was stopped in its first detailed-route pass (3,915 violations at its halfway point, 41 % utilization), because it could not finish in the time available. The engine output stage (21,298 cells after synthesis) at 40 % utilization passed clock tree synthesis and global route and was stopped in its first detailed-route pass with 4,104 violations at 20 % of it, after about 50 minutes. The write bank network at 30 % utilization passed clock tree synthesis with 7 hold buffers and global route, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master failed in clock tree synthesis: hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left, on paths from its input ports into the burst splitters, where the hold slack was as low as -149 ps before repair against the 120 ps minimum input delay once the clock tree of its 100 um die was built.
    * - Encoder throughput of 12 Gb/s below R = 0.176
      - Not met at K = 8,192 with repetition on the 1/3 masks: 384 cycles per block and 11.37 Gb/s at REP = 2 (R = 1/6), 768 cycles and 5.69 Gb/s at REP = 4 (R = 1/12), each exactly the bound of the coded stream (``make -f dv/unit/enc/enc.mk enc-test``). The 128-bit coded stream carries at most 68.2 Gb/s times R, so no rate below 0.176 can reach 12 Gb/s (finding LW-4 of the design review). The target holds at R = 1/3 and 8/9 with REP = 1.
    * - Layout of the units above 30,000 cells
@@ -74,13 +74,13 @@ Weaknesses found
    * - Lane area
      - One lane is 33,341 cells and 4,528 um\ :sup:`2` with its submodules kept (42,509 cells before the four area cuts), about 4.3 million cells for 128 lanes. The Synthesis and timing document, section Lane area, gives the breakdown.
    * - Rate recovery area
-     - 215,029 cells, 62 % of them in the depuncturing pipeline. Three cuts that keep every bit are proposed in the Synthesis and timing document, section Rate recovery area, and none is applied.
+     - 178,073 cells, about 62 % of them in the depuncturing pipeline with its scale. Of the three cuts that keep every bit, proposed in the Synthesis and timing document, section Rate recovery area, two are applied, and the third, which reads the owner jobs from the job RAM, is not.
    * - Scheduler RAMs
-     - The descriptor store and the reorder entries are register files, and the snapshots and results are flip-flop arrays. Before the dispatch changes of the shipped scheduler, forcing them onto register files as well cost 59 ps of slack (-78.4 ps against -19.1 ps). That variant has not been run on the present scheduler (+189.6 ps).
+     - The descriptor store and the reorder entries are register files, and the snapshots and results are flip-flop arrays. Before the dispatch changes of the shipped scheduler, forcing them onto register files as well cost 59 ps of slack (-78.4 ps against -19.1 ps). That variant has not been run on the present scheduler (+162.7 ps).
    * - Encoder area
-     - 135,135 of the encoder's 199,463 cells are the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold.
+     - In the run of 199,463 cells, 135,135 of the encoder's cells were the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold. The encoder as released is 202,043 cells.
    * - HARQ throughput with late write responses
-     - With every job combining and storing HARQ, the decoded throughput is 9.93 Gb/s with write responses 200 cycles late and 9.72 Gb/s at 256 cycles, and it falls below 9 Gb/s between 256 and 320 cycles (7.70 Gb/s at 320). The cause past 256 cycles has not been found. One likely limit is the 16-entry request queues of the HARQ write path (``make -f dv/tb/tb.mk tb-ship-harq`` with ``+b_latency``).
+     - With every job combining and storing HARQ, the decoded throughput of release 1.2 is 9.88 Gb/s with write responses 200 cycles late. Before the 4-bit format it was 9.72 Gb/s at 256 cycles, and it fell below 9 Gb/s between 256 and 320 cycles (7.70 Gb/s at 320). The cause past 256 cycles has not been found. One likely limit is the 16-entry request queues of the HARQ write path (``make -f dv/tb/tb.mk tb-ship-harq`` with ``+b_latency``).
    * - Stale packets after a reset
      - The check word holds bits 15:8 of the request number, which reset clears, so a new EPOCH does not keep out every packet of a request issued before the reset (finding SR-1 of the design review). An 8-bit check word cannot tell apart both a new EPOCH and a request 256 numbers later, and the late packet of MR-3 was preferred. You must reset the stream sources with the block.
    * - 16-bit CRC

@@ -11,7 +11,7 @@ Running it
 Every unit uses the one configuration ``syn/unit/config.mk`` and the one constraint file ``syn/unit/constraint.sdc``. The configuration names the top module, its parameters and any die size of each unit. The constraints are:
 
 * one clock on ``clk`` with a period of 1,876 ps;
-* 20 % of the period as the maximum input and output delay on every data port, and 0 as the minimum;
+* 20 % of the period as the maximum input and output delay on every data port, 120 ps as the minimum input delay and 0 as the minimum output delay (see Layout);
 * a false path from ``rst_n``, because the reset tree is only built after placement.
 
 Global placement is run without its timing-driven and routability-driven passes, and the flow's own metric reports are skipped, to keep the largest units within an hour. The floorplan step's timing repair is kept.
@@ -353,7 +353,7 @@ The lane row is the lane with the area cuts of section Lane area applied. The ch
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 17-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
-Rate recovery is 178,073 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. The scheduler is 96,702 cells and 13,696 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``), the scheduler of release 1.0 was 68,465 cells and 10,278 um\ :sup:`2`, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing by more (see Failing paths). That variant has not been run on the present scheduler.
+Rate recovery is 178,073 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. Before it carried HARQ_FMT, the scheduler was 96,702 cells and 13,696 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``), the scheduler of release 1.0 was 68,465 cells and 10,278 um\ :sup:`2`, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing by more (see Failing paths). That variant has not been run on the present scheduler.
 
 Lane area
 ---------
@@ -847,7 +847,7 @@ Layout
 
 ``make pnr`` takes each unit named in ``PNR_UNITS`` (``lane`` by default) through the stock flow to detailed route and the final report, one unit at a time, because a routed unit can take most of the memory. It uses ``syn/pnr/config.mk``, which reads the unit table of ``syn/unit/config.mk`` and turns the timing-driven and routability-driven placement passes back on, and the same constraint file as the unit runs. Clock tree synthesis builds a real tree, and hold is repaired at the fast corner with a margin of 20 ps. Each unit builds in ``build/pnr/<unit>``, which is emptied before the run because the flow does not rebuild a step when only the configuration has changed.
 
-The constraints give every data port a maximum delay of 20 % of the period and a separate minimum delay. An input's minimum is 120 ps, because a neighbouring unit launches it from the same clock tree, so its earliest arrival carries the tree's insertion delay and a clock-to-q. With a minimum of 0 against the ideal port clock, hold repair padded every input of the lane and stopped at the flow's buffer limit. An output's minimum is 0.
+The constraints give every data port a maximum delay of 20 % of the period and a separate minimum delay. An input's minimum is 120 ps, because a neighbouring unit launches it from the same clock tree, so its earliest arrival carries the tree's insertion delay and a clock-to-q. With a minimum of 0 against the ideal port clock, hold repair padded every input of the lane and stopped at the flow's buffer limit. An output's minimum is 0. The AXI master and the host registers have dies sized for their pins, whose clock trees are far deeper than 120 ps, so ``syn/pnr/config.mk`` sets ``ALF_PORT_REF`` for them. Their port delays then count from the clock's arrival at one of their registers, with a minimum input delay of 20 ps.
 
 After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` beside the flow's reports, with slack timed on the parasitics that OpenRCX extracts from the routed layout. ``syn/pnr/pnr.sh`` then prints one line per unit: setup WNS and TNS at the slow corner (WC), hold WNS at the fast corner (BC), cells, area, utilization, the route violations left after detailed route, the run time of the flow steps added up and their peak memory. A second line gives the setup WNS at the fast corner and the hold WNS at the slow corner. The target fails on a missing figure, on negative setup or hold slack at either corner and on any route violation. Cells and area leave out filler and tap cells, and they include the tie cells, clock buffers and hold buffers that the flow adds.
 
@@ -979,9 +979,9 @@ Unit results
      - 1.6 GB
      - ``make pnr PNR_UNITS=enc_repeat``
 
-The ten units meet every target of the layout. The stream matcher of rate recovery, laid out as released in 1.1 with its late-packet table, also has +854.2 ps of setup slack at the fast corner and +54.0 ps of hold slack at the slow corner, the repetition combiner +1,199.4 ps and +49.5 ps, and the encoder's coded-stream repeater +841.7 ps and +104.7 ps. They ran on two cores each while other builds loaded the machine, on the design before the port payloads were zeroed while their valid is low (section Top netlist results), which adds one AND gate at each payload output of the matcher and the repeater. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
+The ten units meet every target of the layout. The stream matcher of rate recovery, laid out as released in 1.1 with its late-packet table, also has +854.2 ps of setup slack at the fast corner and +54.0 ps of hold slack at the slow corner, the repetition combiner +1,199.4 ps and +49.5 ps, and the encoder's coded-stream repeater +841.7 ps and +104.7 ps. They ran on two cores each while other builds loaded the machine, on the design before the port payloads were zeroed while their valid is low (section Top netlist results), which adds one AND gate at each payload output of the matcher and the repeater. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The output packer was laid out before it wrote HARQ_FMT into the committing header, and the bit-stream matcher before its late-packet table and its zeroed request fields, so neither row is the unit as released. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
 
-The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher is 3,087 cells after synthesis, as in the Results table, and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
+The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher was 3,087 cells after synthesis in its layout run, before its request fields were zeroed (3,966 cells in the Results table), and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
 
 Run time depends strongly on the load of the machine. The statistics unit ran on three cores while the machine was heavily loaded by other jobs, and 55 of its 80 minutes went to detailed route and 10 minutes to pin access in global route, which detailed route repeats. The bit-stream matcher ran on a lighter load, with 53 seconds of pin access and 8 minutes of detailed route.
 
@@ -990,7 +990,9 @@ Units not laid out
 
 The address generator is laid out at 30 % utilization, set in ``syn/pnr/config.mk``. At 40 % its first two runs were stopped in detailed route, the first with one route violation on M4 left after every pass, and the third run at 30 % also kept one violation through its first stubborn-tiles passes before a later pass cleared it. It also has +1,066.1 ps of setup slack at the fast corner and +32.5 ps of hold slack at the slow corner.
 
-The other units of up to about 30,000 cells have no layout. In release 1.0 the stream matcher with the parameters of rate recovery (``rr_match``) was stopped in global route, and it has since been laid out (Unit results). The read bank network (``bank_net_read``, 41 % utilization, 23 hold buffers after clock tree synthesis) in the first pass of detailed route, with 3,915 violations at its halfway point after about 40 minutes, because neither could finish in the time available on the shared machine. The write bank network (``bank_net_write``), given 30 % utilization in ``syn/pnr/config.mk`` like the read network, passed clock tree synthesis with 7 hold buffers and global route in 41 minutes, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master (``axi``) failed in clock tree synthesis, where hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left. Its worst hold paths before repair (-149 ps) run from its input ports into the burst splitters' page and count registers, which the clock tree of its 100 um die reaches late against the 120 ps minimum input delay. The engine output stage (``engine_out``) was stopped in placement in release 1.1. Its second run, at 40 % utilization, passed clock tree synthesis with 3,328 hold buffers on 2,369 endpoints and global route, and was stopped after about 50 minutes in its first detailed-route pass, with 4,104 violations at 20 % of it, to free the machine.
+The other units of up to about 30,000 cells have no layout. In release 1.0 the stream matcher with the parameters of rate recovery (``rr_match``) was stopped in global route, and it has since been laid out (Unit results). The read bank network (``bank_net_read``, 41 % utilization, 23 hold buffers after clock tree synthesis) in the first pass of detailed route, with 3,915 violations at its halfway point after about 40 minutes, because neither could finish in the time available on the shared machine. The write bank network (``bank_net_write``), at 30 % utilization, passed clock tree synthesis with 7 hold buffers and global route in 41 minutes, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master (``axi``) failed in clock tree synthesis, where hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left. Its worst hold paths before repair (-149 ps) run from its input ports into the burst splitters' page and count registers, which the clock tree of its 100 um die reaches late against the 120 ps minimum input delay. The engine output stage (``engine_out``) was stopped in placement in release 1.1. Its second run, at 40 % utilization, passed clock tree synthesis with 3,328 hold buffers on 2,369 endpoints and global route, and was stopped after about 50 minutes in its first detailed-route pass, with 4,104 violations at 20 % of it, to free the machine.
+
+These runs of the bank networks and the AXI master were made before ``syn/pnr/config.mk`` gave both bank networks 20 % utilization and counted the port delays of the AXI master and the host registers from one of their registers (see Layout).
 
 The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
 
@@ -1108,7 +1110,7 @@ The following was not run or did not finish:
 
 * Placement of the engine as one unit, or of ``engine`` and ``engine_core`` (see Engine parts). The engine is placed in the parts of section Engine parts instead.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
-* A finished layout of any unit except the lane, the statistics unit, the bit-stream matcher, the output packer, the CRC and the address generator (``make pnr``, see Layout), and with it routed timing at both corners.
+* A finished layout of any unit except the ten of section Unit results (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.

@@ -107,12 +107,12 @@ Every figure below was measured on the design as released, except where the row 
 | Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs and HARQ buffers in both formats, smallest margin 2,254 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, encoder +210.2 ps, HARQ combiner +232.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps) | `make synth` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, boundary store +109.1 ps, extrinsic memory +157.4 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, encoder +210.2 ps, HARQ combiner +232.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, engine top with its submodules as boxes +938.2 ps), some from a run made before later changes of their unit, such as the statistics unit (Synthesis and timing document, section Results) | `make synth` |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +356.9 ps, from the HARQ combiner's header stage to rate recovery's matcher, and positive slack between every pair of units, on the synthesized netlist of release 1.1 without placement (811,169 cells) | `make synth-top` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
-| Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um²; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
-| Layout of the output packer and the CRC | as above | packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um²; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um²; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
-| Layout of the interleaver address generator | as above | +353.1 ps setup, +37.3 ps hold, no route violation, 8,182 cells, 993 um², 30.5 % utilization. The other units are not laid out (see the known issues) | `make pnr PNR_UNITS=agen` |
+| Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
+| Layout of the output packer and the CRC | as above | packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um², laid out before it wrote HARQ_FMT into the committing header; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um²; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
+| Layout of the interleaver address generator | as above | +353.1 ps setup, +37.3 ps hold, no route violation, 8,182 cells, 993 um², 30.5 % utilization | `make pnr PNR_UNITS=agen` |
 | Layout of the engine controller | as above | +650.2 ps setup, TNS 0, +22.5 ps hold, no route violation, 11,189 cells, 1,434 um², 50.5 % utilization | `make pnr PNR_UNITS=engine_ctrl` |
 | Layout of the stream matcher of rate recovery, its repetition combiner and the encoder's coded-stream repeater | as above | matcher +128.5 ps setup, +36.9 ps hold, 14,877 cells, 2,065 um², 43.8 % utilization; repetition combiner +818.8 ps setup, +47.2 ps hold, 16,397 cells, 2,119 um², 45.2 % utilization; repeater +505.4 ps setup, +84.0 ps hold, 910 cells, 92 um², 47.3 % utilization; TNS 0 and no route violation in any, on the design before the payloads were zeroed while their valid is low | `make pnr PNR_UNITS="rr_match rr_rep enc_repeat"` |
 | Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out lane, 189 s of proof (4 min 52 s in all) | `make lane-lec` |
@@ -124,9 +124,9 @@ Every figure below was measured on the design as released, except where the row 
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`), the new quantize stage of the HARQ combiner at 100 % of both; 327 of the 333 covergroup bins hit and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 26 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 89 of 93 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers | `make mutants` |
-| CI time | under 30 minutes on eight cores, under 90 minutes on two | release 1.2 on eight cores: 22 minutes (1,294 s: lint 132 s, test 740 s, coverage 5 s, formal 93 s, mutants 324 s, elab beside them), every step passed, on a clean clone with an empty HOME while a netlist build ran beside it for its first minutes; on two cores (`taskset`): 69 minutes (4,114 s) for the build before compressed HARQ storage, every step passed, while layout, synthesis and other builds loaded the machine, and release 1.2 has not been timed on two cores (see the known issues) | `.ci/run` |
+| CI time | under 30 minutes on eight cores, under 90 minutes on two | release 1.2 on eight cores: 22 minutes (1,294 s: lint 132 s, test 740 s, coverage 5 s, formal 93 s, mutants 324 s, elab beside them), every step passed, on a clean clone with an empty HOME while a netlist build ran beside it for its first minutes; on two cores (`taskset`): 69 minutes (4,114 s) for the build before compressed HARQ storage, every step passed, while layout, synthesis and other builds loaded the machine, and release 1.2 has not been timed on two cores (see the known issues) | `.ci/run` (the targets of `make ci`) |
 
-The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,552 um², with its three macros), the scheduler (13,598 um²) and the laid-out units were read.
+The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,552 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
 
 The top-level tests run in the reduced configuration, except those of `tb-ship` and `tb-ship-harq`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes. Tests that fail a check and are listed in the Known issues document are reported by `dv/tb/known_failures.tsv` without failing the run.
 
