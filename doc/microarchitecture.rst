@@ -297,16 +297,16 @@ Stream matcher
 
 ``alf_stream_match`` keeps the outstanding-request table of one input stream and matches its packets against it. Both streams use it, with the parameters below. Each user keeps the fields of an entry that only it needs in its own payload type, and the matcher stores the ID, the check word, the queue, the TAG, the length and the outcome.
 
-===============  ===================================  ======================================
-Parameter        LLR stream (``alf_rate_rec``)        Bit stream (``alf_enc_match``)
-===============  ===================================  ======================================
-``ENTRIES``      16                                   3, one per input buffer
-``ITEMS``        64 LLRs per beat, TKEEP on TLAST     1 beat, TKEEP tied high
-``LEN_W``        17 bits, REP times the kept LLRs     8 bits, K/64 beats
-``LATE_ENTRIES`` 4 kept failures                      4 kept failures
-Payload          reorder entry, engine, HARQ flag     buffer, completion entry
-``run``          group queue and owner queue room     always high
-===============  ===================================  ======================================
+================  ===================================  ======================================
+Parameter         LLR stream (``alf_rate_rec``)        Bit stream (``alf_enc_match``)
+================  ===================================  ======================================
+``ENTRIES``       16                                   3, one per input buffer
+``ITEMS``         64 LLRs per beat, TKEEP on TLAST     1 beat, TKEEP tied high
+``LEN_W``         17 bits, REP times the kept LLRs     8 bits, K/64 beats
+``LATE_ENTRIES``  4 kept failures                      4 kept failures
+Payload           reorder entry, engine, HARQ flag     buffer, completion entry
+``run``           group queue and owner queue room     always high
+================  ===================================  ======================================
 
 The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. The request number beside the alloc pointer is 16 bits wide. Its low byte is the ID, and its high byte enters the check word, which is stored with the entry when the job is taken. A late packet of a failed request therefore never matches the request that takes its ID 256 requests later, because the check words differ. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
 
