@@ -847,7 +847,9 @@ Layout
 
 ``make pnr`` takes each unit named in ``PNR_UNITS`` (``lane`` by default) through the stock flow to detailed route and the final report, one unit at a time, because a routed unit can take most of the memory. It uses ``syn/pnr/config.mk``, which reads the unit table of ``syn/unit/config.mk`` and turns the timing-driven and routability-driven placement passes back on, and the same constraint file as the unit runs. Clock tree synthesis builds a real tree, and hold is repaired at the fast corner with a margin of 20 ps. Each unit builds in ``build/pnr/<unit>``, which is emptied before the run because the flow does not rebuild a step when only the configuration has changed.
 
-The constraints give every data port a maximum delay of 20 % of the period and a separate minimum delay. An input's minimum is 120 ps, because a neighbouring unit launches it from the same clock tree, so its earliest arrival carries the tree's insertion delay and a clock-to-q. With a minimum of 0 against the ideal port clock, hold repair padded every input of the lane and stopped at the flow's buffer limit. An output's minimum is 0. The AXI master and the host registers have dies sized for their pins, whose clock trees are far deeper than 120 ps, so ``syn/pnr/config.mk`` sets ``ALF_PORT_REF`` for them. Their port delays then count from the clock's arrival at one of their registers, with a minimum input delay of 20 ps.
+The constraints give every data port a maximum delay of 20 % of the period and a separate minimum delay. An input's minimum is 120 ps, because a neighbouring unit launches it from the same clock tree, so its earliest arrival carries the tree's insertion delay and a clock-to-q. With a minimum of 0 against the ideal port clock, hold repair padded every input of the lane and stopped at the flow's buffer limit. An output's minimum is 0.
+
+The AXI master and the host registers sit on dies sized for their thousands of port bits (100 um and 110 um), and their clock trees are much deeper than 120 ps. With the minimum above, the AXI master's inputs into its burst splitters missed hold by up to 149 ps once its tree was built, and hold repair stopped at the flow's buffer limit after 6,462 buffers. In a chip these units hang on the same balanced tree as their neighbours, so for them (``port_ref`` in ``syn/pnr/config.mk``, which sets ``ALF_PORT_REF``) every port delay counts from the clock's arrival at one of their own registers (``-reference_pin``), and an input's minimum is 20 ps, a clock-to-q alone. ``make synth`` does not set it, and before the tree is built that arrival is 0 anyway. With this reference, hold repair on the AXI master found 28 endpoints and inserted 29 buffers.
 
 After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` beside the flow's reports, with slack timed on the parasitics that OpenRCX extracts from the routed layout. ``syn/pnr/pnr.sh`` then prints one line per unit: setup WNS and TNS at the slow corner (WC), hold WNS at the fast corner (BC), cells, area, utilization, the route violations left after detailed route, the run time of the flow steps added up and their peak memory. A second line gives the setup WNS at the fast corner and the hold WNS at the slow corner. The target fails on a missing figure, on negative setup or hold slack at either corner and on any route violation. Cells and area leave out filler and tap cells, and they include the tie cells, clock buffers and hold buffers that the flow adds.
 
