@@ -131,7 +131,7 @@ $(PASS_THROUGH):
 mutants:
 	dv/mutants/run.sh
 
-# Unit proofs under dv/formal, two at a time, each one decided unbounded or failed
+# Unit proofs under dv/formal, as many at a time as there are cores, each one decided unbounded or failed
 formal:
 	FORMAL_JOBS=$${FORMAL_JOBS:-$$(nproc)} dv/formal/run.sh
 

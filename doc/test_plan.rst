@@ -1114,7 +1114,7 @@ Every row is killed except those below. M64 and the first M71 left the table bec
 
 M48 loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO, so it changes a read only once the high word moves. ``host-test`` preloads the counter's low word near its wrap through the hierarchy, drains packets across 2^32 and reads other registers between the two words, and it kills M48 (``dv/mutants/run.sh M48``, 72 seconds). A row listed in ``dv/mutants/survivors.tsv`` is reported by the run without failing it, and a listed row that is killed fails the run until its listing is removed.
 
-Rows whose lines went with later changes left the table for ``dv/mutants/dropped.tsv`` with their reason (M01, M19, M35, M38, M39, M40, M57, M58, M63 and M72), and so did M79 and M80, whose faults do not build. Rows M73 to M78 and M81 to M84 were drawn afterwards in the stream matcher, the lane and the output packer. Only two rows may be waived, and both places are taken.
+Rows whose lines went with later changes left the table for ``dv/mutants/dropped.tsv`` with their reason (M01, M02, M10, M13, M19, M25, M35, M38, M39, M40, M57, M58, M63 and M72), and so did M79 and M80, whose faults do not build. Rows M73 to M78 and M81 to M84 were drawn afterwards in the stream matcher, the lane and the output packer. Only two rows may be waived, and both places are taken.
 
 Five former survivors were settled as follows, each run alone with ``dv/mutants/run.sh ID`` or ``dv/mutants/prove.sh ID``:
 
