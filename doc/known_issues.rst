@@ -42,8 +42,6 @@ Checks that fail or have not run
      - Status
    * - Quick test ``cov_crc_miss`` (``make -f dv/tb/tb.mk tb-test`` and ``tb-test-macro``)
      - Fails one check. The test rebuilds from its seed a block that the random test ``cov_sweep`` once drew, of K = 4,224 at R = 8/9 with 5 iterations at Es/N0 of 5 dB, decoded under the 16-bit CRC of parameter set 0, completes OK with 358 wrong bits in 287 of its 528 bytes. The design and the model agree on every bit and on the status. Long division of the decoded block by the generator gives its own CRC field (0x7166, against 0x71E7 sent), so this is a chance miss of the 16-bit CRC and not a fault of the check, which agrees with an independent long division on 1,280 random blocks of every K class (``make -f dv/model/model.mk model-test-crc``, which also rebuilds this block). A wrong block passes a 16-bit CRC with a probability of about 2^-16, about 0.2 % per quick run with its 130 failed blocks. A 16-bit CRC alone therefore cannot meet the rule that no bad block is reported good, and a parameter set with a 24-bit CRC lowers that probability to about 2^-24. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run. ``cov_sweep`` itself no longer draws that block, because its random draws follow the design's timing, which has changed since.
-   * - CI time on two cores (``.ci/run``)
-     - Release 1.2 passed every step on a clean clone with an empty HOME on all eight cores in 22 minutes (1,294 s), within the target of 30 minutes. It has not been timed pinned to two cores. The build before compressed HARQ storage, with the same build settings, passed every step in 69 minutes (4,114 s) pinned to two cores of the loaded machine, against the target of 90 minutes. Release 1.2 adds 13 quick top-level tests, two throughput tests of the shipped build and ten mutant rows to it.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)

@@ -1092,7 +1092,7 @@ The table below gives the wall-clock time of one mutant per test in the old flow
 Results
 ~~~~~~~
 
-In the run of ``.ci/run`` on a clean clone pinned to two cores (6 and 7) of the shared machine, ``make mutants`` ran all 83 rows with ``MUTANT_JOBS=2`` in 1,017 s, with 79 killed, M49 and M56 waived and M62 and M94 listed. The four survivors ran their whole tests first, in 16 to 30 s each. Most rows took 6 to 25 s. The longest were M88 (``rate-rec-test``, 305 s), M85 (``harq-test``, 199 s), three ``engine-test`` rows that end on the watchdog of the unoptimized engine build (85 to 118 s) and M69 (``engine-test-32``, 68 s). Over the whole run, ccache answered 5,754 compiles and compiled 2,604. The same table took about 85 minutes of CPU time in the old flow (61 s per row from the 13 rows above), or about 42 minutes on two cores.
+In the run of ``.ci/run`` on a clean clone pinned to two cores (6 and 7) of the shared machine, ``make mutants`` ran all 83 rows with ``MUTANT_JOBS=2`` in 1,017 s, with 79 killed, M49 and M56 waived and M62 and M94 listed. The four survivors ran their whole tests first, in 16 to 30 s each. Most rows took 6 to 25 s. The longest were M88 (``rate-rec-test``, 305 s), M85 (``harq-test``, 199 s), three ``engine-test`` rows that end on the watchdog of the unoptimized engine build (85 to 118 s) and M69 (``engine-test-32``, 68 s). Over the whole run, ccache answered 5,754 compiles and compiled 2,604. The same table took about 85 minutes of CPU time in the old flow (61 s per row from the 13 rows above), or about 42 minutes on two cores. In the two-core run of release 1.2 with the copies' builds deleted after each verdict, ``make mutants`` ran all 93 rows in 738 s, with 89 killed, M49 and M56 waived and M62 and M94 listed.
 
 In the eight-core run of ``.ci/run`` on release 1.2, ``make mutants`` ran all 93 rows, M102 to M111 included, in 324 s, with 89 killed, M49 and M56 waived and M62 and M94 listed.
 

@@ -59,7 +59,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the engine and interleaver tests, which compile all of it without optimization. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (6 and 7) of the shared eight-core machine with `taskset`, passed every step in 69 minutes (4,114 s: lint 142 s, test 2,730 s, coverage 4 s, formal 221 s and mutants 1,017 s, with elab beside them in 41 s). Layout, synthesis and other builds kept the other cores busy, at a load average of 11 to 19, and now and then ran on cores 6 and 7 as well. On the same two cores and under the same load, `make test` of the design before the present build settings took 77 minutes (4,607 s) alone. Thirteen mutants of the old flow, one per test, took 61 s of CPU time each, which makes about 42 minutes on two cores for the 83 rows, against 17 minutes now. Before these settings, the design passed `.ci/run` on all eight cores of the idle machine in 41 minutes (2,488 s: lint 141 s, test 1,197 s, coverage 182 s, formal 120 s and mutants 848 s). Release 1.2, with compressed HARQ storage and its tests and mutant rows, passed `.ci/run` on a clean clone with an empty HOME on all eight cores in 22 minutes (1,294 s: lint 132 s, test 740 s, coverage 5 s, formal 93 s and mutants 324 s), while a Verilator build of the reduced top's netlist took one core and about 9 GB beside it for its first minutes. The two-core run above was made on the build before compressed HARQ storage was merged, which adds 13 quick tests, two HARQ throughput tests in the shipped build and ten mutant rows, and release 1.2 has not been timed on two cores.
+A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (6 and 7) of the eight-core machine with `taskset`, passed every step in 42 minutes (2,505 s: lint 102 s, test 1,513 s, coverage 4 s, formal 148 s and mutants 738 s, with elab beside them), while layout and synthesis runs used the other six cores and up to 21 GB of the 24 GB. Release 1.2 passed `.ci/run` on a clean clone with an empty HOME on all eight cores in 22 minutes (1,294 s: lint 132 s, test 740 s, coverage 5 s, formal 93 s and mutants 324 s), while a Verilator build of the reduced top's netlist took one core and about 9 GB beside it for its first minutes. Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
 
 | Target | What it does |
 |---|---|
@@ -124,7 +124,7 @@ Every figure below was measured on the design as released, except where the row 
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`), the new quantize stage of the HARQ combiner at 100 % of both; 327 of the 333 covergroup bins hit and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 26 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 89 of 93 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers | `make mutants` |
-| CI time | under 30 minutes on eight cores, under 90 minutes on two | release 1.2 on eight cores: 22 minutes (1,294 s: lint 132 s, test 740 s, coverage 5 s, formal 93 s, mutants 324 s, elab beside them), every step passed, on a clean clone with an empty HOME while a netlist build ran beside it for its first minutes; on two cores (`taskset`): 69 minutes (4,114 s) for the build before compressed HARQ storage, every step passed, while layout, synthesis and other builds loaded the machine, and release 1.2 has not been timed on two cores (see the known issues) | `.ci/run` (the targets of `make ci`) |
+| CI time | under 30 minutes on eight cores, under 90 minutes on two | pinned to two cores (`taskset`): 42 minutes (2,505 s), every step passed, while layout and synthesis used the other six cores; release 1.2 on eight cores: 22 minutes (1,294 s), every step passed; each on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,552 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
 
