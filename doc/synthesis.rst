@@ -996,6 +996,8 @@ The other units of up to about 30,000 cells have no layout. In release 1.0 the s
 
 These runs of the bank networks and the AXI master were made before ``syn/pnr/config.mk`` gave both bank networks 20 % utilization and counted the port delays of the AXI master and the host registers from one of their registers (see Layout).
 
+The second runs of both bank networks, at 20 % utilization on two cores each, also stopped in detailed route. The read network (3,048 um\ :sup:`2` of cells, 28 hold buffers after clock tree synthesis and no hold violation after global route) had 4,807 violations halfway through its first detailed-route pass and 19,183 at its end, after 23 minutes at 11.3 GB, and was stopped there to free memory for the other runs. The write network (3,130 um\ :sup:`2`, 6 hold buffers) was ended by the out-of-memory killer at 9.5 GB halfway through its first pass, with 3,614 violations, while two other layout runs and a CI run shared the 24 GB. The larger die raised the router's memory from about 6 GB to between 9 and 11 GB and did not lower the violations of the first pass. Each bank network has had two runs without a routed result, and the known issues list them.
+
 The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
 
 Lane runs
