@@ -66,10 +66,63 @@ box.engine_top := syn/unit/alf_siso_lane_box.sv syn/unit/alf_hd_store_box.sv \
                   syn/unit/alf_engine_out_box.sv syn/unit/alf_box_core.sv
 keep.engine_top := 1000
 
-# Raise the frontend's unroll limit for engine_core and engine_top, because the boundary box folds
-# more than 4,000 input bits in one loop
+# Lay out the scheduler, rate recovery, the encoder and the hard-decision store in parts, because
+# each is above 90,000 cells. The top part of each is the unit with its large submodules as boxes.
+# The channel loader and the boundary store have no large submodule, so they are not split.
+
+# Scheduler parts
+top.sched_top := alf_sched
+top.sched_fetch := alf_sched_fetch
+top.sched_check := alf_sched_check
+top.sched_cpl := alf_sched_cpl
+top.sched_hazard := alf_sched_hazard
+boxed.sched_top := rtl/sched/alf_sched_fetch.sv rtl/sched/alf_sched_check.sv \
+                   rtl/sched/alf_sched_cpl.sv rtl/sched/alf_sched_hazard.sv
+box.sched_top := syn/unit/alf_sched_fetch_box.sv syn/unit/alf_sched_check_box.sv \
+                 syn/unit/alf_sched_cpl_box.sv syn/unit/alf_sched_hazard_box.sv \
+                 syn/unit/alf_box_core.sv
+keep.sched_top := 1000
+
+# Rate recovery parts, with the matcher and the repetition combiner laid out as rr_match and rr_rep.
+# The depuncturing pipeline is split again, because with its scale it is 110,000 cells. The slices
+# differ only in the constant of their count compare, so one run covers all eight.
+top.rate_rec_top := alf_rate_rec
+top.rr_depunct_top := alf_rr_depunct
+top.rr_scale := alf_rr_scale
+params.rr_scale := LANES 8
+boxed.rate_rec_top := rtl/common/alf_stream_match.sv rtl/front/alf_rr_rep.sv \
+                      rtl/front/alf_rr_depunct.sv
+box.rate_rec_top := syn/unit/alf_stream_match_box.sv syn/unit/alf_rr_rep_box.sv \
+                    syn/unit/alf_rr_depunct_box.sv syn/unit/alf_box_core.sv
+keep.rate_rec_top := 1000
+boxed.rr_depunct_top := rtl/front/alf_rr_scale.sv
+box.rr_depunct_top := syn/unit/alf_rr_scale_box.sv syn/unit/alf_box_core.sv
+keep.rr_depunct_top := 1000
+
+# Encoder parts, with the bit-stream matcher and the repeater laid out as enc_match and enc_repeat.
+# The three input buffers are the same module with the same parameters, so one run covers all three.
+top.enc_top := alf_encoder
+top.enc_buf := alf_enc_buf
+top.enc_pass2 := alf_enc_pass2
+boxed.enc_top := rtl/enc/alf_enc_buf.sv rtl/enc/alf_enc_pass2.sv rtl/enc/alf_enc_match.sv \
+                 rtl/enc/alf_enc_repeat.sv
+box.enc_top := syn/unit/alf_enc_buf_box.sv syn/unit/alf_enc_pass2_box.sv \
+               syn/unit/alf_enc_match_box.sv syn/unit/alf_enc_repeat_box.sv \
+               syn/unit/alf_box_core.sv
+keep.enc_top := 1000
+
+# Hard-decision store without its CRC unit, which is laid out as crc. The array and its selects are
+# one module, so this part stays above 80,000 cells.
+top.hd_store_top := alf_hd_store
+boxed.hd_store_top := rtl/common/alf_crc_par.sv
+box.hd_store_top := syn/unit/alf_crc_par_box.sv syn/unit/alf_box_core.sv
+keep.hd_store_top := 1000
+
+# Raise the frontend's unroll limit for the parts whose boxes fold more than 4,000 input bits in one
+# loop (the boundary box in the engine, the checker box with its parameter sets in the scheduler)
 slang.engine_core := --unroll-limit=100000
 slang.engine_top := --unroll-limit=100000
+slang.sched_top := --unroll-limit=100000
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(top.$(UNIT))
