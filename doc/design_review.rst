@@ -83,32 +83,32 @@ Second review
      - Severity
      - Fix
      - Covered by
-   * - SR-1
+   * - R2-1
      - A packet that stops mid-block without TLAST is never timed out, and a packet whose TUSER changes mid-block is completed with the next job's beats.
      - critical
      - The timeout restarts on every beat of the packet, and a TUSER change ends the packet (INPUT_SHORT for its job).
      - Rate-recovery unit test, top-level tests ``input_stall`` and ``input_tuser_change``.
-   * - SR-2
+   * - R2-2
      - A packet labeled with a later outstanding ID fails two jobs and decodes as a third, which reports OK with another job's data.
      - critical
      - Each request carries a check word (from EPOCH and the ID) that TUSER must repeat.
      - Top-level test ``input_mislabel``.
-   * - SR-3
+   * - R2-3
      - The parameter set is checked at prefetch but copied at dispatch, so a set rewritten in between reaches the job unchecked.
      - major
      - The set is copied into the job when its check starts, and only the copy is used.
      - Top-level test ``pset_rewrite``.
-   * - SR-4
+   * - R2-4
      - A lost encoder input packet blocks its queue forever.
      - major
      - The bit stream follows the same ID, check word, length and timeout rules.
      - Encoder unit test, its stall, timeout sweep and protocol-error phases, and the top-level test ``enc_stall`` (a request never answered).
-   * - SR-5
+   * - R2-5
      - After a reset, packets meant for requests from before it are decoded as new jobs.
      - major
      - EPOCH is part of the check word, and software writes a new EPOCH after reset.
      - Top-level test ``reset_traffic``.
-   * - SR-6
+   * - R2-6
      - The lead-time rule ignores a job assigned to an engine but not started, so a short job waits behind a long one beyond the completion bound.
      - major
      - The remaining time of an engine includes the full bound of every assigned job that has not started.

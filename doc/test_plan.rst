@@ -136,19 +136,19 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - Stream length
    * - input_stall
      - A stall of 500 cycles inside a packet, a packet that stops without TLAST until the timeout, and a late start
-     - SR-1
+     - R2-1
    * - input_long
      - One and 200 LLRs too many
      - Stream length
    * - input_tuser_change
      - A packet cut by the next packet's TUSER
-     - SR-1
+     - R2-1
    * - input_mislabel
      - A packet with an ID that is not outstanding; only its own job fails
-     - SR-2
+     - R2-2
    * - input_bad_check
      - A packet with the right ID and a wrong check word
-     - SR-2
+     - R2-2
    * - input_skip
      - A request left unanswered while the next one is answered
      - DR-2
@@ -163,7 +163,7 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - DR-2
    * - lead_time
      - Short jobs on three queues while a long job waits for its input
-     - SR-6
+     - R2-6
    * - dr1_reorder
      - One long job, then 40 short and malformed jobs on one queue
      - DR-1
@@ -175,10 +175,10 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - Dispatch order
    * - pset_rewrite
      - A set rewritten and then invalidated while a checked descriptor that names it waits, and descriptors submitted after each change
-     - SR-3
+     - R2-3
    * - reset_traffic
      - Reset with jobs in flight and requests unanswered, then a register write and read, a bit-stream beat and old-epoch packets from the first cycle after reset, then normal traffic
-     - SR-5, reset
+     - R2-5, reset
    * - bus_error
      - An error on a descriptor read, on an output write and on a completion record write (counted as a decode error with BUS_ERROR), then clears of a counter by its high word and of ST_LAST_ERROR
      - BUS_ERROR
@@ -196,13 +196,13 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - Encoder
    * - enc_stall
      - A stall of 500 cycles inside a bit-stream packet, a late start, a packet that stops without TLAST, a request never answered, each followed by good jobs on the queue
-     - SR-1, SR-4
+     - R2-1, R2-4
    * - enc_tuser_change
      - A bit-stream packet ended by a beat of another ID (INPUT_SHORT, one packet drained)
-     - SR-1
+     - R2-1
    * - enc_mislabel
      - A packet with an ID that is not outstanding, one with a wrong check word, and one request skipped
-     - SR-2, DR-2
+     - R2-2, DR-2
    * - enc_unknown
      - Packets with unknown IDs before and between encode jobs, counted in DROP_COUNT
      - DR-2
