@@ -987,6 +987,81 @@ The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than
 
 Run time depends strongly on the load of the machine. The statistics unit ran on three cores while the machine was heavily loaded by other jobs, and 55 of its 80 minutes went to detailed route and 10 minutes to pin access in global route, which detailed route repeats. The bit-stream matcher ran on a lighter load, with 53 seconds of pin access and 8 minutes of detailed route.
 
+Layout parts of the large units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A layout run must finish within a few hours, so a unit of more than about 90,000 cells is laid out in parts, from the same configuration and constraints. Each large submodule is a part of its own, and the top part is the unit with those submodules as boxes (``boxed``, ``box`` and ``keep`` in ``syn/unit/config.mk``, with the boxes of ``syn/unit/`` built on ``alf_box_core``), as in section Engine parts. The cells in the table come from the flow's synthesis step of each part alone (``synth_stat.txt``), except where a unit run is named. A part that is already routed keeps its row in Unit results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Part
+     - Module
+     - Cells
+   * - Scheduler (97,229)
+     - ``sched_top``
+     - ``alf_sched``, four boxes
+     - 28,770
+   * -
+     - ``sched_fetch``
+     - ``alf_sched_fetch``
+     - 22,669
+   * -
+     - ``sched_check``
+     - ``alf_sched_check``
+     - 28,544
+   * -
+     - ``sched_cpl``
+     - ``alf_sched_cpl``
+     - 21,729
+   * -
+     - ``sched_hazard``
+     - ``alf_sched_hazard``
+     - 16,079
+   * - Rate recovery (178,214)
+     - ``rate_rec_top``
+     - ``alf_rate_rec``, three boxes
+     - 48,096
+   * -
+     - ``rr_match``, ``rr_rep``
+     - ``alf_stream_match``, ``alf_rr_rep``
+     - routed (Unit results)
+   * -
+     - ``rr_depunct_top``
+     - ``alf_rr_depunct``, scale slices as boxes
+     - 70,762
+   * -
+     - ``rr_scale``
+     - ``alf_rr_scale`` (one of eight alike slices)
+     - 5,096
+   * - Encoder (202,043)
+     - ``enc_top``
+     - ``alf_encoder``, four boxes
+     - 30,032
+   * -
+     - ``enc_buf``
+     - ``alf_enc_buf`` (one of three alike buffers)
+     - 45,433
+   * -
+     - ``enc_pass2``
+     - ``alf_enc_pass2``
+     - 39,250
+   * -
+     - ``enc_match``, ``enc_repeat``
+     - ``alf_enc_match``, ``alf_enc_repeat``
+     - routed (Unit results)
+   * - Hard-decision store (93,062)
+     - ``hd_store_top``
+     - ``alf_hd_store``, CRC unit as a box
+     - 83,702
+   * -
+     - ``crc``
+     - ``alf_crc_par``
+     - routed (Unit results)
+
+The channel loader (112,535 cells in its unit run) and the boundary store (90,616) have no large submodule, because synthesis folds the loader's address maps into it and the boundary store has none, and the hard-decision store's top part and the depuncturing pipeline's stay above 60,000 cells for the same reason. Smaller parts for them need the RTL itself split. None of these parts has been laid out yet. The rate-recovery matcher was routed with a one-bit payload in place of the seven bits that rate recovery carries, so its row stands in for the instance.
+
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 

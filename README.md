@@ -80,7 +80,7 @@ A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (6 a
 | `make lane-xstart` | four-state start of the lane RTL from unknown state in Icarus (also part of `make test`) |
 | `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
 
-The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 GB, so layout goes unit by unit.
+The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 GB, so layout goes unit by unit. The scheduler, rate recovery, the encoder and the hard-decision store are laid out in parts, each large submodule alone and the rest of the unit with those submodules as boxes (`make pnr PNR_UNITS=sched_top`, for example), and the Synthesis and timing document, section Layout parts of the large units, lists the parts.
 
 ## Measured results
 
