@@ -1060,7 +1060,7 @@ A layout run must finish within a few hours, so a unit of more than about 90,000
      - ``alf_crc_par``
      - routed (Unit results)
 
-The channel loader (112,535 cells in its unit run) and the boundary store (90,616) have no large submodule, because synthesis folds the loader's address maps into it and the boundary store has none, and the hard-decision store's top part and the depuncturing pipeline's stay above 60,000 cells for the same reason. Smaller parts for them need the RTL itself split. None of these parts has been laid out yet. The rate-recovery matcher was routed with a one-bit payload in place of the seven bits that rate recovery carries, so its row stands in for the instance.
+The channel loader (112,535 cells in its unit run) and the boundary store (90,616) are not split, because synthesis folds the loader's address maps into it and the boundary store has no submodule. Both are laid out whole, and a loader run that does not finish within a session needs its RTL split into modules. The top parts of the hard-decision store and the depuncturing pipeline are mostly their own logic and stay at 83,702 and 70,762 cells. None of these parts has been laid out yet. The rate-recovery matcher was routed with a one-bit payload in place of the seven bits that rate recovery carries, so its row stands in for the instance.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
