@@ -25,7 +25,7 @@ Missed targets
    * - Target
      - Best measured figure and reason
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
-     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation, the output packer and the bit-stream matcher on earlier designs (Synthesis and timing document, section Layout). The read bank network was stopped in its first detailed-route pass (3,915 violations at its halfway point, 41 % utilization), because it could not finish in the time available. The engine output stage (21,298 cells after synthesis) at 40 % utilization passed clock tree synthesis and global route and was stopped in its first detailed-route pass with 4,104 violations at 20 % of it, after about 50 minutes. The write bank network at 30 % utilization passed clock tree synthesis with 7 hold buffers and global route, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master failed in clock tree synthesis: hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left, on paths from its input ports into the burst splitters, where the hold slack was as low as -149 ps before repair against the 120 ps minimum input delay once the clock tree of its 100 um die was built.
+     - The lane, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the AXI master, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation (Synthesis and timing document, section Layout). The output packer and the bit-stream matcher were laid out on earlier designs of their units. Three units are not routed after two runs each. The read bank network stopped in its first detailed-route pass at 41 % utilization (3,915 violations halfway through it) and at 20 % (19,183 violations at its end, 11.3 GB). The write bank network stopped in its first pass at 30 % (3,733 violations at 40 % of it) and at 20 %, where the out-of-memory killer ended it at 9.5 GB with 3,614 violations halfway through, while other runs shared the machine. The larger die of the lower utilization did not lower the violations of the first pass. The engine output stage (21,298 cells after synthesis) stopped in placement in its first run, and in its second, at 40 % utilization, passed clock tree synthesis and global route and was stopped in its first detailed-route pass with 4,104 violations at 20 % of it, after about 50 minutes. Their routes did not finish within the time and memory that the other runs left.
    * - Encoder throughput of 12 Gb/s below R = 0.176
      - Not met at K = 8,192 with repetition on the 1/3 masks: 384 cycles per block and 11.37 Gb/s at REP = 2 (R = 1/6), 768 cycles and 5.69 Gb/s at REP = 4 (R = 1/12), each exactly the bound of the coded stream (``make -f dv/unit/enc/enc.mk enc-test``). The 128-bit coded stream carries at most 68.2 Gb/s times R, so no rate below 0.176 can reach 12 Gb/s (finding LW-4 of the design review). The target holds at R = 1/3 and 8/9 with REP = 1.
    * - Layout of the units above 30,000 cells

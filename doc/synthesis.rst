@@ -980,8 +980,19 @@ Unit results
      - 25 min
      - 1.6 GB
      - ``make pnr PNR_UNITS=enc_repeat``
+   * - AXI master (``alf_axi_master``), port delays from one of its registers
+     - 31,656
+     - 3,921
+     - 42.8 %
+     - +368.6
+     - 0
+     - +20.4
+     - 0
+     - 66 min
+     - 9.4 GB
+     - ``make pnr PNR_UNITS=axi``
 
-The ten units meet every target of the layout. The stream matcher of rate recovery, laid out as released in 1.1 with its late-packet table, also has +854.2 ps of setup slack at the fast corner and +54.0 ps of hold slack at the slow corner, the repetition combiner +1,199.4 ps and +49.5 ps, and the encoder's coded-stream repeater +841.7 ps and +104.7 ps. They ran on two cores each while other builds loaded the machine, on the design before the port payloads were zeroed while their valid is low (section Top netlist results), which adds one AND gate at each payload output of the matcher and the repeater. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The output packer was laid out before it wrote HARQ_FMT into the committing header, and the bit-stream matcher before its late-packet table and its zeroed request fields, so neither row is the unit as released. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
+The eleven units meet every target of the layout. The AXI master, on its 100 um die with its port delays counted from one of its registers (section Layout), needed 29 hold buffers after clock tree synthesis and 7 after global route. It also has +994.0 ps of setup slack at the fast corner and +25.2 ps of hold slack at the slow corner, and its detailed route went from 7,575 violations after its first pass to none after its twentieth, in 47 minutes on two cores. It was laid out on the released design, with its W channel zeroed while WVALID is low. The stream matcher of rate recovery, laid out as released in 1.1 with its late-packet table, also has +854.2 ps of setup slack at the fast corner and +54.0 ps of hold slack at the slow corner, the repetition combiner +1,199.4 ps and +49.5 ps, and the encoder's coded-stream repeater +841.7 ps and +104.7 ps. They ran on two cores each while other builds loaded the machine, on the design before the port payloads were zeroed while their valid is low (section Top netlist results), which adds one AND gate at each payload output of the matcher and the repeater. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The output packer was laid out before it wrote HARQ_FMT into the committing header, and the bit-stream matcher before its late-packet table and its zeroed request fields, so neither row is the unit as released. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
 
 The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher was 3,087 cells after synthesis in its layout run, before its request fields were zeroed (3,966 cells in the Results table), and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
 
@@ -1067,9 +1078,9 @@ Units not laid out
 
 The address generator is laid out at 30 % utilization, set in ``syn/pnr/config.mk``. At 40 % its first two runs were stopped in detailed route, the first with one route violation on M4 left after every pass, and the third run at 30 % also kept one violation through its first stubborn-tiles passes before a later pass cleared it. It also has +1,066.1 ps of setup slack at the fast corner and +32.5 ps of hold slack at the slow corner.
 
-The other units of up to about 30,000 cells have no layout. In release 1.0 the stream matcher with the parameters of rate recovery (``rr_match``) was stopped in global route, and it has since been laid out (Unit results). The read bank network (``bank_net_read``, 41 % utilization, 23 hold buffers after clock tree synthesis) in the first pass of detailed route, with 3,915 violations at its halfway point after about 40 minutes, because neither could finish in the time available on the shared machine. The write bank network (``bank_net_write``), at 30 % utilization, passed clock tree synthesis with 7 hold buffers and global route in 41 minutes, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The AXI master (``axi``) failed in clock tree synthesis, where hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left. Its worst hold paths before repair (-149 ps) run from its input ports into the burst splitters' page and count registers, which the clock tree of its 100 um die reaches late against the 120 ps minimum input delay. The engine output stage (``engine_out``) was stopped in placement in release 1.1. Its second run, at 40 % utilization, passed clock tree synthesis with 3,328 hold buffers on 2,369 endpoints and global route, and was stopped after about 50 minutes in its first detailed-route pass, with 4,104 violations at 20 % of it, to free the machine.
+The other units of up to about 30,000 cells have no layout. In release 1.0 the stream matcher with the parameters of rate recovery (``rr_match``) was stopped in global route, and it has since been laid out (Unit results). The read bank network (``bank_net_read``, 41 % utilization, 23 hold buffers after clock tree synthesis) in the first pass of detailed route, with 3,915 violations at its halfway point after about 40 minutes, because neither could finish in the time available on the shared machine. The write bank network (``bank_net_write``), at 30 % utilization, passed clock tree synthesis with 7 hold buffers and global route in 41 minutes, and was stopped in its first detailed-route pass with 3,733 violations at 40 % of it, after 80 minutes. The first run of the AXI master (``axi``) failed in clock tree synthesis, where hold repair reached the flow's buffer limit after 6,462 buffers with -20.6 ps left. Its worst hold paths before repair (-149 ps) ran from its input ports into the burst splitters' page and count registers, which the clock tree of its 100 um die reaches late against the 120 ps minimum input delay. Its second run, with the port delays of section Layout, is routed (Unit results). The engine output stage (``engine_out``) was stopped in placement in release 1.1. Its second run, at 40 % utilization, passed clock tree synthesis with 3,328 hold buffers on 2,369 endpoints and global route, and was stopped after about 50 minutes in its first detailed-route pass, with 4,104 violations at 20 % of it, to free the machine.
 
-These runs of the bank networks and the AXI master were made before ``syn/pnr/config.mk`` gave both bank networks 20 % utilization and counted the port delays of the AXI master and the host registers from one of their registers (see Layout).
+These runs of the bank networks and the first run of the AXI master were made before ``syn/pnr/config.mk`` gave both bank networks 20 % utilization and counted the port delays of the AXI master and the host registers from one of their registers (see Layout).
 
 The second runs of both bank networks, at 20 % utilization on two cores each, also stopped in detailed route. The read network (3,048 um\ :sup:`2` of cells, 28 hold buffers after clock tree synthesis and no hold violation after global route) had 4,807 violations halfway through its first detailed-route pass and 19,183 at its end, after 23 minutes at 11.3 GB, and was stopped there to free memory for the other runs. The write network (3,130 um\ :sup:`2`, 6 hold buffers) was ended by the out-of-memory killer at 9.5 GB halfway through its first pass, with 3,614 violations, while two other layout runs and a CI run shared the 24 GB. The larger die raised the router's memory from about 6 GB to between 9 and 11 GB and did not lower the violations of the first pass. Each bank network has had two runs without a routed result, and the known issues list them.
 
@@ -1189,7 +1200,7 @@ The following was not run or did not finish:
 
 * Placement of the engine as one unit, or of ``engine`` and ``engine_core`` (see Engine parts). The engine is placed in the parts of section Engine parts instead.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
-* A finished layout of any unit except the ten of section Unit results (``make pnr``, see Layout), and with it routed timing at both corners.
+* A finished layout of any unit except the eleven of section Unit results (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
