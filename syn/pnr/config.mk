@@ -27,11 +27,13 @@ ifneq ($(pnr_util.$(UNIT)),)
 export CORE_UTILIZATION = $(pnr_util.$(UNIT))
 endif
 
-# Count the port delays of the units on a die sized for their pins from the clock's arrival at one
-# of their registers: at 120 ps against the ideal port clock, the AXI master's inputs missed hold by
-# up to 149 ps once its tree was built, and hold repair stopped at the flow's buffer limit
+# Count the port delays of the units with deep clock trees from the clock's arrival at one of their
+# registers. Against the ideal port clock, the AXI master's inputs on its pin-sized die missed hold
+# by up to 149 ps once its tree was built, and the metric stack's write data into its spread-out
+# macros by 615 ps, and hold repair stopped at the flow's buffer limit in both.
 port_ref.axi := 1
 port_ref.host := 1
+port_ref.metric_stack := 1
 export ALF_PORT_REF = $(or $(port_ref.$(UNIT)),0)
 
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/report.tcl
