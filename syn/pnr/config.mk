@@ -27,6 +27,11 @@ ifneq ($(pnr_util.$(UNIT)),)
 export CORE_UTILIZATION = $(pnr_util.$(UNIT))
 endif
 
+# Give the host registers a die for their cells as well as their pins: on the 110 um die of the
+# timing runs they placed at 89 %, and detailed route stalled
+die.host := 0 0 160 160
+core.host := 2 2 158 158
+
 # Count the port delays of the units with deep clock trees from the clock's arrival at one of their
 # registers. Against the ideal port clock, the AXI master's inputs on its pin-sized die missed hold
 # by up to 149 ps once its tree was built, and the metric stack's write data into its spread-out
