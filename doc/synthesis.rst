@@ -1084,7 +1084,11 @@ These runs of the bank networks and the first run of the AXI master were made be
 
 The second runs of both bank networks, at 20 % utilization on two cores each, also stopped in detailed route. The read network (3,048 um\ :sup:`2` of cells, 28 hold buffers after clock tree synthesis and no hold violation after global route) had 4,807 violations halfway through its first detailed-route pass and 19,183 at its end, after 23 minutes at 11.3 GB, and was stopped there to free memory for the other runs. The write network (3,130 um\ :sup:`2`, 6 hold buffers) was ended by the out-of-memory killer at 9.5 GB halfway through its first pass, with 3,614 violations, while two other layout runs and a CI run shared the 24 GB. The larger die raised the router's memory from about 6 GB to between 9 and 11 GB and did not lower the violations of the first pass. Each bank network has had two runs without a routed result, and the known issues list them.
 
-The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
+The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine parts other than the controller, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
+
+The metric stack (``metric_stack``) has had two runs, on three cores each. Its twelve ``fakeram7_64x256`` macros spread over a die of about 243 um, and their clock tree reached them through sinks of 338 um of wire on average, far later than the 120 ps minimum input delay. In the first run, with the port delays against the ideal clock, 2,116 read-data outputs missed setup by up to 874 ps after clock tree synthesis (253 ps after repair), and every macro input (9,227 endpoints, the write data first) missed hold by up to 615 ps. Hold repair stopped at the flow's buffer limit after 11,490 buffers with -547 ps left. The second run counted the port delays from one of its registers (``port_ref`` in ``syn/pnr/config.mk``). Setup was then met after repair, and 1,160 macro inputs missed hold by up to 201 ps, because the macros' clock still arrives about 200 ps after that register's. Hold repair met its 20 ps margin with 8,330 buffers, which detailed placement could not then legalize (DPL-0036), so the run stopped in clock tree synthesis. The known issues list the unit.
+
+The first run of the host registers placed them at 89 % on the 110 um die of the timing runs (9,953 um\ :sup:`2` of cells), passed clock tree synthesis with 31 hold buffers and global route without hold violations, and was stopped halfway through its first detailed-route pass, with 7,759 violations at 14 GB after 13 minutes. ``syn/pnr/config.mk`` now gives the unit a 160 um die for layout.
 
 Lane runs
 ~~~~~~~~~
