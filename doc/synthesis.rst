@@ -991,8 +991,19 @@ Unit results
      - 66 min
      - 9.4 GB
      - ``make pnr PNR_UNITS=axi``
+   * - Completion part of the scheduler (``alf_sched_cpl``)
+     - 25,240
+     - 3,877
+     - 44.0 %
+     - +302.9
+     - 0
+     - +32.7
+     - 0
+     - 36 min
+     - 8.1 GB
+     - ``make pnr PNR_UNITS=sched_cpl``
 
-The eleven units meet every target of the layout. The AXI master, on its 100 um die with its port delays counted from one of its registers (section Layout), needed 29 hold buffers after clock tree synthesis and 7 after global route. It also has +994.0 ps of setup slack at the fast corner and +25.2 ps of hold slack at the slow corner, and its detailed route went from 7,575 violations after its first pass to none after its twentieth, in 47 minutes on two cores. It was laid out on the released design, with its W channel zeroed while WVALID is low. The stream matcher of rate recovery, laid out as released in 1.1 with its late-packet table, also has +854.2 ps of setup slack at the fast corner and +54.0 ps of hold slack at the slow corner, the repetition combiner +1,199.4 ps and +49.5 ps, and the encoder's coded-stream repeater +841.7 ps and +104.7 ps. They ran on two cores each while other builds loaded the machine, on the design before the port payloads were zeroed while their valid is low (section Top netlist results), which adds one AND gate at each payload output of the matcher and the repeater. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The output packer was laid out before it wrote HARQ_FMT into the committing header, and the bit-stream matcher before its late-packet table and its zeroed request fields, so neither row is the unit as released. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
+The twelve units and parts meet every target of the layout. The AXI master, on its 100 um die with its port delays counted from one of its registers (section Layout), needed 29 hold buffers after clock tree synthesis and 7 after global route. It also has +994.0 ps of setup slack at the fast corner and +25.2 ps of hold slack at the slow corner, and its detailed route went from 7,575 violations after its first pass to none after its twentieth, in 47 minutes on two cores. It was laid out on the released design, with its W channel zeroed while WVALID is low. The scheduler's completion part, the first of the layout parts of section Layout parts of the large units, needed 2,697 hold buffers on 2,394 endpoints after clock tree synthesis, none after global route, and seven detailed-route passes (5,810 violations after the first). It also has +1,098.2 ps of setup slack at the fast corner and +55.2 ps of hold slack at the slow corner. The stream matcher of rate recovery, laid out as released in 1.1 with its late-packet table, also has +854.2 ps of setup slack at the fast corner and +54.0 ps of hold slack at the slow corner, the repetition combiner +1,199.4 ps and +49.5 ps, and the encoder's coded-stream repeater +841.7 ps and +104.7 ps. They ran on two cores each while other builds loaded the machine, on the design before the port payloads were zeroed while their valid is low (section Top netlist results), which adds one AND gate at each payload output of the matcher and the repeater. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The output packer was laid out before it wrote HARQ_FMT into the committing header, and the bit-stream matcher before its late-packet table and its zeroed request fields, so neither row is the unit as released. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher.
 
 The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher was 3,087 cells after synthesis in its layout run, before its request fields were zeroed (3,966 cells in the Results table), and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
 
@@ -1025,7 +1036,7 @@ A layout run must finish within a few hours, so a unit of more than about 90,000
    * -
      - ``sched_cpl``
      - ``alf_sched_cpl``
-     - 21,729
+     - 21,729, routed (Unit results)
    * -
      - ``sched_hazard``
      - ``alf_sched_hazard``
@@ -1071,7 +1082,7 @@ A layout run must finish within a few hours, so a unit of more than about 90,000
      - ``alf_crc_par``
      - routed (Unit results)
 
-The channel loader (112,535 cells in its unit run) and the boundary store (90,616) are not split, because synthesis folds the loader's address maps into it and the boundary store has no submodule. Both are laid out whole, and a loader run that does not finish within a session needs its RTL split into modules. The top parts of the hard-decision store and the depuncturing pipeline are mostly their own logic and stay at 83,702 and 70,762 cells. None of these parts has been laid out yet. The rate-recovery matcher was routed with a one-bit payload in place of the seven bits that rate recovery carries, so its row stands in for the instance.
+The channel loader (112,535 cells in its unit run) and the boundary store (90,616) are not split, because synthesis folds the loader's address maps into it and the boundary store has no submodule. Both are laid out whole, and a loader run that does not finish within a session needs its RTL split into modules. The top parts of the hard-decision store and the depuncturing pipeline are mostly their own logic and stay at 83,702 and 70,762 cells. Of the new parts, only ``sched_cpl`` is routed so far. The rate-recovery matcher was routed with a one-bit payload in place of the seven bits that rate recovery carries, so its row stands in for the instance.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1088,7 +1099,7 @@ The units above 30,000 cells are not laid out with ``make pnr``: the host regist
 
 The metric stack (``metric_stack``) has had two runs, on three cores each. Its twelve ``fakeram7_64x256`` macros spread over a die of about 243 um, and their clock tree reached them through sinks of 338 um of wire on average, far later than the 120 ps minimum input delay. In the first run, with the port delays against the ideal clock, 2,116 read-data outputs missed setup by up to 874 ps after clock tree synthesis (253 ps after repair), and every macro input (9,227 endpoints, the write data first) missed hold by up to 615 ps. Hold repair stopped at the flow's buffer limit after 11,490 buffers with -547 ps left. The second run counted the port delays from one of its registers (``port_ref`` in ``syn/pnr/config.mk``). Setup was then met after repair, and 1,160 macro inputs missed hold by up to 201 ps, because the macros' clock still arrives about 200 ps after that register's. Hold repair met its 20 ps margin with 8,330 buffers, which detailed placement could not then legalize (DPL-0036), so the run stopped in clock tree synthesis. The known issues list the unit.
 
-The first run of the host registers placed them at 89 % on the 110 um die of the timing runs (9,953 um\ :sup:`2` of cells), passed clock tree synthesis with 31 hold buffers and global route without hold violations, and was stopped halfway through its first detailed-route pass, with 7,759 violations at 14 GB after 13 minutes. ``syn/pnr/config.mk`` now gives the unit a 160 um die for layout.
+The first run of the host registers placed them at 89 % on the 110 um die of the timing runs (9,953 um\ :sup:`2` of cells), passed clock tree synthesis with 31 hold buffers and global route without hold violations, and was stopped halfway through its first detailed-route pass, with 7,759 violations at 14 GB after 13 minutes. ``syn/pnr/config.mk`` now gives the unit a 160 um die for layout. The second run, on that die at 41 % (10,035 um\ :sup:`2` of cells), passed clock tree synthesis without hold violations and global route with one hold buffer, and was ended by the out-of-memory killer 4 minutes into detailed route, at 17.6 GB and 20 % of the first pass, while a scheduler part was routed beside it with about 7 GB. The host registers need a machine to themselves for detailed route, and the known issues list them.
 
 Lane runs
 ~~~~~~~~~
@@ -1204,7 +1215,7 @@ The following was not run or did not finish:
 
 * Placement of the engine as one unit, or of ``engine`` and ``engine_core`` (see Engine parts). The engine is placed in the parts of section Engine parts instead.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, which take the length plan and the depuncturing pipeline through the flow alone. Rate recovery placed whole in 37 minutes, so they were not needed.
-* A finished layout of any unit except the eleven of section Unit results (``make pnr``, see Layout), and with it routed timing at both corners.
+* A finished layout of any unit except the twelve units and parts of section Unit results (``make pnr``, see Layout), and with it routed timing at both corners.
 * The whole decoder as one netlist, which holds 128 lanes and would be several million cells.
 * Placement of the top run, so the paths between units are timed without wires or buffering.
 * Paths into a lane from the engine beyond the box registers, which the lane run covers with its input delay only.
