@@ -59,7 +59,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the engine and interleaver tests, which compile all of it without optimization. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (6 and 7) of the eight-core machine with `taskset`, passed every step in 42 minutes (2,505 s: lint 102 s, test 1,513 s, coverage 4 s, formal 148 s and mutants 738 s, with elab beside them), while layout and synthesis runs used the other six cores and up to 21 GB of the 24 GB. On all eight cores of the otherwise idle machine, the same run passed every step in 13 minutes (785 s: lint 91 s, test 431 s, coverage 3 s, formal 56 s and mutants 204 s). Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
+A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (6 and 7) of the eight-core machine with `taskset`, passed every step in 42 minutes (2,505 s: lint 102 s, test 1,513 s, coverage 4 s, formal 148 s and mutants 738 s, with elab beside them), while layout and synthesis runs used the other six cores and up to 21 GB of the 24 GB. On all eight cores of the otherwise idle machine, a run on a clean clone with an empty HOME passed every step in 13 minutes (785 s: lint 91 s, test 431 s, coverage 3 s, formal 56 s and mutants 204 s). Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
 
 | Target | What it does |
 |---|---|
