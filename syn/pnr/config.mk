@@ -23,6 +23,10 @@ pnr_util.agen := 30
 # still had 3,915 violations at its halfway point, and at 30 % the write network's had 3,733 at 40 %
 pnr_util.bank_net_read := 20
 pnr_util.bank_net_write := 20
+
+# Give the scheduler's checker part more room: at 40 % its first detailed-route pass ended with
+# 10,775 violations
+pnr_util.sched_check := 30
 ifneq ($(pnr_util.$(UNIT)),)
 export CORE_UTILIZATION = $(pnr_util.$(UNIT))
 endif
