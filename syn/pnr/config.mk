@@ -39,10 +39,13 @@ core.host := 2 2 158 158
 # Count the port delays of the units with deep clock trees from the clock's arrival at one of their
 # registers. Against the ideal port clock, the AXI master's inputs on its pin-sized die missed hold
 # by up to 149 ps once its tree was built, and the metric stack's write data into its spread-out
-# macros by 615 ps, and hold repair stopped at the flow's buffer limit in both.
+# macros by 615 ps, and hold repair stopped at the flow's buffer limit in both. The scheduler's top
+# part passes its parameter-set inputs straight into the checker box's registers, which missed hold
+# by 271 ps in the same way.
 port_ref.axi := 1
 port_ref.host := 1
 port_ref.metric_stack := 1
+port_ref.sched_top := 1
 export ALF_PORT_REF = $(or $(port_ref.$(UNIT)),0)
 
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/report.tcl
