@@ -41,11 +41,19 @@ core.host := 2 2 158 158
 # by up to 149 ps once its tree was built, and the metric stack's write data into its spread-out
 # macros by 615 ps, and hold repair stopped at the flow's buffer limit in both. The scheduler's top
 # part passes its parameter-set inputs straight into the checker box's registers, which missed hold
-# by 271 ps in the same way.
+# by 271 ps in the same way, as did the matcher box's registers and the job RAM's macro inputs in the
+# top part of rate recovery, by up to 342 ps.
 port_ref.axi := 1
 port_ref.host := 1
 port_ref.metric_stack := 1
 port_ref.sched_top := 1
+port_ref.rate_rec_top := 1
 export ALF_PORT_REF = $(or $(port_ref.$(UNIT)),0)
+
+# Widen the channels between the channel buffers' macros: with 4 um and the 2 um halos there was no
+# row between them, and detailed placement could not move 134 slew buffers that the resizer had put
+# over the macros far enough to a free row
+macro_gap.chan_buf := 10
+export MACRO_ROW_GAP = $(macro_gap.$(UNIT))
 
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/report.tcl

@@ -4,7 +4,11 @@ set block [ord::get_db_block]
 set core [$block getCoreArea]
 set left [ord::dbu_to_microns [$core xMin]]
 set right [ord::dbu_to_microns [$core xMax]]
+# Leave 4 um between macros unless the unit asks for wider channels
 set gap 4.0
+if { [info exists ::env(MACRO_ROW_GAP)] && $::env(MACRO_ROW_GAP) ne "" } {
+  set gap $::env(MACRO_ROW_GAP)
+}
 set x $left
 set y [expr { [ord::dbu_to_microns [$core yMin]] + $gap }]
 set row_height 0.0
