@@ -1161,9 +1161,11 @@ These runs of the bank networks and the first run of the AXI master were made be
 
 The second runs of both bank networks, at 20 % utilization on two cores each, also stopped in detailed route. The read network (3,048 um\ :sup:`2` of cells, 28 hold buffers after clock tree synthesis and no hold violation after global route) had 4,807 violations halfway through its first detailed-route pass and 19,183 at its end, after 23 minutes at 11.3 GB, and was stopped there to free memory for the other runs. The write network (3,130 um\ :sup:`2`, 6 hold buffers) was ended by the out-of-memory killer at 9.5 GB halfway through its first pass, with 3,614 violations, while two other layout runs and a CI run shared the 24 GB. The larger die raised the router's memory from about 6 GB to between 9 and 11 GB and did not lower the violations of the first pass. Each bank network has had two runs without a routed result, and the known issues list them.
 
-The units above 30,000 cells are not laid out with ``make pnr``: the host registers (56,054 cells), the channel loader, the scheduler, rate recovery, the encoder, the engine parts other than the controller, the HARQ combiner, and the hard-decision and boundary stores. Their timing comes from ``make synth`` only. The lane is the exception, and its runs are listed below.
+Of the units above 30,000 cells, the lane, the AXI master and the layout parts in Unit results are routed. The host registers, the metric stack, the channel buffers and the scheduler's top part have had two runs each without a routed result (below and in section Unit results), and the channel loader, the HARQ combiner, the extrinsic memory, the hard-decision and boundary stores, the engine top, the top part of rate recovery and its depuncturing top, and the encoder's input buffer have no finished run. Their timing comes from ``make synth`` only. The lane's runs are listed below.
 
 The metric stack (``metric_stack``) has had two runs, on three cores each. Its twelve ``fakeram7_64x256`` macros spread over a die of about 243 um, and their clock tree reached them through sinks of 338 um of wire on average, far later than the 120 ps minimum input delay. In the first run, with the port delays against the ideal clock, 2,116 read-data outputs missed setup by up to 874 ps after clock tree synthesis (253 ps after repair), and every macro input (9,227 endpoints, the write data first) missed hold by up to 615 ps. Hold repair stopped at the flow's buffer limit after 11,490 buffers with -547 ps left. The second run counted the port delays from one of its registers (``port_ref`` in ``syn/pnr/config.mk``). Setup was then met after repair, and 1,160 macro inputs missed hold by up to 201 ps, because the macros' clock still arrives about 200 ps after that register's. Hold repair met its 20 ps margin with 8,330 buffers, which detailed placement could not then legalize (DPL-0036), so the run stopped in clock tree synthesis. The known issues list the unit.
+
+The channel buffers (``chan_buf``, 46,187 cells after synthesis, twenty ``fakeram7_64x256`` macros) have had two runs, on four cores each. The macros are placed in rows by ``syn/unit/macro_rows.tcl``. In the first run, with 4 um between macros and their 2 um halos, no row was left between them, and detailed placement could not move 134 slew buffers that the resizer had put over the macros far enough to a free row (DPL-0036). ``syn/pnr/config.mk`` now gives this unit 10 um channels (``macro_gap``). The second run then placed, and failed in clock tree synthesis in the same way as the metric stack. The tree reached its 1,698 sinks through 275 um of wire on average and the macros far later than the registers, so 931 registers behind the macros' read data missed setup by up to 428 ps (295 ps after repair), and 6,049 endpoints, the macros' write data first, missed hold by up to 633 ps. Hold repair stopped at the flow's buffer limit after 18,647 buffers with -481 ps left. The known issues list the unit.
 
 The first run of the host registers placed them at 89 % on the 110 um die of the timing runs (9,953 um\ :sup:`2` of cells), passed clock tree synthesis with 31 hold buffers and global route without hold violations, and was stopped halfway through its first detailed-route pass, with 7,759 violations at 14 GB after 13 minutes. ``syn/pnr/config.mk`` now gives the unit a 160 um die for layout. The second run, on that die at 41 % (10,035 um\ :sup:`2` of cells), passed clock tree synthesis without hold violations and global route with one hold buffer, and was ended by the out-of-memory killer 4 minutes into detailed route, at 17.6 GB and 20 % of the first pass, while a scheduler part was routed beside it with about 7 GB. The host registers need a machine to themselves for detailed route, and the known issues list them.
 
