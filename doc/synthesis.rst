@@ -1180,6 +1180,8 @@ The channel buffers (``chan_buf``, 46,187 cells after synthesis, twenty ``fakera
 
 The first run of the extrinsic memory (``ext_mem``, 58,743 cells after synthesis, of which its read and write bank networks are 27,056 and 27,546, with eight macros, 41 % utilization on a 222 um die) passed clock tree synthesis with hold unmet. Before repair 2,884 endpoints missed hold by up to 346 ps, and after 70 buffers repair could gain nothing more without losing setup, with -177 ps left at the write data of the reuse buffer's macros, the pattern of the metric stack and the channel buffers. Global route then did not converge: after 30 extra iterations and a second round it still reported 13,775 congested edges, around the macros' read data and the reuse selection, and the run was stopped there after 92 minutes to free the machine. Its bank networks are the two units that did not route on their own (above), so a second run can take them as boxes, and its macro clock has to be settled first.
 
+The first run of the encoder's input buffer (``enc_buf``, 39 % utilization, 1,761 hold buffers on 6,063 endpoints after clock tree synthesis) was paused and restarted at the start of detailed route while other routes held the memory. Its detailed route then left 12,402 violations after the first pass and 1,583 after the second, at 15.5 GB on four cores, and was stopped there to free the machine.
+
 The first run of the host registers placed them at 89 % on the 110 um die of the timing runs (9,953 um\ :sup:`2` of cells), passed clock tree synthesis with 31 hold buffers and global route without hold violations, and was stopped halfway through its first detailed-route pass, with 7,759 violations at 14 GB after 13 minutes. ``syn/pnr/config.mk`` now gives the unit a 160 um die for layout. The second run, on that die at 41 % (10,035 um\ :sup:`2` of cells), passed clock tree synthesis without hold violations and global route with one hold buffer, and was ended by the out-of-memory killer 4 minutes into detailed route, at 17.6 GB and 20 % of the first pass, while a scheduler part was routed beside it with about 7 GB. The host registers need a machine to themselves for detailed route, and the known issues list them.
 
 Lane runs
