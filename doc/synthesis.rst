@@ -1178,7 +1178,7 @@ The metric stack (``metric_stack``) has had two runs, on three cores each. Its t
 
 The channel buffers (``chan_buf``, 46,187 cells after synthesis, twenty ``fakeram7_64x256`` macros) have had two runs, on four cores each. The macros are placed in rows by ``syn/unit/macro_rows.tcl``. In the first run, with 4 um between macros and their 2 um halos, no row was left between them, and detailed placement could not move 134 slew buffers that the resizer had put over the macros far enough to a free row (DPL-0036). ``syn/pnr/config.mk`` now gives this unit 10 um channels (``macro_gap``). The second run then placed, and failed in clock tree synthesis in the same way as the metric stack. The tree reached its 1,698 sinks through 275 um of wire on average and the macros far later than the registers, so 931 registers behind the macros' read data missed setup by up to 428 ps (295 ps after repair), and 6,049 endpoints, the macros' write data first, missed hold by up to 633 ps. Hold repair stopped at the flow's buffer limit after 18,647 buffers with -481 ps left. The known issues list the unit.
 
-The first run of the extrinsic memory (``ext_mem``, 58,743 cells after synthesis, of which its read and write bank networks are 27,056 and 27,546, with eight macros, 41 % utilization on a 222 um die) passed clock tree synthesis with hold unmet. Before repair 2,884 endpoints missed hold by up to 346 ps, and after 70 buffers repair could gain nothing more without losing setup, with -177 ps left at the write data of the reuse buffer's macros, the pattern of the metric stack and the channel buffers. Global route then did not converge: after 30 extra iterations and a second round it still reported 13,775 congested edges, around the macros' read data and the reuse selection, and the run was stopped there after 92 minutes to free the machine. Its bank networks are the two units that did not route on their own (above), so a second run can take them as boxes, and its macro clock has to be settled first.
+The first run of the extrinsic memory (``ext_mem``, 58,743 cells after synthesis, of which its read and write bank networks are 27,056 and 27,546, with eight macros, 41 % utilization on a 222 um die) passed clock tree synthesis with hold unmet. Before repair 2,884 endpoints missed hold by up to 346 ps, and hold repair stopped after 70 buffers with -177 ps left at the write data of the reuse buffer's macros, the pattern of the metric stack and the channel buffers. Global route then did not converge. Its report at the 25th of 30 extra iterations held 13,775 congested edges, around the macros' read data and the reuse selection, and it went on into a second round, and the run was stopped there after 92 minutes to free the machine. Its bank networks are the two units that did not route on their own (above), so a second run can take them as boxes, and its macro clock has to be settled first.
 
 The first run of the encoder's input buffer (``enc_buf``, 39 % utilization, 1,761 hold buffers on 6,063 endpoints after clock tree synthesis) was paused and restarted at the start of detailed route while other routes held the memory. Its detailed route then left 12,402 violations after the first pass and 1,583 after the second, at 15.5 GB on four cores, and was stopped there to free the machine.
 
