@@ -13,10 +13,11 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 
-# A unit on a pin-sized die or with spread-out macros (ALF_PORT_REF set) grows a clock tree far
-# deeper than 120 ps. Its neighbours hang on the same balanced tree, so its port delays count from
-# the clock's arrival at one of its own registers, and an input's minimum is a clock-to-q alone.
-# Before the tree is built that arrival is 0, and the delays are the ones above.
+# A unit on a pin-sized die, with spread-out macros or with box registers right behind its ports
+# (ALF_PORT_REF set) grows a clock tree far deeper than 120 ps. Its neighbours hang on the same
+# balanced tree, so its port delays count from the clock's arrival at one of its own registers, and
+# an input's minimum is a clock-to-q alone. Before the tree is built that arrival is 0, and the
+# delays are the ones above.
 if {[info exists ::env(ALF_PORT_REF)] && $::env(ALF_PORT_REF) == 1} {
   set io_min_in 20
   set ref_pin [lindex [all_registers -clock_pins] 0]
