@@ -174,3 +174,312 @@ LLR unit candidates    13 bits           metrics taken relative to state 0 first
 State-metric spread bound. Any state reaches any state in exactly three trellis steps, so a forward vector computed three or more steps into a recursion spreads by at most 3 * 189 = 567. A window starts from all zeros or from a vector that another window's recursion reached after more than three steps, which satisfies that bound. The vector after one radix-4 step spreads by at most 567 + 2 * 189 = 945, and every vector after two radix-4 steps again by at most 567. The four candidates of a radix-4 add-compare-select differ by at most 945 + 378 = 1,323. A 12-bit modulo metric (range 4,096) keeps every comparison below half the range (2,048), so every comparison by subtraction is correct. The backward recursion is bounded the same way. An 11-bit metric would not be safe for the first step of a window.
 
 The LLR units first subtract each vector's state-0 metric (a signed difference of at most 945), then add the branch metrics of the two steps exactly. L(k) and Le(k) are exact, so e(k) equals the integer formula above.
+
+Duo-binary mode
+---------------
+
+A parameter set with CODE = 1 selects the duo-binary code. Both constituents then take the information bits two at a time, and the decoder works on symbols of two bits. Everything not named in this section (rate entries, puncturing, repetition, rate recovery, HARQ storage, the CRC and the stopping rule) is the same as in binary mode.
+
+Constituent code
+~~~~~~~~~~~~~~~~
+
+The block of K bits is read as K/2 couples (A(j), B(j)) = (u(2j), u(2j+1)), j = 0 to K/2 - 1. A couple is written as the symbol z = AB, so z = 01 means A = 0 and B = 1. Each constituent is the 8-state circular recursive systematic encoder of the DVB-RCS family, with feedback 15 and parities 13 (Y) and 11 (W), octal. With the state (s1, s2, s3) and its index 4*s1 + 2*s2 + s3, one couple gives
+
+- the feedback bit f = A xor B xor s1 xor s3,
+- the parities Y = f xor s2 xor s3 and W = f xor s3,
+- the next state (f, s1 xor B, s2 xor B).
+
+The trellis, as next state / YW for each state and symbol:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - z = 00
+     - 01
+     - 10
+     - 11
+   * - 0
+     - 0 / 00
+     - 7 / 11
+     - 4 / 11
+     - 3 / 00
+   * - 1
+     - 4 / 00
+     - 3 / 11
+     - 0 / 11
+     - 7 / 00
+   * - 2
+     - 1 / 10
+     - 6 / 01
+     - 5 / 01
+     - 2 / 10
+   * - 3
+     - 5 / 10
+     - 2 / 01
+     - 1 / 01
+     - 6 / 10
+   * - 4
+     - 6 / 11
+     - 1 / 00
+     - 2 / 00
+     - 5 / 11
+   * - 5
+     - 2 / 11
+     - 5 / 00
+     - 6 / 00
+     - 1 / 11
+   * - 6
+     - 7 / 01
+     - 0 / 10
+     - 3 / 10
+     - 4 / 01
+   * - 7
+     - 3 / 01
+     - 4 / 10
+     - 7 / 10
+     - 0 / 01
+
+Termination is circular, as in binary mode. The encoder runs over the K/2 couples from state 0 and ends in state Z. The zero-input transition has period 7, so the circulation state C with C = A^(K/2) C xor Z exists exactly when K/2 is not a multiple of 7, which the rule on K already ensures. C is read from the table below, indexed by (K/2) mod 7 and Z. The encoder then runs again from C, ends in C, and every parity comes from this second run.
+
+=============  ===  ===  ===  ===  ===  ===  ===  ===
+(K/2) mod 7    Z=0  1    2    3    4    5    6    7
+=============  ===  ===  ===  ===  ===  ===  ===  ===
+1              0    6    4    2    7    1    3    5
+2              0    3    7    4    5    6    2    1
+3              0    5    3    6    2    7    1    4
+4              0    4    1    5    6    2    7    3
+5              0    2    5    7    1    3    4    6
+6              0    7    6    1    3    4    5    2
+=============  ===  ===  ===  ===  ===  ===  ===  ===
+
+The state update and this table are those of the double-binary circular turbo code of DVB-RCS (ETSI EN 301 790, section Turbo code), whose circulation-state table is the same as the one above, and which IEEE 802.16 reuses for its convolutional turbo code. The model checks that every entry satisfies C = A^(K/2) C xor Z.
+
+Interleaver
+~~~~~~~~~~~
+
+The interleaver acts on couples. The second constituent's couple x (x = 0 to K/2 - 1) is the natural couple
+
+  pi(x) = (P*x + S(x mod 4)) mod K/2
+
+with A and B swapped when x is even: it encodes (B(pi(x)), A(pi(x))) for even x and (A(pi(x)), B(pi(x))) for odd x. The permutation is a bijection exactly when P is coprime with K/2 (the same condition as coprime with K, because K/2 is even) and (P*l + S(l)) mod 4 is one to one over l = 0..3. A duo-binary set must also keep S(0) and S(3) of one parity and S(1) and S(2) of one parity, so that the two couples of a lane in one cycle always fall in different extrinsic classes (see Decoder). The descriptor checker tests both rules for a duo-binary job and fails it with ILV_COLLISION.
+
+Mother layout
+~~~~~~~~~~~~~
+
+The mother positions of binary mode are kept, with v = 3i + c for the bit i = 2j + b of couple j:
+
+=====  =====================  ======================
+c      b = 0 (i even)         b = 1 (i odd)
+=====  =====================  ======================
+0      A(j)                   B(j)
+1      Y1(j)                  W1(j)
+2      Y2(j)                  W2(j)
+=====  =====================  ======================
+
+Y2(j) and W2(j) are the second constituent's parities at its own couple j. The masks, the transmission order, repetition, rate recovery and the HARQ buffers therefore treat a duo-binary block exactly as a binary one: s(i), p1(i) and p2(i) are the three rows of this table. A parity mask bit keeps Y at an even position and W at an odd one, so the rate of an entry is the same in both modes.
+
+Windows
+~~~~~~~
+
+A window holds W couples, and the interleaver needs W to be a multiple of 4. With L lanes per engine a duo-binary block first takes M = min(L, K/32) windows, as in binary mode. When W = K/(2M) is not a multiple of 4, M is halved. With 32 lanes that happens for K an odd multiple of 128 from 1,152 upward. A window may hold at most K_max/(2L) couples (128 with 32 lanes and K_max = 8,192), so a duo-binary K for which the halved M would exceed that, an odd multiple of 128 above 4,096 with 32 lanes, is rejected with K_INVALID. With 32 lanes the halved M is 16, for K = 1,152 to 3,968. With 16 lanes or fewer W is always a multiple of 4 and M is never halved.
+
+Every window of a duo-binary block is decoded over its W couples and a warm-up of G = 8 couples on each side, which is the same 16 bits as the binary warm-up, and the rules of Window boundaries apply with couples in place of trellis steps, N = W, and K/2 in place of K.
+
+Half-iterations
+~~~~~~~~~~~~~~~
+
+E(j, z) is the extrinsic memory, three values from -127 to 127 for every natural couple j and each symbol z of 01, 10 and 11. The value for z = 00 is 0 by definition, and every symbol value below is taken against 00.
+
+The systematic value of a symbol is Ls(j, 01) = -ys(2j+1), Ls(j, 10) = -ys(2j) and Ls(j, 11) = -ys(2j) - ys(2j+1). The swap sw_k exchanges 01 and 10 when k is even and leaves every symbol as it is when k is odd.
+
+====  ===================  ===================================  ====================  ====================================
+Half  Step k uses couple   Lu(k, z)                             Parities Y, W         Written after step k
+====  ===================  ===================================  ====================  ====================================
+D1    j = k                E(j, z) + Ls(j, z)                   yp1(2k), yp1(2k+1)    E(j, z) = sat(e(k, z) + Ls(j, z))
+D2    j = pi(k)            E(j, sw_k(z))                        yp2(2k), yp2(2k+1)    E(j, sw_k(z)) = sat(e(k, z)), hd(j)
+====  ===================  ===================================  ====================  ====================================
+
+As in binary mode, D1 reads E as 0 in the first iteration of a block, and every read of a half-iteration happens before every write of it. Lu(k, 00) is 0.
+
+For an edge of the trellis at step k with symbol z and parities Y and W, the branch metric is
+
+    g_k(z, Y, W) = Lu(k, z) + (Y = 0 ? Ly(k) : 0) + (W = 0 ? Lw(k) : 0)
+
+with Ly and Lw the parities of the table above. The forward and backward recursions are those of binary mode over these edges, one couple per step, four edges leaving and four entering every state. For a symbol z,
+
+    M(k, z) = max over the edges (s, z) of alpha_k(s) + g_k(z, Y, W) + beta_(k+1)(next(s, z))
+
+and the symbol value is L(k, z) = M(k, z) - M(k, 00) for z = 01, 10 and 11. The extrinsic value is Le(k, z) = L(k, z) - Lu(k, z), scaled and rounded as in binary mode:
+
+    e(k, z) = floor((Le(k, z) * f + 4) / 8)
+
+The hard decision of D2 step k is the symbol z* with the largest L(k, z), taking L(k, 00) = 0 and, among equal values, the first of 00, 01, 10 and 11 in that order. The natural couple pi(k) gets A = z*(A) and B = z*(B) for odd k, and A = z*(B) and B = z*(A) for even k, so that hd(2j) and hd(2j+1) are the decided A and B of natural couple j. Stability, the CRC and the stopping rule then work on the K hard decisions as in binary mode.
+
+Radix-4 wiring
+~~~~~~~~~~~~~~
+
+A radix-4 step of the binary trellis and a duo-binary couple have the same shape: the states fall into two groups of four, and the four sources of every state are one group. The decoder therefore runs the duo-binary trellis on the binary radix-4 wiring, with every duo-binary state s held under the binary label
+
+    phi(s) = 4*(s1 xor s2) + 2*s1 + (s2 xor s3)
+
+so that phi maps the states 0 to 7 to the labels 0, 1, 5, 4, 6, 7, 3 and 2. A radix-4 path from label o with the bits u0 and u1 is numbered 4*o + 2*u0 + u1. In duo-binary mode it stands for the one edge from phi^-1(o) to phi^-1 of the path's end label, with the symbol and parities below. Its binary branch, {u0, p0, u1, p1}, is given for comparison. No relabeling maps the 16 binary branches one to one onto the 16 duo-binary ones, so the branch metric is chosen per path, not per branch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - End label
+     - Binary branch
+     - Duo-binary z, YW
+     - Path
+     - End label
+     - Binary branch
+     - Duo-binary z, YW
+   * - 0
+     - 0
+     - 0
+     - 00, 00
+     - 16
+     - 5
+     - 5
+     - 01, 01
+   * - 1
+     - 4
+     - 3
+     - 11, 00
+     - 17
+     - 1
+     - 6
+     - 10, 01
+   * - 2
+     - 2
+     - 13
+     - 01, 11
+     - 18
+     - 7
+     - 8
+     - 00, 10
+   * - 3
+     - 6
+     - 14
+     - 10, 11
+     - 19
+     - 3
+     - 11
+     - 11, 10
+   * - 4
+     - 2
+     - 1
+     - 11, 00
+     - 20
+     - 7
+     - 4
+     - 10, 01
+   * - 5
+     - 6
+     - 2
+     - 00, 00
+     - 21
+     - 3
+     - 7
+     - 01, 01
+   * - 6
+     - 0
+     - 12
+     - 10, 11
+     - 22
+     - 5
+     - 9
+     - 11, 10
+   * - 7
+     - 4
+     - 15
+     - 01, 11
+     - 23
+     - 1
+     - 10
+     - 00, 10
+   * - 8
+     - 6
+     - 5
+     - 01, 10
+     - 24
+     - 3
+     - 0
+     - 00, 11
+   * - 9
+     - 2
+     - 6
+     - 10, 10
+     - 25
+     - 7
+     - 3
+     - 11, 11
+   * - 10
+     - 4
+     - 8
+     - 00, 01
+     - 26
+     - 1
+     - 13
+     - 01, 00
+   * - 11
+     - 0
+     - 11
+     - 11, 01
+     - 27
+     - 5
+     - 14
+     - 10, 00
+   * - 12
+     - 4
+     - 4
+     - 10, 10
+     - 28
+     - 1
+     - 1
+     - 11, 11
+   * - 13
+     - 0
+     - 7
+     - 01, 10
+     - 29
+     - 5
+     - 2
+     - 00, 11
+   * - 14
+     - 6
+     - 9
+     - 11, 01
+     - 30
+     - 3
+     - 12
+     - 10, 00
+   * - 15
+     - 2
+     - 10
+     - 00, 01
+     - 31
+     - 7
+     - 15
+     - 01, 00
+
+The symbol of a path is (u0, u1) in binary mode and z in duo-binary mode, so both modes form four symbol maxima over the 32 paths. Binary mode takes its two bit values from them as L(u0) = max(M00, M01) - max(M10, M11) and L(u1) = max(M00, M10) - max(M01, M11), which is the same integer as the bit maximum over all paths. Only differences between state metrics matter, so holding them under the labels changes no result.
+
+Duo-binary fixed point
+~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ================  ===============================================
+Quantity               Width             Range
+=====================  ================  ===============================================
+Extrinsic memory       3 x 8 bits        -127..127 per symbol
+Lu in D1               9 bits            -189..189
+Branch metric spread   per couple        at most 316 + 62 = 378
+State metric           12 bits, modulo   spread at most 1,134, compared by subtraction
+LLR unit candidates    13 bits           metrics taken relative to state 0 first
+=====================  ================  ===============================================
+
+Branch spread. Lu(k, 00) is 0 and each other Lu(k, z) lies within 127 + 62 = 189 of it. Two symbols other than 00 differ by at most 254 plus the difference of their systematic values, which is at most 62 (between 01 and 10). The two parities add at most 62. A couple's 16 branch metrics therefore lie within 378 of each other, and within 316 in D2.
+
+State-metric spread bound. Every state reaches every state in exactly two couples, forward and backward, so a vector computed two or more couples into a recursion spreads by at most 2 * 378 = 756, and a window starts from zeros or from such a vector. The vector after one couple spreads by at most 756 + 378 = 1,134, and the four candidates of a state then differ by at most 1,134 + 378 = 1,512, below half the modulo range (2,048). The 12-bit state metric of binary mode is kept. In the LLR units a path sum of two relative vectors and a branch metric stays within 1,134 + 1,134 + 189 + 62 = 2,519, inside 13 bits.

@@ -160,7 +160,7 @@ Parameter set n (0 to 15) has its registers at 0x1000 + 0x80*n.
 ============  ==========  ======  =====  ============================================================
 Offset        Name        Access  Reset  Fields
 ============  ==========  ======  =====  ============================================================
-0x00          PS_CTRL     RW      0      0 VALID, 7:4 extrinsic scale in eighths, 12:8 CRC length (0 to 24)
+0x00          PS_CTRL     RW      0      0 VALID, 2:1 CODE, 7:4 extrinsic scale in eighths, 12:8 CRC length (0 to 24)
 0x04          PS_P        RW      0      12:0 P
 0x08          PS_S0       RW      0      12:0 S(0)
 0x0C          PS_S1       RW      0      12:0 S(1)
@@ -172,6 +172,8 @@ Offset        Name        Access  Reset  Fields
 ============  ==========  ======  =====  ============================================================
 
 A rate entry repeats every value that its masks keep REP times in a row, with REP from 1 to 4 in bits 9:8 of PS_PER(r) as REP - 1 (Code and fixed-point algorithm document, section Repetition). A REP field of 0 gives the behavior of a block without repetition, so software that never writes bits 9:8 sees no change. REP has no check of its own.
+
+CODE selects the constituent code of the set: 0 for the binary code, 1 for the duo-binary code (Code and fixed-point algorithm document, section Duo-binary mode), 2 and 3 are reserved and make the set invalid. Software that never writes bits 2:1 of PS_CTRL keeps the binary code. A duo-binary set has tighter rules on K, P and S, which the descriptor checks below give.
 
 Software clears VALID before it changes any field of a set and sets it again afterwards. The block takes a snapshot of the set (with the chosen rate entry) in one cycle when it starts checking a descriptor, checks that snapshot, and uses only the snapshot for the job. A later write to the set never reaches that job.
 
@@ -211,11 +213,12 @@ Status             Condition
 =================  =========================================================================================
 BUS_ERROR          the descriptor read returned an error response (TAG is reported as 0)
 DESC_INVALID       OP neither 1 nor 2, or a reserved bit set; for a decode descriptor also MAX_ITER outside 1..16, OUT_ADDR not 64-byte aligned, HARQ_COMBINE set with HARQ_SRC not 64-byte aligned, HARQ_STORE set with HARQ_DST not 64-byte aligned, or both set with HARQ_SRC equal to HARQ_DST; for an encode descriptor also HARQ_COMBINE, HARQ_STORE or HARQ_FMT set
-K_INVALID          K not a multiple of 128, below 128, above the largest K, or a multiple of 7
-PSET_INVALID       set not VALID, rate period outside 1..16, phase 0 of the rate keeping no value, more than one phase keeping no value, one phase keeping no value while the period keeps fewer than period + 1 values, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K, or P not coprime with K
+K_INVALID          K not a multiple of 128, below 128, above the largest K, or a multiple of 7; in a set with CODE = 1 also K an odd multiple of 128 above half the largest K when the engines have 32 lanes (Code and fixed-point algorithm document, section Duo-binary mode)
+PSET_INVALID       set not VALID, CODE 2 or 3, rate period outside 1..16, phase 0 of the rate keeping no value, more than one phase keeping no value, one phase keeping no value while the period keeps fewer than period + 1 values, CRC length above 24, CRC length above 0 with polynomial bit 0 clear, P or an S(l) not below K (not below K/2 with CODE = 1), or P not coprime with K
+ILV_COLLISION      with CODE = 1 only: (P*l + S(l)) mod 4 not one to one over l = 0..3, or S(0) and S(3) of different parity, or S(1) and S(2) of different parity
 =================  =========================================================================================
 
-The K and parameter set checks are the same for decode and encode descriptors. The HARQ addresses are compared as whole 64-bit values. An encode descriptor is checked like a decode descriptor, except that MAX_ITER, ET, LLR_SCALE and OUT_ADDR are ignored.
+The K, parameter set and duo-binary permutation checks are the same for decode and encode descriptors. The K check reads CODE from the snapshot of the set even when the set fails a later check, so a set that is not VALID but holds CODE = 1 can still give K_INVALID. A descriptor that fails with ILV_COLLISION here completes like any other failed descriptor: it uses no engine, issues no input request and no HARQ access, and writes no output. The HARQ addresses are compared as whole 64-bit values. An encode descriptor is checked like a decode descriptor, except that MAX_ITER, ET, LLR_SCALE and OUT_ADDR are ignored.
 
 Completion ring
 ---------------
@@ -291,16 +294,17 @@ Offset  Bits    Field
 0x06    3:0     PSET of the stored block
 0x08    7:0     COUNT, transmissions combined (1 to 255)
 0x0A    1:0     FORMAT, 0 for 8-bit sums, 1 for 4-bit codes
+0x0A    3:2     CODE of the stored block, 0 binary, 1 duo-binary
 ======  ======  =====================================================================
 
-The block writes every other header bit as 0 and ignores it on read.
+The block writes every other header bit as 0 and ignores it on read. A header written before CODE existed holds 0 there and reads as a binary buffer.
 
 A descriptor with HARQ_COMBINE set reads the buffer at HARQ_SRC in the format that its header names, and one with HARQ_STORE set writes the buffer at HARQ_DST in the format that its HARQ_FMT names. Either flag may be set alone, and a job may read one format and write the other. The source buffer is only read and never written.
 
 Header check
 ~~~~~~~~~~~~
 
-A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, K or PSET differ from the descriptor's, or FORMAT is 2 or 3, the job completes with HARQ_MISMATCH. If the header read returns an error, it completes with BUS_ERROR, and so does a job with both flags whose invalidating header write returns an error, whatever its header holds. In every case the job issues no input request and writes no sums.
+A combining job reads its source header right after dispatch, before it issues its input request. If VALID is 0, K or PSET differ from the descriptor's, CODE differs from the CODE of the job's parameter-set snapshot, or FORMAT is 2 or 3, the job completes with HARQ_MISMATCH. The LLRs of the two codes are therefore never added. If the header read returns an error, it completes with BUS_ERROR, and so does a job with both flags whose invalidating header write returns an error, whatever its header holds. In every case the job issues no input request and writes no sums.
 
 Combining
 ~~~~~~~~~
@@ -318,7 +322,7 @@ The destination COUNT is the source COUNT + 1, saturating at 255, for a combinin
 Writing and commit
 ~~~~~~~~~~~~~~~~~~
 
-A storing job first writes the destination header as one beat with VALID = 0, FORMAT = HARQ_FMT and every other bit 0 right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC), no sum write of the job has returned an error, and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET, COUNT and FORMAT = HARQ_FMT as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
+A storing job first writes the destination header as one beat with VALID = 0, FORMAT = HARQ_FMT and every other bit 0 right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC), no sum write of the job has returned an error, and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET, COUNT, FORMAT = HARQ_FMT and the job's CODE as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
 
 After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write, or a reset before it). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error can still issue source reads and sum writes until the failure reaches the HARQ combiner, at most 256 source beats beyond those it has combined and sums only of positions that arrived before the failure. Source beats are counted in the source's own format, and a 4-bit beat of which one half was combined when the job failed counts as combined. From then on it issues none, and it waits only for those already issued.
 
@@ -382,7 +386,7 @@ The table keeps four failures. A source that falls more than four failed request
 Encode jobs
 -----------
 
-An encode job (OP = 2) reads K information bits u(0) to u(K-1) from the bit stream and sends the code word of the algorithm specification on the coded stream. Nothing is written to memory except its completion record, which has STATUS OK, ITERATIONS, CLIP_COUNT and NONZERO_COUNT 0, and the TAG and K of the descriptor.
+An encode job (OP = 2) reads K information bits u(0) to u(K-1) from the bit stream and sends the code word of the algorithm specification on the coded stream, binary or duo-binary as the CODE of its parameter set says. Nothing is written to memory except its completion record, which has STATUS OK, ITERATIONS, CLIP_COUNT and NONZERO_COUNT 0, and the TAG and K of the descriptor.
 
 Encode jobs are dispatched in the same priority and ring order as decode jobs, whenever the encoder can take one. It can take one whenever it has a free input buffer and fewer than eight encode jobs are dispatched and not yet completed. Each one issues one request on the bit request channel, in dispatch order. The bit stream numbers its own requests, and the ID and the check word are formed from its request number N as on the LLR stream. The answer is one packet of exactly K/64 beats with TLAST on the last, and bit b of beat n is u(64n + b). The request, matching, drain, DROP_COUNT, timeout and late-packet rules of the LLR stream apply unchanged, counted in beats:
 
@@ -391,7 +395,7 @@ Encode jobs are dispatched in the same priority and ring order as decode jobs, w
 - a beat after beat K/64 of the packet (beat K/64 without TLAST is not yet an error): INPUT_LONG at once, and the rest of the packet is drained;
 - INPUT_TIMEOUT counted cycles without a beat of the packet, counted as under Input timeout with ``s_bit_tready`` in place of ``s_llr_tready``: INPUT_TIMEOUT.
 
-A job whose permutation is not contention-free, that is, (P*l + S(l)) mod 4 is not one to one over l = 0..3, completes with ILV_COLLISION and issues no request. A job that fails sends nothing on the coded stream.
+A binary job whose permutation is not contention-free, that is, (P*l + S(l)) mod 4 is not one to one over l = 0..3, completes with ILV_COLLISION and issues no request. A duo-binary job fails the same rule, and the parity rule on S, already at the descriptor checks. A job that fails sends nothing on the coded stream.
 
 A good job sends its coded bits in transmission order: for each position i in turn, s(i) when the data mask keeps phase i mod T, then p1(i) and p2(i) when the parity mask keeps it, each kept bit REP times in a row. The bits are packed 128 per beat, the first bit in bit 0 of the first beat. A block of C kept bits is therefore REP*C bits long, and its last beat carries (REP*C) mod 128 bits, or 128.
 
@@ -409,7 +413,7 @@ Every beat but the last carries 128 bits. When the block's coded length REP*C is
 Dispatch
 --------
 
-Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 24) + 40 cycles, with W = K/(2M), M = min(L, K/32) windows for L lanes per engine (CONFIG bits 15:8), and I the iteration bound (MAX_ITER). At K = 8,192 with 32 lanes and I = 6, T = 1,864 cycles. Which eligible engine takes a job is not visible at the ports.
+Dispatch is strict priority, queue 0 first, and in ring order within a queue. A checked descriptor leaves its queue only when its completion slot and a free entry of the queue's 16-entry reorder buffer are reserved for it. A failed descriptor then completes at once. A decode job also needs an engine that has fewer than two jobs assigned and, if it has one, whose remaining time is at most LEAD_TIME. The remaining time of an engine is the time its current block needs to reach its iteration bound, plus the full decode bound of every job assigned to it that has not started decoding. The decode bound of a block is T(K, I) = 2*I*(W + 24) + 40 cycles, with W = K/(2M), M = min(L, K/32) windows for L lanes per engine (CONFIG bits 15:8), and I the iteration bound (MAX_ITER). At K = 8,192 with 32 lanes and I = 6, T = 1,864 cycles. A duo-binary job halves M where the algorithm specification says so (section Duo-binary mode, Windows), which with 32 lanes gives M = 16 and W = K/32 for K an odd multiple of 128 from 1,152 to 3,968. At K = 3,968 and I = 16, T = 4,776 cycles for a duo-binary job against 2,792 for a binary one. Which eligible engine takes a job is not visible at the ports.
 
 An encode job (OP = 2) leaves its queue in the same strict priority and ring order. It needs no engine, but it waits until the encoder can take it (see Encode jobs). A queue whose head waits for an engine, for the encoder or for a HARQ buffer (below) holds back only its own later descriptors, and a lower-priority queue may dispatch in the meantime.
 

@@ -109,6 +109,8 @@ static inline uint64_t alf_read_counter(uint32_t (*read32)(uint32_t offset), uin
 
 /* Parameter set fields */
 #define ALF_PS_CTRL_VALID 0x00000001u
+#define ALF_PS_CTRL_CODE_SHIFT 1u
+#define ALF_PS_CTRL_CODE_MASK 0x00000006u
 #define ALF_PS_CTRL_EXT_SCALE_SHIFT 4u
 #define ALF_PS_CTRL_EXT_SCALE_MASK 0x000000F0u
 #define ALF_PS_CTRL_CRC_LEN_SHIFT 8u
@@ -204,6 +206,12 @@ struct alf_cpl {
 #define ALF_HARQ_HDR_COUNT_MASK 0x000000FFu
 #define ALF_HARQ_HDR_FORMAT_SHIFT 16u
 #define ALF_HARQ_HDR_FORMAT_MASK 0x00030000u
+#define ALF_HARQ_HDR_CODE_SHIFT 18u
+#define ALF_HARQ_HDR_CODE_MASK 0x000C0000u
+
+/* CODE values of a parameter set and a HARQ header */
+#define ALF_CODE_BINARY 0u
+#define ALF_CODE_DUO 1u
 
 /* HARQ_FMT and FORMAT values: 8-bit sums or 4-bit codes */
 #define ALF_HARQ_FMT_SUMS 0u

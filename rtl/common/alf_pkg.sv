@@ -67,6 +67,13 @@ package alf_pkg;
   localparam int HARQ_LEVELS_N = 8;
   localparam int BIT_BEAT_W = 64;
   localparam int COD_BEAT_W = 128;
+  localparam int CODE_W = 2;
+  localparam int JOB_WIN_W = 7;
+  localparam int SYM_N = 3;
+
+  // Constituent codes of a parameter set
+  localparam logic [CODE_W-1:0] CODE_BINARY = 2'd0;
+  localparam logic [CODE_W-1:0] CODE_DUO = 2'd1;
 
   // HARQ buffer formats, and the levels of a 4-bit code with L(0) in the low bits
   localparam logic HARQ_FMT_SUMS = 1'b0;
@@ -141,6 +148,7 @@ package alf_pkg;
   // Parameter set as held in the host registers
   typedef struct packed {
     logic                            valid;
+    logic [CODE_W-1:0]               code;
     logic [3:0]                      ext_scale;
     logic [4:0]                      crc_len;
     logic [CRC_MAX-1:0]              crc_poly;
@@ -158,6 +166,9 @@ package alf_pkg;
     logic [1:0]            engine;
     logic [PSET_W-1:0]     pset;
     logic [K_W-1:0]        k;
+    logic [CODE_W-1:0]     code;
+    logic [JOB_WIN_W-1:0]  windows;
+    logic [K_W-1:0]        win_steps;
     logic [ITER_W-1:0]     max_iter;
     logic                  et_en;
     logic [7:0]            llr_scale;
@@ -195,7 +206,8 @@ package alf_pkg;
 
   // HARQ buffer header, the first 64-byte beat of a buffer
   typedef struct packed {
-    logic [429:0]            reserved_hi;   // byte 0x0A bits 7:2 to byte 0x3F
+    logic [427:0]            reserved_hi;   // byte 0x0A bits 7:4 to byte 0x3F
+    logic [CODE_W-1:0]       code;          // byte 0x0A bits 3:2
     logic [1:0]              format;        // byte 0x0A bits 1:0
     logic [7:0]              reserved_09;
     logic [HARQ_CNT_W-1:0]   count;         // byte 0x08
@@ -306,17 +318,46 @@ package alf_pkg;
     return m;
   endfunction
 
+  // A duo-binary block halves its window count where K/(2M) is not a multiple of 4. With M equal
+  // to the lane count that is K not a multiple of 8 lanes.
+  function automatic logic duo_halved(logic [K_W-1:0] k, int unsigned lanes);
+    return k >= K_W'(32 * lanes) && (k & K_W'(8 * lanes - 1)) != '0;
+  endfunction
+
+  // Duo-binary K whose halved window count would overfill a window
+  function automatic logic duo_k_invalid(logic [K_W-1:0] k, int unsigned lanes, int unsigned k_max);
+    return duo_halved(k, lanes) && k > K_W'(k_max / 2);
+  endfunction
+
+  // Windows M of a job
+  function automatic logic [JOB_WIN_W-1:0] job_windows(logic [K_W-1:0] k, logic [CODE_W-1:0] code,
+                                                   int unsigned lanes);
+    logic [JOB_WIN_W-1:0] windows;
+    if (k >= K_W'(32 * lanes)) windows = JOB_WIN_W'(lanes);
+    else windows = JOB_WIN_W'(k >> 5);
+    if (code == CODE_DUO && duo_halved(k, lanes)) windows = windows >> 1;
+    return windows;
+  endfunction
+
+  // Radix-4 steps or couples W of one window of a job
+  function automatic logic [K_W-1:0] job_win_steps(logic [K_W-1:0] k, logic [CODE_W-1:0] code,
+                                                   int unsigned lanes);
+    if (k < K_W'(32 * lanes)) return K_W'(16);
+    if (code == CODE_DUO && duo_halved(k, lanes)) return k >> $clog2(lanes);
+    return k >> $clog2(2 * lanes);
+  endfunction
+
   function automatic alf_rate_t rate_of(alf_pset_t ps, logic [RATE_W-1:0] sel);
     return alf_rate_t'(ps.rates[sel]);
   endfunction
 
   // Bound on an engine's decode time for one block, in cycles
   function automatic logic [TIME_W+3:0] decode_bound(logic [K_W-1:0] k, logic [ITER_W-1:0] iters,
-                                                      int unsigned lanes);
+                                                      int unsigned lanes,
+                                                      logic [CODE_W-1:0] code = CODE_BINARY);
     logic [K_W-1:0] half_steps;
     logic [TIME_W+3:0] half_time;
-    if (k >= K_W'(32 * lanes)) half_steps = k >> $clog2(2 * lanes);
-    else half_steps = K_W'(16);
+    half_steps = job_win_steps(k, code, lanes);
     half_time = (TIME_W + 4)'(half_steps) + (TIME_W + 4)'(HALF_LAT);
     return (TIME_W + 4)'(iters) * half_time * 2 + (TIME_W + 4)'(BLOCK_OVH);
   endfunction

@@ -23,6 +23,7 @@ module alf_host_pset
   localparam logic [6:2] W_RATES = 5'h10;
 
   logic                                    valid;
+  logic [     CODE_W-1:0]                  code;
   logic [            3:0]                  ext_scale;
   logic [            4:0]                  crc_len;
   logic [        P_W-1:0]                  p_value;
@@ -50,7 +51,7 @@ module alf_host_pset
       else read_data = masks[read_word[5:3]];
     end else begin
       case (read_word)
-        W_CTRL: read_data[12:0] = {crc_len, ext_scale, 3'b000, valid};
+        W_CTRL: read_data[12:0] = {crc_len, ext_scale, 1'b0, code, valid};
         W_P: read_data[P_W-1:0] = p_value;
         W_CRC: read_data[CRC_MAX-1:0] = crc_poly;
         default: begin
@@ -71,7 +72,7 @@ module alf_host_pset
       else merged = merge(masks[write_word[5:3]], write_data, write_strb);
     end else begin
       case (write_word)
-        W_CTRL: merged = merge(32'({crc_len, ext_scale, 3'b000, valid}), write_data, write_strb);
+        W_CTRL: merged = merge(32'({crc_len, ext_scale, 1'b0, code, valid}), write_data, write_strb);
         W_P: merged = merge(32'(p_value), write_data, write_strb);
         W_CRC: merged = merge(32'(crc_poly), write_data, write_strb);
         default: merged = merge(32'(s_value[write_word[3:2]-2'd2]), write_data, write_strb);
@@ -83,6 +84,7 @@ module alf_host_pset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid <= 1'b0;
+      code <= CODE_BINARY;
       ext_scale <= '0;
       crc_len <= '0;
       p_value <= '0;
@@ -102,6 +104,7 @@ module alf_host_pset
         case (write_word)
           W_CTRL: begin
             valid <= merged[0];
+            code <= merged[2:1];
             ext_scale <= merged[7:4];
             crc_len <= merged[12:8];
           end
@@ -119,6 +122,7 @@ module alf_host_pset
   // Set as seen by the checker
   always_comb begin
     pset.valid = valid;
+    pset.code = code;
     pset.ext_scale = ext_scale;
     pset.crc_len = crc_len;
     pset.crc_poly = crc_poly;

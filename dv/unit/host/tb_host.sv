@@ -141,7 +141,7 @@ module tb_host;
     if (addr[1:0] != 0) return K_NONE;
     if (addr >= 'h1000 && addr < 'h1800) begin
       int offset = addr & 'h7F;
-      if (offset == 'h00) mask = 32'h0000_1FF1;
+      if (offset == 'h00) mask = 32'h0000_1FF7;
       else if (offset >= 'h04 && offset <= 'h14) mask = 32'h0000_1FFF;
       else if (offset == 'h18) mask = 32'h00FF_FFFF;
       else if (offset >= 'h40 && offset[2]) mask = 32'h0000_031F;
@@ -502,6 +502,7 @@ module tb_host;
       int b = 'h1000 + 'h80 * n;
       logic [31:0] ctrl = stored(b);
       ok &= psets[n].valid === ctrl[0];
+      ok &= psets[n].code === ctrl[2:1];
       ok &= psets[n].ext_scale === ctrl[7:4];
       ok &= psets[n].crc_len === ctrl[12:8];
       ok &= psets[n].p === stored(b + 'h04) [12:0];
