@@ -559,3 +559,59 @@ Reset
 The encoder abandons every job on reset. ``job_ready``, ``req_valid``, ``s_tready``, ``m_tvalid`` and ``rep_valid`` are low during reset and in the first cycle after it.
 
 The output FIFO has no reset. The repeater therefore enables its ten wiring selects, TLAST, the count and the tag with the FIFO's output valid, so the coded stream payload is zero whenever ``m_tvalid`` is low (``a_idle_zero``). The valid joins the existing AND of each wiring select, so ``m_tdata`` has no extra gate level.
+
+Duo-binary mode
+---------------
+
+A duo-binary job travels through the same units as a binary one. The checker copies CODE from the parameter-set snapshot into the job context and fills its window count ``windows`` (M) and its steps per window ``win_steps`` (W) with ``job_windows`` and ``job_win_steps`` of ``alf_pkg``, which apply the halving rule of the algorithm specification. Every later unit that needs M or W takes them from the context (the loader's placement, the channel buffers, the engine controller, the address generator's setup, the natural-order reader and the output stage, the decode bound and the lead-time rule), so a block never finds them from K alone. A binary job gets the values that the released units computed from K.
+
+Checks
+~~~~~~
+
+The checker tests the duo-binary rules on the snapshot, in the order of the interface specification: the K rule with ``duo_k_invalid``, a reserved CODE and the K/2 limits on P and S with the other set checks, and for CODE = 1 the mod-4 rule and the parity rule on S last, with status ILV_COLLISION. The permutation checks are four small adds and compares of the low two bits of P and S, so they cost no cycle. A job that fails them completes like every failed descriptor, with no engine, no input request and no HARQ access. The engine's run-time collision detector stays, and in duo-binary mode it fires exactly when the parity rule fails (see Extrinsic memories below), so for an accepted job it never fires.
+
+SISO lane
+~~~~~~~~~
+
+The lane gains the input ``code_duo``, which is stable through a half-iteration like ``ext_scale``. The a-priori input of each recursion has three values, ``fwd_apri`` and ``bwd_apri`` (``SYM_N`` values of ``LU_W`` bits):
+
+=========  ===============================================  ===============================================
+Port       Binary mode                                      Duo-binary mode
+=========  ===============================================  ===============================================
+apri[0]    Lu of the earlier trellis step (E + ys in D1)    E(01) as read, after the swap
+apri[1]    Lu of the later trellis step                     E(10) as read, after the swap
+apri[2]    0                                                E(11) as read
+lp[0]      parity of the earlier step                       Y
+lp[1]      parity of the later step                         W
+ls[0]      ys of the earlier step in D1, 0 in D2            ys of A in D1, 0 in D2
+ls[1]      ys of the later step in D1, 0 in D2              ys of B in D1, 0 in D2
+ext[0]     sat(e + ls) of the earlier step                  sat(e(01) + Ls(01))
+ext[1]     sat(e + ls) of the later step                    sat(e(10) + Ls(10))
+ext[2]     0                                                sat(e(11) + Ls(11))
+hd[0]      1 where L < 0 for the earlier step               A of the decided symbol, before any swap
+hd[1]      the same for the later step                      B of the decided symbol
+=========  ===============================================  ===============================================
+
+In duo-binary mode the lane forms Ls(z) from ``ls`` and Lu(z) = E(z) + Ls(z) itself, ahead of its input register. Behind that register the branch-metric unit forms the 32 path metrics of the radix-4 wiring, each chosen by the mode from the binary branch of the path or the duo-binary edge of the path table, and both add-compare-select units take their candidates from these path metrics. The mode select sits in front of the branch register, so the loop through the metric register gains no gate. Each LLR unit forms the four symbol maxima of the 32 path sums with the grouping of the mode, and then two bit values or three symbol values. LANE_MET_LAT and LANE_EXT_LAT keep their values in both modes, and so does the latency of each LLR unit.
+
+Extrinsic memories
+~~~~~~~~~~~~~~~~~~
+
+Every element of the class memories, the a-priori reuse memory and both bank networks widens from 8 to 12 bits per window, so a class row is 384 bits with 32 lanes. Binary mode uses bits 7:0 of an element and writes bits 11:8 as 0. A duo-binary couple keeps its three values as one 24-bit word, E(01) in bits 7:0, E(10) in bits 15:8 and E(11) in bits 23:16. Its low 12 bits sit in the class memory of the couple's A bit and its high 12 bits in that of its B bit, at the row of those bits, so couple x of a window uses classes 2(x mod 2) and 2(x mod 2) + 1 and row x div 2, exactly the addresses of its bits 2x and 2x + 1 in binary mode. D1 therefore needs no new addressing.
+
+In D2 the address generator works on couples: for the forward couple it gives both halves (ports 0 and 1) one rotation and one row from pi(x) of the couple interleaver over K/2, and for the backward couple the same on ports 2 and 3. The collision detector flags two ports on one class as before, which in duo-binary mode happens exactly when the two couples share a parity. The interleaved couple index has the parity of the local offset x, because W is a multiple of 4, so the swap of 01 and 10 on an even couple is the same for every lane in a cycle. The engine applies it to the 24-bit word between the read network and the lane, and to the lane's extrinsic values and hard decisions between the lane and the write network and the hard-decision store. Stale values of the previous block are masked in the first iteration in both modes, as released.
+
+Hard decisions
+~~~~~~~~~~~~~~
+
+The two bits of a couple go to the hard-decision store at the addresses of bits 2x and 2x + 1 with the couple's rotation, after the swap back on an even interleaved couple. The stable compare uses the swapped bits, so it compares the decided A and B of each natural couple with those of the previous iteration. The natural-order reader, the CRC and the output stage see K bits in natural order as in binary mode.
+
+Encoder
+~~~~~~~
+
+A duo-binary constituent encodes 16 couples a cycle, 32 bits as in binary mode, so the loading, the passes, their overlap and the puncturer keep their cycle counts. The look-ahead matrices of the duo-binary constituent are built at elaboration from its trellis, like the binary ones. The circulation table is indexed by (K/2) mod 7, and the second constituent reads its 16 interleaved couples a cycle through the input banks with the couple permutation over K/2 and the swap of A and B on even couples. The coded stream follows the mother layout, so puncturing, packing and repetition are unchanged.
+
+HARQ
+~~~~
+
+The header stage compares the CODE of a source header with the job's CODE like K and PSET, and the output packer writes the job's CODE into the committing header. The invalidating header keeps CODE at 0, because its VALID is 0.

@@ -70,6 +70,7 @@ package alf_pkg;
   localparam int CODE_W = 2;
   localparam int JOB_WIN_W = 7;
   localparam int SYM_N = 3;
+  localparam int EXT_ELEM_W = 12;
 
   // Constituent codes of a parameter set
   localparam logic [CODE_W-1:0] CODE_BINARY = 2'd0;
