@@ -262,7 +262,7 @@ The interleaver acts on couples. The second constituent's couple x (x = 0 to K/2
 
   pi(x) = (P*x + S(x mod 4)) mod K/2
 
-with A and B swapped when x is even: it encodes (B(pi(x)), A(pi(x))) for even x and (A(pi(x)), B(pi(x))) for odd x. The permutation is a bijection exactly when P is coprime with K/2 (the same condition as coprime with K, because K/2 is even) and (P*l + S(l)) mod 4 is one to one over l = 0..3. A duo-binary set must also keep S(0) and S(3) of one parity and S(1) and S(2) of one parity, so that the two couples of a lane in one cycle always fall in different extrinsic classes (see Decoder). The descriptor checker tests both rules for a duo-binary job and fails it with ILV_COLLISION.
+with A and B swapped when x is even: it encodes (B(pi(x)), A(pi(x))) for even x and (A(pi(x)), B(pi(x))) for odd x. The permutation is a bijection exactly when P is coprime with K/2 (the same condition as coprime with K, because K/2 is even) and (P*l + S(l)) mod 4 is one to one over l = 0..3. A duo-binary set must also keep S(0) and S(3) of one parity and S(1) and S(2) of one parity. In every cycle of a half-iteration a lane reads and writes the couples at the local offsets x and W-1-x of its window (warm-up included), and the duo-binary extrinsic memory has two classes, the couple parities. With W a multiple of 4 and P odd, pi(x) and pi(W-1-x) differ in parity for every x exactly when S(l) and S(3-l) have the same parity for every l. The descriptor checker tests the mod-4 rule and the parity rule for a duo-binary job and fails it with ILV_COLLISION. P is tested with the parameter-set checks, which give PSET_INVALID when it is not coprime with K.
 
 Mother layout
 ~~~~~~~~~~~~~
@@ -282,7 +282,7 @@ Y2(j) and W2(j) are the second constituent's parities at its own couple j. The m
 Windows
 ~~~~~~~
 
-A window holds W couples, and the interleaver needs W to be a multiple of 4. With L lanes per engine a duo-binary block first takes M = min(L, K/32) windows, as in binary mode. When W = K/(2M) is not a multiple of 4, M is halved. With 32 lanes that happens for K an odd multiple of 128 from 1,152 upward. A window may hold at most K_max/(2L) couples (128 with 32 lanes and K_max = 8,192), so a duo-binary K for which the halved M would exceed that, an odd multiple of 128 above 4,096 with 32 lanes, is rejected with K_INVALID. With 32 lanes the halved M is 16, for K = 1,152 to 3,968. With 16 lanes or fewer W is always a multiple of 4 and M is never halved.
+A window holds W couples, and the interleaver needs W to be a multiple of 4. With L lanes per engine a duo-binary block first takes M = min(L, K/32) windows, as in binary mode. When W = K/(2M) is not a multiple of 4, M is halved. With 32 lanes that happens for K an odd multiple of 128 from 1,152 upward. A window may hold at most K_max/(2L) couples (128 with 32 lanes and K_max = 8,192), so a duo-binary K for which the window W = K/(2M) after halving would exceed that, an odd multiple of 128 above 4,096 with 32 lanes, is rejected with K_INVALID. With 32 lanes the halved M is 16, for K = 1,152 to 3,968. With 16 lanes or fewer W is always a multiple of 4 and M is never halved.
 
 Every window of a duo-binary block is decoded over its W couples and a warm-up of G = 8 couples on each side, which is the same 16 bits as the binary warm-up, and the rules of Window boundaries apply with couples in place of trellis steps, N = W, and K/2 in place of K.
 

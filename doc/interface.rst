@@ -324,7 +324,7 @@ Writing and commit
 
 A storing job first writes the destination header as one beat with VALID = 0, FORMAT = HARQ_FMT and every other bit 0 right after dispatch, and the response to that write has returned before its input request is issued. A job with both flags writes its destination header invalid also when its header check fails. A write error on it completes the job with BUS_ERROR, with no input request. The sums follow from HARQ_DST + 64 on. After the job has decoded (OK, CRC_FAIL or NO_CRC), no sum write of the job has returned an error, and every write response of its output buffer has returned without error, the block writes the destination header with VALID = 1, K, PSET, COUNT, FORMAT = HARQ_FMT and the job's CODE as one beat, and the completion is written after the response of that header write. A CRC failure commits, because the next retransmission combines with it. The committing header write of a job can follow output writes of later jobs on the same engine, and the completions of those jobs can be written before it.
 
-After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write, or a reset before it). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error can still issue source reads and sum writes until the failure reaches the HARQ combiner, at most 256 source beats beyond those it has combined and sums only of positions that arrived before the failure. Source beats are counted in the source's own format, and a 4-bit beat of which one half was combined when the job failed counts as combined. From then on it issues none, and it waits only for those already issued.
+After a job fails at any point (an input status, HARQ_MISMATCH, ILV_COLLISION or BUS_ERROR), or after a reset while a storing job is in flight, you must treat its destination buffer as invalid. Its header is then invalid, or it holds the complete commit of this job (a reset after the commit write), or it keeps its previous contents (an error on the invalidating write, a reset before it, or a failure at the descriptor checks, among them a duo-binary ILV_COLLISION, which makes no HARQ access). Its data beats may be partly written. The source buffer is left as it was, so you can combine the next retransmission with it. A job that fails in its input or on a source read error can still issue source reads and sum writes until the failure reaches the HARQ combiner, at most 256 source beats beyond those it has combined and sums only of positions that arrived before the failure. Source beats are counted in the source's own format, and a 4-bit beat of which one half was combined when the job failed counts as combined. From then on it issues none, and it waits only for those already issued.
 
 An input failure decides the status of a HARQ job: its completion carries the input status even when a source read or a destination write of the same job also returned an error. Without an input failure, a read error on the source data or a write error on the destination data completes the job with BUS_ERROR. A write error on the destination data can be found only after the job has decoded, and the job then writes nothing to its output buffer. A write error on the committing header write gives BUS_ERROR. Every read and write of a job's HARQ buffers has been answered before the job's completion record is written, also when the job fails.
 
