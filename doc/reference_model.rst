@@ -13,6 +13,7 @@ File                         Contents
 ``alf_float.c``              random numbers, AWGN channel, stimulus, floating-point decoder
 ``alf_model_enc.c``          de-interleaver, two-pass encoder, coded stream and its beats
 ``alf_model_harq.c``         HARQ buffer header, header check, combining and the 4-bit format
+``alf_model_duo.c``          duo-binary trellis, circulation and path tables, couple interleaver, windows, lane arithmetic
 ``alf_dpi.c``                job handles for SystemVerilog testbenches
 ``alf_model_dpi_pkg.sv``     the DPI imports, package ``alf_model_dpi_pkg``
 ``alf_model_dpi_test.sv``    a smoke test that calls every import once
@@ -65,7 +66,7 @@ HARQ model
 
 ``alf_harq_job`` takes the source buffer image, the rate-recovered 6-bit values of a job and the destination format, which is HARQ_FMT of the descriptor. An image is the 64-byte header followed by the values v = 3i + r (value r of position i) in the format that its FORMAT field names. In format 0 byte v holds the sum of value v. In format 1 byte v/2 holds the codes of two values, the even one in the low nibble.
 
-A combining job first checks the source header, and a header with VALID clear, a different K or PSET, or FORMAT 2 or 3 returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), where stored is the source byte, the level of the source code, or 0 for a store-only job. The engine value becomes clip6(sum) in either destination format, so a job decodes the same bits whichever format it writes. A store job writes the header that the output packer commits (VALID 1, K, PSET, COUNT and FORMAT) and then the sums in format 0 or their codes in format 1. A 4-bit destination gets 3K/2 data bytes, and the image past them is left alone. The clip and non-zero counts stay those of rate recovery, as neither limit on the sums is counted. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination image alone. The testbench expects the invalid header that the block writes (VALID 0, FORMAT = HARQ_FMT, every other bit 0) without the model.
+A combining job first checks the source header, and a header with VALID clear, a different K, PSET or CODE, or FORMAT 2 or 3 returns HARQ_MISMATCH and changes nothing. Otherwise every value gives sum = sat8(stored + new), where stored is the source byte, the level of the source code, or 0 for a store-only job. The engine value becomes clip6(sum) in either destination format, so a job decodes the same bits whichever format it writes. A store job writes the header that the output packer commits (VALID 1, K, PSET, COUNT, FORMAT and CODE) and then the sums in format 0 or their codes in format 1. A 4-bit destination gets 3K/2 data bytes, and the image past them is left alone. The clip and non-zero counts stay those of rate recovery, as neither limit on the sums is counted. COUNT is the source COUNT plus 1, saturating at 255, for a combining job and 1 otherwise. A failed job leaves the destination image alone. The testbench expects the invalid header that the block writes (VALID 0, FORMAT = HARQ_FMT, every other bit 0) without the model.
 
 The 4-bit format has functions of its own, and the level table L(0) to L(7) sits only in ``alf_model_harq.c``:
 
@@ -82,24 +83,77 @@ Function                       Result
 
 The radix-4 functions ``alf_r4_fwd``, ``alf_r4_bwd`` and ``alf_r4_llr`` take two trellis steps at once (index 0 is the even step). The lane testbench uses them. ``alf_r4_llr`` takes alpha at step 2c and beta at step 2c+2, subtracts the state-0 metric of each vector as the LLR units do, and maximizes over the 32 paths of the two steps.
 
+Duo-binary model
+----------------
+
+``alf_code_t`` has a field ``code``, the CODE of the parameter set. A code built without it (``code`` 0) is binary and gives the released results bit for bit. With ``code`` 1 the encoder, both decoders and the HARQ functions follow the section Duo-binary mode of the algorithm specification, and the rate entries, puncturing, repetition and rate recovery are those of binary mode. ``code`` 2 or 3 gives PSET_INVALID.
+
+``alf_job_status`` applies the descriptor checks that depend on the set and K, in the checker's order, and returns OK or the first status that fails:
+
+=================  ==============================================================================
+Status             Duo-binary condition
+=================  ==============================================================================
+K_INVALID          ``alf_duo_k_valid`` fails: the binary K rule, or a halved window longer than K_max/(2L) couples
+PSET_INVALID       P or an S(l) not below K/2, or P not coprime with K
+ILV_COLLISION      ``alf_duo_rules_ok`` fails: the mod-4 rule or the parity rule on S
+=================  ==============================================================================
+
+A binary set gets K_INVALID, PSET_INVALID (a reserved CODE, or P not coprime with K) and ILV_COLLISION as released. ``alf_decode`` returns the status with no iterations and all-zero hard decisions. ``alf_enc_block`` returns it with no bits for a duo-binary set, and the binary encoder keeps its released checks. ``alf_job_windows`` gives M, halved where the algorithm specification says so, and ``alf_job_win_steps`` gives W = K/(2M) in both modes, which counts radix-4 steps in binary mode and couples in duo-binary mode, as in the decode bound.
+
+The two encoders of the model are written separately. ``alf_encode`` runs the trellis functions and reads the circulation state from the table of the algorithm specification (``alf_duo_circulation_state``). ``alf_enc_parity`` runs the shift register and solves C = A^((K/2) mod 7) C xor Z over the eight states, and ``alf_dpi_enc_circulation`` returns its two states. Both write Y(j) and W(j) to parity positions 2j and 2j+1, so the mother layout, and with it ``alf_enc_block``, the packing and repetition, are shared with binary mode.
+
+The decoder takes one couple per step. Each of the M windows holds W couples and passes a warm-up of 8 couples (``ALF_DUO_WARMUP``) on each side, and the boundary vectors are kept at local offsets W - 8 and 8 and handed to the neighbours as in binary mode. The extrinsic memory holds E(j, z) at index 3j + z - 1, three values for every couple, which ``alf_decoder_extrinsic`` and ``alf_dpi_dec_ext`` return. D1 forms Lu = E + Ls and writes sat(e + Ls). D2 reads and writes the symbol that the swap gives on an even interleaved couple, and writes the hard decisions of the decided symbol, swapped back on an even couple, with a tie going to the first of 00, 01, 10 and 11. The state vectors are held under the labels phi(s), and the decoder calls the lane functions below, so the lane testbench and the decoder share their arithmetic.
+
+==============================================  ==================================================================
+Function                                        Result
+==============================================  ==================================================================
+``alf_duo_lu(la, ls, lu)``                      Lu(z) = la(z) + Ls(z), with ls[0] the A and ls[1] the B systematic value
+``alf_duo_path_branch(path, lu, ly, lw)``       branch metric of path 0 to 31 of the path table
+``alf_duo_path_symbol``, ``_end``, ``_parity``  symbol z, end label and 2Y + W of a path
+``alf_duo_fwd``, ``alf_duo_bwd``                one couple of either recursion on label-indexed vectors
+``alf_duo_llr``                                 L(z) for z = 01, 10 and 11, with both vectors taken relative to label 0
+``alf_duo_hard``                                decided symbol z from the three values
+==============================================  ==================================================================
+
+The floating-point decoder runs the duo-binary trellis on natural states over the whole circular trellis, as in binary mode, with the extrinsic values scaled by f/8 and not quantized.
+
+The HARQ header keeps CODE in bits 3:2 of byte 0x0A. ``alf_harq_check_code`` fails a header whose CODE differs from the job's, and ``alf_harq_job_code`` checks the source and commits the job's CODE. ``alf_harq_check`` and ``alf_harq_job`` are their forms for CODE 0, so a header that a binary job wrote, with 0 in those bits, reads as binary. ``alf_dpi_harq_run`` and ``alf_dpi_harq_run_fmt`` use the CODE of the job.
+
+Duo-binary permutations and the reference masks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Not every permutation that passes both duo-binary rules decodes the reference masks. The class map, which sends the interleaved class l to the natural class (P*l + S(l)) mod 4, decides it. With the R = 8/9 masks the A bit of every natural couple 0 mod 4 is punctured, and when interleaved class 3 maps to natural class 0, flipping all of these bits changes no transmitted value, so the block has two code words that no decoder can tell apart. The model's encoder shows this at every K that the self test tries. Over the 16 class maps that the rules allow, noiseless duo-binary blocks at K = 1,024 decoded as follows:
+
+=================================================  ==========================================================
+Noiseless decode                                   Class maps, l = 0 to 3
+=================================================  ==========================================================
+fails at R = 8/9 (two code words per block)        (1, 3, 2, 0), (1, 2, 3, 0), (3, 1, 2, 0), (3, 2, 1, 0)
+fails at R = 2/3 on every block, also at 14 dB     (0, 2, 3, 1), (2, 0, 1, 3), (3, 0, 1, 2)
+exact at R = 1/3, 1/2, 2/3 and 8/9                 the other nine
+=================================================  ==========================================================
+
+The R = 1/2 masks of this check are the data mask 1111 and the parity mask 1001, and the noisy blocks at R = 2/3 were sent at Es/N0 = 14 dB.
+
+The reference permutation S = [3, 13, 27, 5] has the class map (3, 2, 1, 0) with P 1 mod 4 and (3, 0, 1, 2) with P 3 mod 4, so in duo-binary mode it fails one of the two reference masks for every P. You should therefore choose the S of a duo-binary set from the nine good class maps. The self test decodes the R = 8/9 masks with P 3 mod 4 and the other rates with P 1 mod 4, and the duo-binary error-rate points use P = 481, S = [34, 24, 30, 36] (class map (2, 1, 0, 3)).
+
 Using the model over DPI
 ------------------------
 
-Import ``alf_model_dpi_pkg`` and add the five C files and the package to the Verilator command line. Verilator compiles the C files as C++, so the sources stay in the common subset of C11 and C++17, and it needs the header directory as an absolute path:
+Import ``alf_model_dpi_pkg`` and add the six C files and the package to the Verilator command line. Verilator compiles the C files as C++, so the sources stay in the common subset of C11 and C++17, and it needs the header directory as an absolute path:
 
 ::
 
     verilator --binary --timing ... -CFLAGS "-I$(CURDIR)/dv/model" \
       dv/model/alf_model_dpi_pkg.sv <testbench> \
       dv/model/alf_dpi.c dv/model/alf_model.c dv/model/alf_float.c \
-      dv/model/alf_model_enc.c dv/model/alf_model_harq.c
+      dv/model/alf_model_enc.c dv/model/alf_model_harq.c dv/model/alf_model_duo.c
 
-A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. A new job or encoder has REP = 1. Set REP before you make the block, because ``alf_dpi_job_set_rep`` changes the packet length and leaves the LLRs as they are. A REP outside 1 to 4 stops the simulation, as a null handle does, and so does a HARQ format other than 0 or 1 given to ``alf_dpi_harq_run_fmt`` or ``alf_dpi_harq_buf_size``. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
+A testbench creates a job with ``alf_dpi_job_new``, which takes the code and descriptor parameters, and frees it with ``alf_dpi_job_free``. A new job or encoder has REP = 1 and CODE 0. Set REP before you make the block, because ``alf_dpi_job_set_rep`` changes the packet length and leaves the LLRs as they are. A REP outside 1 to 4 stops the simulation, as a null handle does, and so does a HARQ format other than 0 or 1 given to ``alf_dpi_harq_run_fmt`` or ``alf_dpi_harq_buf_size``. Fixed-size ``longint`` arrays reach C as pointers to ``long long``.
 
 ===============================  ==============================================================================
 Function                         Use
 ===============================  ==============================================================================
-``alf_dpi_pi``                   pi(i) of the job's permutation
+``alf_dpi_pi``                   pi(i) of the job's permutation, over the K/2 couples for a duo-binary job
 ``alf_dpi_ilv_bijective``        1 when pi is a bijection, tested position by position
 ``alf_dpi_ilv_contention_free``  1 when (P*l + S(l)) mod 4 is one to one
 ``alf_dpi_tx_len``               number of LLRs in the job's packet, REP times the kept values
@@ -119,7 +173,7 @@ Function                         Use
 ``alf_dpi_set_chan``             overwrites the three channel values of position i
 ``alf_dpi_dec_start``            starts a decode from the current channel values
 ``alf_dpi_dec_half``             runs the next half-iteration, D1 first
-``alf_dpi_dec_ext``              extrinsic memory E(i) after the last half-iteration
+``alf_dpi_dec_ext``              extrinsic memory E(i) after the last half-iteration, E(j, z) at i = 3j + z - 1 in duo-binary mode
 ``alf_dpi_dec_hd``               hard decision i after the last D2
 ``alf_dpi_decode_chan``          whole decode from the current channel values, returns the status
 ``alf_dpi_r4_fwd``               two forward trellis steps, also ``_r4_bwd`` and ``_r4_llr``
@@ -142,12 +196,23 @@ Function                         Use
 ``alf_dpi_harq_buf_code``        code of value v in the 4-bit layout whatever the header says, ``_set_code`` writes it
 ``alf_dpi_harq_buf_value``       value v as a combining job reads it in the header's FORMAT (0 for FORMAT 2 or 3)
 ``alf_dpi_harq_buf_size``        bytes of a buffer of K values in a format, header included
-``alf_dpi_harq_check``           OK or HARQ_MISMATCH for a job's K and PSET and the header's FORMAT
+``alf_dpi_harq_check``           OK or HARQ_MISMATCH for a binary job's K and PSET and the header's FORMAT and CODE
 ``alf_dpi_harq_run``             combines after ``alf_dpi_run``, before ``alf_dpi_decode_chan``, into a format 0 destination
 ``alf_dpi_harq_run_fmt``         the same with the destination format (HARQ_FMT) as its last argument
 ``alf_dpi_harq_dither``          d(v, c) of value v at destination COUNT c
 ``alf_dpi_harq_quant``           code of a sum of value v at destination COUNT c
 ``alf_dpi_harq_level``           signed level of a code, 0 for 0b1000
+``alf_dpi_harq_check_code``      the header check with the CODE of the job as its last argument
+``alf_dpi_job_set_code``         sets CODE (0 or 1) of a job and drops a decode in progress, ``_job_code`` reads it
+``alf_dpi_job_status``           ``alf_job_status`` of the job, 0 when it can run
+``alf_dpi_job_windows``          M of the job, ``_job_win_steps`` its W = K/(2M)
+``alf_dpi_duo_rules_ok``         1 when S and P pass the mod-4 rule and the parity rule
+``alf_dpi_duo_k_valid``          1 when K is valid for a duo-binary set at a lane count and largest K
+``alf_dpi_duo_lu``               Lu(01), Lu(10) and Lu(11) from three a-priori values and the A and B systematic values
+``alf_dpi_duo_path_branch``      branch metric of a path, ``_path_symbol`` and ``_path_end`` its symbol and end label
+``alf_dpi_duo_fwd``              one duo-binary couple forward on label-indexed vectors, also ``_duo_bwd`` and ``_duo_llr``
+``alf_dpi_duo_hard``             decided symbol (0 to 3) of three symbol values
+``alf_dpi_enc_set_code``         sets CODE of an encoder and encodes again if it has run
 ===============================  ==============================================================================
 
 Stimulus
@@ -195,6 +260,19 @@ The self test takes its expected values from outside the model or from a second 
 
 The largest values seen are a spread of 313 and a candidate of 942.
 
+In duo-binary mode ``test_model`` checks:
+
+- the trellis table of the algorithm specification, typed into the test, against the trellis functions, the labels 0, 1, 5, 4, 6, 7, 3, 2, and every entry of the circulation table as the one state with C = A^(K/2) C xor Z under the table's zero-input transition,
+- the path table: every end label follows two binary trellis steps from the path's start label, and the symbol and parities of each path are those of the one duo-binary edge between the two labelled states, each of the 32 edges once,
+- Lu(z), the path branch metrics and the label-indexed recursions and symbol values against natural-state recursions over the table's trellis, over 20,000 random cases, and the tie rule of the hard decision,
+- M, W and the K rule at 32, 16 and 4 lanes, every multiple of 128 against the rule of the interface specification, and the rotation of the interleaved couple windows over the warm-up offsets -8 to W+7,
+- the decoder against a decoder written from the half-iteration table on natural states, bit-exact over six iterations at K = 128 (4 and 32 lanes), 1,024, 1,152 (16 windows, and 4 lanes), 3,968 (16 windows) and 8,192,
+- noiseless blocks with a CRC at K = 128 (P = 9, S = [3, 13, 27, 5]), 1,024, 1,152, 3,968 and 8,192 at R = 1/3, 1/2 (data mask 1111, parity mask 1001), the reference 2/3 and 8/9 masks and R = 1/6 (REP = 2), each OK with exact bits and early termination, saturated, erased, opposite-sign and AWGN blocks, erased blocks from K = 128 to 2,048 that never pass the CRC at bounds of 1 to 16 iterations, and the statuses of the checks,
+- the largest branch spread (at most 378), state-metric spread (at most 1,134), spread of the four candidates of a state (at most 1,512) and LLR-unit path sum (at most 2,519) over random, AWGN and all-saturated inputs of either sign,
+- the floating-point decoder on ten AWGN frames at R = 1/3 and 8/9.
+
+The largest values seen are a branch spread of 335, a state-metric spread of 404, a candidate spread of 652 and a path sum of 892.
+
 ``make -f dv/model/model.mk model-test`` also runs ``test_model_enc``, which checks:
 
 - the de-interleaver against the permutation P = 9, S = [3, 13, 27, 5] at K = 128, both ways, and at every allowed K up to 8,192 that is coprime with 9,
@@ -203,19 +281,23 @@ The largest values seen are a spread of 313 and a candidate of 942.
 - the repeated coded stream at REP = 1 to 4 for five mask sets, with last FIFO beats of 16, 52, 64, 86 and 128 bits, bit by bit and beat by beat against port beats built from the FIFO beats with the repeater rule (port beat r of a FIFO beat carries FIFO bits floor((128r + k)/REP)), with the count of the last beat,
 - ILV_COLLISION with no coded bits,
 - a closed loop at eight sizes and rates, three of them with REP = 2, 3 and 4: encode, channel at high Es/N0, rate recovery and the model decoder give the same bits,
-- the header layout and check, saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third,
+- the header layout and check (bits 7:4 of byte 0x0A are ignored), saturation over five same-sign transmissions of either sign, chase combining of three R = 8/9 copies and incremental redundancy at R = 8/9, then 2/3, then 1/3, with sums, engine values, clip counts and COUNT worked out in the test, and decoding that fails on the first copy and succeeds after the third,
 - the FORMAT field: 1 passes the header check, 2 and 3 give HARQ_MISMATCH and change nothing, and a destination format other than 0 or 1 is refused,
 - the dither against the hash written out bit by bit at every value of K = 8,192 and every COUNT, three values worked by hand, every dither value once among 16 values that share v[15:4], and a change of the dither of a value at every step of COUNT up to 255,
 - every sum from -127 to 127 at every dither value: the level is one of the two levels around the sum (56 with the sign of the sum from 56 up), it is the upper one exactly when the sixteenths in the gap exceed the dither, and the 16 levels of a sum below 56 average to the sum exactly. Levels and their negatives stay exact, no code is 0b1000, and every code reads as the table of the algorithm specification, 0b1000 as 0,
 - 4-bit chase combining of +2 twenty times, whose mean stored value grows by 2 with every transmission, and three transmissions of +20 followed by a saturated -31, which store 40 or 56 after the third and keep every stored value and engine value positive,
-- one job written in both formats, which gives the same engine values and a 4-bit image whose nibbles, low first, are the codes of the 8-bit sums at the destination COUNT, with nothing written past 64 + 3K/2 bytes, a 4-bit source that reads as its levels (0b1000 as 0) into an 8-bit destination, and a store-only -13 that gives -16 or -8 by the dither at COUNT 1.
+- one job written in both formats, which gives the same engine values and a 4-bit image whose nibbles, low first, are the codes of the 8-bit sums at the destination COUNT, with nothing written past 64 + 3K/2 bytes, a 4-bit source that reads as its levels (0b1000 as 0) into an 8-bit destination, and a store-only -13 that gives -16 or -8 by the dither at COUNT 1,
+- the duo-binary encoders at twelve K from 128 to 8,192, which cover every residue of (K/2) mod 7: both model encoders and a third one in the test that runs the specification's trellis table end in the circulation states of the table, give the same parities and the same coded streams under the 1/3, 2/3 and 8/9 masks, and repeat at REP = 3 like binary mode,
+- the two code words of one stream under the R = 8/9 masks for three permutations with class map (3, 2, 1, 0), and none for four others and for binary mode,
+- the duo-binary statuses of the encoder and a closed loop at seven sizes and rates, two of them with REP = 2 and 3,
+- the CODE field of the HARQ header: it packs into bits 3:2 of byte 0x0A, a header whose CODE differs from the job's fails, CODE 2 and 3 fail either job, a duo-binary store commits CODE 1 in both formats, a binary job on that buffer gets HARQ_MISMATCH and writes nothing, and two combined duo-binary R = 8/9 copies at Es/N0 = 3 dB decode where one fails.
 
 ``model-test`` also runs ``test_crc`` (``dv/tests/test_crc.c``), which checks the model's CRC against a long division of its own. The register that starts at all ones is replaced there by the inverted first n bits of the block, and a block passes when the division of the block times x^n leaves no remainder. The check takes the CRC-16/CCITT-FALSE check value 0x29B1, then 1,280 random blocks of ten sizes from K = 128 to 8,192 (every K class of the cover points) under the 16- and 24-bit polynomials of the tests, 0x07, 0x8005 and random polynomials of 1 to 24 bits. On each block it compares the verdicts, the attached CRC field, a block plus a shifted multiple of the generator, which must pass, and a block with one flipped bit, which must fail. It then rebuilds the cases in ``dv/tests/cases/crc_*.txt`` from their stimulus seeds and prints the CRC of the sent and the decoded block and the remainder of their difference.
 
 Fixed-point loss
 ----------------
 
-``make -f dv/model/model.mk fer`` sends the same QPSK AWGN frames through the floating-point decoder and the fixed-point model. The conditions are K = 1,024, R = 1/3 and 8/9, 8 iterations, early termination off, no CRC and an extrinsic scale of 6 (0.75). The permutation is P = 429, S = [3, 13, 27, 5]. It is contention-free and coprime with K, and its spread is 38, where P = 9 reaches only 8 at this length and gives a flat error-rate curve. The floating-point decoder is the scaled Max-Log-MAP over the whole circular trellis, with one warm-up lap of each recursion instead of windows, on the unquantized LLRs. The fixed-point model runs with 32 lanes, so with 32 windows of 32 steps and their 16-step warm-ups. A third column runs the fixed-point model with one window to separate the window loss from the quantization loss. Each rate is swept upwards in steps of 0.25 dB until every decoder is below a FER of 1e-2. At each point the frames are shared among ``FER_WORKERS`` worker processes (8 unless you set it on the make command line), and a decoder stops once it has 100 frame errors or 30,000 frames have run. The Eb/N0 at a FER of 1e-2 is interpolated linearly in log(FER) between the two points around it. The target passes when the fixed-point model needs at most 0.2 dB more than the floating-point decoder. Optional arguments of ``build/model/alf_fer`` set the worker count, the error count and the frame limit of a point.
+``make -f dv/model/model.mk fer`` sends the same QPSK AWGN frames through the floating-point decoder and the fixed-point model. The conditions are K = 1,024, R = 1/3 and 8/9, 8 iterations, early termination off, no CRC and an extrinsic scale of 6 (0.75). The permutation is P = 429, S = [3, 13, 27, 5]. It is contention-free and coprime with K, and its spread is 38, where P = 9 reaches only 8 at this length and gives a flat error-rate curve. The floating-point decoder is the scaled Max-Log-MAP over the whole circular trellis, with one warm-up lap of each recursion instead of windows, on the unquantized LLRs. The fixed-point model runs with 32 lanes, so with 32 windows of 32 steps and their 16-step warm-ups. A third column runs the fixed-point model with one window to separate the window loss from the quantization loss. Each rate is swept upwards in steps of 0.25 dB until every decoder is below a FER of 1e-2. At each point the frames are shared among ``FER_WORKERS`` worker processes (8 unless you set it on the make command line), and a decoder stops once it has 100 frame errors or 30,000 frames have run. The Eb/N0 at a FER of 1e-2 is interpolated linearly in log(FER) between the two points around it. The target passes when the fixed-point model needs at most 0.2 dB more than the floating-point decoder. Optional arguments of ``build/model/alf_fer`` set the worker count, the error count and the frame limit of a point, and a fourth one runs only the points whose name contains it (``duo``, for example, runs the duo-binary points).
 
 Three points below rate 1/3 are measured beside the two required ones, swept the same way: R = 1/6 (REP = 2 on the 1/3 masks), R = 1/12 (REP = 4 on the 1/3 masks), and a HARQ point that sends every frame twice on the 1/3 entry, once with REP = 1 and once with REP = 4. The HARQ point runs both transmissions through rate recovery at one LLR scale, stores the first in a buffer image with ``alf_harq_job`` and combines the second with it before the decode. Every copy gets its own noise, and Eb/N0 counts the energy of every copy sent. The floating-point decoder gets the exact sum of the LLRs of all copies of a value, which is the exact soft combination. These points have no target, and the run fails only when one of them finds no crossing.
 
@@ -280,7 +362,21 @@ Chase 4, last wrong        14.905 dB      above 21.75 dB  above 6.8 dB        no
 
 At the IR and REP points every value is rounded at most once, because the last transmission is never stored, and the 4-bit format costs less than 0.1 dB. A chase point rounds the stored sum of every value again in every combining job. Its LLR scale also leaves one copy only a few units (an amplitude of 2 at eight copies), so the rounding noise in the gaps of 2 to 16 becomes comparable with the channel noise, and the loss grows from 0.13 dB at two copies to 0.52 dB at eight. An earlier dither, whose COUNT term was c[3:0] xor c[7:4] without the bit reversal, kept bit 3 of the term at 0 for COUNT 1 to 7, so a value tended to round the same way in consecutive transmissions. With it the same run gave losses of 0.52 dB at four copies and 1.71 dB at eight, and the other points within 0.02 dB of the table. At the last-wrong point the 4-bit decoder failed every frame up to 21.75 dB, about 7 dB beyond the 8-bit crossing. Three good copies of about 16 give sums near 48, which the gaps of 16 above 24 round with the noise of the earlier roundings, and a value stored as 24 turns negative when the saturated -31 is added.
 
+Duo-binary points
+~~~~~~~~~~~~~~~~~
+
+Two more points measure the duo-binary mode under the conditions of the requirements: K = 1,024, R = 1/3 and 8/9 on the reference masks, 8 iterations, AWGN and QPSK, against the floating-point duo-binary decoder on the same frames. They use P = 481, S = [34, 24, 30, 36] (see the section Duo-binary model), the steps per unit and LLR scales of the binary rate points, and the extrinsic scale 6. The fixed-point model runs with 32 lanes, so with 32 windows of 16 couples and their 8-couple warm-ups, and the third column again has one window. Both points have the 0.2 dB target. They run after the storage points, so every earlier point keeps its frames. The figures come from ``make -f dv/model/model.mk fer FER_WORKERS=3``.
+
+==================  ==============  ===========  =====================  ================  =========
+Point               Floating point  Fixed point  Fixed point, 1 window  Fixed-point loss  Target
+==================  ==============  ===========  =====================  ================  =========
+R = 1/3             0.892 dB        0.911 dB     0.903 dB               0.019 dB          met
+R = 8/9             4.410 dB        4.524 dB     4.453 dB               0.114 dB          met
+==================  ==============  ===========  =====================  ================  =========
+
+Both rates meet the 0.2 dB target of the requirements. The one-window column puts the quantization loss at 0.043 dB or less, so, as in binary mode, most of the loss at R = 8/9 comes from the windows, here 32 windows of 16 couples with 8-couple warm-ups.
+
 Run time
 ~~~~~~~~
 
-The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five rate points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over. With the storage points, the whole run took 38 minutes of wall time and 41 minutes of processor time with its 4 workers pinned to two cores (``taskset``) of a loaded machine: 19 minutes for the five rate points, whose figures were unchanged, and 18.5 minutes for the six storage points. The run of the table above, with the present dither, took 21 minutes of wall time with 4 workers pinned to two cores of a loaded machine.
+The two required rates used 15 minutes of processor time and 7 minutes of wall time with 4 workers on a shared machine. The whole run of the five rate points took 37 minutes of wall time with 4 workers at reduced priority on a machine whose eight cores were loaded about three times over. With the storage points, the whole run took 38 minutes of wall time and 41 minutes of processor time with its 4 workers pinned to two cores (``taskset``) of a loaded machine: 19 minutes for the five rate points, whose figures were unchanged, and 18.5 minutes for the six storage points. The run of the table above, with the present dither, took 21 minutes of wall time with 4 workers pinned to two cores of a loaded machine. The whole run with the duo-binary points took 29 minutes of wall time (1,735 s) with 3 workers at reduced priority on a shared machine whose eight cores carried a load average of 8 to 13, 6 minutes of it for the two duo-binary points.

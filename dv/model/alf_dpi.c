@@ -97,8 +97,10 @@ void alf_dpi_job_free(void *handle) {
   free(job);
 }
 
+/* Couple permutation over K/2 in duo-binary mode */
 int alf_dpi_pi(void *handle, int i) {
   alf_dpi_job_t *job = job_of(handle);
+  if (job->code.code == ALF_CODE_DUO) return alf_duo_pi(&job->code, i);
   return alf_pi(&job->code, i);
 }
 
@@ -232,10 +234,12 @@ void alf_dpi_dec_half(void *handle) {
   memcpy(job->hd, alf_decoder_hard(job->dec), (size_t)job->code.k);
 }
 
+/* E(i) in binary mode, E(j, z) at i = 3j + z - 1 in duo-binary mode */
 int alf_dpi_dec_ext(void *handle, int i) {
   alf_dpi_job_t *job = job_of(handle);
+  int n = job->code.code == ALF_CODE_DUO ? 3 * job->code.k / 2 : job->code.k;
 
-  if (job->dec == NULL || !in_range(i, job->code.k)) return 0;
+  if (job->dec == NULL || !in_range(i, n)) return 0;
   return alf_decoder_extrinsic(job->dec)[i];
 }
 
@@ -303,6 +307,86 @@ int alf_dpi_crc_pass(void *handle) {
   return alf_crc_pass(job->hd, job->code.k, job->code.crc_poly, job->code.crc_len);
 }
 
+/* Duo-binary jobs: a new CODE drops a decode in progress */
+void alf_dpi_job_set_code(void *handle, int code) {
+  alf_dpi_job_t *job = job_of(handle);
+
+  job->code.code = code;
+  alf_decoder_free(job->dec);
+  job->dec = NULL;
+}
+
+int alf_dpi_job_code(void *handle) { return job_of(handle)->code.code; }
+
+int alf_dpi_job_status(void *handle) { return alf_job_status(&job_of(handle)->code); }
+
+int alf_dpi_job_windows(void *handle) { return alf_job_windows(&job_of(handle)->code); }
+
+int alf_dpi_job_win_steps(void *handle) { return alf_job_win_steps(&job_of(handle)->code); }
+
+int alf_dpi_duo_rules_ok(void *handle) { return alf_duo_rules_ok(&job_of(handle)->code); }
+
+int alf_dpi_duo_k_valid(int k, int lanes, int k_max) { return alf_duo_k_valid(k, lanes, k_max); }
+
+/* Duo-binary lane arithmetic, a path outside 0 to 31 gives 0 */
+void alf_dpi_duo_lu(int la01, int la10, int la11, int ls0, int ls1, int *lu) {
+  const int la[3] = {la01, la10, la11};
+  const int ls[2] = {ls0, ls1};
+
+  alf_duo_lu(la, ls, lu);
+}
+
+long long alf_dpi_duo_path_branch(int path, int lu01, int lu10, int lu11, int ly, int lw) {
+  const int lu[3] = {lu01, lu10, lu11};
+
+  if (!in_range(path, ALF_DUO_PATHS)) return 0;
+  return (long long)alf_duo_path_branch(path, lu, ly, lw);
+}
+
+int alf_dpi_duo_path_symbol(int path) {
+  return in_range(path, ALF_DUO_PATHS) ? alf_duo_path_symbol(path) : 0;
+}
+
+int alf_dpi_duo_path_end(int path) {
+  return in_range(path, ALF_DUO_PATHS) ? alf_duo_path_end(path) : 0;
+}
+
+void alf_dpi_duo_fwd(const long long *alpha_in, int lu01, int lu10, int lu11, int ly, int lw,
+                     long long *alpha_out) {
+  const int lu[3] = {lu01, lu10, lu11};
+  int64_t in[ALF_STATES], out[ALF_STATES];
+
+  from_sv(alpha_in, in, ALF_STATES);
+  alf_duo_fwd(in, lu, ly, lw, out);
+  to_sv(out, alpha_out, ALF_STATES);
+}
+
+void alf_dpi_duo_bwd(const long long *beta_in, int lu01, int lu10, int lu11, int ly, int lw,
+                     long long *beta_out) {
+  const int lu[3] = {lu01, lu10, lu11};
+  int64_t in[ALF_STATES], out[ALF_STATES];
+
+  from_sv(beta_in, in, ALF_STATES);
+  alf_duo_bwd(in, lu, ly, lw, out);
+  to_sv(out, beta_out, ALF_STATES);
+}
+
+void alf_dpi_duo_llr(const long long *alpha, const long long *beta, int lu01, int lu10, int lu11,
+                     int ly, int lw, long long *llr) {
+  const int lu[3] = {lu01, lu10, lu11};
+  int64_t a[ALF_STATES], b[ALF_STATES], out[3];
+
+  from_sv(alpha, a, ALF_STATES);
+  from_sv(beta, b, ALF_STATES);
+  alf_duo_llr(a, b, lu, ly, lw, out);
+  to_sv(out, llr, 3);
+}
+
+int alf_dpi_duo_hard(long long llr01, long long llr10, long long llr11) {
+  const int64_t llr[3] = {(int64_t)llr01, (int64_t)llr10, (int64_t)llr11};
+  return alf_duo_hard(llr);
+}
+
 /* Encoder jobs */
 typedef struct {
   alf_code_t code;
@@ -354,6 +438,15 @@ void alf_dpi_enc_set_rep(void *handle, int rep) {
 }
 
 int alf_dpi_enc_rep(void *handle) { return alf_rep_of(&enc_of(handle)->code); }
+
+/* A block already encoded is encoded again in the new mode */
+void alf_dpi_enc_set_code(void *handle, int code) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+
+  enc->code.code = code;
+  if (enc->status >= 0)
+    enc->status = alf_enc_block(&enc->code, enc->info, enc->coded, &enc->nbits);
+}
 
 void alf_dpi_enc_free(void *handle) { free(handle); }
 
@@ -470,7 +563,7 @@ void alf_dpi_harq_buf_free(void *handle) { free(handle); }
 void alf_dpi_harq_buf_fill_fmt(void *handle, int valid, int k, int pset, int count, int format,
                                int value) {
   alf_dpi_harq_buf_t *buf = buf_of(handle);
-  alf_harq_hdr_t h = {valid, k, pset, count, format};
+  alf_harq_hdr_t h = {valid, k, pset, count, format, ALF_CODE_BINARY};
 
   memset(buf->image, 0, sizeof(buf->image));
   alf_harq_hdr_pack(&h, buf->image);
@@ -524,15 +617,20 @@ int alf_dpi_harq_check(void *handle, int k, int pset) {
   return alf_harq_check(buf_of(handle)->image, k, pset);
 }
 
-/* Combine the job's rate-recovered values, then alf_dpi_decode_chan decodes the result */
+int alf_dpi_harq_check_code(void *handle, int k, int pset, int code) {
+  return alf_harq_check_code(buf_of(handle)->image, k, pset, code);
+}
+
+/* Combine under the job's CODE, then alf_dpi_decode_chan decodes the result */
 int alf_dpi_harq_run_fmt(void *job_handle, void *src_handle, void *dst_handle, int pset,
                          int combine, int store, int dst_format) {
   alf_dpi_job_t *job = job_of(job_handle);
   const uint8_t *src = combine ? buf_of(src_handle)->image : NULL;
   uint8_t *dst = store ? buf_of(dst_handle)->image : NULL;
 
-  return alf_harq_job(job->code.k, pset, combine, store, format_checked(dst_format), src,
-                      job->ys, job->yp1, job->yp2, &job->clip_count, dst);
+  return alf_harq_job_code(job->code.k, pset, job->code.code, combine, store,
+                           format_checked(dst_format), src, job->ys, job->yp1, job->yp2,
+                           &job->clip_count, dst);
 }
 
 int alf_dpi_harq_run(void *job_handle, void *src_handle, void *dst_handle, int pset, int combine,

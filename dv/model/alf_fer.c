@@ -28,6 +28,7 @@ typedef struct {
   int steps;
   int harq;
   int required;
+  int code;
 } rate_t;
 
 enum { DEC_FLOAT, DEC_FIXED, DEC_ONE_WINDOW, DECODERS };
@@ -46,13 +47,21 @@ static const char *const decoder_names[DECODERS] = {"float", "fixed", "fixed, on
  * combined value plus two of its deviations, both at the floating-point decoder's FER 1e-2.
  * The HARQ point sends REP 1, then REP 4, and combines them in the HARQ model.
  */
-static const rate_t rates[] = {{"1/3", 0x0001, 0x0001, 1, 0.25, 2.5, 4, 1, 32, 0, 1},
-                               {"8/9", 0xFEFE, 0x0005, 16, 3.75, 6.0, 8, 1, 32, 0, 1},
-                               {"1/6", 0x0001, 0x0001, 1, 0.25, 2.5, 3, 2, 24, 0, 0},
-                               {"1/12", 0x0001, 0x0001, 1, 0.25, 2.5, 2, 4, 16, 0, 0},
-                               {"1/3 REP 1 + REP 4", 0x0001, 0x0001, 1, 0.25, 2.5, 2, 4, 16, 1, 0}};
+static const rate_t rates[] = {{"1/3", 0x0001, 0x0001, 1, 0.25, 2.5, 4, 1, 32, 0, 1, 0},
+                               {"8/9", 0xFEFE, 0x0005, 16, 3.75, 6.0, 8, 1, 32, 0, 1, 0},
+                               {"1/6", 0x0001, 0x0001, 1, 0.25, 2.5, 3, 2, 24, 0, 0, 0},
+                               {"1/12", 0x0001, 0x0001, 1, 0.25, 2.5, 2, 4, 16, 0, 0, 0},
+                               {"1/3 REP 1 + REP 4", 0x0001, 0x0001, 1, 0.25, 2.5, 2, 4, 16, 1, 0,
+                                0}};
 
 #define RATES ((int)(sizeof(rates) / sizeof(rates[0])))
+
+/* Duo-binary points, measured after the storage points so that those keep their frames */
+static const rate_t duo_rates[] = {
+    {"1/3 duo-binary", 0x0001, 0x0001, 1, 0.25, 2.5, 4, 1, 32, 0, 1, 1},
+    {"8/9 duo-binary", 0xFEFE, 0x0005, 16, 3.0, 6.0, 8, 1, 32, 0, 1, 1}};
+
+#define DUO_RATES ((int)(sizeof(duo_rates) / sizeof(duo_rates[0])))
 
 /* HARQ storage scenarios, decoded with 8-bit and with 4-bit buffers */
 enum { STORE_CHASE, STORE_IR, STORE_REP, STORE_WRONG };
@@ -88,6 +97,18 @@ static const storage_t storage[] = {{"chase 2 x 8/9", STORE_CHASE, 2, 4, 32, 4.0
 
 static long max_errors = 100;
 static long max_frames = 30000;
+static const char *only_points;
+
+/*
+ * The duo-binary points take their own permutation over the 512 couples. S = [3, 13, 27, 5]
+ * gives two code words with one stream under the reference R = 2/3 masks for P 3 mod 4, and
+ * under the R = 8/9 masks for P 1 mod 4. This set keeps both rules of a duo-binary set, has no
+ * such pair under the 1/3, 2/3 and 8/9 masks, and its spread is 26 couples.
+ */
+static const int p_binary = 429;
+static const int s_binary[4] = {3, 13, 27, 5};
+static const int p_duo = 481;
+static const int s_duo[4] = {34, 24, 30, 36};
 
 static alf_code_t code_of(const rate_t *r) {
   alf_code_t c;
@@ -95,11 +116,8 @@ static alf_code_t code_of(const rate_t *r) {
   memset(&c, 0, sizeof(c));
   c.k = K_FER;
   c.lanes = 32;
-  c.p = 429;
-  c.s[0] = 3;
-  c.s[1] = 13;
-  c.s[2] = 27;
-  c.s[3] = 5;
+  c.p = r->code == ALF_CODE_DUO ? p_duo : p_binary;
+  memcpy(c.s, r->code == ALF_CODE_DUO ? s_duo : s_binary, sizeof(c.s));
   c.data_mask = r->data_mask;
   c.parity_mask = r->parity_mask;
   c.period = r->period;
@@ -109,6 +127,7 @@ static alf_code_t code_of(const rate_t *r) {
   c.et_en = 0;
   c.llr_scale = r->llr_scale;
   c.rep = r->rep;
+  c.code = r->code;
   return c;
 }
 
@@ -157,7 +176,8 @@ static int frame_wrong(const uint8_t *hd, const uint8_t *info, int k) {
 
 /* Run every stride-th frame of one point until each decoder has its share of errors */
 static void run_rate_share(int rate_index, point_t *pt, const int *active, int first, int stride) {
-  const rate_t *r = &rates[rate_index];
+  const rate_t *r = rate_index < RATES ? &rates[rate_index]
+                                       : &duo_rates[rate_index - RATES - STORES];
   alf_code_t c = code_of(r);
   alf_code_t single = c;
   alf_code_t one = c;
@@ -251,7 +271,7 @@ static void run_rate_share(int rate_index, point_t *pt, const int *active, int f
 
 /* Code of transmission t of a storage scenario */
 static alf_code_t storage_code(const storage_t *st, int t) {
-  rate_t r = {st->name, 0xFEFE, 0x0005, 16, 0.0, 0.0, st->llr_scale, 1, st->steps, 0, 0};
+  rate_t r = {st->name, 0xFEFE, 0x0005, 16, 0.0, 0.0, st->llr_scale, 1, st->steps, 0, 0, 0};
 
   /* Send what the 1/3 entry adds to R = 8/9, or the 1/3 entry at REP 1, then REP 4 */
   if (st->kind == STORE_IR && t > 0) {
@@ -345,7 +365,7 @@ static void run_storage_share(int index, point_t *pt, const int *active, int fir
 }
 
 static void run_share(int index, point_t *pt, const int *active, int first, int stride) {
-  if (index < RATES) run_rate_share(index, pt, active, first, stride);
+  if (index < RATES || index >= RATES + STORES) run_rate_share(index, pt, active, first, stride);
   else run_storage_share(index, pt, active, first, stride);
 }
 
@@ -445,12 +465,46 @@ static int sweep(int index, const char *name, double first_db, double last_db, i
   return 0;
 }
 
+/* Sweep one rate point, 1 when it passes */
+static int measure_rate(const rate_t *r, int index, int workers) {
+  char name[64];
+  double at[DECODERS], reached, gap;
+  int ok;
+
+  snprintf(name, sizeof(name), "R = %s", r->name);
+  if (sweep(index, name, r->first_db, r->last_db, DECODERS, decoder_names, workers, at,
+            &reached) != 0)
+    return -1;
+  printf("%s: one-window loss %.3f dB\n", name, at[DEC_ONE_WINDOW] - at[DEC_FLOAT]);
+  gap = at[DEC_FIXED] - at[DEC_FLOAT];
+
+  /* Only the required rates have a target, every point must find its crossings */
+  if (r->required) {
+    ok = !isnan(gap) && gap <= TARGET_GAP_DB;
+    printf("%s: fixed-point loss %.3f dB, target %.1f dB: %s\n", name, gap, TARGET_GAP_DB,
+           ok ? "pass" : "FAIL");
+  } else {
+    ok = !isnan(gap);
+    printf("%s: fixed-point loss %.3f dB, no target: %s\n", name, gap,
+           ok ? "measured" : "FAIL, no crossing");
+  }
+  fflush(stdout);
+  return ok;
+}
+
+/* A fourth argument runs only the points whose name contains it */
+static int selected(const char *name) {
+  return only_points == NULL || strstr(name, only_points) != NULL;
+}
+
 int main(int argc, char **argv) {
   int workers = argc > 1 ? atoi(argv[1]) : 8;
   int fails = 0, passes = 0;
+  time_t started = time(NULL);
 
   if (argc > 2) max_errors = atol(argv[2]);
   if (argc > 3) max_frames = atol(argv[3]);
+  if (argc > 4) only_points = argv[4];
   if (workers < 1) workers = 1;
   if (workers > 64) workers = 64;
   printf("K = %d, %d iterations, early termination off, %ld frame errors or %ld frames a point,"
@@ -459,28 +513,10 @@ int main(int argc, char **argv) {
   fflush(stdout);
 
   for (int r = 0; r < RATES; r++) {
-    char name[64];
-    double at[DECODERS], reached, gap;
     int ok;
-
-    snprintf(name, sizeof(name), "R = %s", rates[r].name);
-    if (sweep(r, name, rates[r].first_db, rates[r].last_db, DECODERS, decoder_names, workers, at,
-              &reached) != 0)
-      return 2;
-    printf("%s: one-window loss %.3f dB\n", name, at[DEC_ONE_WINDOW] - at[DEC_FLOAT]);
-    gap = at[DEC_FIXED] - at[DEC_FLOAT];
-
-    /* Only the required rates have a target, every point must find its crossings */
-    if (rates[r].required) {
-      ok = !isnan(gap) && gap <= TARGET_GAP_DB;
-      printf("%s: fixed-point loss %.3f dB, target %.1f dB: %s\n", name, gap, TARGET_GAP_DB,
-             ok ? "pass" : "FAIL");
-    } else {
-      ok = !isnan(gap);
-      printf("%s: fixed-point loss %.3f dB, no target: %s\n", name, gap,
-             ok ? "measured" : "FAIL, no crossing");
-    }
-    fflush(stdout);
+    if (!selected(rates[r].name)) continue;
+    ok = measure_rate(&rates[r], r, workers);
+    if (ok < 0) return 2;
     if (ok) passes++;
     else fails++;
   }
@@ -491,6 +527,7 @@ int main(int argc, char **argv) {
     double at[DECODERS], reached;
     int ok;
 
+    if (!selected(st->name)) continue;
     if (sweep(RATES + j, st->name, st->first_db, st->last_db, 2, storage_decoders, workers, at,
               &reached) != 0)
       return 2;
@@ -510,6 +547,23 @@ int main(int argc, char **argv) {
     if (ok) passes++;
     else fails++;
   }
+
+  /* Duo-binary rates against the floating-point duo-binary decoder */
+  for (int r = 0; r < DUO_RATES; r++) {
+    int ok;
+    if (!selected(duo_rates[r].name)) continue;
+    ok = measure_rate(&duo_rates[r], RATES + STORES + r, workers);
+    if (ok < 0) return 2;
+    if (ok) passes++;
+    else fails++;
+  }
+
+  /* A filter that selects nothing runs no check */
+  if (passes + fails == 0) {
+    printf("no point selected\n");
+    fails++;
+  }
+  printf("whole run in %ld s\n", (long)(time(NULL) - started));
   printf("%d passed, %d failed\n", passes, fails);
   return fails != 0;
 }

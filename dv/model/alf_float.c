@@ -247,18 +247,183 @@ static void float_siso(int k, const double *lu, const double *lp, double (*alpha
   }
 }
 
+/* Duo-binary Max-Log-MAP on natural states, symbol values against 00 */
+#define SYMBOLS 4
+
+static int dnext[ALF_STATES][SYMBOLS];
+static int dparity[ALF_STATES][SYMBOLS];
+
+static void fill_duo_tables(void) {
+  for (int s = 0; s < ALF_STATES; s++) {
+    for (int z = 0; z < SYMBOLS; z++) {
+      dnext[s][z] = alf_duo_next(s, z);
+      dparity[s][z] = alf_duo_parity(s, z);
+    }
+  }
+}
+
+static double duo_branch(int s, int z, const double *lu, double ly, double lw) {
+  int yw = dparity[s][z];
+  return (z != 0 ? lu[z - 1] : 0.0) + ((yw & 2) ? 0.0 : ly) + ((yw & 1) ? 0.0 : lw);
+}
+
+static void duo_ffwd(const double *in, const double *lu, double ly, double lw, double *out) {
+  double top = -HUGE_VAL;
+
+  for (int s = 0; s < ALF_STATES; s++) out[s] = -HUGE_VAL;
+  for (int s = 0; s < ALF_STATES; s++) {
+    for (int z = 0; z < SYMBOLS; z++) {
+      double m = in[s] + duo_branch(s, z, lu, ly, lw);
+      if (m > out[dnext[s][z]]) out[dnext[s][z]] = m;
+    }
+  }
+  for (int s = 0; s < ALF_STATES; s++)
+    if (out[s] > top) top = out[s];
+  for (int s = 0; s < ALF_STATES; s++) out[s] -= top;
+}
+
+static void duo_fbwd(const double *in, const double *lu, double ly, double lw, double *out) {
+  double top = -HUGE_VAL;
+
+  for (int s = 0; s < ALF_STATES; s++) {
+    double best = -HUGE_VAL;
+    for (int z = 0; z < SYMBOLS; z++) {
+      double m = duo_branch(s, z, lu, ly, lw) + in[dnext[s][z]];
+      if (m > best) best = m;
+    }
+    out[s] = best;
+    if (best > top) top = best;
+  }
+  for (int s = 0; s < ALF_STATES; s++) out[s] -= top;
+}
+
+/* One constituent pass over the couples, a warm-up lap in each direction closes the circle */
+static void float_duo_siso(int couples, const double (*lu)[3], const double *ly, const double *lw,
+                           double (*alpha)[ALF_STATES], double (*beta)[ALF_STATES],
+                           double (*llr)[3]) {
+  double tmp[ALF_STATES];
+
+  memset(alpha[0], 0, sizeof(alpha[0]));
+  for (int j = 0; j < couples; j++) {
+    duo_ffwd(alpha[0], lu[j], ly[j], lw[j], tmp);
+    memcpy(alpha[0], tmp, sizeof(tmp));
+  }
+  for (int j = 0; j < couples; j++) duo_ffwd(alpha[j], lu[j], ly[j], lw[j], alpha[j + 1]);
+
+  memset(beta[couples], 0, sizeof(beta[couples]));
+  for (int j = couples - 1; j >= 0; j--) {
+    duo_fbwd(beta[couples], lu[j], ly[j], lw[j], tmp);
+    memcpy(beta[couples], tmp, sizeof(tmp));
+  }
+  for (int j = couples - 1; j >= 0; j--) duo_fbwd(beta[j + 1], lu[j], ly[j], lw[j], beta[j]);
+
+  for (int j = 0; j < couples; j++) {
+    double best[SYMBOLS] = {-HUGE_VAL, -HUGE_VAL, -HUGE_VAL, -HUGE_VAL};
+    for (int s = 0; s < ALF_STATES; s++) {
+      for (int z = 0; z < SYMBOLS; z++) {
+        double m = alpha[j][s] + duo_branch(s, z, lu[j], ly[j], lw[j]) + beta[j + 1][dnext[s][z]];
+        if (m > best[z]) best[z] = m;
+      }
+    }
+    for (int z = 1; z < SYMBOLS; z++) llr[j][z - 1] = best[z] - best[0];
+  }
+}
+
+/* Symbol z of interleaved couple x as held by its natural couple */
+static int natural_symbol(int x, int z) { return x % 2 == 0 ? ((z & 1) << 1) | (z >> 1) : z; }
+
+static void float_duo_decode(const alf_code_t *c, const double *ys, const double *yp1,
+                             const double *yp2, int iterations, double ext_scale, uint8_t *hd) {
+  int couples = c->k / 2;
+  double (*alpha)[ALF_STATES] =
+      (double (*)[ALF_STATES])malloc(sizeof(*alpha) * ((size_t)couples + 1));
+  double (*beta)[ALF_STATES] =
+      (double (*)[ALF_STATES])malloc(sizeof(*beta) * ((size_t)couples + 1));
+  double (*e1)[3] = (double (*)[3])calloc((size_t)couples, sizeof(*e1));
+  double (*e2)[3] = (double (*)[3])calloc((size_t)couples, sizeof(*e2));
+  double (*ls)[3] = (double (*)[3])calloc((size_t)couples, sizeof(*ls));
+  double (*lu)[3] = (double (*)[3])calloc((size_t)couples, sizeof(*lu));
+  double (*llr)[3] = (double (*)[3])calloc((size_t)couples, sizeof(*llr));
+  double *ly = (double *)calloc((size_t)couples, sizeof(double));
+  double *lw = (double *)calloc((size_t)couples, sizeof(double));
+  int *pi = (int *)calloc((size_t)couples, sizeof(int));
+
+  fill_duo_tables();
+  for (int j = 0; j < couples; j++) {
+    pi[j] = alf_duo_pi(c, j);
+    ls[j][0] = -ys[2 * j + 1];
+    ls[j][1] = -ys[2 * j];
+    ls[j][2] = -ys[2 * j] - ys[2 * j + 1];
+  }
+
+  for (int t = 0; t < iterations; t++) {
+    /* First constituent in natural order */
+    for (int j = 0; j < couples; j++) {
+      for (int z = 0; z < 3; z++) lu[j][z] = e2[j][z] + ls[j][z];
+      ly[j] = yp1[2 * j];
+      lw[j] = yp1[2 * j + 1];
+    }
+    float_duo_siso(couples, (const double (*)[3])lu, ly, lw, alpha, beta, llr);
+    for (int j = 0; j < couples; j++)
+      for (int z = 0; z < 3; z++) e1[j][z] = ext_scale * (llr[j][z] - lu[j][z]);
+
+    /* Second constituent on interleaved couples, 01 and 10 exchanged on even ones */
+    for (int x = 0; x < couples; x++) {
+      for (int z = 1; z < SYMBOLS; z++) {
+        int n = natural_symbol(x, z) - 1;
+        lu[x][z - 1] = e1[pi[x]][n] + ls[pi[x]][n];
+      }
+      ly[x] = yp2[2 * x];
+      lw[x] = yp2[2 * x + 1];
+    }
+    float_duo_siso(couples, (const double (*)[3])lu, ly, lw, alpha, beta, llr);
+    for (int x = 0; x < couples; x++) {
+      int j = pi[x], decided = 0;
+      double top = 0.0;
+      for (int z = 1; z < SYMBOLS; z++) {
+        e2[j][natural_symbol(x, z) - 1] = ext_scale * (llr[x][z - 1] - lu[x][z - 1]);
+        if (llr[x][z - 1] > top) {
+          top = llr[x][z - 1];
+          decided = z;
+        }
+      }
+      decided = natural_symbol(x, decided);
+      hd[2 * j] = (uint8_t)(decided >> 1);
+      hd[2 * j + 1] = (uint8_t)(decided & 1);
+    }
+  }
+
+  free(alpha);
+  free(beta);
+  free(e1);
+  free(e2);
+  free(ls);
+  free(lu);
+  free(llr);
+  free(ly);
+  free(lw);
+  free(pi);
+}
+
 void alf_float_decode(const alf_code_t *c, const double *ys, const double *yp1, const double *yp2,
                       int iterations, double ext_scale, uint8_t *hd) {
   int k = c->k;
-  double (*alpha)[ALF_STATES] = (double (*)[ALF_STATES])malloc(sizeof(*alpha) * ((size_t)k + 1));
-  double (*beta)[ALF_STATES] = (double (*)[ALF_STATES])malloc(sizeof(*beta) * ((size_t)k + 1));
-  double *e1 = (double *)calloc((size_t)k, sizeof(double));
-  double *e2 = (double *)calloc((size_t)k, sizeof(double));
-  double *lu = (double *)calloc((size_t)k, sizeof(double));
-  double *lp = (double *)calloc((size_t)k, sizeof(double));
-  double *llr = (double *)calloc((size_t)k, sizeof(double));
-  int *pi = (int *)calloc((size_t)k, sizeof(int));
+  double (*alpha)[ALF_STATES], (*beta)[ALF_STATES];
+  double *e1, *e2, *lu, *lp, *llr;
+  int *pi;
 
+  if (c->code == ALF_CODE_DUO) {
+    float_duo_decode(c, ys, yp1, yp2, iterations, ext_scale, hd);
+    return;
+  }
+  alpha = (double (*)[ALF_STATES])malloc(sizeof(*alpha) * ((size_t)k + 1));
+  beta = (double (*)[ALF_STATES])malloc(sizeof(*beta) * ((size_t)k + 1));
+  e1 = (double *)calloc((size_t)k, sizeof(double));
+  e2 = (double *)calloc((size_t)k, sizeof(double));
+  lu = (double *)calloc((size_t)k, sizeof(double));
+  lp = (double *)calloc((size_t)k, sizeof(double));
+  llr = (double *)calloc((size_t)k, sizeof(double));
+  pi = (int *)calloc((size_t)k, sizeof(int));
   fill_float_tables();
   for (int j = 0; j < k; j++) pi[j] = alf_pi(c, j);
 

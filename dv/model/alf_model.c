@@ -35,14 +35,17 @@ int alf_pi(const alf_code_t *c, int i) {
   return (int)(v % c->k);
 }
 
+/* Bits in binary mode, couples in duo-binary mode */
 int alf_ilv_bijective(const alf_code_t *c) {
+  int duo = c->code == ALF_CODE_DUO;
+  int n = duo ? c->k / 2 : c->k;
   uint8_t *seen;
   int ok = 1;
 
   if (c->k <= 0 || c->k > ALF_K_MAX) return 0;
-  seen = (uint8_t *)calloc((size_t)c->k, 1);
-  for (int i = 0; i < c->k && ok; i++) {
-    int v = alf_pi(c, i);
+  seen = (uint8_t *)calloc((size_t)n, 1);
+  for (int i = 0; i < n && ok; i++) {
+    int v = duo ? alf_duo_pi(c, i) : alf_pi(c, i);
     if (v < 0 || seen[v]) ok = 0;
     else seen[v] = 1;
   }
@@ -104,9 +107,46 @@ static void encode_one(int k, const uint8_t *u, uint8_t *p) {
   }
 }
 
-void alf_encode(const alf_code_t *c, const uint8_t *u, uint8_t *s, uint8_t *p1, uint8_t *p2) {
-  uint8_t *ui = (uint8_t *)malloc((size_t)c->k);
+/* Encode K/2 symbols with circular termination, Y to p(2j) and W to p(2j + 1) */
+static void encode_duo_one(int couples, const uint8_t *z, uint8_t *p) {
+  int s = 0, c;
 
+  for (int j = 0; j < couples; j++) s = alf_duo_next(s, z[j]);
+  c = alf_duo_circulation_state(2 * couples, s);
+  s = c < 0 ? 0 : c;
+  for (int j = 0; j < couples; j++) {
+    int yw = alf_duo_parity(s, z[j]);
+    p[2 * j] = (uint8_t)(yw >> 1);
+    p[2 * j + 1] = (uint8_t)(yw & 1);
+    s = alf_duo_next(s, z[j]);
+  }
+}
+
+/* Second constituent takes natural couple pi(x), with A and B swapped for even x */
+static void encode_duo(const alf_code_t *c, const uint8_t *u, uint8_t *p1, uint8_t *p2) {
+  int couples = c->k / 2;
+  uint8_t *z = (uint8_t *)calloc((size_t)couples, 1);
+
+  for (int j = 0; j < couples; j++) z[j] = (uint8_t)(2 * u[2 * j] + u[2 * j + 1]);
+  encode_duo_one(couples, z, p1);
+  for (int x = 0; x < couples; x++) {
+    int j = alf_duo_pi(c, x);
+    int a = u[2 * j], b = u[2 * j + 1];
+    z[x] = (uint8_t)(x % 2 == 0 ? 2 * b + a : 2 * a + b);
+  }
+  encode_duo_one(couples, z, p2);
+  free(z);
+}
+
+void alf_encode(const alf_code_t *c, const uint8_t *u, uint8_t *s, uint8_t *p1, uint8_t *p2) {
+  uint8_t *ui;
+
+  if (c->code == ALF_CODE_DUO) {
+    memcpy(s, u, (size_t)c->k);
+    encode_duo(c, u, p1, p2);
+    return;
+  }
+  ui = (uint8_t *)malloc((size_t)c->k);
   for (int i = 0; i < c->k; i++) {
     s[i] = u[i];
     ui[i] = u[alf_pi(c, i)];
@@ -253,6 +293,55 @@ static void note_vector(const int64_t v[ALF_STATES]) {
   stats.vectors++;
 }
 
+/* Largest minus smallest of n values */
+static int64_t spread_of(const int64_t *v, int n) {
+  int64_t lo = v[0], hi = v[0];
+
+  for (int j = 1; j < n; j++) {
+    if (v[j] < lo) lo = v[j];
+    if (v[j] > hi) hi = v[j];
+  }
+  return hi - lo;
+}
+
+/* Path metrics of a couple and the forward candidates of every end label */
+static void note_duo_forward(const int64_t alpha[ALF_STATES], const int lu[3], int ly, int lw) {
+  int64_t g[ALF_DUO_PATHS], cand[ALF_STATES][4];
+  int fill[ALF_STATES] = {0};
+
+  for (int path = 0; path < ALF_DUO_PATHS; path++) {
+    int end = alf_duo_path_end(path);
+    g[path] = alf_duo_path_branch(path, lu, ly, lw);
+    cand[end][fill[end]++] = alpha[path >> 2] + g[path];
+  }
+  if (spread_of(g, ALF_DUO_PATHS) > stats.max_branch_spread)
+    stats.max_branch_spread = spread_of(g, ALF_DUO_PATHS);
+  for (int s = 0; s < ALF_STATES; s++)
+    if (spread_of(cand[s], 4) > stats.max_acs_spread) stats.max_acs_spread = spread_of(cand[s], 4);
+}
+
+static void note_duo_backward(const int64_t beta[ALF_STATES], const int lu[3], int ly, int lw) {
+  for (int s = 0; s < ALF_STATES; s++) {
+    int64_t cand[4];
+    for (int e = 0; e < 4; e++) {
+      int path = 4 * s + e;
+      cand[e] = alf_duo_path_branch(path, lu, ly, lw) + beta[alf_duo_path_end(path)];
+    }
+    if (spread_of(cand, 4) > stats.max_acs_spread) stats.max_acs_spread = spread_of(cand, 4);
+  }
+}
+
+/* Path sums of the LLR units, both vectors taken relative to label 0 */
+static void note_duo_llr(const int64_t alpha[ALF_STATES], const int64_t beta[ALF_STATES],
+                         const int lu[3], int ly, int lw) {
+  for (int path = 0; path < ALF_DUO_PATHS; path++) {
+    int64_t m = (alpha[path >> 2] - alpha[0]) + alf_duo_path_branch(path, lu, ly, lw) +
+                (beta[alf_duo_path_end(path)] - beta[0]);
+    int64_t mag = m < 0 ? -m : m;
+    if (mag > stats.max_candidate) stats.max_candidate = mag;
+  }
+}
+
 /* Trellis tables, filled from the functions above on first use */
 static int next_tab[ALF_STATES][2];
 static int parity_tab[ALF_STATES][2];
@@ -373,12 +462,14 @@ struct alf_decoder {
   int8_t ys[ALF_K_MAX];
   int8_t yp1[ALF_K_MAX];
   int8_t yp2[ALF_K_MAX];
-  int8_t ext[ALF_K_MAX];
+  int8_t ext[3 * ALF_K_MAX / 2];
   uint8_t hd[ALF_K_MAX];
   int lu[ALF_K_MAX];
   int lp[ALF_K_MAX];
   int ls[ALF_K_MAX];
   int pos[ALF_K_MAX];
+  int sym_lu[ALF_K_MAX / 2][3];
+  int sym_ls[ALF_K_MAX / 2][3];
   int64_t start_alpha[2][ALF_K_MAX / 32][ALF_STATES];
   int64_t start_beta[2][ALF_K_MAX / 32][ALF_STATES];
   int64_t end_alpha[ALF_K_MAX / 32][ALF_STATES];
@@ -390,17 +481,22 @@ struct alf_decoder {
 alf_decoder_t *alf_decoder_new(const alf_code_t *c, const int8_t *ys, const int8_t *yp1,
                                const int8_t *yp2) {
   alf_decoder_t *d;
-  int m = alf_windows(c->k, c->lanes);
+  int m = alf_job_windows(c);
 
-  if (c->k <= 0 || c->k > ALF_K_MAX || m <= 0 || c->k % m != 0 || (c->k / m) % 2 != 0 ||
-      c->k / m < ALF_WARMUP)
+  if (c->code == ALF_CODE_DUO) {
+    if (c->k <= 0 || c->k > ALF_K_MAX || c->k % 2 != 0 || m <= 0 || (c->k / 2) % m != 0 ||
+        c->k / (2 * m) < ALF_DUO_WARMUP)
+      return NULL;
+  } else if (c->code != ALF_CODE_BINARY || c->k <= 0 || c->k > ALF_K_MAX || m <= 0 ||
+             c->k % m != 0 || (c->k / m) % 2 != 0 || c->k / m < ALF_WARMUP) {
     return NULL;
+  }
   fill_tables();
   d = (alf_decoder_t *)calloc(1, sizeof(*d));
   if (d == NULL) return NULL;
   d->code = *c;
   d->windows = m;
-  d->win_len = c->k / m;
+  d->win_len = c->code == ALF_CODE_DUO ? c->k / (2 * m) : c->k / m;
   memcpy(d->ys, ys, (size_t)c->k);
   memcpy(d->yp1, yp1, (size_t)c->k);
   memcpy(d->yp2, yp2, (size_t)c->k);
@@ -466,21 +562,119 @@ static void run_window(alf_decoder_t *d, int second, int w) {
   memcpy(d->end_beta[w], d->beta[g], sizeof(d->end_beta[w]));
 }
 
+/* Duo-binary: symbol 01 and 10 exchanged, 00 and 11 kept */
+static int swap_symbol(int z) { return ((z & 1) << 1) | (z >> 1); }
+
+/* Symbol z of step k as stored at natural couple pos(k) */
+static int stored_symbol(int second, int k, int z) {
+  return second && k % 2 == 0 ? swap_symbol(z) : z;
+}
+
+/* Couple of the half-iteration order at local offset x of window w */
+static int window_couple(const alf_decoder_t *d, int w, int x) {
+  int couples = d->code.k / 2;
+  return ((w * d->win_len + x) % couples + couples) % couples;
+}
+
+static void run_window_duo(alf_decoder_t *d, int second, int w) {
+  const alf_code_t *c = &d->code;
+  int n = d->win_len;
+  int g = ALF_DUO_WARMUP;
+
+  /* Forward from x = -G, alpha[x + G] */
+  memcpy(d->alpha[0], d->start_alpha[second][w], sizeof(d->alpha[0]));
+  for (int x = -g; x < n; x++) {
+    int k = window_couple(d, w, x);
+    alf_duo_fwd(d->alpha[x + g], d->sym_lu[k], d->lp[2 * k], d->lp[2 * k + 1],
+                d->alpha[x + g + 1]);
+    if (stats_on) {
+      note_duo_forward(d->alpha[x + g], d->sym_lu[k], d->lp[2 * k], d->lp[2 * k + 1]);
+      note_vector(d->alpha[x + g + 1]);
+    }
+  }
+
+  /* Backward from x = W + G, beta[x] */
+  memcpy(d->beta[n + g], d->start_beta[second][w], sizeof(d->beta[0]));
+  for (int x = n + g - 1; x >= 0; x--) {
+    int k = window_couple(d, w, x);
+    alf_duo_bwd(d->beta[x + 1], d->sym_lu[k], d->lp[2 * k], d->lp[2 * k + 1], d->beta[x]);
+    if (stats_on) {
+      note_duo_backward(d->beta[x + 1], d->sym_lu[k], d->lp[2 * k], d->lp[2 * k + 1]);
+      note_vector(d->beta[x]);
+    }
+  }
+
+  /* Write outputs of the window's own couples only */
+  for (int x = 0; x < n; x++) {
+    int k = window_couple(d, w, x);
+    int j = d->pos[k];
+    int64_t llr[3];
+
+    alf_duo_llr(d->alpha[x + g], d->beta[x + 1], d->sym_lu[k], d->lp[2 * k], d->lp[2 * k + 1],
+                llr);
+    if (stats_on)
+      note_duo_llr(d->alpha[x + g], d->beta[x + 1], d->sym_lu[k], d->lp[2 * k], d->lp[2 * k + 1]);
+    for (int z = 1; z <= 3; z++) {
+      int ls = second ? 0 : d->sym_ls[k][z - 1];
+      d->ext[3 * j + stored_symbol(second, k, z) - 1] =
+          (int8_t)alf_ext_value(llr[z - 1], d->sym_lu[k][z - 1], ls, c->ext_scale);
+    }
+
+    /* Swap the decided bits back on an even interleaved couple */
+    if (second) {
+      int decided = stored_symbol(second, k, alf_duo_hard(llr));
+      d->hd[2 * j] = (uint8_t)(decided >> 1);
+      d->hd[2 * j + 1] = (uint8_t)(decided & 1);
+    }
+  }
+
+  /* Capture alpha at x = W - G and beta at x = G for the neighbours */
+  memcpy(d->end_alpha[w], d->alpha[n], sizeof(d->end_alpha[w]));
+  memcpy(d->end_beta[w], d->beta[g], sizeof(d->end_beta[w]));
+}
+
+/* Duo-binary inputs of every couple, read before any write */
+static void read_duo_inputs(alf_decoder_t *d, int second) {
+  const alf_code_t *c = &d->code;
+  static const int no_apriori[3] = {0, 0, 0};
+
+  for (int k = 0; k < c->k / 2; k++) {
+    int j = second ? alf_duo_pi(c, k) : k;
+    int la[3], ls[2] = {0, 0};
+
+    for (int z = 1; z <= 3; z++) la[z - 1] = d->ext[3 * j + stored_symbol(second, k, z) - 1];
+    if (!second) {
+      ls[0] = d->ys[2 * j];
+      ls[1] = d->ys[2 * j + 1];
+    }
+    d->pos[k] = j;
+    alf_duo_lu(la, ls, d->sym_lu[k]);
+    alf_duo_lu(no_apriori, ls, d->sym_ls[k]);
+    d->lp[2 * k] = second ? d->yp2[2 * k] : d->yp1[2 * k];
+    d->lp[2 * k + 1] = second ? d->yp2[2 * k + 1] : d->yp1[2 * k + 1];
+  }
+}
+
 void alf_decoder_half(alf_decoder_t *d) {
   const alf_code_t *c = &d->code;
   int second = d->half & 1;
   int m = d->windows;
 
-  /* Read every input before any write */
-  for (int k = 0; k < c->k; k++) {
-    int i = second ? alf_pi(c, k) : k;
-    d->pos[k] = i;
-    d->lu[k] = second ? d->ext[i] : d->ext[i] + d->ys[i];
-    d->lp[k] = second ? d->yp2[k] : d->yp1[k];
-    d->ls[k] = second ? 0 : d->ys[i];
-  }
+  if (c->code == ALF_CODE_DUO) {
+    read_duo_inputs(d, second);
+    for (int w = 0; w < m; w++) run_window_duo(d, second, w);
+  } else {
+    /* Read every input before any write */
+    for (int k = 0; k < c->k; k++) {
+      int i = second ? alf_pi(c, k) : k;
+      d->pos[k] = i;
+      d->lu[k] = second ? d->ext[i] : d->ext[i] + d->ys[i];
+      d->lp[k] = second ? d->yp2[k] : d->yp1[k];
+      d->ls[k] = second ? 0 : d->ys[i];
+    }
 
-  for (int w = 0; w < m; w++) run_window(d, second, w);
+    for (int w = 0; w < m; w++) run_window(d, second, w);
+  }
 
   /* Hand the window boundaries to the neighbours */
   for (int w = 0; w < m; w++) {
@@ -488,6 +682,23 @@ void alf_decoder_half(alf_decoder_t *d) {
     memcpy(d->start_beta[second][w], d->end_beta[(w + 1) % m], sizeof(d->end_beta[0]));
   }
   d->half++;
+}
+
+/* Checks in the order of the descriptor checker, OK when the job can run */
+int alf_job_status(const alf_code_t *c) {
+  if (c->code == ALF_CODE_DUO) {
+    int couples = c->k / 2;
+    if (!alf_duo_k_valid(c->k, c->lanes, ALF_K_MAX)) return ALF_ST_K_INVALID;
+    for (int l = 0; l < 4; l++)
+      if (c->s[l] < 0 || c->s[l] >= couples) return ALF_ST_PSET_INVALID;
+    if (c->p < 0 || c->p >= couples || gcd(c->p, c->k) != 1) return ALF_ST_PSET_INVALID;
+    if (!alf_duo_rules_ok(c)) return ALF_ST_ILV_COLLISION;
+    return ALF_ST_OK;
+  }
+  if (c->k <= 0 || c->k > ALF_K_MAX || c->k % 7 == 0) return ALF_ST_K_INVALID;
+  if (c->code != ALF_CODE_BINARY || gcd(c->p, c->k) != 1) return ALF_ST_PSET_INVALID;
+  if (!alf_ilv_contention_free(c)) return ALF_ST_ILV_COLLISION;
+  return ALF_ST_OK;
 }
 
 void alf_decode(const alf_code_t *c, const int8_t *ys, const int8_t *yp1, const int8_t *yp2,
@@ -500,18 +711,8 @@ void alf_decode(const alf_code_t *c, const int8_t *ys, const int8_t *yp1, const 
   memset(hd, 0, (size_t)c->k);
   res->iterations = 0;
   res->crc_pass = 0;
-  if (c->k <= 0 || c->k > ALF_K_MAX || c->k % 7 == 0) {
-    res->status = ALF_ST_K_INVALID;
-    return;
-  }
-  if (gcd(c->p, c->k) != 1) {
-    res->status = ALF_ST_PSET_INVALID;
-    return;
-  }
-  if (!alf_ilv_contention_free(c)) {
-    res->status = ALF_ST_ILV_COLLISION;
-    return;
-  }
+  res->status = alf_job_status(c);
+  if (res->status != ALF_ST_OK) return;
 
   d = alf_decoder_new(c, ys, yp1, yp2);
   if (d == NULL) {

@@ -30,6 +30,7 @@ typedef struct {
   int et_en;
   int llr_scale;
   int rep;
+  int code;
 } alf_code_t;
 
 /* Status codes of the interface specification */
@@ -138,6 +139,8 @@ typedef struct {
   int64_t max_spread;
   int64_t max_candidate;
   int64_t vectors;
+  int64_t max_branch_spread; /* duo-binary: the 32 path metrics of one couple */
+  int64_t max_acs_spread;    /* duo-binary: the four candidates of one state */
 } alf_metric_stats_t;
 
 void alf_metric_stats_enable(int enable);
@@ -173,11 +176,13 @@ typedef struct {
   int pset;
   int count;
   int format;
+  int code;
 } alf_harq_hdr_t;
 
 void alf_harq_hdr_pack(const alf_harq_hdr_t *h, uint8_t *image);
 void alf_harq_hdr_unpack(const uint8_t *image, alf_harq_hdr_t *h);
 int alf_harq_check(const uint8_t *src_image, int k, int pset);
+int alf_harq_check_code(const uint8_t *src_image, int k, int pset, int code);
 int alf_harq_combine(int k, int combine, const int8_t *src_sums, const int8_t *ys,
                      const int8_t *yp1, const int8_t *yp2, int8_t *dst_sums, int8_t *eys,
                      int8_t *eyp1, int8_t *eyp2);
@@ -185,6 +190,9 @@ int alf_harq_count(int combine, int src_count);
 int alf_harq_job(int k, int pset, int combine, int store, int dst_format,
                  const uint8_t *src_image, int8_t *ys, int8_t *yp1, int8_t *yp2, int *clip_count,
                  uint8_t *dst_image);
+int alf_harq_job_code(int k, int pset, int code, int combine, int store, int dst_format,
+                      const uint8_t *src_image, int8_t *ys, int8_t *yp1, int8_t *yp2,
+                      int *clip_count, uint8_t *dst_image);
 
 /* 4-bit format: dither, rounding of a sum to a code, level of a code */
 int alf_harq_dither(int v, int count);
@@ -196,6 +204,41 @@ int alf_harq_bytes(int k, int format);
 int alf_harq_code(const uint8_t *image, int v);
 void alf_harq_set_code(uint8_t *image, int v, int code);
 int alf_harq_stored(const uint8_t *image, int format, int v);
+
+/* Duo-binary mode (CODE = 1 in alf_code_t.code). A symbol z is 2*A + B, so z = 1 is 01 and
+   z = 2 is 10. Symbol value arrays hold z = 1, 2 and 3 at indices 0, 1 and 2. The lane functions
+   take state vectors indexed by the radix-4 label phi(s) of the algorithm specification. The
+   decoder's extrinsic array then holds E(j, z) at 3j + z - 1, and alf_ilv_bijective tests the
+   couple permutation. */
+#define ALF_CODE_BINARY 0
+#define ALF_CODE_DUO 1
+#define ALF_DUO_WARMUP 8
+#define ALF_DUO_PATHS 32
+
+int alf_duo_next(int state, int z);
+int alf_duo_parity(int state, int z); /* 2*Y + W */
+int alf_duo_label(int state);
+int alf_duo_circulation_state(int k, int zero_start_final);
+int alf_duo_pi(const alf_code_t *c, int x);
+int alf_duo_rules_ok(const alf_code_t *c); /* mod-4 rule and parity rule on S */
+int alf_duo_k_valid(int k, int lanes, int k_max);
+int alf_job_status(const alf_code_t *c);    /* K, set and permutation checks, OK or a status */
+int alf_job_windows(const alf_code_t *c);   /* M of either mode */
+int alf_job_win_steps(const alf_code_t *c); /* W = K/(2M), radix-4 steps or couples */
+
+/* Lane arithmetic: lu[3] is Lu(k, z) for z = 1..3 (with Ls in D1), ly and lw the parities */
+void alf_duo_lu(const int la[3], const int ls[2], int lu[3]);
+int64_t alf_duo_path_branch(int path, const int lu[3], int ly, int lw);
+int alf_duo_path_symbol(int path);
+int alf_duo_path_end(int path);    /* end label */
+int alf_duo_path_parity(int path); /* 2*Y + W */
+void alf_duo_fwd(const int64_t alpha_in[ALF_STATES], const int lu[3], int ly, int lw,
+                 int64_t alpha_out[ALF_STATES]);
+void alf_duo_bwd(const int64_t beta_in[ALF_STATES], const int lu[3], int ly, int lw,
+                 int64_t beta_out[ALF_STATES]);
+void alf_duo_llr(const int64_t alpha[ALF_STATES], const int64_t beta[ALF_STATES],
+                 const int lu[3], int ly, int lw, int64_t llr[3]);
+int alf_duo_hard(const int64_t llr[3]); /* decided symbol z, ties to the lower z */
 
 #ifdef __cplusplus
 }

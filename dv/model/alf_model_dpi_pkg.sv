@@ -22,6 +22,8 @@ package alf_model_dpi_pkg;
     int llr_scale
   );
   import "DPI-C" function void alf_dpi_job_free(chandle job);
+
+  // pi(i) over K, or the couple permutation over K/2 for a duo-binary job
   import "DPI-C" function int alf_dpi_pi(
     chandle job,
     int i
@@ -110,6 +112,8 @@ package alf_model_dpi_pkg;
   // Half-iteration stepping
   import "DPI-C" function void alf_dpi_dec_start(chandle job);
   import "DPI-C" function void alf_dpi_dec_half(chandle job);
+
+  // E(i), or E(j, z) at i = 3j + z - 1 for a duo-binary job
   import "DPI-C" function int alf_dpi_dec_ext(
     chandle job,
     int i
@@ -156,6 +160,77 @@ package alf_model_dpi_pkg;
   );
   import "DPI-C" function int alf_dpi_crc_pass(chandle job);
 
+  // Duo-binary mode: CODE of a job (0 binary, 1 duo-binary), 0 when never set
+  import "DPI-C" function void alf_dpi_job_set_code(
+    chandle job,
+    int code
+  );
+  import "DPI-C" function int alf_dpi_job_windows(chandle job);
+  import "DPI-C" function int alf_dpi_job_win_steps(chandle job);
+  import "DPI-C" function int alf_dpi_duo_rules_ok(chandle job);
+  import "DPI-C" function int alf_dpi_job_code(chandle job);
+
+  // K, set and permutation checks of the job's mode in the checker's order: 0 or the status
+  import "DPI-C" function int alf_dpi_job_status(chandle job);
+  import "DPI-C" function int alf_dpi_duo_k_valid(
+    int k,
+    int lanes,
+    int k_max
+  );
+
+  // Duo-binary lane arithmetic on label-indexed vectors, symbol values for 01, 10 and 11
+  import "DPI-C" function void alf_dpi_duo_lu(
+    input  int la01,
+    input  int la10,
+    input  int la11,
+    input  int ls0,
+    input  int ls1,
+    output int lu  [3]
+  );
+  import "DPI-C" function longint alf_dpi_duo_path_branch(
+    int path,
+    int lu01,
+    int lu10,
+    int lu11,
+    int ly,
+    int lw
+  );
+  import "DPI-C" function int alf_dpi_duo_path_symbol(int path);
+  import "DPI-C" function int alf_dpi_duo_path_end(int path);
+  import "DPI-C" function void alf_dpi_duo_fwd(
+    input longint alpha_in[8],
+    input int lu01,
+    input int lu10,
+    input int lu11,
+    input int ly,
+    input int lw,
+    output longint alpha_out[8]
+  );
+  import "DPI-C" function void alf_dpi_duo_bwd(
+    input longint beta_in[8],
+    input int lu01,
+    input int lu10,
+    input int lu11,
+    input int ly,
+    input int lw,
+    output longint beta_out[8]
+  );
+  import "DPI-C" function void alf_dpi_duo_llr(
+    input longint alpha[8],
+    input longint beta[8],
+    input int lu01,
+    input int lu10,
+    input int lu11,
+    input int ly,
+    input int lw,
+    output longint llr[3]
+  );
+  import "DPI-C" function int alf_dpi_duo_hard(
+    longint llr01,
+    longint llr10,
+    longint llr11
+  );
+
   // Encoder jobs
   import "DPI-C" function chandle alf_dpi_enc_new(
     int k,
@@ -176,6 +251,10 @@ package alf_model_dpi_pkg;
     int rep
   );
   import "DPI-C" function int alf_dpi_enc_rep(chandle enc);
+  import "DPI-C" function void alf_dpi_enc_set_code(
+    chandle enc,
+    int code
+  );
   import "DPI-C" function void alf_dpi_enc_random(
     chandle enc,
     int seed
@@ -274,6 +353,12 @@ package alf_model_dpi_pkg;
     chandle buffer,
     int k,
     int pset
+  );
+  import "DPI-C" function int alf_dpi_harq_check_code(
+    chandle buffer,
+    int k,
+    int pset,
+    int code
   );
   import "DPI-C" function int alf_dpi_harq_run(
     chandle job,

@@ -123,7 +123,7 @@ module alf_model_dpi_test;
       check("decode after combining", alf_dpi_decode_chan(job) == 0);
 
       // 4-bit format
-      check("harq dither", alf_dpi_harq_dither('h1234, 'h56) == 1);
+      check("harq dither", alf_dpi_harq_dither('h1234, 'h56) == 15);
       check("harq quant", alf_dpi_harq_quant(-24, 5, 9) == 'hD && alf_dpi_harq_quant(200, 0, 1) == 7);
       check("harq level", alf_dpi_harq_level('hE) == -40 && alf_dpi_harq_level('h8) == 0);
       check("harq buf size", alf_dpi_harq_buf_size(K, 1) == 64 + 3 * K / 2 &&
@@ -168,6 +168,74 @@ module alf_model_dpi_test;
     end
 
     alf_dpi_job_free(job);
+
+    // Duo-binary lane arithmetic from all-zero vectors
+    $display("duo-binary lane arithmetic");
+    begin
+      int lu[3];
+      longint sym[3];
+      alf_dpi_duo_lu(5, 6, 7, 2, 3, lu);
+      check("duo_lu", lu[0] == 2 && lu[1] == 4 && lu[2] == 2);
+      check("duo_path_branch", alf_dpi_duo_path_branch(13, 10, -5, 3, 7, -2) == 8);
+      check("duo_path_table", alf_dpi_duo_path_symbol(13) == 1 && alf_dpi_duo_path_end(13) == 0);
+      alf_dpi_duo_fwd(alpha, 10, -5, 3, 7, -2, alpha_next);
+      check("duo_fwd", alpha_next[0] == 10);
+      alf_dpi_duo_bwd(beta, 10, -5, 3, 7, -2, beta_next);
+      check("duo_bwd", beta_next[0] == 10);
+      alf_dpi_duo_llr(alpha, beta, 10, -5, 3, 7, -2, sym);
+      check("duo_llr", sym[0] == 10 && sym[1] == -5 && sym[2] == 3);
+      check("duo_hard", alf_dpi_duo_hard(sym[0], sym[1], sym[2]) == 1 && alf_dpi_duo_hard(0, 0, 0
+            ) == 0);
+      check("duo_k_valid", alf_dpi_duo_k_valid(4224, 32, 8192) == 0 && alf_dpi_duo_k_valid(
+            1152, 32, 8192) == 1);
+    end
+
+    // Duo-binary job, encoder and HARQ header
+    $display("duo-binary job");
+    begin
+      chandle enc;
+      chandle src;
+      job = alf_dpi_job_new(K, 4, 9, 3, 13, 27, 5, DATA_MASK_2_3, PARITY_MASK_2_3, 8, 6, CRC16_POLY,
+                            16, 8, 1, 4);
+      alf_dpi_job_set_code(job, 1);
+      check("job_code", alf_dpi_job_code(job) == 1 && alf_dpi_job_status(job) == 0);
+      check("job_windows", alf_dpi_job_windows(job) == 4 && alf_dpi_job_win_steps(job) == 16);
+      check("duo_rules_ok", alf_dpi_duo_rules_ok(job) == 1);
+      check("duo pi", alf_dpi_pi(job, 1) == 22 && alf_dpi_pi(job, 2) == 45);
+      alf_dpi_make_block(job, 4, 0, 1);
+      status = alf_dpi_run(job);
+      errors = 0;
+      for (int i = 0; i < K; i++) if (alf_dpi_hd(job, i) != alf_dpi_info_bit(job, i)) errors++;
+      check("duo noiseless decode", status == 0 && errors == 0);
+      alf_dpi_dec_start(job);
+      alf_dpi_dec_half(job);
+      alf_dpi_dec_half(job);
+      value = alf_dpi_dec_ext(job, 3 * K / 2 - 1);
+      check("duo dec_ext", value >= -127 && value <= 127 && alf_dpi_dec_ext(job, 3 * K / 2) == 0);
+
+      enc = alf_dpi_enc_new(K, 9, 3, 13, 27, 5, DATA_MASK_2_3, PARITY_MASK_2_3, 8, CRC16_POLY, 16);
+      alf_dpi_enc_copy_info(enc, job);
+      check("enc_run binary", alf_dpi_enc_run(enc) == 0);
+      alf_dpi_enc_set_code(enc, 1);
+      value = alf_dpi_enc_circulation(enc, 0);
+      check("duo enc_circulation", value >= 0 && value < 8 && alf_dpi_enc_nbits(enc) == 192);
+      check("duo enc_to_job", alf_dpi_enc_to_job(enc, job, 2000, 5) == 1);
+      status = alf_dpi_run(job);
+      errors = 0;
+      for (int i = 0; i < K; i++) if (alf_dpi_hd(job, i) != alf_dpi_enc_bit(enc, i)) errors++;
+      check("duo closed loop", status == 0 && errors == 0);
+
+      src = alf_dpi_harq_buf_new();
+      check("duo harq store", alf_dpi_harq_run(job, null, src, 3, 0, 1) == 0);
+      check("duo harq header", alf_dpi_harq_buf_byte(src, 10) == 'h04);
+      check("harq check_code", alf_dpi_harq_check_code(src, K, 3, 1
+            ) == 0 && alf_dpi_harq_check_code(src, K, 3, 0) == 10 && alf_dpi_harq_check(src, K, 3
+            ) == 10);
+      alf_dpi_harq_buf_free(src);
+      alf_dpi_enc_free(enc);
+      alf_dpi_job_free(job);
+    end
+
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -65,12 +65,81 @@ int alf_enc_circulation(int k, const uint8_t *u) {
   return found;
 }
 
+/* Duo-binary constituent over couples from a start state, Y and W to parity(2j) and (2j + 1) */
+static int duo_run(int couples, const uint8_t *a, const uint8_t *b, int start, uint8_t *parity) {
+  int s1 = (start >> 2) & 1, s2 = (start >> 1) & 1, s3 = start & 1;
+
+  for (int j = 0; j < couples; j++) {
+    int f = (a[j] ^ b[j] ^ s1 ^ s3) & 1;
+    if (parity != NULL) {
+      parity[2 * j] = (uint8_t)(f ^ s2 ^ s3);
+      parity[2 * j + 1] = (uint8_t)(f ^ s3);
+    }
+    s3 = (s2 ^ b[j]) & 1;
+    s2 = (s1 ^ b[j]) & 1;
+    s1 = f;
+  }
+  return 4 * s1 + 2 * s2 + s3;
+}
+
+/* Solve C = A^((K/2) mod 7) C xor Z, -1 when no state or several do */
+static int duo_circulation(int couples, const uint8_t *a, const uint8_t *b) {
+  static const uint8_t zeros[7] = {0};
+  int z = duo_run(couples, a, b, 0, NULL);
+  int found = -1;
+
+  for (int cand = 0; cand < ALF_STATES; cand++) {
+    if ((duo_run(couples % 7, zeros, zeros, cand, NULL) ^ z) == cand) {
+      if (found >= 0) return -1;
+      found = cand;
+    }
+  }
+  return found;
+}
+
+/* Duo-binary constituents, the second on couple pi(x) with A and B swapped for even x */
+static int duo_parity(const alf_code_t *c, const uint8_t *u, uint8_t *p1, uint8_t *p2,
+                      int circ[2]) {
+  int couples = c->k / 2;
+  uint8_t *a = (uint8_t *)malloc((size_t)couples);
+  uint8_t *b = (uint8_t *)malloc((size_t)couples);
+  uint8_t *ai = (uint8_t *)malloc((size_t)couples);
+  uint8_t *bi = (uint8_t *)malloc((size_t)couples);
+  int c1, c2;
+
+  for (int x = 0; x < couples; x++) {
+    int j = alf_duo_pi(c, x);
+    a[x] = u[2 * x];
+    b[x] = u[2 * x + 1];
+    ai[x] = x % 2 == 0 ? u[2 * j + 1] : u[2 * j];
+    bi[x] = x % 2 == 0 ? u[2 * j] : u[2 * j + 1];
+  }
+  c1 = duo_circulation(couples, a, b);
+  c2 = duo_circulation(couples, ai, bi);
+  duo_run(couples, a, b, c1, p1);
+  duo_run(couples, ai, bi, c2, p2);
+  if (circ != NULL) {
+    circ[0] = c1;
+    circ[1] = c2;
+  }
+  free(a);
+  free(b);
+  free(ai);
+  free(bi);
+  return ALF_ST_OK;
+}
+
 /* Both constituents, two passes each */
 int alf_enc_parity(const alf_code_t *c, const uint8_t *u, uint8_t *p1, uint8_t *p2,
                    int circ[2]) {
   uint8_t *ui;
   int c1, c2;
 
+  /* Any CODE other than binary takes the descriptor checks of its own mode */
+  if (c->code != ALF_CODE_BINARY) {
+    int status = alf_job_status(c);
+    return status == ALF_ST_OK ? duo_parity(c, u, p1, p2, circ) : status;
+  }
   if (c->k <= 0 || c->k > ALF_K_MAX || c->k % 7 == 0) return ALF_ST_K_INVALID;
   if (!alf_ilv_contention_free(c)) return ALF_ST_ILV_COLLISION;
   ui = (uint8_t *)malloc((size_t)c->k);

@@ -22,7 +22,7 @@ void alf_harq_hdr_pack(const alf_harq_hdr_t *h, uint8_t *image) {
   image[0x05] = (uint8_t)((h->k >> 8) & 0xFF);
   image[0x06] = (uint8_t)(h->pset & 0xF);
   image[0x08] = (uint8_t)(h->count & 0xFF);
-  image[0x0A] = (uint8_t)(h->format & 0x3);
+  image[0x0A] = (uint8_t)((h->format & 0x3) | ((h->code & 0x3) << 2));
 }
 
 void alf_harq_hdr_unpack(const uint8_t *image, alf_harq_hdr_t *h) {
@@ -31,17 +31,22 @@ void alf_harq_hdr_unpack(const uint8_t *image, alf_harq_hdr_t *h) {
   h->pset = image[0x06] & 0xF;
   h->count = image[0x08];
   h->format = image[0x0A] & 0x3;
+  h->code = (image[0x0A] >> 2) & 0x3;
 }
 
 /* FORMAT 2 and 3 are not defined and fail like a mismatch */
-int alf_harq_check(const uint8_t *src_image, int k, int pset) {
+int alf_harq_check_code(const uint8_t *src_image, int k, int pset, int code) {
   alf_harq_hdr_t h;
 
   alf_harq_hdr_unpack(src_image, &h);
-  if (!h.valid || h.k != k || h.pset != pset) return ALF_ST_HARQ_MISMATCH;
+  if (!h.valid || h.k != k || h.pset != pset || h.code != code) return ALF_ST_HARQ_MISMATCH;
   if (h.format != ALF_HARQ_FMT_SUM8 && h.format != ALF_HARQ_FMT_CODE4)
     return ALF_ST_HARQ_MISMATCH;
   return ALF_ST_OK;
+}
+
+int alf_harq_check(const uint8_t *src_image, int k, int pset) {
+  return alf_harq_check_code(src_image, k, pset, ALF_CODE_BINARY);
 }
 
 /* Dither hash of value index v and destination COUNT */
@@ -127,12 +132,12 @@ int alf_harq_count(int combine, int src_count) {
 }
 
 /* Whole job on buffer images, channel values updated in place */
-int alf_harq_job(int k, int pset, int combine, int store, int dst_format,
-                 const uint8_t *src_image, int8_t *ys, int8_t *yp1, int8_t *yp2, int *clip_count,
-                 uint8_t *dst_image) {
+int alf_harq_job_code(int k, int pset, int code, int combine, int store, int dst_format,
+                      const uint8_t *src_image, int8_t *ys, int8_t *yp1, int8_t *yp2,
+                      int *clip_count, uint8_t *dst_image) {
   static int8_t stored[3 * ALF_K_MAX];
   static int8_t sums[3 * ALF_K_MAX];
-  alf_harq_hdr_t h = {0, 0, 0, 0, 0};
+  alf_harq_hdr_t h = {0, 0, 0, 0, 0, 0};
 
   if (k <= 0 || k > ALF_K_MAX) return ALF_ST_K_INVALID;
   if (dst_format != ALF_HARQ_FMT_SUM8 && dst_format != ALF_HARQ_FMT_CODE4)
@@ -140,7 +145,7 @@ int alf_harq_job(int k, int pset, int combine, int store, int dst_format,
 
   /* Check the source and read it in its own format */
   if (combine) {
-    if (alf_harq_check(src_image, k, pset) != ALF_ST_OK) return ALF_ST_HARQ_MISMATCH;
+    if (alf_harq_check_code(src_image, k, pset, code) != ALF_ST_OK) return ALF_ST_HARQ_MISMATCH;
     alf_harq_hdr_unpack(src_image, &h);
     for (int v = 0; v < 3 * k; v++) stored[v] = (int8_t)alf_harq_stored(src_image, h.format, v);
   }
@@ -151,7 +156,7 @@ int alf_harq_job(int k, int pset, int combine, int store, int dst_format,
 
   /* Commit the exact sums or their codes */
   if (store && dst_image != NULL) {
-    alf_harq_hdr_t d = {1, k, pset, alf_harq_count(combine, h.count), dst_format};
+    alf_harq_hdr_t d = {1, k, pset, alf_harq_count(combine, h.count), dst_format, code};
     alf_harq_hdr_pack(&d, dst_image);
     if (dst_format == ALF_HARQ_FMT_SUM8) {
       memcpy(dst_image + ALF_HARQ_HDR_BYTES, sums, (size_t)(3 * k));
@@ -161,4 +166,11 @@ int alf_harq_job(int k, int pset, int combine, int store, int dst_format,
     }
   }
   return ALF_ST_OK;
+}
+
+int alf_harq_job(int k, int pset, int combine, int store, int dst_format,
+                 const uint8_t *src_image, int8_t *ys, int8_t *yp1, int8_t *yp2, int *clip_count,
+                 uint8_t *dst_image) {
+  return alf_harq_job_code(k, pset, ALF_CODE_BINARY, combine, store, dst_format, src_image, ys,
+                           yp1, yp2, clip_count, dst_image);
 }

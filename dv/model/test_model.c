@@ -947,6 +947,630 @@ static void test_metric_range(void) {
   check("LLR-unit candidates at most 2268", cand <= 2268 && cand > 0);
 }
 
+/* Duo-binary trellis of the algorithm specification, next state and 2*Y + W */
+static const int spec_duo[8][4][2] = {
+    {{0, 0}, {7, 3}, {4, 3}, {3, 0}}, {{4, 0}, {3, 3}, {0, 3}, {7, 0}},
+    {{1, 2}, {6, 1}, {5, 1}, {2, 2}}, {{5, 2}, {2, 1}, {1, 1}, {6, 2}},
+    {{6, 3}, {1, 0}, {2, 0}, {5, 3}}, {{2, 3}, {5, 0}, {6, 0}, {1, 3}},
+    {{7, 1}, {0, 2}, {3, 2}, {4, 1}}, {{3, 1}, {4, 2}, {7, 2}, {0, 1}}};
+static const int spec_label[8] = {0, 1, 5, 4, 6, 7, 3, 2};
+
+/* State of a label */
+static int state_of_label(int label) {
+  for (int s = 0; s < 8; s++)
+    if (spec_label[s] == label) return s;
+  return -1;
+}
+
+/* Zero-input transition applied n times */
+static int duo_zero_run(int s, int n) {
+  for (int j = 0; j < n; j++) s = spec_duo[s][0][0];
+  return s;
+}
+
+/* Branch metric of an edge from state s with symbol z */
+static int64_t duo_gamma(int s, int z, const int lu[3], int ly, int lw) {
+  int yw = spec_duo[s][z][1];
+  return (z ? lu[z - 1] : 0) + ((yw & 2) ? 0 : ly) + ((yw & 1) ? 0 : lw);
+}
+
+/* Natural-state recursions over the 32 edges of a couple */
+static void duo_step_fwd(const int64_t *in, const int lu[3], int ly, int lw, int64_t *out) {
+  for (int s = 0; s < 8; s++) out[s] = INT64_MIN;
+  for (int s = 0; s < 8; s++)
+    for (int z = 0; z < 4; z++) {
+      int64_t m = in[s] + duo_gamma(s, z, lu, ly, lw);
+      if (m > out[spec_duo[s][z][0]]) out[spec_duo[s][z][0]] = m;
+    }
+}
+
+static void duo_step_bwd(const int64_t *in, const int lu[3], int ly, int lw, int64_t *out) {
+  for (int s = 0; s < 8; s++) {
+    out[s] = INT64_MIN;
+    for (int z = 0; z < 4; z++) {
+      int64_t m = duo_gamma(s, z, lu, ly, lw) + in[spec_duo[s][z][0]];
+      if (m > out[s]) out[s] = m;
+    }
+  }
+}
+
+static void duo_step_llr(const int64_t *alpha, const int64_t *beta, const int lu[3], int ly, int lw,
+                         int64_t *llr) {
+  int64_t best[4] = {INT64_MIN, INT64_MIN, INT64_MIN, INT64_MIN};
+
+  for (int s = 0; s < 8; s++)
+    for (int z = 0; z < 4; z++) {
+      int64_t m = alpha[s] + duo_gamma(s, z, lu, ly, lw) + beta[spec_duo[s][z][0]];
+      if (m > best[z]) best[z] = m;
+    }
+  for (int z = 1; z < 4; z++) llr[z - 1] = best[z] - best[0];
+}
+
+static void test_duo_trellis(void) {
+  static const int rows[6] = {128, 256, 384, 512, 640, 768};
+  int ok = 1, ok_label = 1, ok_circ = 1, ok_unique = 1, ok_path = 1, ok_bin = 1;
+  int edges[8][4];
+  char name[96];
+
+  printf("duo-binary trellis, labels, circulation and path tables\n");
+  for (int s = 0; s < 8; s++) {
+    for (int z = 0; z < 4; z++)
+      ok &= alf_duo_next(s, z) == spec_duo[s][z][0] && alf_duo_parity(s, z) == spec_duo[s][z][1];
+    ok_label &= alf_duo_label(s) == spec_label[s];
+  }
+  check("trellis table of the specification", ok);
+  check("labels 0, 1, 5, 4, 6, 7, 3, 2", ok_label);
+
+  /* Every entry solves C = A^(K/2) C xor Z, and no other state does */
+  for (int r = 0; r < 6; r++) {
+    int k = rows[r];
+    for (int z = 0; z < 8; z++) {
+      int c = alf_duo_circulation_state(k, z), solutions = 0;
+      ok_circ &= c >= 0 && (duo_zero_run(c, k / 2) ^ z) == c;
+      for (int cand = 0; cand < 8; cand++) solutions += (duo_zero_run(cand, k / 2) ^ z) == cand;
+      ok_unique &= solutions == 1;
+    }
+  }
+  check("circulation table: C = A^(K/2) C xor Z for every entry", ok_circ);
+  check("circulation table: the solution is unique", ok_unique);
+  check("K = 896 has no duo-binary circulation state", alf_duo_circulation_state(896, 3) < 0);
+  check("zero period of the duo-binary trellis is 7",
+        duo_zero_run(1, 7) == 1 && duo_zero_run(1, 1) != 1 && duo_zero_run(1, 3) != 1);
+
+  /* Path table: binary end label, and the one duo-binary edge between the labelled states */
+  memset(edges, 0, sizeof(edges));
+  for (int path = 0; path < ALF_DUO_PATHS; path++) {
+    int o = path >> 2, u0 = (path >> 1) & 1, u1 = path & 1;
+    int end = alf_duo_path_end(path);
+    int from = state_of_label(o), to = state_of_label(end);
+    int z = alf_duo_path_symbol(path);
+
+    ok_bin &= alf_trellis_next(alf_trellis_next(o, u0), u1) == end;
+    ok_path &= spec_duo[from][z][0] == to && spec_duo[from][z][1] == alf_duo_path_parity(path);
+    edges[from][z]++;
+  }
+  for (int s = 0; s < 8; s++)
+    for (int z = 0; z < 4; z++) ok_path &= edges[s][z] == 1;
+  check("path end labels follow the binary radix-4 wiring", ok_bin);
+  snprintf(name, sizeof(name), "path symbols and parities are the 32 duo-binary edges once each");
+  check(name, ok_path);
+}
+
+static void test_duo_lane(void) {
+  uint64_t rng = 13;
+  int ok_lu = 1, ok_branch = 1, ok_fwd = 1, ok_bwd = 1, ok_llr = 1;
+
+  printf("duo-binary lane functions against natural-state recursions\n");
+  for (int trial = 0; trial < 20000; trial++) {
+    int64_t a[8], b[8], nat[8], lab[8], llr[3], want[3], ra[8], rb[8];
+    int la[3], ls[2], lu[3], ly, lw;
+    int span = trial % 2 ? 1134 : 4000000;
+
+    for (int z = 0; z < 3; z++) la[z] = rand_range(&rng, -127, 127);
+    for (int h = 0; h < 2; h++) ls[h] = rand_range(&rng, -31, 31);
+    ly = rand_range(&rng, -31, 31);
+    lw = rand_range(&rng, -31, 31);
+    alf_duo_lu(la, ls, lu);
+    ok_lu &= lu[0] == la[0] - ls[1] && lu[1] == la[1] - ls[0] && lu[2] == la[2] - ls[0] - ls[1];
+    for (int path = 0; path < ALF_DUO_PATHS; path++) {
+      int from = state_of_label(path >> 2), z = alf_duo_path_symbol(path);
+      ok_branch &= alf_duo_path_branch(path, lu, ly, lw) == duo_gamma(from, z, lu, ly, lw);
+    }
+
+    /* Natural vectors a and b, the model's held under the labels */
+    for (int s = 0; s < 8; s++) {
+      a[s] = rand_range(&rng, -span, span) + (trial % 3 ? 0 : 1000000000000LL);
+      b[s] = rand_range(&rng, -span, span);
+      ra[spec_label[s]] = a[s];
+      rb[spec_label[s]] = b[s];
+    }
+    duo_step_fwd(a, lu, ly, lw, nat);
+    alf_duo_fwd(ra, lu, ly, lw, lab);
+    for (int s = 0; s < 8; s++) ok_fwd &= lab[spec_label[s]] == nat[s];
+    duo_step_bwd(b, lu, ly, lw, nat);
+    alf_duo_bwd(rb, lu, ly, lw, lab);
+    for (int s = 0; s < 8; s++) ok_bwd &= lab[spec_label[s]] == nat[s];
+    duo_step_llr(a, b, lu, ly, lw, want);
+    alf_duo_llr(ra, rb, lu, ly, lw, llr);
+    ok_llr &= llr[0] == want[0] && llr[1] == want[1] && llr[2] == want[2];
+  }
+  check("Lu(z) = la(z) + Ls(z)", ok_lu);
+  check("path branch metrics", ok_branch);
+  check("duo_fwd under labels equals the natural recursion", ok_fwd);
+  check("duo_bwd under labels equals the natural recursion", ok_bwd);
+  check("duo_llr under labels equals the natural symbol values", ok_llr);
+
+  /* Largest symbol value, ties to the first of 00, 01, 10, 11 */
+  {
+    static const int64_t cases[][4] = {{0, 0, 0, 0},    {-1, -1, -1, 0}, {5, 5, 3, 1},
+                                       {-3, 7, 7, 2},   {0, 0, 1, 3},    {2, -1, 2, 1},
+                                       {-9, -2, 0, 0},  {4, 9, 9, 2},    {1, 1, 1, 1},
+                                       {-5, 0, -5, 0}};
+    int ok = 1;
+    for (unsigned j = 0; j < sizeof(cases) / sizeof(cases[0]); j++)
+      ok &= alf_duo_hard(cases[j]) == cases[j][3];
+    check("hard decision tie rule", ok);
+  }
+}
+
+static void test_duo_windows(void) {
+  static const int cases[][5] = {
+      /* K, lanes, M, W, valid */
+      {128, 32, 4, 16, 1},     {1024, 32, 32, 16, 1},   {1152, 32, 16, 36, 1},
+      {1280, 32, 32, 20, 1},   {3968, 32, 16, 124, 1},  {4096, 32, 32, 64, 1},
+      {8192, 32, 32, 128, 1},  {4224, 32, 16, 132, 0},  {7808, 32, 16, 244, 0},
+      {1152, 16, 16, 36, 1},   {4224, 16, 16, 132, 1},  {7936, 16, 16, 248, 1},
+      {1152, 4, 4, 144, 1},    {896, 32, 28, 16, 0},    {1664, 4, 4, 208, 1}};
+  char name[96];
+  int ok = 1;
+
+  printf("duo-binary windows and K rule\n");
+  for (unsigned j = 0; j < sizeof(cases) / sizeof(cases[0]); j++) {
+    alf_code_t c = make_code(cases[j][0], cases[j][1], 1, 1, 1);
+    c.code = ALF_CODE_DUO;
+    snprintf(name, sizeof(name), "K = %d, %d lanes: M = %d, W = %d, %s", c.k, c.lanes,
+             cases[j][2], cases[j][3], cases[j][4] ? "valid" : "K_INVALID");
+    check(name, alf_job_windows(&c) == cases[j][2] && alf_job_win_steps(&c) == cases[j][3] &&
+                    alf_duo_k_valid(c.k, c.lanes, ALF_K_MAX) == cases[j][4]);
+  }
+
+  /* Rule of the interface at 32 lanes, and none beyond the binary one at 16 */
+  for (int k = 128; k <= ALF_K_MAX; k += 128) {
+    int binary = k % 7 != 0;
+    ok &= alf_duo_k_valid(k, 32, ALF_K_MAX) == (binary && !((k / 128) % 2 == 1 && k > 4096));
+    ok &= alf_duo_k_valid(k, 16, ALF_K_MAX) == binary;
+  }
+  check("K rule at 32 and 16 lanes for every multiple of 128", ok);
+  check("largest K 4096: K = 1920 valid, 2176 K_INVALID",
+        alf_duo_k_valid(1920, 32, 4096) == 1 && alf_duo_k_valid(2176, 32, 4096) == 0);
+
+  /* Interleaved windows are rotations of the natural ones over the warm-up offsets */
+  {
+    static const int jobs[][3] = {{128, 32, 9},    {1024, 32, 429}, {1152, 32, 385},
+                                  {3968, 32, 379}, {8192, 32, 481}, {1152, 4, 385}};
+    for (unsigned j = 0; j < sizeof(jobs) / sizeof(jobs[0]); j++) {
+      alf_code_t c = make_code(jobs[j][0], jobs[j][1], 1, 1, 1);
+      int m, w, couples = c.k / 2;
+      c.code = ALF_CODE_DUO;
+      c.p = jobs[j][2];
+      m = alf_job_windows(&c);
+      w = alf_job_win_steps(&c);
+      ok = alf_ilv_bijective(&c) && w % 4 == 0;
+      for (int v = 0; v < m; v++) {
+        int rot = (int)(((int64_t)c.p * v) % m);
+        for (int x = -ALF_DUO_WARMUP; x < w + ALF_DUO_WARMUP; x++) {
+          int lhs = alf_duo_pi(&c, step_mod(v * w + x, couples));
+          int rhs = (rot * w + alf_duo_pi(&c, step_mod(x, couples))) % couples;
+          ok &= lhs == rhs;
+        }
+      }
+      snprintf(name, sizeof(name), "K = %d, %d lanes, P = %d: couple windows rotate, bijection",
+               c.k, c.lanes, c.p);
+      check(name, ok);
+    }
+  }
+  {
+    alf_code_t c = make_code(1024, 32, 1, 1, 1);
+    static const int s_db3[4] = {0, 0, 2, 2};
+    c.code = ALF_CODE_DUO;
+    c.p = 1;
+    memcpy(c.s, s_db3, sizeof(c.s));
+    check("P = 1, S = [0, 0, 2, 2] is no couple bijection", !alf_ilv_bijective(&c));
+  }
+
+  /* Binary jobs keep M and W = K/(2M) */
+  {
+    alf_code_t c = make_code(1152, 32, 1, 1, 1);
+    check("binary K = 1152 keeps 32 windows of W = 18",
+          alf_job_windows(&c) == 32 && alf_job_win_steps(&c) == 18);
+  }
+}
+
+/* Duo-binary decoder written from the half-iteration table on natural states */
+typedef struct {
+  int64_t a[2][256][8];
+  int64_t b[2][256][8];
+  int8_t ext[3 * ALF_K_MAX / 2];
+  uint8_t hd[ALF_K_MAX];
+  int half;
+} duo_ref_t;
+
+static int sat127(int64_t x) { return x > 127 ? 127 : (x < -127 ? -127 : (int)x); }
+
+static int64_t floor8(int64_t x) { return x >= 0 ? x / 8 : -((-x + 7) / 8); }
+
+static void duo_ref_half(const alf_code_t *c, duo_ref_t *d, const int8_t *ys, const int8_t *yp1,
+                         const int8_t *yp2) {
+  static int64_t alpha[ALF_K_MAX / 2 + 17][8], beta[ALF_K_MAX / 2 + 17][8];
+  static int lu[ALF_K_MAX / 2][3], lsys[ALF_K_MAX / 2][3], ly[ALF_K_MAX / 2], lw[ALF_K_MAX / 2];
+  static int pos[ALF_K_MAX / 2], sym[ALF_K_MAX / 2][4];
+  int64_t cap_a[256][8], cap_b[256][8];
+  int couples = c->k / 2, second = d->half & 1, g = 8;
+  int m = alf_job_windows(c), n = couples / m;
+
+  for (int k = 0; k < couples; k++) {
+    int j = second ? (int)(((int64_t)c->p * k + c->s[k % 4]) % couples) : k;
+    int sa = second ? 0 : ys[2 * j], sb = second ? 0 : ys[2 * j + 1];
+    const int8_t *par = second ? yp2 : yp1;
+
+    /* Symbol z of the step is symbol sym[k][z] of the natural couple */
+    for (int z = 0; z < 4; z++) sym[k][z] = (second && k % 2 == 0) ? ((z & 1) << 1) | (z >> 1) : z;
+    lsys[k][0] = -sb;
+    lsys[k][1] = -sa;
+    lsys[k][2] = -sa - sb;
+    for (int z = 1; z < 4; z++) lu[k][z - 1] = d->ext[3 * j + sym[k][z] - 1] + lsys[k][z - 1];
+    pos[k] = j;
+    ly[k] = par[2 * k];
+    lw[k] = par[2 * k + 1];
+  }
+
+  for (int w = 0; w < m; w++) {
+    memcpy(alpha[0], d->a[second][w], sizeof(alpha[0]));
+    for (int x = -g; x < n; x++) {
+      int k = step_mod(w * n + x, couples);
+      duo_step_fwd(alpha[x + g], lu[k], ly[k], lw[k], alpha[x + g + 1]);
+    }
+    memcpy(beta[n + g], d->b[second][w], sizeof(beta[0]));
+    for (int x = n + g - 1; x >= 0; x--) {
+      int k = step_mod(w * n + x, couples);
+      duo_step_bwd(beta[x + 1], lu[k], ly[k], lw[k], beta[x]);
+    }
+    for (int x = 0; x < n; x++) {
+      int k = w * n + x, j = pos[k], top = 0;
+      int64_t llr[3], best = 0;
+      duo_step_llr(alpha[x + g], beta[x + 1], lu[k], ly[k], lw[k], llr);
+      for (int z = 1; z < 4; z++) {
+        int64_t e = floor8((llr[z - 1] - lu[k][z - 1]) * c->ext_scale + 4);
+        d->ext[3 * j + sym[k][z] - 1] = (int8_t)sat127(e + (second ? 0 : lsys[k][z - 1]));
+        if (llr[z - 1] > best) {
+          best = llr[z - 1];
+          top = z;
+        }
+      }
+      if (second) {
+        d->hd[2 * j] = (uint8_t)(sym[k][top] >> 1);
+        d->hd[2 * j + 1] = (uint8_t)(sym[k][top] & 1);
+      }
+    }
+    memcpy(cap_a[w], alpha[n], sizeof(cap_a[w]));
+    memcpy(cap_b[w], beta[g], sizeof(cap_b[w]));
+  }
+  for (int w = 0; w < m; w++) {
+    memcpy(d->a[second][w], cap_a[(w + m - 1) % m], sizeof(cap_a[0]));
+    memcpy(d->b[second][w], cap_b[(w + 1) % m], sizeof(cap_b[0]));
+  }
+  d->half++;
+}
+
+static void test_duo_decoder_equivalence(void) {
+  static const int sizes[][3] = {{128, 4, 9},    {128, 32, 9},    {1024, 32, 429},
+                                 {1152, 32, 385}, {1152, 4, 385}, {3968, 32, 385},
+                                 {8192, 32, 429}};
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  static duo_ref_t ref;
+  uint64_t rng = 17;
+
+  printf("duo-binary model decoder against a natural-state decoder\n");
+  for (unsigned n = 0; n < sizeof(sizes) / sizeof(sizes[0]); n++) {
+    alf_code_t c = make_code(sizes[n][0], sizes[n][1], 0xFEFE, 0x5, 16);
+    alf_decoder_t *d;
+    int ok = 1;
+    char name[80];
+
+    c.code = ALF_CODE_DUO;
+    c.p = sizes[n][2];
+    for (int i = 0; i < c.k; i++) {
+      ys[i] = (int8_t)rand_range(&rng, -31, 31);
+      yp1[i] = (int8_t)rand_range(&rng, -31, 31);
+      yp2[i] = (int8_t)rand_range(&rng, -31, 31);
+    }
+    memset(&ref, 0, sizeof(ref));
+    d = alf_decoder_new(&c, ys, yp1, yp2);
+    for (int h = 0; h < 12 && d != NULL; h++) {
+      alf_decoder_half(d);
+      duo_ref_half(&c, &ref, ys, yp1, yp2);
+      ok &= memcmp(alf_decoder_extrinsic(d), ref.ext, (size_t)(3 * c.k / 2)) == 0;
+      if (h & 1) ok &= memcmp(alf_decoder_hard(d), ref.hd, (size_t)c.k) == 0;
+    }
+    alf_decoder_free(d);
+    snprintf(name, sizeof(name), "K = %d, %d lanes, 6 iterations bit-exact", c.k, c.lanes);
+    check(name, ok && d != NULL);
+  }
+}
+
+/* Stimulus, rate recovery and decode of one duo-binary block, returns the bit errors */
+static int duo_block(const alf_code_t *c, uint64_t seed, double es_n0_db, int mode, uint8_t *hd,
+                     alf_dec_result_t *res) {
+  static int8_t tx[ALF_TX_MAX], chan[3 * ALF_K_MAX];
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  static uint8_t info[ALF_K_MAX];
+  int errors = 0;
+
+  alf_make_block(c, seed, es_n0_db, mode, info, tx);
+  alf_rate_recover(c, tx, chan, NULL, NULL);
+  alf_depuncture(c, chan, ys, yp1, yp2);
+  alf_decode(c, ys, yp1, yp2, hd, res);
+  for (int i = 0; i < c->k; i++) errors += hd[i] != info[i];
+  return errors;
+}
+
+static void test_duo_decode(void) {
+  static const struct {
+    const char *name;
+    uint16_t data_mask, parity_mask;
+    int period, rep;
+  } rates[] = {{"1/3", 1, 1, 1, 1},         {"1/2", 0xF, 0x9, 4, 1}, {"2/3", 0x7E, 0x83, 8, 1},
+               {"8/9", 0xFEFE, 0x5, 16, 1}, {"1/6", 1, 1, 1, 2}};
+  /*
+   * P of the R = 8/9 masks is 3 mod 4 and every other P is 1 mod 4. With P 1 mod 4 and these S,
+   * the couples whose A bit the R = 8/9 masks puncture are the interleaved couples 3 mod 4, and
+   * the two code words that differ in every punctured bit send the same stream (see the encoder
+   * self test). With P 3 mod 4 the R = 2/3 masks fail to decode even without noise.
+   */
+  static const int sizes[][3] = {
+      {128, 9, 11}, {1024, 429, 379}, {1152, 385, 379}, {3968, 385, 379}, {8192, 429, 379}};
+  static uint8_t hd[ALF_K_MAX];
+  char name[128];
+
+  printf("duo-binary whole decode\n");
+  for (unsigned n = 0; n < sizeof(sizes) / sizeof(sizes[0]); n++) {
+    for (unsigned r = 0; r < sizeof(rates) / sizeof(rates[0]); r++) {
+      alf_code_t c = make_code(sizes[n][0], 32, rates[r].data_mask, rates[r].parity_mask,
+                               rates[r].period);
+      alf_dec_result_t res;
+      int errors;
+
+      c.code = ALF_CODE_DUO;
+      c.p = rates[r].data_mask == 0xFEFE ? sizes[n][2] : sizes[n][1];
+      c.rep = rates[r].rep;
+      errors = duo_block(&c, 100 * n + r, 0.0, ALF_MODE_NOISELESS, hd, &res);
+      snprintf(name, sizeof(name), "K = %d, R = %s, P = %d, %d windows: noiseless OK, exact bits",
+               c.k, rates[r].name, c.p, alf_job_windows(&c));
+      check(name, errors == 0 && res.status == ALF_ST_OK && res.iterations >= 2 &&
+                      res.iterations < c.max_iter);
+    }
+  }
+
+  /* The permutation of the duo-binary error-rate points decodes every reference mask */
+  for (unsigned r = 0; r < sizeof(rates) / sizeof(rates[0]); r++) {
+    static const int s_duo[4] = {34, 24, 30, 36};
+    alf_code_t c = make_code(1024, 32, rates[r].data_mask, rates[r].parity_mask,
+                             rates[r].period);
+    alf_dec_result_t res;
+    int errors = 0;
+
+    c.code = ALF_CODE_DUO;
+    c.p = 481;
+    memcpy(c.s, s_duo, sizeof(c.s));
+    c.rep = rates[r].rep;
+    for (int seed = 0; seed < 4; seed++)
+      errors += duo_block(&c, 700 + seed, 0.0, ALF_MODE_NOISELESS, hd, &res);
+    snprintf(name, sizeof(name), "P = 481, S = [34, 24, 30, 36], R = %s: four blocks, exact bits",
+             rates[r].name);
+    check(name, errors == 0 && res.status == ALF_ST_OK);
+  }
+
+  /* Saturated, erased, opposite-sign and noisy blocks */
+  for (unsigned n = 0; n < sizeof(sizes) / sizeof(sizes[0]); n++) {
+    alf_code_t c = make_code(sizes[n][0], 32, 0xFEFE, 0x5, 16);
+    alf_dec_result_t res;
+    int errors;
+
+    c.code = ALF_CODE_DUO;
+    c.p = sizes[n][2];
+    errors = duo_block(&c, 200 + n, 0.0, ALF_MODE_SAT_TRUE, hd, &res);
+    snprintf(name, sizeof(name), "K = %d saturated true signs decode", c.k);
+    check(name, errors == 0 && res.status == ALF_ST_OK);
+    duo_block(&c, 300 + n, 0.0, ALF_MODE_ERASURE, hd, &res);
+    snprintf(name, sizeof(name), "K = %d erasure gives zeros and CRC_FAIL after 8", c.k);
+    check(name, memchr(hd, 1, (size_t)c.k) == NULL && res.status == ALF_ST_CRC_FAIL &&
+                    res.iterations == 8);
+    duo_block(&c, 400 + n, 0.0, ALF_MODE_SAT_WRONG, hd, &res);
+    snprintf(name, sizeof(name), "K = %d opposite signs fail the CRC", c.k);
+    check(name, res.status == ALF_ST_CRC_FAIL && res.iterations == 8);
+    c.data_mask = 1;
+    c.parity_mask = 1;
+    c.period = 1;
+    errors = duo_block(&c, 500 + n, 1.0, ALF_MODE_AWGN, hd, &res);
+    snprintf(name, sizeof(name), "K = %d, R = 1/3 at Es/N0 = 1 dB decodes", c.k);
+    check(name, errors == 0 && res.status == ALF_ST_OK);
+  }
+
+  /* An erased block never passes its CRC at any length or iteration bound */
+  {
+    int ok = 1;
+    for (int k = 128; k <= 2048; k += 128) {
+      alf_code_t c = make_code(k, 32, 1, 1, 1);
+      alf_dec_result_t res;
+      c.code = ALF_CODE_DUO;
+      c.p = 385;
+      if (alf_job_status(&c) != ALF_ST_OK) continue;
+      for (int bound = 1; bound <= 16; bound += 5) {
+        c.max_iter = bound;
+        duo_block(&c, (uint64_t)k, 0.0, ALF_MODE_ERASURE, hd, &res);
+        ok &= res.status == ALF_ST_CRC_FAIL && res.iterations == bound;
+      }
+    }
+    check("erased blocks from K = 128 to 2048 never pass the CRC", ok);
+  }
+
+  /* Status of the checks */
+  {
+    static const struct {
+      const char *name;
+      int k, p, s[4], code, status;
+    } jobs[] = {
+        {"K = 4224 is K_INVALID", 4224, 385, {3, 13, 27, 5}, 1, ALF_ST_K_INVALID},
+        {"K = 896 is K_INVALID", 896, 9, {3, 13, 27, 5}, 1, ALF_ST_K_INVALID},
+        {"P = 9 at K = 1152 is PSET_INVALID", 1152, 9, {3, 13, 27, 5}, 1, ALF_ST_PSET_INVALID},
+        {"S(0) = 67 at K = 128 is PSET_INVALID", 128, 9, {67, 13, 27, 5}, 1, ALF_ST_PSET_INVALID},
+        {"P = 65 at K = 128 is PSET_INVALID", 128, 65, {3, 13, 27, 5}, 1, ALF_ST_PSET_INVALID},
+        {"P = 1, S = [0, 0, 2, 2] is ILV_COLLISION", 1024, 1, {0, 0, 2, 2}, 1,
+         ALF_ST_ILV_COLLISION},
+        {"parity rule alone, S = [0, 0, 1, 3], is ILV_COLLISION", 1024, 1, {0, 0, 1, 3}, 1,
+         ALF_ST_ILV_COLLISION},
+        {"mod-4 rule alone, S = [0, 0, 2, 0], is ILV_COLLISION", 1024, 1, {0, 0, 2, 0}, 1,
+         ALF_ST_ILV_COLLISION},
+        {"P = 1, S = [0, 0, 0, 0] is OK", 1024, 1, {0, 0, 0, 0}, 1, ALF_ST_OK},
+        {"the same set as binary is OK", 1024, 1, {0, 0, 1, 3}, 0, ALF_ST_OK},
+        {"CODE 2 is PSET_INVALID", 1024, 429, {3, 13, 27, 5}, 2, ALF_ST_PSET_INVALID},
+        {"CODE 3 keeps the binary K rule", 896, 429, {3, 13, 27, 5}, 3, ALF_ST_K_INVALID}};
+    static uint8_t info[ALF_K_MAX];
+    static int8_t zeros[ALF_K_MAX];
+
+    for (unsigned j = 0; j < sizeof(jobs) / sizeof(jobs[0]); j++) {
+      alf_code_t c = make_code(jobs[j].k, 32, 1, 1, 1);
+      alf_dec_result_t res;
+      c.code = jobs[j].code;
+      c.p = jobs[j].p;
+      memcpy(c.s, jobs[j].s, sizeof(c.s));
+      memset(info, 1, sizeof(info));
+      alf_decode(&c, zeros, zeros, zeros, info, &res);
+      /* A good set decodes the erased block, a failed one leaves zeros and no iterations */
+      if (jobs[j].status == ALF_ST_OK)
+        check(jobs[j].name, alf_job_status(&c) == ALF_ST_OK && res.status == ALF_ST_CRC_FAIL &&
+                                res.iterations == c.max_iter);
+      else
+        check(jobs[j].name, alf_job_status(&c) == jobs[j].status &&
+                                res.status == jobs[j].status && res.iterations == 0 &&
+                                memchr(info, 1, (size_t)c.k) == NULL);
+    }
+  }
+}
+
+static void test_duo_metric_range(void) {
+  static const int modes[] = {ALF_MODE_AWGN,     ALF_MODE_SAT_TRUE, ALF_MODE_SAT_RANDOM,
+                              ALF_MODE_SAT_WRONG, ALF_MODE_ERASURE,  ALF_MODE_NOISELESS};
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  static uint8_t hd[ALF_K_MAX];
+  alf_metric_stats_t st;
+  alf_dec_result_t res;
+  uint64_t rng = 23;
+
+  printf("duo-binary state-metric range\n");
+  alf_metric_stats_enable(1);
+  for (unsigned n = 0; n < sizeof(modes) / sizeof(modes[0]); n++) {
+    for (int rate = 0; rate < 2; rate++) {
+      alf_code_t c = rate ? make_code(1024, 32, 0xFEFE, 5, 16) : make_code(1152, 4, 1, 1, 1);
+      c.code = ALF_CODE_DUO;
+      c.p = 385;
+      c.llr_scale = modes[n] == ALF_MODE_AWGN ? ALF_LLR_SCALE_AWGN : 16;
+      c.et_en = 0;
+      c.max_iter = 16;
+      duo_block(&c, 600 + n, 1.0, modes[n], hd, &res);
+    }
+  }
+
+  /* Random and extreme channel values straight into the decoder */
+  for (int trial = 0; trial < 9; trial++) {
+    alf_code_t c = make_code(1024, 32, 1, 1, 1);
+    c.code = ALF_CODE_DUO;
+    c.p = 429;
+    c.et_en = 0;
+    c.max_iter = 16;
+    c.ext_scale = trial < 6 ? 6 : 15;
+    for (int i = 0; i < c.k; i++) {
+      int sign = (alf_rand64(&rng) & 1) ? 31 : -31;
+      switch (trial % 3) {
+        case 0:
+          ys[i] = (int8_t)rand_range(&rng, -31, 31);
+          yp1[i] = (int8_t)rand_range(&rng, -31, 31);
+          yp2[i] = (int8_t)rand_range(&rng, -31, 31);
+          break;
+        case 1:
+          ys[i] = (int8_t)sign;
+          yp1[i] = (int8_t)-sign;
+          yp2[i] = (int8_t)((alf_rand64(&rng) & 1) ? 31 : -31);
+          break;
+        default:
+          ys[i] = (int8_t)(i % 2 ? 31 : -31);
+          yp1[i] = (int8_t)(i % 2 ? -31 : 31);
+          yp2[i] = -31;
+          break;
+      }
+    }
+    alf_decode(&c, ys, yp1, yp2, hd, &res);
+  }
+  alf_metric_stats_get(&st);
+  alf_metric_stats_enable(0);
+  printf("  %lld vectors, largest branch spread %lld, state spread %lld, candidate spread %lld,"
+         " LLR-unit path sum %lld\n",
+         (long long)st.vectors, (long long)st.max_branch_spread, (long long)st.max_spread,
+         (long long)st.max_acs_spread, (long long)st.max_candidate);
+  check("branch spread at most 378", st.max_branch_spread <= 378 && st.max_branch_spread > 0);
+  check("state-metric spread at most 1134", st.max_spread <= 1134 && st.vectors > 0);
+  check("add-compare-select candidates within 1512", st.max_acs_spread <= 1512);
+  check("LLR-unit path sums at most 2519", st.max_candidate <= 2519 && st.max_candidate > 0);
+}
+
+/* Floating-point duo-binary decoder on one AWGN frame, returns the bit errors */
+static int duo_float_frame(const alf_code_t *c, double es_n0_db, uint64_t seed) {
+  static uint8_t u[ALF_K_MAX], s[ALF_K_MAX], p1[ALF_K_MAX], p2[ALF_K_MAX], hd[ALF_K_MAX];
+  static int8_t cs[ALF_K_MAX], c1[ALF_K_MAX], c2[ALF_K_MAX], bits[3 * ALF_K_MAX];
+  static double llr[3 * ALF_K_MAX], fs[ALF_K_MAX], f1[ALF_K_MAX], f2[ALF_K_MAX];
+  uint64_t rng = seed;
+  int n, errors = 0;
+
+  for (int i = 0; i < c->k; i++) u[i] = (uint8_t)(alf_rand64(&rng) >> 63);
+  alf_encode(c, u, s, p1, p2);
+  for (int i = 0; i < c->k; i++) {
+    cs[i] = (int8_t)s[i];
+    c1[i] = (int8_t)p1[i];
+    c2[i] = (int8_t)p2[i];
+  }
+  n = alf_puncture(c, cs, c1, c2, bits);
+  alf_awgn_qpsk(bits, n, es_n0_db, &rng, llr);
+
+  /* De-puncture by the masks, erasures as 0 */
+  n = 0;
+  for (int i = 0; i < c->k; i++) {
+    int j = i % c->period;
+    fs[i] = ((c->data_mask >> j) & 1) ? llr[n++] : 0.0;
+    f1[i] = ((c->parity_mask >> j) & 1) ? llr[n++] : 0.0;
+    f2[i] = ((c->parity_mask >> j) & 1) ? llr[n++] : 0.0;
+  }
+  alf_float_decode(c, fs, f1, f2, 8, 0.75, hd);
+  for (int i = 0; i < c->k; i++) errors += hd[i] != u[i];
+  return errors;
+}
+
+static void test_duo_float(void) {
+  char name[96];
+
+  printf("floating-point duo-binary decoder\n");
+  for (int rate = 0; rate < 2; rate++) {
+    alf_code_t c = rate ? make_code(1024, 32, 0xFEFE, 0x5, 16) : make_code(1024, 32, 1, 1, 1);
+    double es_n0_db = rate ? 8.0 : 2.0;
+    int errors = 0;
+    c.code = ALF_CODE_DUO;
+    c.p = 379;
+    for (int frame = 0; frame < 10; frame++) errors += duo_float_frame(&c, es_n0_db, 50 + frame);
+    snprintf(name, sizeof(name), "K = 1024, R = %s at Es/N0 = %.0f dB: 10 frames without errors",
+             rate ? "8/9" : "1/3", es_n0_db);
+    check(name, errors == 0);
+  }
+}
+
 int main(void) {
   test_interleaver();
   test_masks();
@@ -961,6 +1585,13 @@ int main(void) {
   test_warmup_reach();
   test_decode();
   test_metric_range();
+  test_duo_trellis();
+  test_duo_lane();
+  test_duo_windows();
+  test_duo_decoder_equivalence();
+  test_duo_decode();
+  test_duo_metric_range();
+  test_duo_float();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }

@@ -373,7 +373,7 @@ static void test_closed_loop(void) {
 
 /* HARQ helpers */
 static void make_src(uint8_t *image, int valid, int k, int pset, int count, int value) {
-  alf_harq_hdr_t h = {valid, k, pset, count, 0};
+  alf_harq_hdr_t h = {valid, k, pset, count, 0, 0};
 
   alf_harq_hdr_pack(&h, image);
   memset(image + ALF_HARQ_HDR_BYTES, (uint8_t)(int8_t)value, (size_t)(3 * k));
@@ -394,21 +394,46 @@ static void test_harq_header(void) {
   image[0] = 0xFE;
   check("VALID clear", alf_harq_check(image, 0x1480, 11) == ALF_ST_HARQ_MISMATCH);
 
-  /* Other header bits are ignored on read */
+  /* Other header bits are ignored on read, bits 3:2 of byte 0x0A are CODE */
   memset(image, 0xFF, ALF_HARQ_HDR_BYTES);
   image[4] = 0x80;
   image[5] = 0x14;
   image[6] = 0xFB;
-  image[0x0A] = 0xFC;
+  image[0x0A] = 0xF0;
   alf_harq_hdr_unpack(image, &h);
   check("reserved bits ignored", alf_harq_check(image, 0x1480, 11) == ALF_ST_OK &&
-                                     h.count == 255 && h.format == 0);
-  image[0x0A] = 0xFD;
+                                     h.count == 255 && h.format == 0 && h.code == 0);
+  image[0x0A] = 0xF1;
   check("FORMAT 1 passes", alf_harq_check(image, 0x1480, 11) == ALF_ST_OK);
-  image[0x0A] = 0xFE;
+  image[0x0A] = 0xF2;
   check("FORMAT 2 is a mismatch", alf_harq_check(image, 0x1480, 11) == ALF_ST_HARQ_MISMATCH);
   image[0x0A] = 0x03;
   check("FORMAT 3 is a mismatch", alf_harq_check(image, 0x1480, 11) == ALF_ST_HARQ_MISMATCH);
+
+  /* CODE must equal the job's, and 0 reads as binary */
+  image[0x0A] = 0xF5;
+  alf_harq_hdr_unpack(image, &h);
+  check("CODE 1 with FORMAT 1 unpacks", h.code == 1 && h.format == 1);
+  check("CODE 1 passes a duo-binary job",
+        alf_harq_check_code(image, 0x1480, 11, ALF_CODE_DUO) == ALF_ST_OK);
+  check("CODE 1 fails a binary job",
+        alf_harq_check_code(image, 0x1480, 11, ALF_CODE_BINARY) == ALF_ST_HARQ_MISMATCH &&
+            alf_harq_check(image, 0x1480, 11) == ALF_ST_HARQ_MISMATCH);
+  image[0x0A] = 0xF1;
+  check("CODE 0 fails a duo-binary job",
+        alf_harq_check_code(image, 0x1480, 11, ALF_CODE_DUO) == ALF_ST_HARQ_MISMATCH);
+  for (int code = 2; code <= 3; code++) {
+    char name[64];
+    image[0x0A] = (uint8_t)(0xF0 | (code << 2));
+    snprintf(name, sizeof(name), "CODE %d fails either job", code);
+    check(name, alf_harq_check_code(image, 0x1480, 11, ALF_CODE_BINARY) == ALF_ST_HARQ_MISMATCH &&
+                    alf_harq_check_code(image, 0x1480, 11, ALF_CODE_DUO) == ALF_ST_HARQ_MISMATCH);
+  }
+  {
+    alf_harq_hdr_t duo = {1, 0x1480, 11, 3, 1, ALF_CODE_DUO};
+    alf_harq_hdr_pack(&duo, image);
+    check("CODE packs into bits 3:2 of byte 0x0A", image[0x0A] == 0x05 && image[0x0B] == 0);
+  }
   check("count saturates at 255", alf_harq_count(1, 255) == 255 && alf_harq_count(1, 7) == 8 &&
                                       alf_harq_count(0, 9) == 1);
 }
@@ -844,6 +869,271 @@ static void test_harq_formats(void) {
         alf_harq_job(k, 7, 0, 1, 2, NULL, ys, yp1, yp2, NULL, dst4) == ALF_ST_DESC_INVALID);
 }
 
+/* Duo-binary trellis of the algorithm specification, next state and 2*Y + W */
+static const int spec_duo[8][4][2] = {
+    {{0, 0}, {7, 3}, {4, 3}, {3, 0}}, {{4, 0}, {3, 3}, {0, 3}, {7, 0}},
+    {{1, 2}, {6, 1}, {5, 1}, {2, 2}}, {{5, 2}, {2, 1}, {1, 1}, {6, 2}},
+    {{6, 3}, {1, 0}, {2, 0}, {5, 3}}, {{2, 3}, {5, 0}, {6, 0}, {1, 3}},
+    {{7, 1}, {0, 2}, {3, 2}, {4, 1}}, {{3, 1}, {4, 2}, {7, 2}, {0, 1}}};
+
+/* Run symbols through the table from a start state, returns the end state */
+static int table_run(int couples, const uint8_t *z, int start, uint8_t *parity) {
+  int s = start;
+
+  for (int j = 0; j < couples; j++) {
+    if (parity != NULL) {
+      parity[2 * j] = (uint8_t)(spec_duo[s][z[j]][1] >> 1);
+      parity[2 * j + 1] = (uint8_t)(spec_duo[s][z[j]][1] & 1);
+    }
+    s = spec_duo[s][z[j]][0];
+  }
+  return s;
+}
+
+/* Symbols of both constituents, the second from couple pi(x) with A and B swapped for even x */
+static void duo_symbols(const alf_code_t *c, const uint8_t *u, uint8_t *z1, uint8_t *z2) {
+  int couples = c->k / 2;
+
+  for (int x = 0; x < couples; x++) {
+    int j = (int)(((int64_t)c->p * x + c->s[x % 4]) % couples);
+    z1[x] = (uint8_t)(2 * u[2 * x] + u[2 * x + 1]);
+    z2[x] = (uint8_t)(x % 2 == 0 ? 2 * u[2 * j + 1] + u[2 * j] : 2 * u[2 * j] + u[2 * j + 1]);
+  }
+}
+
+static void test_duo_encoder(void) {
+  static const struct {
+    int k, p;
+  } sizes[] = {{128, 9},    {256, 9},    {384, 11},   {512, 9},    {640, 9},    {768, 11},
+               {1024, 379}, {1152, 385}, {1280, 379}, {3968, 385}, {4096, 429}, {8192, 379}};
+  static const struct {
+    const char *data, *parity;
+  } rates[] = {{"1", "1"}, {"01111110", "11000001"}, {"0111111101111111", "1010000000000000"}};
+  static uint8_t u[ALF_K_MAX], coded[ALF_TX_MAX], expect[ALF_TX_MAX];
+  static uint8_t z1[ALF_K_MAX / 2], z2[ALF_K_MAX / 2], q1[ALF_K_MAX], q2[ALF_K_MAX];
+  static uint8_t p1[ALF_K_MAX], p2[ALF_K_MAX], s[ALF_K_MAX], e1[ALF_K_MAX], e2[ALF_K_MAX];
+  uint64_t rng = 61;
+  char name[128];
+
+  printf("duo-binary encoder\n");
+  for (unsigned n = 0; n < sizeof(sizes) / sizeof(sizes[0]); n++) {
+    alf_code_t c = make_code(sizes[n].k, 1, 1, 1);
+    int circ[2] = {-1, -1}, couples = c.k / 2, ok = 1, z;
+
+    c.code = ALF_CODE_DUO;
+    c.p = sizes[n].p;
+    random_bits(&rng, u, c.k);
+
+    /* Both encoders of the model, and one from the trellis table */
+    check("status OK", alf_enc_parity(&c, u, p1, p2, circ) == ALF_ST_OK);
+    alf_encode(&c, u, s, e1, e2);
+    duo_symbols(&c, u, z1, z2);
+    z = table_run(couples, z1, 0, NULL);
+    ok &= circ[0] == alf_duo_circulation_state(c.k, z);
+    ok &= table_run(couples, z1, circ[0], q1) == circ[0];
+    z = table_run(couples, z2, 0, NULL);
+    ok &= circ[1] == alf_duo_circulation_state(c.k, z);
+    ok &= table_run(couples, z2, circ[1], q2) == circ[1];
+    ok &= memcmp(p1, q1, (size_t)c.k) == 0 && memcmp(p2, q2, (size_t)c.k) == 0;
+    ok &= memcmp(e1, q1, (size_t)c.k) == 0 && memcmp(e2, q2, (size_t)c.k) == 0;
+    ok &= memcmp(s, u, (size_t)c.k) == 0;
+    snprintf(name, sizeof(name),
+             "K = %d, (K/2) mod 7 = %d: both constituents end in their circulation states %d, %d",
+             c.k, couples % 7, circ[0], circ[1]);
+    check(name, ok);
+
+    /* Coded stream from the mother layout */
+    for (unsigned r = 0; r < sizeof(rates) / sizeof(rates[0]); r++) {
+      int nbits = -1, len;
+      c.data_mask = mask_of(rates[r].data);
+      c.parity_mask = mask_of(rates[r].parity);
+      c.period = (int)strlen(rates[r].data);
+      len = expect_stream(&c, u, expect);
+      snprintf(name, sizeof(name), "K = %d, masks %s / %s: %d coded bits", c.k, rates[r].data,
+               rates[r].parity, len);
+      check(name, alf_enc_block(&c, u, coded, &nbits) == ALF_ST_OK && nbits == len &&
+                      nbits == alf_kept_len(&c) && memcmp(coded, expect, (size_t)len) == 0);
+    }
+  }
+
+  /* REP repeats the duo-binary stream as the binary one */
+  {
+    alf_code_t c = make_code(1152, mask_of("01111110"), mask_of("11000001"), 8);
+    int nbits, base, ok = 1;
+    c.code = ALF_CODE_DUO;
+    c.p = 385;
+    random_bits(&rng, u, c.k);
+    alf_enc_block(&c, u, expect, &base);
+    c.rep = 3;
+    ok &= alf_enc_block(&c, u, coded, &nbits) == ALF_ST_OK && nbits == 3 * base;
+    for (int j = 0; j < nbits; j++) ok &= coded[j] == expect[j / 3];
+    check("K = 1152 at REP = 3 sends every duo-binary bit three times", ok);
+  }
+}
+
+/* Flip every bit that the masks puncture and compare the coded streams */
+static int punctured_twin(alf_code_t *c, uint64_t seed) {
+  static uint8_t u[ALF_K_MAX], v[ALF_K_MAX], a[ALF_TX_MAX], b[ALF_TX_MAX];
+  uint64_t rng = seed;
+  int na, nb;
+
+  random_bits(&rng, u, c->k);
+  memcpy(v, u, (size_t)c->k);
+  for (int i = 0; i < c->k; i++)
+    if (((c->data_mask >> (i % c->period)) & 1) == 0) v[i] ^= 1;
+  alf_enc_block(c, u, a, &na);
+  alf_enc_block(c, v, b, &nb);
+  return na == nb && memcmp(a, b, (size_t)na) == 0;
+}
+
+static void test_duo_twins(void) {
+  static const int jobs[][3] = {
+      /* K, P, twin */
+      {128, 9, 1}, {1024, 429, 1}, {8192, 9, 1}, {128, 11, 0}, {1024, 379, 0}, {8192, 379, 0}};
+  char name[128];
+
+  printf("duo-binary code words under the R = 8/9 masks\n");
+  for (unsigned j = 0; j < sizeof(jobs) / sizeof(jobs[0]); j++) {
+    alf_code_t c = make_code(jobs[j][0], mask_of("0111111101111111"),
+                             mask_of("1010000000000000"), 16);
+    c.code = ALF_CODE_DUO;
+    c.p = jobs[j][1];
+    snprintf(name, sizeof(name), "K = %d, P = %d: flipping every punctured A bit %s the stream",
+             c.k, c.p, jobs[j][2] ? "keeps" : "changes");
+    check(name, punctured_twin(&c, 70 + j) == jobs[j][2]);
+  }
+
+  /* Nor has the permutation of the duo-binary error-rate points */
+  {
+    alf_code_t c = make_code(1024, mask_of("0111111101111111"), mask_of("1010000000000000"), 16);
+    static const int s_duo[4] = {34, 24, 30, 36};
+    c.code = ALF_CODE_DUO;
+    c.p = 481;
+    memcpy(c.s, s_duo, sizeof(c.s));
+    check("K = 1024, P = 481, S = [34, 24, 30, 36] changes the stream", !punctured_twin(&c, 79));
+  }
+
+  /* Binary mode has no such pair */
+  {
+    alf_code_t c = make_code(1024, mask_of("0111111101111111"), mask_of("1010000000000000"), 16);
+    c.p = 429;
+    check("binary K = 1024, P = 429 changes the stream", !punctured_twin(&c, 80));
+  }
+}
+
+static void test_duo_status(void) {
+  static const struct {
+    const char *name;
+    int k, p, s[4], code, status;
+  } jobs[] = {{"duo-binary K = 4224 is K_INVALID", 4224, 385, {3, 13, 27, 5}, 1, ALF_ST_K_INVALID},
+              {"duo-binary K = 896 is K_INVALID", 896, 9, {3, 13, 27, 5}, 1, ALF_ST_K_INVALID},
+              {"duo-binary P = 9 at K = 1152 is PSET_INVALID", 1152, 9, {3, 13, 27, 5}, 1,
+               ALF_ST_PSET_INVALID},
+              {"duo-binary P = 1, S = [0, 0, 2, 2] is ILV_COLLISION", 1024, 1, {0, 0, 2, 2}, 1,
+               ALF_ST_ILV_COLLISION},
+              {"duo-binary S = [0, 0, 1, 3] is ILV_COLLISION", 1024, 1, {0, 0, 1, 3}, 1,
+               ALF_ST_ILV_COLLISION},
+              {"CODE 2 is PSET_INVALID", 1024, 9, {3, 13, 27, 5}, 2, ALF_ST_PSET_INVALID},
+              {"binary K = 4224 is OK", 4224, 385, {3, 13, 27, 5}, 0, ALF_ST_OK}};
+  static uint8_t u[ALF_K_MAX], coded[ALF_TX_MAX];
+
+  printf("duo-binary encoder status\n");
+  for (unsigned j = 0; j < sizeof(jobs) / sizeof(jobs[0]); j++) {
+    alf_code_t c = make_code(jobs[j].k, 1, 1, 1);
+    int nbits = -1, status;
+    c.code = jobs[j].code;
+    c.p = jobs[j].p;
+    memcpy(c.s, jobs[j].s, sizeof(c.s));
+    status = alf_enc_block(&c, u, coded, &nbits);
+    check(jobs[j].name, status == jobs[j].status &&
+                            (status == ALF_ST_OK ? nbits == 3 * c.k : nbits == 0));
+  }
+}
+
+static void test_duo_closed_loop(void) {
+  static const struct {
+    int k, p;
+    uint16_t data_mask, parity_mask;
+    int period, llr_scale;
+    double es_n0_db;
+    int rep;
+  } cases[] = {{128, 9, 1, 1, 1, 4, 4.0, 1},         {1024, 429, 0x7E, 0x83, 8, 4, 6.0, 1},
+               {1152, 379, 0xFEFE, 5, 16, 8, 10.0, 1}, {3968, 379, 0xFEFE, 5, 16, 8, 10.0, 1},
+               {8192, 379, 0xFEFE, 5, 16, 8, 10.0, 1}, {2048, 429, 1, 1, 1, 3, -2.0, 2},
+               {1280, 379, 0xFEFE, 5, 16, 4, 4.0, 3}};
+  char name[128];
+
+  printf("duo-binary closed loop through the model channel and decoder\n");
+  for (unsigned n = 0; n < sizeof(cases) / sizeof(cases[0]); n++) {
+    alf_code_t c = make_code(cases[n].k, cases[n].data_mask, cases[n].parity_mask,
+                             cases[n].period);
+    int iterations = 0, errors;
+
+    c.code = ALF_CODE_DUO;
+    c.p = cases[n].p;
+    c.llr_scale = cases[n].llr_scale;
+    c.rep = cases[n].rep;
+    errors = closed_loop(&c, cases[n].es_n0_db, 900 + n, &iterations);
+    snprintf(name, sizeof(name), "K = %d period %d REP %d at %.0f dB decodes to the same bits",
+             c.k, c.period, c.rep, cases[n].es_n0_db);
+    check(name, errors == 0 && iterations > 0);
+  }
+}
+
+static void test_duo_harq(void) {
+  static uint8_t src[ALF_HARQ_IMAGE_MAX], dst[ALF_HARQ_IMAGE_MAX], u[ALF_K_MAX], hd[ALF_K_MAX];
+  static int8_t ys[ALF_K_MAX], yp1[ALF_K_MAX], yp2[ALF_K_MAX];
+  alf_code_t c = make_code(1024, mask_of("0111111101111111"), mask_of("1010000000000000"), 16);
+  uint64_t rng = 33;
+  alf_dec_result_t res;
+  int ok, errors = 0;
+
+  printf("duo-binary HARQ\n");
+  c.code = ALF_CODE_DUO;
+  c.p = 379;
+  random_bits(&rng, u, c.k);
+  alf_crc_attach(u, c.k, c.crc_poly, c.crc_len);
+
+  /* Store a weak duo-binary copy, the header carries CODE 1 */
+  transmission(&c, u, 3.0, 41, ys, yp1, yp2, NULL);
+  alf_decode(&c, ys, yp1, yp2, hd, &res);
+  check("one R = 8/9 copy at Es/N0 = 3 dB fails the CRC", res.status == ALF_ST_CRC_FAIL);
+  check("store-only duo-binary job",
+        alf_harq_job_code(c.k, 6, ALF_CODE_DUO, 0, 1, ALF_HARQ_FMT_SUM8, NULL, ys, yp1, yp2, NULL,
+                          src) == ALF_ST_OK &&
+            src[0x0A] == 0x04 && src[8] == 1);
+  alf_harq_job_code(c.k, 6, ALF_CODE_DUO, 0, 1, ALF_HARQ_FMT_CODE4, NULL, ys, yp1, yp2, NULL,
+                    dst);
+  check("4-bit destination header holds CODE 1 and FORMAT 1", dst[0x0A] == 0x05);
+
+  /* A binary job never adds duo-binary sums */
+  transmission(&c, u, 3.0, 42, ys, yp1, yp2, NULL);
+  memset(dst, 0x5A, sizeof(dst));
+  ok = alf_harq_job(c.k, 6, 1, 1, ALF_HARQ_FMT_SUM8, src, ys, yp1, yp2, NULL, dst) ==
+       ALF_ST_HARQ_MISMATCH;
+  ok &= alf_harq_job_code(c.k, 6, ALF_CODE_BINARY, 1, 1, 0, src, ys, yp1, yp2, NULL, dst) ==
+        ALF_ST_HARQ_MISMATCH;
+  check("binary job on a CODE 1 source is HARQ_MISMATCH and writes nothing", ok && dst[0] == 0x5A);
+
+  /* The duo-binary job combines, commits CODE 1 and decodes */
+  ok = alf_harq_job_code(c.k, 6, ALF_CODE_DUO, 1, 1, ALF_HARQ_FMT_SUM8, src, ys, yp1, yp2, NULL,
+                         dst) == ALF_ST_OK;
+  ok &= dst[0] == 1 && dst[8] == 2 && dst[0x0A] == 0x04;
+  for (int v = 0; v < 3 * c.k; v++) {
+    int sum = (int8_t)dst[ALF_HARQ_HDR_BYTES + v];
+    int fresh = v % 3 == 0 ? ys[v / 3] : (v % 3 == 1 ? yp1[v / 3] : yp2[v / 3]);
+    ok &= fresh == (sum > 31 ? 31 : (sum < -31 ? -31 : sum));
+  }
+  check("duo-binary job combines and commits CODE 1, COUNT 2", ok);
+  alf_decode(&c, ys, yp1, yp2, hd, &res);
+  for (int i = 0; i < c.k; i++) errors += hd[i] != u[i];
+  check("two combined copies decode", res.status == ALF_ST_OK && errors == 0);
+
+  /* A binary store still writes CODE 0 */
+  alf_harq_job(c.k, 6, 0, 1, ALF_HARQ_FMT_SUM8, NULL, ys, yp1, yp2, NULL, dst);
+  check("binary store writes CODE 0", dst[0x0A] == 0 && alf_harq_check(dst, c.k, 6) == ALF_ST_OK);
+}
+
 int main(void) {
   test_interleaver();
   test_circulation();
@@ -857,6 +1147,11 @@ int main(void) {
   test_harq_rounding();
   test_harq_weak_chase();
   test_harq_formats();
+  test_duo_encoder();
+  test_duo_twins();
+  test_duo_status();
+  test_duo_closed_loop();
+  test_duo_harq();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
