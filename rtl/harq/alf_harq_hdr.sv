@@ -58,6 +58,7 @@ module alf_harq_hdr
     logic [PSET_W-1:0]     pset;
     logic [HARQ_CNT_W-1:0] count;
     logic [1:0]            format;
+    logic [CODE_W-1:0]     code;
   } result_t;
 
   logic                           ports_on;
@@ -99,6 +100,7 @@ module alf_harq_hdr
   logic                           decided;
   logic                           bus_error;
   logic                           mismatch;
+  logic                           code_mismatch;
   logic                           pass;
   logic                           fail;
   logic          [HARQ_CNT_W-1:0] count_next;
@@ -214,7 +216,8 @@ module alf_harq_hdr
           k: beat_hdr.k,
           pset: beat_hdr.pset,
           count: beat_hdr.count,
-          format: beat_hdr.format
+          format: beat_hdr.format,
+          code: beat_hdr.code
       };
 
   alf_fifo #(
@@ -253,7 +256,8 @@ module alf_harq_hdr
   assign bus_error = (head.harq_combine && result.err) || (head.harq_store && status_err);
   assign mismatch = head.harq_combine &&
       (!result.valid || result.k != 16'(head.k) || result.pset != head.pset || result.format[1]);
-  assign fail = decided && (bus_error || mismatch);
+  assign code_mismatch = head.harq_combine && (result.code != head.code);
+  assign fail = decided && (bus_error || mismatch || code_mismatch);
 
   // Hand the job on, and queue a combining job for its source reads
   assign out_job_valid = decided && !fail && (!head.harq_combine || fetch_ready);
@@ -352,6 +356,9 @@ module alf_harq_hdr
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_job_valid |-> (!out_job.harq_src_fmt || out_job.harq_combine) &&
                        (!out_job.harq_fmt || out_job.harq_store));
+  a_source_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_job_valid && out_job.harq_combine |-> result.code == out_job.code);
   a_fetch_format :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fetch_valid |-> !result.format[1] && result_valid);

@@ -80,6 +80,7 @@ module alf_out_packer
     logic [PSET_W-1:0]            pset;
     logic [HARQ_CNT_W-1:0]        harq_count;
     logic                         harq_fmt;
+    logic [CODE_W-1:0]            code;
   } job_info_t;
 
   logic ports_on;
@@ -187,6 +188,7 @@ module alf_out_packer
     harq_header.pset = job.pset;
     harq_header.count = job.harq_count;
     harq_header.format = 2'(job.harq_fmt);
+    harq_header.code = job.code;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,6 +276,7 @@ module alf_out_packer
       job.pset <= res.job.pset;
       job.harq_count <= res.job.harq_count;
       job.harq_fmt <= res.job.harq_fmt;
+      job.code <= res.job.code;
       iterations <= res.iterations;
       data_addr <= {res.job.out_addr[AXI_ADDR_W-1:LINE_LSB] + 1'b1, LINE_LSB'(0)};
     end else if (req_take && state == F_DATA) begin

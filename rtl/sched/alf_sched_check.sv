@@ -29,8 +29,7 @@ module alf_sched_check
 );
 
   localparam int NUM_LANES = int'(CFG.num_lanes);
-  localparam int WIN_SHIFT = $clog2(2 * NUM_LANES);
-  localparam logic [DESC_K_W-1:0] FULL_WINDOWS_K = DESC_K_W'(32 * NUM_LANES);
+  localparam int K_MAX = int'(CFG.k_max);
   localparam int SPAN_W = DESC_K_W;
 
   typedef enum logic [2:0] {
@@ -64,6 +63,15 @@ module alf_sched_check
   logic [4:0] empty_phases;
   logic rate_bad;
   logic rules_bad;
+  logic duo;
+  logic [DESC_K_W-1:0] permutation_limit;
+  logic duo_k_bad;
+  logic [1:0] p_multiple;
+  logic [1:0] residue;
+  logic [3:0] residues_seen;
+  logic permutation_bad;
+  logic code_k_bad;
+  logic code_permutation_bad;
   logic [$bits(alf_sched_snap_t)-1:0] snap_word;
 
   // Take the highest-priority fetched descriptor
@@ -93,19 +101,36 @@ module alf_sched_check
     rate_bad = (snap.rate.period == '0) || (snap.rate.period > 5'(PERIOD_MAX)) ||
         !phase_kept[0] || (empty_phases > 5'd1) ||
         ((empty_phases == 5'd1) && (kept_values <= 6'(snap.rate.period)));
-    rules_bad = !set_valid || rate_bad ||
+
+    // Limit P and S to K/2, the couple count, for a duo-binary set
+    duo = (snap.code == CODE_DUO);
+    permutation_limit = duo ? (info.k >> 1) : info.k;
+    rules_bad = !set_valid || ((snap.code != CODE_BINARY) && !duo) || rate_bad ||
         (snap.crc_len > 5'(CRC_MAX)) || ((snap.crc_len != '0) && !snap.crc_poly[0]) ||
-        (DESC_K_W'(snap.p) >= info.k);
+        (DESC_K_W'(snap.p) >= permutation_limit);
     for (int l = 0; l < 4; l++) begin
-      if (DESC_K_W'(snap.s[l]) >= info.k) rules_bad = 1'b1;
+      if (DESC_K_W'(snap.s[l]) >= permutation_limit) rules_bad = 1'b1;
     end
   end
 
-  // Radix-4 steps per window
+  // Judge a duo-binary K by CODE alone, also when the set fails a later check
+  assign duo_k_bad = duo && duo_k_invalid(K_W'(info.k), NUM_LANES, K_MAX);
+
+  // Check the duo-binary permutation rules
   always_comb begin
-    if (info.k >= FULL_WINDOWS_K) half_steps = info.k >> WIN_SHIFT;
-    else half_steps = DESC_K_W'(16);
+    p_multiple = '0;
+    residues_seen = '0;
+    for (int l = 0; l < 4; l++) begin
+      residue = p_multiple + snap.s[l][1:0];
+      residues_seen[residue] = 1'b1;
+      p_multiple = p_multiple + snap.p[1:0];
+    end
+    permutation_bad = duo && ((residues_seen != '1) || (snap.s[0][0] != snap.s[3][0]) ||
+                              (snap.s[1][0] != snap.s[2][0]));
   end
+
+  // Steps or couples per window of the job's code
+  assign half_steps = DESC_K_W'(job_win_steps(K_W'(info.k), snap.code, NUM_LANES));
 
   assign gcd_start = (state == CHK_RULES);
 
@@ -130,6 +155,8 @@ module alf_sched_check
       set_valid <= 1'b0;
       snap <= '0;
       set_bad <= 1'b0;
+      code_k_bad <= 1'b0;
+      code_permutation_bad <= 1'b0;
       mult_iter <= '0;
       mult_span <= '0;
       mult_acc <= '0;
@@ -152,6 +179,7 @@ module alf_sched_check
         CHK_SNAP: begin
           set_valid <= psets[info.pset].valid;
           snap.rate <= alf_rate_t'(psets[info.pset].rates[info.rate]);
+          snap.code <= psets[info.pset].code;
           snap.p <= psets[info.pset].p;
           snap.s <= psets[info.pset].s;
           snap.ext_scale <= psets[info.pset].ext_scale;
@@ -162,6 +190,10 @@ module alf_sched_check
 
         CHK_RULES: begin
           set_bad <= rules_bad;
+          code_k_bad <= duo_k_bad;
+          code_permutation_bad <= permutation_bad;
+          snap.windows <= job_windows(K_W'(info.k), snap.code, NUM_LANES);
+          snap.win_steps <= K_W'(half_steps);
           mult_iter <= info.max_iter;
           mult_span <= BOUND_W'(half_steps) + BOUND_W'(HALF_LAT);
           mult_acc <= '0;
@@ -179,7 +211,9 @@ module alf_sched_check
             done_slot  <= slot;
             done_bound <= (mult_acc << 1) + BOUND_W'(BLOCK_OVH);
             if (info.status != ST_OK) done_status <= info.status;
+            else if (code_k_bad) done_status <= ST_K_INVALID;
             else if (set_bad || !gcd_coprime) done_status <= ST_PSET_INVALID;
+            else if (code_permutation_bad) done_status <= ST_ILV_COLLISION;
             else done_status <= ST_OK;
             state <= CHK_DONE;
           end
@@ -209,13 +243,33 @@ module alf_sched_check
   assign snap_rdata = alf_sched_snap_t'(snap_word);
 
 `ifndef SYNTHESIS
+  logic [BOUND_W-1:0] bound_expected;
+  assign bound_expected = decode_bound(K_W'(info.k), info.max_iter, NUM_LANES, snap.code);
+
   a_one_check :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> state == CHK_IDLE);
   a_bound_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
                    done_valid && (done_status == ST_OK) |->
-                   done_bound == decode_bound(K_W'(info.k), info.max_iter, NUM_LANES))
+                   done_bound == bound_expected)
   else $error("alf_sched_check: bound %0d differs from the decode bound", done_bound);
+  a_windows_cover_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_valid && (done_status == ST_OK) |->
+                   2 * 32'(snap.windows) * 32'(snap.win_steps) == 32'(info.k) &&
+                   32'(snap.windows) <= NUM_LANES && 32'(snap.win_steps) <= K_MAX / (2 * NUM_LANES))
+  else
+    $error(
+        "alf_sched_check: %0d windows of %0d steps for K %0d", snap.windows, snap.win_steps, info.k
+    );
+  a_duo_window_align :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_valid && (done_status == ST_OK) && (snap.code == CODE_DUO) |->
+                   snap.win_steps[1:0] == '0);
+  a_code_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_valid && (done_status == ST_OK) |->
+                   (snap.code == CODE_BINARY) || (snap.code == CODE_DUO));
   a_gcd_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state == CHK_RULES) |-> ##[1:40] done_valid);

@@ -213,6 +213,9 @@ module alf_sched_dispatch
     built_job.engine = build_encode ? 2'd0 : build_engine;
     built_job.pset = pop_desc.pset;
     built_job.k = K_W'(pop_desc.k);
+    built_job.code = snap_rdata.code;
+    built_job.windows = snap_rdata.windows;
+    built_job.win_steps = snap_rdata.win_steps;
     built_job.max_iter = pop_desc.max_iter;
     built_job.et_en = pop_desc.et_en;
     built_job.llr_scale = pop_desc.llr_scale;

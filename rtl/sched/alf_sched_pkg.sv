@@ -51,14 +51,17 @@ package alf_sched_pkg;
     logic [STATUS_W-1:0] status;
   } alf_sched_slot_t;
 
-  // Parameter set and rate entry as checked
+  // Parameter set and rate entry as checked, with the windows of the job's code
   typedef struct packed {
-    alf_rate_t           rate;
-    logic [P_W-1:0]      p;
-    logic [3:0][P_W-1:0] s;
-    logic [3:0]          ext_scale;
-    logic [CRC_MAX-1:0]  crc_poly;
-    logic [4:0]          crc_len;
+    alf_rate_t            rate;
+    logic [CODE_W-1:0]    code;
+    logic [JOB_WIN_W-1:0] windows;
+    logic [K_W-1:0]       win_steps;
+    logic [P_W-1:0]       p;
+    logic [3:0][P_W-1:0]  s;
+    logic [3:0]           ext_scale;
+    logic [CRC_MAX-1:0]   crc_poly;
+    logic [4:0]           crc_len;
   } alf_sched_snap_t;
 
   // Reorder entry fields known at dispatch

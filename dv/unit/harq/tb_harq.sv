@@ -15,7 +15,8 @@ module tb_harq;
   import "DPI-C" function int tb_harq_model_check(
     input byte header[],
     int k,
-    int pset
+    int pset,
+    int code
   );
   import "DPI-C" function int tb_harq_model_count(
     int combine,
@@ -30,6 +31,7 @@ module tb_harq;
   import "DPI-C" function int tb_harq_model_job(
     int k,
     int pset,
+    int code,
     int combine,
     int store,
     int dst_format,
@@ -62,7 +64,8 @@ module tb_harq;
     HDR_RD_ERR,
     HDR_WR_ERR,
     HDR_FORMAT_2,
-    HDR_FORMAT_3
+    HDR_FORMAT_3,
+    HDR_BAD_CODE
   } hdr_e;
 
   typedef enum int {
@@ -79,6 +82,7 @@ module tb_harq;
     rr_e                       rr;
     int                        fail_after;
     int                        src_count;
+    int                        src_code;
     logic     [AXI_DATA_W-1:0] src_hdr;
     bit                        rd_err;
     bit                        wr_err;
@@ -387,6 +391,9 @@ module tb_harq;
   longint pass_last;
   bit owned[longint unsigned];
   bit saturate_next;
+  // CODE of the next job, and the source header CODE of the next HDR_BAD_CODE job (-1: any other)
+  int code_next;
+  int bad_code_next;
   bit sweep_next;
   bit poison_middle;
   bit sweep_seen[255][16];
@@ -456,6 +463,7 @@ module tb_harq;
     hdr.k = 16'(t.job.k) ^ ((t.hdr == HDR_BAD_K) ? 16'h0080 : 16'h0);
     hdr.pset = t.job.pset ^ ((t.hdr == HDR_BAD_PSET) ? 4'h1 : 4'h0);
     hdr.count = 8'(t.src_count);
+    hdr.code = CODE_W'(t.src_code);
     case (t.hdr)
       HDR_FORMAT_2: hdr.format = 2'd2;
       HDR_FORMAT_3: hdr.format = 2'd3;
@@ -481,7 +489,8 @@ module tb_harq;
   endfunction
 
   function automatic bit header_fails(hdr_e hdr);
-    return hdr inside {HDR_INVALID, HDR_BAD_K, HDR_BAD_PSET, HDR_FORMAT_2, HDR_FORMAT_3};
+    return hdr inside {HDR_INVALID, HDR_BAD_K, HDR_BAD_PSET, HDR_FORMAT_2, HDR_FORMAT_3,
+                       HDR_BAD_CODE};
   endfunction
 
   // Build a job, its source buffer in memory and its expected outcome
@@ -504,6 +513,7 @@ module tb_harq;
     t.job.engine = 2'(t.index);
     t.job.tag = $urandom;
     t.job.pset = PSET_W'($urandom);
+    t.job.code = CODE_W'(code_next);
     t.job.desc_index = 16'(t.index);
     t.job.llr_scale = 8'($urandom);
     t.job.out_addr = {$urandom, $urandom};
@@ -522,6 +532,11 @@ module tb_harq;
     t.rr = rr;
     t.fail_after = $urandom_range(0, k / 64 - 1);
     t.src_count = chance(10) ? 255 : $urandom_range(1, 254);
+    t.src_code = code_next;
+    if (hdr == HDR_BAD_CODE) begin
+      t.src_code = bad_code_next;
+      while (t.src_code < 0 || t.src_code == code_next) t.src_code = $urandom_range(0, 3);
+    end
     t.rd_err = rd_err && combine;
     t.wr_err = wr_err && store;
     t.src_fmt = src_fmt;
@@ -601,7 +616,8 @@ module tb_harq;
           differ++;
       end
       for (int b = 0; b < 64; b++) header[b] = byte'(t.src_hdr[8*b+:8]);
-      model_mismatch = (tb_harq_model_check(header, k, int'(t.job.pset)) != ST_OK);
+      model_mismatch = (tb_harq_model_check(header, k, int'(t.job.pset), int'(t.job.code)) !=
+                        ST_OK);
       if (model_mismatch != header_fails(hdr)) differ++;
 
       // Whole job on the images, for the engine values and the destination in its format
@@ -611,6 +627,7 @@ module tb_harq;
         status = tb_harq_model_job(
             k,
             int'(t.job.pset),
+            int'(t.job.code),
             int'(combine),
             int'(store),
             int'(t.dst_fmt),
@@ -674,11 +691,13 @@ module tb_harq;
     if (chance(15)) k = BIG_K;
     flags = $urandom % 4;
     hdr   = HDR_GOOD;
-    if (chance(30)) hdr = hdr_e'($urandom_range(1, 7));
+    if (chance(30)) hdr = hdr_e'($urandom_range(1, 8));
+    code_next = $urandom_range(0, 1);
     rr = RR_GOOD;
     if (chance(25)) rr = rr_e'($urandom_range(1, 2));
     queue_job(make_job_fmt(
               k, flags[0], flags[1], chance(50), chance(50), hdr, rr, chance(12), chance(12)));
+    code_next = 0;
   endfunction
 
   // Scheduler side
@@ -1207,6 +1226,8 @@ module tb_harq;
     early_outcomes = 0;
     room_waits = 0;
     sum_gaps = 0;
+    code_next = 0;
+    bad_code_next = -1;
 
     // Directed: every header case, then every end-mark case, one at a time
     ready_pct = 100;
@@ -1218,7 +1239,7 @@ module tb_harq;
     out_pct = 100;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    for (int h = 0; h < 8; h++) begin
+    for (int h = 0; h <= HDR_BAD_CODE; h++) begin
       for (int flags = 1; flags < 4; flags++) begin
         queue_job(make_job(256, flags[0], flags[1], hdr_e'(h), RR_GOOD, 1'b0, 1'b0));
       end
@@ -1314,6 +1335,43 @@ module tb_harq;
       queue_job(make_job_fmt(256, 1'b1, 1'b1, 1'b1, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
     end
     run_phase("source format 2 and 3");
+
+    // Source header CODE against the job's CODE in both formats. A header of the released
+    // design holds CODE 0, which reads as binary.
+    begin
+      int code_mismatches;
+      int passes_before;
+      code_mismatches = 0;
+      passes_before   = expect_pass.size();
+      for (int fmt = 0; fmt < 2; fmt++) begin
+        for (int flags = 1; flags < 4; flags += 2) begin
+          code_next = 1;
+          queue_job(make_job_fmt(512, 1'b1, flags[1], fmt[0], !fmt[0], HDR_GOOD, RR_GOOD, 1'b0, 1'b0
+                    ));
+          for (int bad = 0; bad < 4; bad++) begin
+            if (bad == 1) continue;
+            bad_code_next = bad;
+            queue_job(make_job_fmt(
+                      512, 1'b1, flags[1], fmt[0], fmt[0], HDR_BAD_CODE, RR_GOOD, 1'b0, 1'b0));
+            code_mismatches++;
+          end
+          code_next = 0;
+          queue_job(make_job_fmt(512, 1'b1, flags[1], fmt[0], fmt[0], HDR_GOOD, RR_GOOD, 1'b0, 1'b0
+                    ));
+          bad_code_next = 1;
+          queue_job(make_job_fmt(
+                    512, 1'b1, flags[1], fmt[0], !fmt[0], HDR_BAD_CODE, RR_GOOD, 1'b0, 1'b0));
+          code_mismatches++;
+        end
+        code_next = 1;
+        queue_job(make_job_fmt(512, 1'b0, 1'b1, fmt[0], fmt[0], HDR_GOOD, RR_GOOD, 1'b0, 1'b0));
+      end
+      code_next = 0;
+      bad_code_next = -1;
+      $display("[%0t] %0d jobs with a source CODE that differs from the job's, %0d that match",
+               $time, code_mismatches, expect_pass.size() - passes_before);
+    end
+    run_phase("source header CODE");
 
     // A source read error and a destination write error in the middle of 4-bit buffers
     poison_middle = 1'b1;

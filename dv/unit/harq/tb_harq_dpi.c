@@ -48,11 +48,12 @@ int tb_harq_model_combine(int k, int combine, const svOpenArrayHandle stored,
   return outside;
 }
 
-/* Header check of a 64-byte header image, returns the model's status */
-int tb_harq_model_check(const svOpenArrayHandle header, int k, int pset) {
+/* Header check of a 64-byte header image against a job of the given code, returns the model's
+   status */
+int tb_harq_model_check(const svOpenArrayHandle header, int k, int pset, int code) {
   uint8_t image[ALF_HARQ_HDR_BYTES];
   for (int b = 0; b < ALF_HARQ_HDR_BYTES; b++) image[b] = *(uint8_t *)svGetArrElemPtr1(header, b);
-  return alf_harq_check(image, k, pset);
+  return alf_harq_check_code(image, k, pset, code);
 }
 
 int tb_harq_model_count(int combine, int src_count) { return alf_harq_count(combine, src_count); }
@@ -68,7 +69,7 @@ void tb_harq_model_stored(const svOpenArrayHandle image, int format, int k,
 }
 
 /* Whole job on buffer images: engine values in value order and the destination image */
-int tb_harq_model_job(int k, int pset, int combine, int store, int dst_format,
+int tb_harq_model_job(int k, int pset, int code, int combine, int store, int dst_format,
                       const svOpenArrayHandle src_image, const svOpenArrayHandle fresh,
                       const svOpenArrayHandle engine, const svOpenArrayHandle dst_image) {
   static uint8_t src[ALF_HARQ_IMAGE_MAX];
@@ -86,7 +87,8 @@ int tb_harq_model_job(int k, int pset, int combine, int store, int dst_format,
     yp1[i] = *(int8_t *)svGetArrElemPtr1(fresh, 3 * i + 1);
     yp2[i] = *(int8_t *)svGetArrElemPtr1(fresh, 3 * i + 2);
   }
-  status = alf_harq_job(k, pset, combine, store, dst_format, src, ys, yp1, yp2, &clip_count, dst);
+  status = alf_harq_job_code(k, pset, code, combine, store, dst_format, src, ys, yp1, yp2,
+                             &clip_count, dst);
   for (int i = 0; i < k; i++) {
     *(int8_t *)svGetArrElemPtr1(engine, 3 * i) = ys[i];
     *(int8_t *)svGetArrElemPtr1(engine, 3 * i + 1) = yp1[i];

@@ -244,6 +244,9 @@ module tb_packer;
   int rep_pct;
   int store_pct;
   int store_share;
+  // Share of duo-binary jobs, and the committed headers checked for each CODE
+  int code_share;
+  int commits_checked[2];
   int serial;
   logic outcomes[$];
   int open_in_region[int];
@@ -285,6 +288,7 @@ module tb_packer;
     j.res.job.pset = PSET_W'($urandom);
     j.res.job.harq_count = HARQ_CNT_W'(1 + $urandom % 255);
     j.res.job.harq_fmt = 1'($urandom);
+    j.res.job.code = CODE_W'(chance(code_share));
     j.res.iterations = 5'(1 + $urandom % 16);
     j.res.decoded = chance(80);
     j.res.status = j.res.decoded ? 8'($urandom % 3) : 8'(3 + $urandom % 10);
@@ -325,10 +329,12 @@ module tb_packer;
     want.pset = j.res.job.pset;
     want.count = j.res.job.harq_count;
     want.format = 2'(j.res.job.harq_fmt);
+    want.code = j.res.job.code;
     if (line !== AXI_DATA_W'(want)) begin
       $display("HARQ header %h expected %h", line[127:0], AXI_DATA_W'(want));
       return 1'b0;
     end
+    commits_checked[j.res.job.code]++;
     return 1'b1;
   endfunction
 
@@ -596,6 +602,8 @@ module tb_packer;
     store_share = 40;
     serial = 0;
     overlapped = 0;
+    code_share = 50;
+    commits_checked = '{0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
@@ -655,6 +663,10 @@ module tb_packer;
     else fail($sformatf("%0d lines written outside the output buffers", stray));
     if (u_mem.protocol_errors == 0) passed++;
     else fail($sformatf("%0d AXI protocol errors", u_mem.protocol_errors));
+    $display("committed HARQ headers checked: %0d binary, %0d duo-binary", commits_checked[0],
+             commits_checked[1]);
+    if (commits_checked[0] > 0 && commits_checked[1] > 0) passed++;
+    else fail("committed headers of both codes were not all checked");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -10,6 +10,9 @@ SCHED_FILES := -f rtl/common/common.f -f rtl/sched/sched.f
 SCHED_PROPS := dv/formal/sched_cpl/alf_sched_cpl_props.sv dv/formal/sched_cpl/alf_sched_cpl_bind.sv \
 	dv/formal/sched_progress/alf_sched_progress_props.sv dv/formal/sched_progress/alf_sched_progress_bind.sv
 SCHED_FILES += $(SCHED_PROPS)
+# Reference model of the K, CODE and permutation checks and of the job windows
+SCHED_C := $(abspath dv/model/alf_model.c dv/model/alf_model_duo.c dv/unit/sched/tb_sched_dpi.c)
+SCHED_CDEPS := $(SCHED_C) dv/model/alf_model.h
 SCHED_VFLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
 	dv/unit/sched/sched_lint.vlt
 # The testbench is not held to the lint rules; sched-lint covers the RTL
@@ -28,15 +31,17 @@ sched-lint:
 	@echo "sched-lint: slang"
 	slang -q $(SCHED_FILES) --top alf_sched
 
-$(SCHED_BUILD)/ship/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
+$(SCHED_BUILD)/ship/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv $(SCHED_CDEPS)
 	@mkdir -p $(SCHED_BUILD)/ship
 	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 $(TB_SPLIT) $(TB_OPT) --Mdir $(SCHED_BUILD)/ship \
-		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=0
+		-CFLAGS -I$(abspath dv/model) $(SCHED_FILES) dv/unit/sched/tb_sched.sv $(SCHED_C) \
+		--top-module tb_sched -o Vtb_sched -GCFG_SEL=0
 
-$(SCHED_BUILD)/small/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv
+$(SCHED_BUILD)/small/Vtb_sched: $(shell cat rtl/common/common.f rtl/sched/sched.f) dv/unit/sched/tb_sched.sv $(SCHED_CDEPS)
 	@mkdir -p $(SCHED_BUILD)/small
 	verilator --binary $(COV_VFLAGS) $(SCHED_TBFLAGS) -j 2 $(TB_SPLIT) $(TB_OPT) --Mdir $(SCHED_BUILD)/small \
-		$(SCHED_FILES) dv/unit/sched/tb_sched.sv --top-module tb_sched -o Vtb_sched -GCFG_SEL=1
+		-CFLAGS -I$(abspath dv/model) $(SCHED_FILES) dv/unit/sched/tb_sched.sv $(SCHED_C) \
+		--top-module tb_sched -o Vtb_sched -GCFG_SEL=1
 
 sched-test: $(SCHED_BUILD)/ship/Vtb_sched $(SCHED_BUILD)/small/Vtb_sched
 	@mkdir -p $(COV_DIR)/sched-test

@@ -3,6 +3,28 @@
 module tb_sched;
   import alf_pkg::*;
 
+  // Reference model of the K, CODE and permutation checks and of the job windows
+  import "DPI-C" function int tb_sched_model_status(
+    int k,
+    int lanes,
+    int code,
+    int p,
+    int s0,
+    int s1,
+    int s2,
+    int s3
+  );
+  import "DPI-C" function int tb_sched_model_windows(
+    int k,
+    int lanes,
+    int code
+  );
+  import "DPI-C" function int tb_sched_model_win_steps(
+    int k,
+    int lanes,
+    int code
+  );
+
   parameter int CFG_SEL = 0;
 
   localparam alf_cfg_t CFG = (CFG_SEL == 0) ? ALF_CFG_SHIP : ALF_CFG_SMALL;
@@ -64,6 +86,8 @@ module tb_sched;
     int final_status;
 
     static int tag_count = 0;
+    // Share of random descriptors that name one of the sets 13 to 15
+    static int high_set_percent = 0;
 
     // A good decode job with a random outcome
     static function Job create(int queue_id, int k, int max_iter, int pset, int rate);
@@ -166,6 +190,8 @@ module tb_sched;
           ) == 0) ? 2 : $urandom_range(
               0, 1)
       );
+      if (high_set_percent > 0 && $urandom_range(0, 99) < high_set_percent)
+        j.pset = $urandom_range(13, 15);
       if ($urandom_range(0, 4) == 0) begin
         j.op = 2;
         j.max_iter = $urandom_range(0, 31);
@@ -232,12 +258,49 @@ module tb_sched;
       return status == 0 || status == 1 || status == 2;
     endfunction
 
+    // Windows of a block as the algorithm specification gives them
+    static function int windows_of(int k, int code, int lanes);
+      int windows;
+      windows = k / 32;
+      if (windows > lanes) windows = lanes;
+      if (code == 1 && windows > 1 && (k / (2 * windows)) % 4 != 0) windows = windows / 2;
+      return windows;
+    endfunction
+
+    static function int win_steps_of(int k, int code, int lanes);
+      return k / (2 * windows_of(k, code, lanes));
+    endfunction
+
+    // K, CODE, P, S and permutation checks of the job's code, OK or a status
+    function int code_check(int k_max, int lanes);
+      int code;
+      int limit;
+      logic [3:0] residues;
+      code = int'(set_copy.code);
+      if (k % 128 != 0 || k < 128 || int'(k) > k_max || k % 7 == 0) return 5;
+      if (code == 1 && win_steps_of(int'(k), code, lanes) > k_max / (2 * lanes)) return 5;
+      if (code > 1) return 4;
+      limit = (code == 1) ? int'(k) / 2 : int'(k);
+      if (int'(set_copy.p) >= limit) return 4;
+      for (int l = 0; l < 4; l++) begin
+        if (int'(set_copy.s[l]) >= limit) return 4;
+      end
+      if (gcd(int'(set_copy.p), int'(k)) != 1) return 4;
+      if (code != 1) return 0;
+      residues = '0;
+      for (int l = 0; l < 4; l++) residues[(int'(set_copy.p)*l+int'(set_copy.s[l]))%4] = 1'b1;
+      if (residues != 4'hF) return 11;
+      if (set_copy.s[0][0] != set_copy.s[3][0] || set_copy.s[1][0] != set_copy.s[2][0]) return 11;
+      return 0;
+    endfunction
+
     // Expected status of the descriptor checks
-    function int expected_check(int k_max);
+    function int expected_check(int k_max, int lanes);
       logic [15:0] data_mask;
       logic [15:0] parity_mask;
       int period;
       logic [38:0] entry;
+      int code_status;
       if (read_error) return 12;
       if ((op != 1 && op != 2) || reserved_bit >= 0) return 3;
       if (op == 1 && (max_iter < 1 || max_iter > 16 || out_addr[5:0] != 0 ||
@@ -245,7 +308,8 @@ module tb_sched;
                       (harq_combine && harq_store && harq_src == harq_dst)))
         return 3;
       if (op == 2 && (harq_combine || harq_store || harq_fmt)) return 3;
-      if (k % 128 != 0 || k < 128 || int'(k) > k_max || k % 7 == 0) return 5;
+      code_status = code_check(k_max, lanes);
+      if (code_status == 5) return 5;
       if (!set_copy.valid) return 4;
       entry = set_copy.rates[rate];
       data_mask = entry[36:21];
@@ -267,17 +331,12 @@ module tb_sched;
       end
       if (set_copy.crc_len > 24) return 4;
       if (set_copy.crc_len != 0 && !set_copy.crc_poly[0]) return 4;
-      if (int'(set_copy.p) >= int'(k)) return 4;
-      for (int l = 0; l < 4; l++) begin
-        if (int'(set_copy.s[l]) >= int'(k)) return 4;
-      end
-      if (gcd(int'(set_copy.p), int'(k)) != 1) return 4;
-      return 0;
+      return code_status;
     endfunction
 
     // Final status once the set is known
-    function void settle(int k_max);
-      check = expected_check(k_max);
+    function void settle(int k_max, int lanes);
+      check = expected_check(k_max, lanes);
       if (check != 0) final_status = check;
       else if (op == 1 && harq_fail != 0) final_status = harq_fail;
       else if (input_fail != 0) final_status = input_fail;
@@ -500,13 +559,84 @@ module tb_sched;
     return 1 << bits;
   endfunction
 
-  function automatic int decode_time(int k, int iterations);
-    int windows;
-    int steps;
-    windows = k / 32;
-    if (windows > NUM_LANES) windows = NUM_LANES;
-    steps = k / (2 * windows);
-    return 2 * iterations * (steps + 24) + 40;
+  // Decode bound T(K, I) with the job's own W
+  function automatic int decode_time(int k, int iterations, int code);
+    return 2 * iterations * (Job::win_steps_of(k, code, NUM_LANES) + 24) + 40;
+  endfunction
+
+  // Compare the checks and windows of the specification with the model
+  int model_compares;
+  function automatic void compare_model(Job j);
+    int code;
+    int model_status;
+    code = int'(j.set_copy.code);
+    if (j.k % 128 != 0 || j.k < 128 || int'(j.k) > int'(CFG.k_max)) return;
+    if (code != 0) begin
+      model_status = tb_sched_model_status(
+          int'(j.k),
+          NUM_LANES,
+          code,
+          int'(j.set_copy.p),
+          int'(j.set_copy.s[0]),
+          int'(j.set_copy.s[1]),
+          int'(j.set_copy.s[2]),
+          int'(j.set_copy.s[3])
+      );
+      model_compares++;
+      if (model_status != j.code_check(int'(CFG.k_max), NUM_LANES))
+        fail($sformatf(
+             "tag %h: model check %0d, specification %0d (K %0d, CODE %0d)",
+             j.tag,
+             model_status,
+             j.code_check(
+                 int'(CFG.k_max), NUM_LANES
+             ),
+             j.k,
+             code
+             ));
+    end
+    if (code <= 1 && j.k % 7 != 0) begin
+      model_compares++;
+      if (tb_sched_model_windows(
+              int'(j.k), NUM_LANES, code
+          ) != Job::windows_of(
+              int'(j.k), code, NUM_LANES
+          ) || tb_sched_model_win_steps(
+              int'(j.k), NUM_LANES, code
+          ) != Job::win_steps_of(
+              int'(j.k), code, NUM_LANES
+          ))
+        fail($sformatf("K %0d CODE %0d: model and specification give other windows", j.k, code));
+    end
+  endfunction
+
+  // Context fields that the checker adds to a job
+  int duo_jobs_seen;
+  function automatic void check_context(Job j, alf_job_t shown, string port);
+    int code;
+    code = int'(j.set_copy.code);
+    if (int'(shown.code) != code || int'(shown.windows) != tb_sched_model_windows(
+            int'(j.k), NUM_LANES, code
+        ) || int'(shown.win_steps) != tb_sched_model_win_steps(
+            int'(j.k), NUM_LANES, code
+        ))
+      fail($sformatf(
+           "%s tag %h K %0d: code %0d windows %0d steps %0d, expected %0d, %0d and %0d",
+           port,
+           j.tag,
+           j.k,
+           shown.code,
+           shown.windows,
+           shown.win_steps,
+           code,
+           tb_sched_model_windows(
+               int'(j.k), NUM_LANES, code
+           ),
+           tb_sched_model_win_steps(
+               int'(j.k), NUM_LANES, code
+           )
+           ));
+    if (code == 1) duo_jobs_seen++;
   endfunction
 
   // Queue a descriptor for the host to write
@@ -527,7 +657,8 @@ module tb_sched;
           longint unsigned addr;
           j = post_list[q].pop_front();
           j.set_copy = psets[j.pset];
-          j.settle(int'(CFG.k_max));
+          j.settle(int'(CFG.k_max), NUM_LANES);
+          compare_model(j);
           j.desc_index = int'(prod);
           addr = qcfg[q].dq_base + 64'(prod) * 64;
           memory[addr>>6] = j.descriptor_beat();
@@ -856,6 +987,7 @@ module tb_sched;
                  job.p,
                  j.set_copy.p
                  ));
+          check_context(j, job, "decode job");
           if (e >= NUM_ENGINES) begin
             fail($sformatf("job sent to engine %0d", e));
           end else begin
@@ -863,7 +995,11 @@ module tb_sched;
             if (assigned[e] == 1) begin
               waiting_time = int'(eng_remaining[e]);
               foreach (not_started[e][n]) begin
-                waiting_time += decode_time(int'(not_started[e][n].k), not_started[e][n].max_iter);
+                waiting_time += decode_time(
+                    int'(not_started[e][n].k),
+                    not_started[e][n].max_iter,
+                    int'(not_started[e][n].set_copy.code)
+                );
               end
               if (waiting_time > int'(lead_time))
                 fail($sformatf(
@@ -977,6 +1113,7 @@ module tb_sched;
               enc_job.s != j.set_copy.s || enc_job.crc_poly != j.set_copy.crc_poly ||
               enc_job.crc_len != j.set_copy.crc_len || enc_job.ext_scale != j.set_copy.ext_scale)
             fail($sformatf("encode job set fields of tag %h differ from the set", j.tag));
+          check_context(j, enc_job, "encode job");
           if (enc_free <= 0) fail("encode job taken with no free buffer");
           enc_free--;
           j.dispatched = 1'b1;
@@ -1046,11 +1183,11 @@ module tb_sched;
               break;
             end
           end
-          bound = decode_time(int'(j.k), j.max_iter);
+          bound = decode_time(int'(j.k), j.max_iter, int'(j.set_copy.code));
           engine_job[e] = j;
           j.started_at = cycle;
           engine_busy[e] = 1'b1;
-          engine_left[e] = j.collide ? 30 : decode_time(int'(j.k), j.used_iter);
+          engine_left[e] = j.collide ? 30 : decode_time(int'(j.k), j.used_iter, int'(j.set_copy.code));
           if (engine_left[e] > bound) engine_left[e] = bound;
           eng_start[e] <= 1'b1;
           eng_remaining[e] <= (TIME_W + 4)'(bound);
@@ -1190,6 +1327,15 @@ module tb_sched;
     for (int n = 12; n < NUM_PSETS; n++) psets[n] <= make_set(1'b1, 8, 'h07, 13, 1, 5, 9, 11);
     @(posedge clk);
   endtask
+
+  // A set of the given constituent code, with a CRC of the given length or none
+  function automatic alf_pset_t make_code_set(int code, logic valid, int crc_len, int p, int s0,
+                                              int s1, int s2, int s3);
+    alf_pset_t set;
+    set = make_set(valid, crc_len, (crc_len == 0) ? 0 : 'h1021, p, s0, s1, s2, s3);
+    set.code = 2'(code);
+    return set;
+  endfunction
 
 
   // Wait until every posted descriptor has completed
@@ -2103,6 +2249,296 @@ module tb_sched;
     finish_case("random traffic on every queue", start_errors);
   endtask
 
+  // Duo-binary checks, each posted as a decode and an encode descriptor with its expected status
+  // for 32 lanes and for 4 lanes
+  Job duo_posted[$];
+  int duo_wanted[$];
+
+  function automatic void post_both(int pset, int k, int want_wide, int want_narrow,
+                                    logic collide = 1'b0);
+    Job j;
+    j = Job::create(1, k, 4, pset, 0);
+    j.collide = collide;
+    post(j);
+    duo_posted.push_back(j);
+    duo_wanted.push_back((NUM_LANES == 32) ? want_wide : want_narrow);
+    j = Job::create_encode(2, k, pset, 0);
+    j.collide = collide;
+    post(j);
+    duo_posted.push_back(j);
+    duo_wanted.push_back((NUM_LANES == 32) ? want_wide : want_narrow);
+  endfunction
+
+  task automatic case_duo_checks();
+    int start_errors;
+    int compares_before;
+    int counts[int];
+    Job j;
+    start_errors = errors;
+    compares_before = model_compares;
+    $display("[%0d] case: duo-binary descriptor checks", cycle);
+    reset_all();
+    duo_posted.delete();
+    duo_wanted.delete();
+    psets[0]  <= make_code_set(1, 1'b1, 16, 13, 3, 13, 27, 5);
+    psets[1]  <= make_code_set(0, 1'b1, 16, 13, 3, 13, 27, 5);
+    psets[2]  <= make_code_set(2, 1'b1, 16, 13, 3, 13, 27, 5);
+    psets[3]  <= make_code_set(3, 1'b1, 16, 13, 3, 13, 27, 5);
+    psets[4]  <= make_code_set(1, 1'b1, 16, 511, 3, 13, 27, 5);
+    psets[5]  <= make_code_set(1, 1'b1, 16, 513, 3, 13, 27, 5);
+    psets[6]  <= make_code_set(1, 1'b1, 16, 13, 3, 13, 515, 5);
+    psets[7]  <= make_code_set(1, 1'b1, 16, 13, 3, 13, 27, 7);
+    psets[8]  <= make_code_set(1, 1'b1, 16, 1, 0, 0, 1, 3);
+    psets[9]  <= make_code_set(1, 1'b1, 0, 1, 0, 0, 2, 2);
+    psets[10] <= make_code_set(1, 1'b1, 16, 1, 0, 0, 2, 2);
+    psets[11] <= make_code_set(1, 1'b0, 16, 13, 3, 13, 27, 5);
+    psets[12] <= make_code_set(1, 1'b1, 16, 14, 3, 13, 27, 7);
+    psets[13] <= make_code_set(0, 1'b1, 16, 1, 0, 0, 1, 3);
+    psets[14] <= make_code_set(0, 1'b1, 0, 1, 0, 0, 2, 2);
+    psets[15] <= make_code_set(1, 1'b1, 16, 513, 3, 13, 27, 7);
+    @(posedge clk);
+
+    // K rule of the duo-binary code, and the binary code at the same K
+    post_both(0, 1024, 0, 0);
+    post_both(0, 1152, 0, 0);
+    post_both(0, 3968, 0, 0);
+    post_both(0, 4224, 5, 0);
+    post_both(0, 4352, 0, 0);
+    post_both(0, 7808, 5, 0);
+    post_both(0, 8192, 0, 0);
+    post_both(0, 896, 5, 5);
+    post_both(0, 8320, 5, 5);
+    post_both(1, 4224, 0, 0);
+    post_both(1, 7808, 0, 0);
+
+    // Reserved codes, and the K rule only for CODE 1
+    post_both(2, 1024, 4, 4);
+    post_both(3, 1024, 4, 4);
+    post_both(3, 4224, 4, 4);
+
+    // P and S against K/2
+    post_both(4, 1024, 0, 0);
+    post_both(5, 1024, 4, 4);
+    post_both(5, 2048, 0, 0);
+    post_both(6, 1024, 4, 4);
+    post_both(6, 2048, 0, 0);
+
+    // Permutation rules, and a good block on the same queue just before the failing ones
+    post_both(7, 1024, 11, 11);
+    post_both(8, 1024, 11, 11);
+    post_both(0, 1024, 0, 0);
+    post_both(9, 1024, 11, 11);
+    post_both(10, 1024, 11, 11);
+
+    // Status order: DESC_INVALID, K_INVALID, PSET_INVALID, ILV_COLLISION
+    post_both(11, 1024, 4, 4);
+    post_both(11, 4224, 5, 4);
+    post_both(7, 4224, 5, 11);
+    post_both(12, 1024, 4, 4);
+    post_both(15, 1024, 4, 4);
+    post_both(15, 2048, 11, 11);
+    j = Job::create(1, 4224, 0, 0, 0);
+    post(j);
+    duo_posted.push_back(j);
+    duo_wanted.push_back(3);
+    j = Job::create_encode(2, 4224, 0, 0);
+    j.harq_store = 1'b1;
+    post(j);
+    duo_posted.push_back(j);
+    duo_wanted.push_back(3);
+
+    // Binary sets keep the run-time collision path, whatever the parity of S
+    post_both(13, 1024, 0, 0);
+    post_both(14, 1024, 0, 0, 1'b1);
+
+    // A failing duo-binary job with HARQ flags, and a combining job on its buffer behind it
+    j = Job::create(3, 1024, 4, 9, 0);
+    j.harq_store = 1'b1;
+    j.harq_dst = Job::harq_buffer(2);
+    post(j);
+    duo_posted.push_back(j);
+    duo_wanted.push_back(11);
+    j = Job::create(3, 1024, 4, 0, 0);
+    j.harq_combine = 1'b1;
+    j.harq_src = Job::harq_buffer(2);
+    post(j);
+    duo_posted.push_back(j);
+    duo_wanted.push_back(0);
+    drain("duo-binary checks");
+
+    foreach (duo_posted[n]) begin
+      j = duo_posted[n];
+      counts[j.check] = counts.exists(j.check) ? counts[j.check] + 1 : 1;
+      if (j.check != duo_wanted[n])
+        fail($sformatf(
+             "descriptor %0d (set %0d, K %0d, op %0d) checks as %0d, expected %0d",
+             n,
+             j.pset,
+             j.k,
+             j.op,
+             j.check,
+             duo_wanted[n]
+             ));
+      if ((j.check == 0) != j.dispatched)
+        fail($sformatf(
+             "descriptor %0d (set %0d, K %0d) status %0d, dispatched %0d",
+             n,
+             j.pset,
+             j.k,
+             j.check,
+             j.dispatched
+             ));
+    end
+    foreach (counts[status])
+      $display(
+          "[%0d] duo-binary checks: %0d descriptors with status %0d", cycle, counts[status], status
+      );
+    $display("[%0d] duo-binary checks: %0d compares with the model", cycle,
+             model_compares - compares_before);
+    load_sets();
+    finish_case("duo-binary descriptor checks", start_errors);
+  endtask
+
+  // Context fields of duo-binary and binary jobs on both job ports
+  task automatic case_duo_context();
+    int start_errors;
+    int seen_before;
+    int sizes[6] = '{128, 1024, 1152, 3968, 4096, 8192};
+    Job posted[$];
+    start_errors = errors;
+    $display("[%0d] case: duo-binary job context", cycle);
+    reset_all();
+    psets[13] <= make_code_set(1, 1'b1, 16, 13, 3, 13, 27, 5);
+    psets[14] <= make_code_set(0, 1'b1, 16, 13, 3, 13, 27, 5);
+    @(posedge clk);
+    seen_before = duo_jobs_seen;
+    foreach (sizes[n]) begin
+      for (int code = 0; code < 2; code++) begin
+        Job j;
+        j = Job::create(0, sizes[n], 1 + n, 14 - code, 0);
+        post(j);
+        posted.push_back(j);
+        j = Job::create_encode(3, sizes[n], 14 - code, 1);
+        post(j);
+        posted.push_back(j);
+      end
+      $display(
+          "[%0d] K %0d with %0d lanes: binary %0d windows of %0d, duo-binary %0d windows of %0d",
+          cycle, sizes[n], NUM_LANES, tb_sched_model_windows(sizes[n], NUM_LANES, 0),
+          tb_sched_model_win_steps(sizes[n], NUM_LANES, 0), tb_sched_model_windows(
+          sizes[n], NUM_LANES, 1), tb_sched_model_win_steps(sizes[n], NUM_LANES, 1));
+    end
+    drain("duo-binary context");
+    foreach (posted[n]) begin
+      if (!posted[n].dispatched)
+        fail($sformatf(
+             "context job %0d (K %0d) not dispatched, status %0d", n, posted[n].k, posted[n].check
+             ));
+    end
+    if (duo_jobs_seen - seen_before != 2 * $size(sizes))
+      fail($sformatf(
+           "%0d duo-binary jobs had their context checked, expected %0d",
+           duo_jobs_seen - seen_before,
+           2 * $size(
+               sizes
+           )
+           ));
+    load_sets();
+    finish_case("duo-binary job context", start_errors);
+  endtask
+
+  // The lead-time rule with the decode bound of a duo-binary K = 3,968 block
+  task automatic case_duo_lead_time();
+    int start_errors;
+    int duo_bound;
+    int binary_bound;
+    Job first[$];
+    Job extra;
+    longint eligible_at;
+    longint start;
+    start_errors = errors;
+    $display("[%0d] case: lead time with duo-binary K = 3968", cycle);
+    reset_all();
+    psets[13] <= make_code_set(1, 1'b1, 16, 13, 3, 13, 27, 5);
+    @(posedge clk);
+    duo_bound = decode_time(3968, 16, 1);
+    binary_bound = decode_time(3968, 16, 0);
+    $display("[%0d] T(3968, 16) with %0d lanes: %0d duo-binary, %0d binary", cycle, NUM_LANES,
+             duo_bound, binary_bound);
+    if (NUM_LANES == 32 && (duo_bound != 4776 || binary_bound != 2792))
+      fail($sformatf(
+           "T(3968, 16) is %0d and %0d, the interface gives 4776 and 2792", duo_bound, binary_bound
+           ));
+    lead_time <= 16'(duo_bound - 800);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      Job j;
+      j = Job::create(0, 3968, 16, 13, 0);
+      j.used_iter = 16;
+      post(j);
+      first.push_back(j);
+    end
+    extra = Job::create(0, 128, 1, 13, 0);
+    post(extra);
+
+    // Find the first cycle in which an engine may take a second job
+    eligible_at = -1;
+    start = cycle;
+    while (extra.shown_at < 0 && cycle - start < 40000) begin
+      @(posedge clk);
+      if (eligible_at < 0) begin
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          int waiting;
+          waiting = int'(eng_remaining[e]);
+          foreach (not_started[e][n]) begin
+            waiting += decode_time(
+                int'(not_started[e][n].k),
+                not_started[e][n].max_iter,
+                int'(not_started[e][n].set_copy.code)
+            );
+          end
+          if (assigned[e] == 1 && waiting <= int'(lead_time) && first[first.size()-1].shown_at >= 0)
+            eligible_at = cycle;
+        end
+      end
+    end
+    $display("[%0d] extra job shown at %0d, an engine was eligible from %0d", cycle,
+             extra.shown_at, eligible_at);
+    if (extra.shown_at < 0 || eligible_at < 0)
+      fail("the job behind the duo-binary blocks was not dispatched");
+    else if (extra.shown_at < eligible_at || extra.shown_at > eligible_at + 12)
+      fail($sformatf(
+           "job shown at %0d, an engine was eligible from %0d", extra.shown_at, eligible_at));
+    foreach (first[n]) begin
+      if (first[n].shown_at < 0 || first[n].shown_at > extra.shown_at)
+        fail($sformatf("duo-binary block %0d shown at %0d", n, first[n].shown_at));
+    end
+    drain("duo-binary lead time");
+    load_sets();
+    finish_case("lead time with duo-binary K = 3968", start_errors);
+  endtask
+
+  // Random traffic with duo-binary sets beside the binary ones
+  task automatic case_duo_random();
+    int start_errors;
+    start_errors = errors;
+    $display("[%0d] case: random traffic with duo-binary sets", cycle);
+    reset_all();
+    write_delay_max = 60;
+    lead_time <= 16'($urandom_range(0, 6000));
+    psets[13] <= make_code_set(1, 1'b1, 16, 13, 3, 13, 27, 5);
+    psets[14] <= make_code_set(1, 1'b1, 0, 1, 0, 0, 2, 2);
+    psets[15] <= make_code_set(1, 1'b1, 8, 31, 1, 2, 3, 4);
+    @(posedge clk);
+    Job::high_set_percent = 40;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int n = 0; n < 40; n++) post(Job::random(q, 15, 10));
+    end
+    drain("duo-binary random");
+    Job::high_set_percent = 0;
+    load_sets();
+    finish_case("random traffic with duo-binary sets", start_errors);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2110,6 +2546,8 @@ module tb_sched;
     passed = 0;
     failed = 0;
     cycle  = 0;
+    model_compares = 0;
+    duo_jobs_seen = 0;
     // Start high so that the first reset has an edge
     rst_n  = 1'b1;
     #1 rst_n = 1'b0;
@@ -2146,6 +2584,10 @@ module tb_sched;
     case_disable();
     case_reset_traffic();
     case_random();
+    case_duo_checks();
+    case_duo_context();
+    case_duo_lead_time();
+    case_duo_random();
     $display("%0d passed, %0d failed", passed, failed);
     $finish(0);
   end
