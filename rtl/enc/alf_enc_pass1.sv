@@ -15,6 +15,7 @@ module alf_enc_pass1
     input  logic         [    BUF_W-1:0]                     start_buf,
     input  alf_enc_ilv_t [ NUM_BUFS-1:0]                     tables,
     input  logic         [ NUM_BUFS-1:0][  CHUNK_W-1:0]      chunks,
+    input  logic         [ NUM_BUFS-1:0]                     duo,
     output logic                                             read_valid,
     output logic         [    BUF_W-1:0]                     read_buf,
     output logic         [ENC_BANKS-1:0][   WORD_W-1:0]      read_addr,
@@ -28,6 +29,7 @@ module alf_enc_pass1
 
   logic                            active;
   logic [    BUF_W-1:0]            buf_id;
+  logic                            job_duo;
   logic [  CHUNK_W-1:0]            chunk;
   logic                            issue_valid;
   logic                            issue_first;
@@ -35,6 +37,7 @@ module alf_enc_pass1
   logic [ READ_LAT-1:0]            first_pipe;
   logic [ READ_LAT-1:0]            last_pipe;
   logic [ READ_LAT-1:0][BUF_W-1:0] buf_pipe;
+  logic [ READ_LAT-1:0]            duo_pipe;
   logic                            bits_valid;
   logic [ENC_STEPS-1:0]            bits;
   logic [TRELLIS_W-1:0]            state;
@@ -65,6 +68,12 @@ module alf_enc_pass1
     end
   end
 
+  // Code of the job being issued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_duo <= 1'b0;
+    else if (start_valid && start_ready) job_duo <= duo[start_buf];
+  end
+
   alf_enc_ilv_read #(
       .CFG(CFG)
   ) u_read (
@@ -89,10 +98,12 @@ module alf_enc_pass1
       first_pipe <= '0;
       last_pipe  <= '0;
       buf_pipe   <= '0;
+      duo_pipe   <= '0;
     end else begin
       first_pipe <= {first_pipe[READ_LAT-2:0], issue_first};
       last_pipe  <= {last_pipe[READ_LAT-2:0], issue_last};
       buf_pipe   <= {buf_pipe[READ_LAT-2:0], buf_id};
+      duo_pipe   <= {duo_pipe[READ_LAT-2:0], job_duo};
     end
   end
 
@@ -102,6 +113,7 @@ module alf_enc_pass1
   alf_enc_jump #(
       .STEPS(ENC_STEPS)
   ) u_jump (
+      .duo       (duo_pipe[READ_LAT-1]),
       .state     (state_in),
       .u         (bits),
       .next_state(state_next)

@@ -44,6 +44,7 @@ module alf_enc_pass2
     logic                 flush;
     logic                 first;
     logic                 last;
+    logic                 duo;
     logic [ENC_STEPS-1:0] keep_data;
     logic [ENC_STEPS-1:0] keep_parity;
     logic [TRELLIS_W-1:0] init1;
@@ -110,12 +111,14 @@ module alf_enc_pass2
   logic         [ MOTHER_W-1:0]             c2_bits;
   logic         [   KEPT_W-1:0]             kept_c2;
 
-  // Circulation states, indexed by K mod 7 and the final state from zero
-  logic         [TRELLIS_W-1:0]             circ_table    [7][8];
-  for (genvar r = 0; r < 7; r++) begin : g_circ_mod
-    for (genvar z = 0; z < 8; z++) begin : g_circ_state
-      localparam logic [TRELLIS_W-1:0] CIRC = circulation(r, TRELLIS_W'(z));
-      assign circ_table[r][z] = CIRC;
+  // Circulation states of both codes, indexed by the steps mod 7 and the final state from zero
+  logic         [TRELLIS_W-1:0]             circ_table    [2][7][8];
+  for (genvar code = 0; code < 2; code++) begin : g_circ_code
+    for (genvar r = 0; r < 7; r++) begin : g_circ_mod
+      for (genvar z = 0; z < 8; z++) begin : g_circ_state
+        localparam logic [TRELLIS_W-1:0] CIRC = circulation(1'(code), r, TRELLIS_W'(z));
+        assign circ_table[code][r][z] = CIRC;
+      end
     end
   end
 
@@ -133,6 +136,7 @@ module alf_enc_pass2
     issue_item.flush = flush_next;
     issue_item.first = (chunk == '0);
     issue_item.last = issue_last;
+    issue_item.duo = ctx.duo;
     issue_item.keep_data = ctx.data_keep[6'(phase)+:ENC_STEPS];
     issue_item.keep_parity = ctx.parity_keep[6'(phase)+:ENC_STEPS];
     issue_item.init1 = init1;
@@ -162,8 +166,8 @@ module alf_enc_pass2
         buf_id <= start_buf;
         chunk <= '0;
         phase <= '0;
-        init1 <= circ_table[start_ctx.k_mod7][start_z1];
-        init2 <= circ_table[start_ctx.k_mod7][start_z2];
+        init1 <= circ_table[start_ctx.duo][start_ctx.steps_mod7][start_z1];
+        init2 <= circ_table[start_ctx.duo][start_ctx.steps_mod7][start_z2];
       end else if (issue_flush) begin
         active <= 1'b0;
         flush_next <= 1'b0;
@@ -215,12 +219,15 @@ module alf_enc_pass2
         nat_read_data[nat_buf_d][ENC_STEPS-1:0];
   end
 
-  // Zero-state parity and chunk input of both constituents
+  // Zero-state parity and chunk input of both constituents, with the matrices of the item's code
   for (genvar t = 0; t < ENC_STEPS; t++) begin : g_parity
-    localparam logic [ENC_STEPS-1:0] INPUT_ROW = ENC_STEPS'(parity_input_row(t));
+    localparam logic [ENC_STEPS-1:0] BINARY_ROW = ENC_STEPS'(parity_input_row(1'b0, t));
+    localparam logic [ENC_STEPS-1:0] DUO_ROW = ENC_STEPS'(parity_input_row(1'b1, t));
+    logic [ENC_STEPS-1:0] input_row;
+    assign input_row = item_b.duo ? DUO_ROW : BINARY_ROW;
     always_ff @(posedge clk) begin
-      zero_parity1[t] <= ^(INPUT_ROW & bits_nat);
-      zero_parity2[t] <= ^(INPUT_ROW & bits_ilv);
+      zero_parity1[t] <= ^(input_row & bits_nat);
+      zero_parity2[t] <= ^(input_row & bits_ilv);
     end
   end
 
@@ -230,6 +237,7 @@ module alf_enc_pass2
   alf_enc_jump #(
       .STEPS(ENC_STEPS)
   ) u_input1 (
+      .duo       (item_b.duo),
       .state     ('0),
       .u         (bits_nat),
       .next_state(chunk_input1_c)
@@ -238,6 +246,7 @@ module alf_enc_pass2
   alf_enc_jump #(
       .STEPS(ENC_STEPS)
   ) u_input2 (
+      .duo       (item_b.duo),
       .state     ('0),
       .u         (bits_ilv),
       .next_state(chunk_input2_c)
@@ -277,25 +286,31 @@ module alf_enc_pass2
   assign state2_in = item_e1.first ? item_e1.init2 : state2;
 
   for (genvar r = 0; r < TRELLIS_W; r++) begin : g_state
-    localparam logic [TRELLIS_W-1:0] STATE_ROW = jump_state_row(ENC_STEPS, r);
+    localparam logic [TRELLIS_W-1:0] BINARY_ROW = jump_state_row(1'b0, ENC_STEPS, r);
+    localparam logic [TRELLIS_W-1:0] DUO_ROW = jump_state_row(1'b1, ENC_STEPS, r);
+    logic [TRELLIS_W-1:0] state_row;
+    assign state_row = item_e1.duo ? DUO_ROW : BINARY_ROW;
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state1[r] <= 1'b0;
         state2[r] <= 1'b0;
       end else if (item_e1.valid && !item_e1.flush) begin
-        state1[r] <= (^(STATE_ROW & state1_in)) ^ chunk_input1[r];
-        state2[r] <= (^(STATE_ROW & state2_in)) ^ chunk_input2[r];
+        state1[r] <= (^(state_row & state1_in)) ^ chunk_input1[r];
+        state2[r] <= (^(state_row & state2_in)) ^ chunk_input2[r];
       end
     end
   end
 
   // Mother bits in transmission order, with the shift that packs each kept bit
   for (genvar t = 0; t < ENC_STEPS; t++) begin : g_mother
-    localparam logic [TRELLIS_W-1:0] STATE_ROW = parity_state_row(t);
+    localparam logic [TRELLIS_W-1:0] BINARY_ROW = parity_state_row(1'b0, t);
+    localparam logic [TRELLIS_W-1:0] DUO_ROW = parity_state_row(1'b1, t);
+    logic [TRELLIS_W-1:0] state_row;
+    assign state_row = item_e1.duo ? DUO_ROW : BINARY_ROW;
     always_ff @(posedge clk) begin
       mother_bits[3*t] <= sys_e1[t] && item_e1.keep_data[t];
-      mother_bits[3*t+1] <= (zero_parity1[t] ^ (^(STATE_ROW & state1_in))) && item_e1.keep_parity[t];
-      mother_bits[3*t+2] <= (zero_parity2[t] ^ (^(STATE_ROW & state2_in))) && item_e1.keep_parity[t];
+      mother_bits[3*t+1] <= (zero_parity1[t] ^ (^(state_row & state1_in))) && item_e1.keep_parity[t];
+      mother_bits[3*t+2] <= (zero_parity2[t] ^ (^(state_row & state2_in))) && item_e1.keep_parity[t];
       mother_keep[3*t] <= item_e1.keep_data[t];
       mother_keep[3*t+1] <= item_e1.keep_parity[t];
       mother_keep[3*t+2] <= item_e1.keep_parity[t];
@@ -525,6 +540,10 @@ module alf_enc_pass2
   assert property (@(posedge clk) disable iff (!rst_n) item_c2.valid && item_c2.flush |-> kept_c2 == '0);
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= 8);
+  a_circular :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   item_e2.valid && item_e2.last && !item_e2.flush |->
+                   state1 == item_e2.init1 && state2 == item_e2.init2);
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n) active |-> 32'(phase) < 32'(ctx.period));
 `endif

@@ -30,7 +30,8 @@ package alf_enc_pkg;
     logic [CPL_IDX_W-1:0]  cpl_idx;
     logic [K_W-1:0]        k;
     logic [CHUNK_W-1:0]    chunks;
-    logic [2:0]            k_mod7;
+    logic                  duo;
+    logic [2:0]            steps_mod7;
     logic [P_W-1:0]        p;
     logic [3:0][P_W-1:0]   s;
     logic [4:0]            period;
@@ -59,7 +60,7 @@ package alf_enc_pkg;
     logic [CPL_IDX_W-1:0]  cpl_idx;
   } alf_enc_beat_t;
 
-  // One step of the constituent code; state bits are {s1, s2, s3}
+  // One step of the binary constituent; state bits are {s1, s2, s3}
   function automatic logic [TRELLIS_W-1:0] trellis_next(logic [TRELLIS_W-1:0] state, logic u);
     logic feedback;
     feedback = u ^ state[1] ^ state[0];
@@ -70,65 +71,94 @@ package alf_enc_pkg;
     return u ^ state[2] ^ state[1];
   endfunction
 
-  // State after n steps from a start state
-  function automatic logic [TRELLIS_W-1:0] trellis_run(logic [TRELLIS_W-1:0] state, logic [63:0] u,
-                                                       int n);
+  // One couple (a, b) of the duo-binary constituent
+  function automatic logic duo_feedback(logic [TRELLIS_W-1:0] state, logic a, logic b);
+    return a ^ b ^ state[2] ^ state[0];
+  endfunction
+
+  function automatic logic [TRELLIS_W-1:0] duo_next(logic [TRELLIS_W-1:0] state, logic a, logic b);
+    return {duo_feedback(state, a, b), state[2] ^ b, state[1] ^ b};
+  endfunction
+
+  // Parity Y on the first bit of a couple and W on the second
+  function automatic logic duo_parity(logic [TRELLIS_W-1:0] state, logic a, logic b, logic second);
+    logic feedback;
+    feedback = duo_feedback(state, a, b);
+    return second ? feedback ^ state[0] : feedback ^ state[1] ^ state[0];
+  endfunction
+
+  // State after the first n bits from a start state; the duo-binary code takes them in couples
+  function automatic logic [TRELLIS_W-1:0] trellis_run(logic duo, logic [TRELLIS_W-1:0] state,
+                                                       logic [63:0] u, int n);
     logic [TRELLIS_W-1:0] current;
     current = state;
-    for (int i = 0; i < n; i++) current = trellis_next(current, u[i]);
+    if (duo) begin
+      for (int j = 0; j < (n >> 1); j++) current = duo_next(current, u[2*j], u[2*j+1]);
+    end else begin
+      for (int i = 0; i < n; i++) current = trellis_next(current, u[i]);
+    end
     return current;
   endfunction
 
-  // Row r of the state jump over n steps: input part and state part
-  function automatic logic [63:0] jump_input_row(int n, int r);
+  // Parity of bit t from a start state
+  function automatic logic bit_parity(logic duo, logic [TRELLIS_W-1:0] state, logic [63:0] u,
+                                      int t);
+    logic [TRELLIS_W-1:0] current;
+    int first;
+    first   = duo ? (t & ~1) : t;
+    current = trellis_run(duo, state, u, first);
+    if (duo) return duo_parity(current, u[first], u[first+1], (t & 1) == 1);
+    return trellis_parity(current, u[t]);
+  endfunction
+
+  // Row r of the state jump over n bits: input part and state part
+  function automatic logic [63:0] jump_input_row(logic duo, int n, int r);
     logic [63:0] row;
     logic [TRELLIS_W-1:0] state;
     row = '0;
     for (int k = 0; k < n; k++) begin
-      state  = trellis_run('0, 64'(1) << k, n);
+      state  = trellis_run(duo, '0, 64'(1) << k, n);
       row[k] = state[r];
     end
     return row;
   endfunction
 
-  function automatic logic [TRELLIS_W-1:0] jump_state_row(int n, int r);
+  function automatic logic [TRELLIS_W-1:0] jump_state_row(logic duo, int n, int r);
     logic [TRELLIS_W-1:0] row;
     logic [TRELLIS_W-1:0] state;
     for (int j = 0; j < TRELLIS_W; j++) begin
-      state  = trellis_run(TRELLIS_W'(1) << j, '0, n);
+      state  = trellis_run(duo, TRELLIS_W'(1) << j, '0, n);
       row[j] = state[r];
     end
     return row;
   endfunction
 
-  // Parity of step t inside a chunk: input part and start-state part
-  function automatic logic [63:0] parity_input_row(int t);
+  // Parity of bit t inside a chunk: input part and start-state part. A duo-binary Y also
+  // depends on the B bit after it.
+  function automatic logic [63:0] parity_input_row(logic duo, int t);
     logic [63:0] row;
-    logic [TRELLIS_W-1:0] state;
     row = '0;
-    for (int k = 0; k <= t; k++) begin
-      state  = trellis_run('0, 64'(1) << k, t);
-      row[k] = trellis_parity(state, (k == t));
-    end
+    for (int k = 0; k < ENC_STEPS; k++) row[k] = bit_parity(duo, '0, 64'(1) << k, t);
     return row;
   endfunction
 
-  function automatic logic [TRELLIS_W-1:0] parity_state_row(int t);
+  function automatic logic [TRELLIS_W-1:0] parity_state_row(logic duo, int t);
     logic [TRELLIS_W-1:0] row;
-    logic [TRELLIS_W-1:0] state;
-    for (int j = 0; j < TRELLIS_W; j++) begin
-      state  = trellis_run(TRELLIS_W'(1) << j, '0, t);
-      row[j] = trellis_parity(state, 1'b0);
-    end
+    for (int j = 0; j < TRELLIS_W; j++) row[j] = bit_parity(duo, TRELLIS_W'(1) << j, '0, t);
     return row;
   endfunction
 
-  // Circulation state: the C with A^r C xor C = Z, r = K mod 7 (1 to 6)
-  function automatic logic [TRELLIS_W-1:0] circulation(int r, logic [TRELLIS_W-1:0] final_state);
+  // Circulation state: the C with A^r C xor C = Z, for r = 1 to 6 steps (couples when duo)
+  function automatic logic [TRELLIS_W-1:0] circulation(logic duo, int r,
+                                                       logic [TRELLIS_W-1:0] final_state);
     logic [TRELLIS_W-1:0] found;
+    int bits;
+    bits  = duo ? 2 * r : r;
     found = '0;
     for (int c = 0; c < 8; c++) begin
-      if ((trellis_run(TRELLIS_W'(c), '0, r) ^ TRELLIS_W'(c)) == final_state) found = TRELLIS_W'(c);
+      if ((trellis_run(duo, TRELLIS_W'(c), '0, bits) ^ TRELLIS_W'(c)) == final_state) begin
+        found = TRELLIS_W'(c);
+      end
     end
     return found;
   endfunction

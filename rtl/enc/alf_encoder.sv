@@ -60,6 +60,7 @@ module alf_encoder
   alf_enc_ctx_t [ NUM_BUFS-1:0]                ctx;
   alf_enc_ilv_t [ NUM_BUFS-1:0]                tables;
   logic         [ NUM_BUFS-1:0][  CHUNK_W-1:0] chunks;
+  logic         [ NUM_BUFS-1:0]                buf_duo;
   logic         [ NUM_BUFS-1:0][TRELLIS_W-1:0] final1;
   logic         [ NUM_BUFS-1:0][TRELLIS_W-1:0] final2;
   logic         [ NUM_BUFS-1:0]                buf_free;
@@ -68,6 +69,7 @@ module alf_encoder
 
   // Intake
   logic                                        job_fire;
+  logic                                        job_duo;
   logic                                        collision;
   logic                                        match_push;
   alf_enc_ctx_t                                new_ctx;
@@ -88,6 +90,7 @@ module alf_encoder
   assign cpl_new = cpl_tail[CPL_IDX_W-1:0];
   assign job_ready = alive && any_free && cpl_room;
   assign job_fire = job_valid && job_ready;
+  assign job_duo = (job.code == CODE_DUO);
   assign collision = !contention_free(job.p, job.s);
   assign match_push = job_fire && !collision;
 
@@ -98,7 +101,8 @@ module alf_encoder
     new_ctx.cpl_idx = cpl_new;
     new_ctx.k = job.k;
     new_ctx.chunks = CHUNK_W'(job.k >> $clog2(ENC_STEPS));
-    new_ctx.k_mod7 = mod7(job.k);
+    new_ctx.duo = job_duo;
+    new_ctx.steps_mod7 = job_duo ? mod7(job.k >> 1) : mod7(job.k);
     new_ctx.p = job.p;
     new_ctx.s = job.s;
     new_ctx.period = job.rate.period;
@@ -118,7 +122,8 @@ module alf_encoder
   end
 
   for (genvar b = 0; b < NUM_BUFS; b++) begin : g_chunks
-    assign chunks[b] = ctx[b].chunks;
+    assign chunks[b]  = ctx[b].chunks;
+    assign buf_duo[b] = ctx[b].duo;
   end
 
   // Interleaver setup, in intake order
@@ -152,6 +157,7 @@ module alf_encoder
       .start_valid(setup_q_valid),
       .start_ready(setup_start_ready),
       .start_buf  (setup_q_buf),
+      .start_duo  (buf_duo[setup_q_buf]),
       .start_k    (ctx[setup_q_buf].k),
       .start_p    (ctx[setup_q_buf].p),
       .start_s    (ctx[setup_q_buf].s),
@@ -217,6 +223,7 @@ module alf_encoder
   logic [BIT_BEAT_W-1:0] load_data;
   logic                  load_first;
   logic                  load_last;
+  logic                  load_duo;
   logic [ TRELLIS_W-1:0] load_state;
   logic [ TRELLIS_W-1:0] load_state_next;
 
@@ -243,9 +250,16 @@ module alf_encoder
     end
   end
 
+  // Code of the buffer being loaded, registered beside the beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_duo <= 1'b0;
+    else if (wr_valid) load_duo <= buf_duo[wr_buf];
+  end
+
   alf_enc_jump #(
       .STEPS(BIT_BEAT_W)
   ) u_load_jump (
+      .duo       (load_duo),
       .state     (load_first ? '0 : load_state),
       .u         (load_data),
       .next_state(load_state_next)
@@ -323,6 +337,7 @@ module alf_encoder
       .start_buf  (p1_q_buf),
       .tables     (tables),
       .chunks     (chunks),
+      .duo        (buf_duo),
       .read_valid (p1_read_valid),
       .read_buf   (p1_read_buf),
       .read_addr  (p1_read_addr),
@@ -508,6 +523,9 @@ module alf_encoder
   a_k_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    job_valid |-> job.k >= K_W'(K_MIN) && 32'(job.k) <= CFG.k_max && job.k[6:0] == '0);
+  a_code_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_valid |-> job.code == CODE_BINARY || job.code == CODE_DUO);
   a_queue_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
                    32'(setup_q_count) <= NUM_BUFS && 32'(p1_q_count) <= NUM_BUFS &&

@@ -5,6 +5,7 @@ include dv/coverage/coverage.mk
 include dv/verilator.mk
 SHELL := /bin/bash
 ENC_BUILD ?= build/enc
+ENC_MACRO_BUILD ?= build/enc-macro
 ENC_SEEDS ?= 1 2
 ENC_MODEL ?= dv/model
 
@@ -57,4 +58,4 @@ endif
 
 .PHONY: enc-test-macro
 enc-test-macro:
-	$(MAKE) --no-print-directory -f dv/unit/enc/enc.mk enc-test ALF_RAM_MACROS=1 ENC_BUILD=build/enc-macro COV_VFLAGS=
+	$(MAKE) --no-print-directory -f dv/unit/enc/enc.mk enc-test ALF_RAM_MACROS=1 ENC_BUILD=$(ENC_MACRO_BUILD) COV_VFLAGS=

@@ -12,6 +12,14 @@ module tb_enc;
   localparam real CLOCK_GHZ = 0.533;
   localparam real TARGET_GBPS = 12.0;
   localparam int SEARCH_LIMIT = 20_000;
+  localparam int DUO_K_HALF = 4096;
+
+  // Codes of the jobs of a throughput run
+  typedef enum int {
+    CODES_BINARY,
+    CODES_DUO,
+    CODES_ALTERNATE
+  } codes_e;
 
   typedef enum int {
     KIND_GOOD,
@@ -132,6 +140,23 @@ module tb_enc;
   int shared_buffers;
   longint last_beat_cycles[$];
 
+  // Handshake trace on +trace=FILE, one line per transfer, to compare two runs cycle by cycle
+  string trace_name;
+  int trace_fd = 0;
+  always @(posedge clk) begin
+    if (trace_fd != 0) begin
+      if (job_valid && job_ready) $fdisplay(trace_fd, "%0d job %08x", cycle, job.tag);
+      if (req_valid && req_ready)
+        $fdisplay(trace_fd, "%0d req %02x %02x", cycle, req.id, req.check);
+      if (s_tvalid && s_tready) $fdisplay(trace_fd, "%0d bit %016x %0b", cycle, s_tdata, s_tlast);
+      if (m_tvalid && m_tready) begin
+        $fdisplay(trace_fd, "%0d cod %032x %010x %0b", cycle, m_tdata, m_tuser, m_tlast);
+      end
+      if (rep_valid && rep_ready)
+        $fdisplay(trace_fd, "%0d rep %0d %0d", cycle, rep.rob_idx, rep.status);
+    end
+  end
+
   // Record one check
   function automatic void check(bit ok, string what);
     if (ok) passed++;
@@ -180,6 +205,20 @@ module tb_enc;
       s[l] = 4 * $urandom_range(0, k / 4 - 1) + residue;
     end
     if (collide) s[1] = ((s[0] % 4 - p) % 4 + 4) % 4 + 4 * $urandom_range(0, k / 4 - 1);
+  endfunction
+
+  // Duo-binary shifts below K/2 that pass both rules: (P*l + S(l)) mod 4 one to one, and S(0),
+  // S(3) and S(1), S(2) of one parity each, which holds when their residues differ in parity
+  function automatic void draw_duo_shifts(int k, int p, bit collide, output int s[4]);
+    int order[4];
+    order = '{0, 1, 2, 3};
+    do order.shuffle(); while ((order[0] + order[3]) % 2 == 0 || (order[1] + order[2]) % 2 == 0);
+    for (int l = 0; l < 4; l++) begin
+      int residue;
+      residue = ((order[l] - p * l) % 4 + 4) % 4;
+      s[l] = 4 * $urandom_range(0, k / 8 - 1) + residue;
+    end
+    if (collide) s[1] = ((s[0] % 4 - p) % 4 + 4) % 4 + 4 * $urandom_range(0, k / 8 - 1);
   endfunction
 
   // Random masks that keep the spec's rules: phase 0 kept, at most one empty phase
@@ -272,8 +311,13 @@ module tb_enc;
     return build_job(k, draw_rate(rate_choice), kind, rep, -1, '{-1, -1, -1, -1});
   endfunction
 
+  function automatic tb_job make_duo_job(int k, int rate_choice, kind_e kind, int rep = 1,
+                                         int p = -1, int s_fixed[4] = '{-1, -1, -1, -1});
+    return build_job(k, draw_rate(rate_choice), kind, rep, p, s_fixed, CODE_DUO);
+  endfunction
+
   function automatic tb_job build_job(int k, alf_rate_t rate, kind_e kind, int rep, int p,
-                                      int s_fixed[4]);
+                                      int s_fixed[4], logic [CODE_W-1:0] code = CODE_BINARY);
     tb_job t;
     int s[4];
     int status;
@@ -283,16 +327,20 @@ module tb_enc;
     t.rep = rep;
     t.beats = k / 64;
     t.buf_id = -1;
-    if (p < 0) begin
+    if (p < 0 && code == CODE_DUO) begin
+      do p = $urandom_range(1, k / 2 - 1); while (gcd(p, k) != 1);
+    end else if (p < 0) begin
       do p = $urandom_range(1, k - 1); while (gcd(p, k) != 1);
     end
     if (s_fixed[0] >= 0) s = s_fixed;
+    else if (code == CODE_DUO) draw_duo_shifts(k, p, kind == KIND_COLLIDE, s);
     else draw_shifts(k, p, kind == KIND_COLLIDE, s);
     t.job = '0;
     t.job.qid = 2'($urandom);
     t.job.rob_idx = 4'($urandom);
     t.job.tag = $urandom;
     t.job.k = K_W'(k);
+    t.job.code = code;
     t.job.pset = 4'($urandom);
     t.job.rate = rate;
     t.job.rate.rep_code = 2'(rep - 1);
@@ -311,11 +359,13 @@ module tb_enc;
         0,
         0
     );
+    alf_dpi_enc_set_code(t.model, int'(code));
     alf_dpi_enc_random(t.model, $urandom);
     status = alf_dpi_enc_run(t.model);
     if (kind == KIND_COLLIDE) check(status == ST_ILV_COLLISION, "model sees the collision");
     else begin
-      check(status == ST_OK, $sformatf("model encodes job %0d (status %0d)", t.index, status));
+      check(status == ST_OK, $sformatf(
+            "model encodes job %0d, code %0d (status %0d)", t.index, code, status));
       expect_stream(t);
     end
     t.cut = $urandom_range(1, t.beats - 1);
@@ -728,7 +778,8 @@ module tb_enc;
   endtask
 
   // Back-to-back K = 8,192 blocks, cycles between last beats once the pipeline is full
-  task automatic run_throughput(int rate_choice, string name, int rep);
+  task automatic run_throughput(int rate_choice, string name, int rep,
+                                codes_e codes = CODES_BINARY);
     longint first;
     longint span;
     int blocks;
@@ -737,12 +788,24 @@ module tb_enc;
     real measured;
     real bound;
     string verdict;
-    $display("phase: throughput at K = 8192, R = %s masks, REP = %0d", name, rep);
+    string label;
+    case (codes)
+      CODES_DUO: label = "duo-binary, ";
+      CODES_ALTERNATE: label = "binary and duo-binary in turn, ";
+      default: label = "";
+    endcase
+    $display("phase: throughput at K = 8192, %sR = %s masks, REP = %0d", label, name, rep);
     last_beat_cycles.delete();
-    for (int n = 0; n < THROUGHPUT_JOBS; n++) add(make_rep_job(8192, rate_choice, KIND_GOOD, rep));
+    for (int n = 0; n < THROUGHPUT_JOBS; n++) begin
+      if (codes == CODES_DUO || (codes == CODES_ALTERNATE && n % 2 == 1)) begin
+        add(make_duo_job(8192, rate_choice, KIND_GOOD, rep));
+      end else begin
+        add(make_rep_job(8192, rate_choice, KIND_GOOD, rep));
+      end
+    end
     port_beats = pending[0].coded_beats;
     rate = 8192.0 / real'(rep * pending[0].kept_bits);
-    drain($sformatf("throughput %s REP %0d", name, rep));
+    drain($sformatf("throughput %s%s REP %0d", label, name, rep));
     blocks = last_beat_cycles.size() - 3;
     first = last_beat_cycles[2];
     span = last_beat_cycles[last_beat_cycles.size()-1] - first;
@@ -750,13 +813,14 @@ module tb_enc;
     bound = COD_BEAT_W * CLOCK_GHZ * rate;
     verdict = (measured >= TARGET_GBPS) ? "met" : "not met, bound by the coded stream";
     $display(
-        "throughput R = %s masks, REP = %0d (R = %0.4f): %0.1f cycles per K = 8192 block over %0d blocks, %0.2f Gb/s at 533 MHz, stream bound %0.2f Gb/s (%0d beats per block), target %0.0f Gb/s %s",
-        name, rep, rate, real'(span) / blocks, blocks, measured, bound, port_beats, TARGET_GBPS,
-        verdict);
+        "throughput %sR = %s masks, REP = %0d (R = %0.4f): %0.1f cycles per K = 8192 block over %0d blocks, %0.2f Gb/s at 533 MHz, stream bound %0.2f Gb/s (%0d beats per block), target %0.0f Gb/s %s",
+        label, name, rep, rate, real'(span) / blocks, blocks, measured, bound, port_beats,
+        TARGET_GBPS, verdict);
     // Below the target the stream must be busy in every cycle, so that only the port limits
     if (bound >= TARGET_GBPS) begin
       check(span <= longint'(BLOCK_BUDGET) * blocks, $sformatf(
-            "R = %s, REP = %0d: %0d cycles per block, budget %0d",
+            "%sR = %s, REP = %0d: %0d cycles per block, budget %0d",
+            label,
             name,
             rep,
             span / blocks,
@@ -764,7 +828,8 @@ module tb_enc;
             ));
     end else begin
       check(span <= longint'(port_beats) * blocks, $sformatf(
-            "R = %s, REP = %0d: %0d cycles per block, stream bound %0d",
+            "%sR = %s, REP = %0d: %0d cycles per block, stream bound %0d",
+            label,
             name,
             rep,
             span / blocks,
@@ -1049,6 +1114,106 @@ module tb_enc;
     req_stall_percent = 0;
   endtask
 
+  // K of up to 128 * blocks that a duo-binary job may have with 32 lanes: no odd multiple of 128
+  // above K_max/2
+  function automatic int draw_duo_k(int blocks);
+    int k;
+    do begin
+      k = 128 * $urandom_range(1, blocks);
+    end while (k % 7 == 0 || (k > DUO_K_HALF && (k / 128) % 2 == 1));
+    return k;
+  endfunction
+
+  // Mark a point of the handshake trace
+  function automatic void trace_mark(string what);
+    if (trace_fd != 0) $fdisplay(trace_fd, "mark %s", what);
+  endfunction
+
+  // Duo-binary jobs alone, then mixed with binary ones
+  task automatic run_duo();
+    int residues[6] = '{128, 256, 384, 512, 640, 768};
+    int sizes[4] = '{1024, 1152, 3968, 8192};
+    int reference_s[4] = '{3, 13, 27, 5};
+    int mixed_sizes[5] = '{128, 1024, 1152, 3968, 8192};
+    kind_e kind;
+
+    trace_mark("duo-binary");
+    $display("phase: duo-binary, every (K/2) mod 7, R = 1/3, 2/3, 8/9");
+    foreach (residues[i]) begin
+      for (int r = 0; r < 3; r++) add(make_duo_job(residues[i], r, KIND_GOOD));
+    end
+    drain("duo-binary residues");
+
+    $display(
+        "phase: duo-binary reference interleaver P = 9, S = [3, 13, 27, 5] at K = 128, REP 1 and 2");
+    for (int rep = 1; rep <= 2; rep++) begin
+      for (int r = 0; r < 3; r++) add(make_duo_job(128, r, KIND_GOOD, rep, 9, reference_s));
+    end
+    drain("duo-binary reference interleaver");
+
+    $display("phase: duo-binary K = 1024, 1152, 3968, 8192, R = 1/3, 2/3, 8/9, REP 1 and 2");
+    foreach (sizes[i]) begin
+      for (int rep = 1; rep <= 2; rep++) begin
+        for (int r = 0; r < 3; r++) add(make_duo_job(sizes[i], r, KIND_GOOD, rep));
+      end
+    end
+    drain("duo-binary sizes");
+
+    $display("phase: binary and duo-binary jobs in turn, back to back");
+    foreach (mixed_sizes[i]) begin
+      for (int r = 0; r < 3; r++) begin
+        add(make_rep_job(mixed_sizes[i], r, KIND_GOOD, 1 + r % 2));
+        add(make_duo_job(mixed_sizes[i], r, KIND_GOOD, 2 - r % 2));
+      end
+    end
+    drain("binary and duo-binary in turn");
+
+    $display("phase: binary and duo-binary jobs in turn, coded-stream stall 40%%");
+    cod_stall_percent = 40;
+    for (int n = 0; n < 12; n++) begin
+      int k;
+      k = draw_duo_k(64);
+      add(make_rep_job(k, $urandom_range(0, 4), KIND_GOOD, $urandom_range(1, REP_MAX)));
+      add(make_duo_job(k, $urandom_range(0, 4), KIND_GOOD, $urandom_range(1, REP_MAX)));
+    end
+    drain("binary and duo-binary in turn with backpressure");
+    cod_stall_percent = 0;
+
+    // The checker fails such a job first; the encoder's own check is the backstop
+    $display("phase: duo-binary permutation that is not contention-free");
+    add(make_duo_job(256, 0, KIND_GOOD));
+    add(make_duo_job(256, 0, KIND_COLLIDE));
+    add(make_job(384, 1, KIND_GOOD));
+    add(make_duo_job(128, 2, KIND_COLLIDE));
+    add(make_duo_job(384, 1, KIND_GOOD));
+    drain("duo-binary collision");
+
+    $display("phase: random binary and duo-binary jobs with input faults, gaps and backpressure");
+    gap_percent = 15;
+    cod_stall_percent = 40;
+    rep_stall_percent = 30;
+    req_stall_percent = 20;
+    kind = KIND_GOOD;
+    for (int n = 0; n < 40; n++) begin
+      kind = draw_kind(kind);
+      if ($urandom_range(0, 1) == 1) begin
+        add(make_duo_job(draw_duo_k(64), $urandom_range(0, 4), kind, $urandom_range(1, REP_MAX)));
+      end else begin
+        add(make_rep_job(draw_k(64), $urandom_range(0, 4), kind, $urandom_range(1, REP_MAX)));
+      end
+    end
+    if (kind == KIND_SKIP) add(make_duo_job(128, 0, KIND_GOOD));
+    drain("random binary and duo-binary");
+    gap_percent = 0;
+    cod_stall_percent = 0;
+    rep_stall_percent = 0;
+    req_stall_percent = 0;
+
+    run_throughput(0, "1/3", 1, CODES_DUO);
+    run_throughput(2, "8/9", 1, CODES_DUO);
+    run_throughput(2, "8/9", 1, CODES_ALTERNATE);
+  endtask
+
   initial begin
     process stream;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1077,6 +1242,7 @@ module tb_enc;
     s_tdata = '0;
     s_tlast = 1'b0;
     s_tuser = '0;
+    if ($value$plusargs("trace=%s", trace_name)) trace_fd = $fopen(trace_name, "w");
     $display("encoder test, seed %0d", seed);
 
     // Offer a job from reset on, so that it is there in the first cycle after reset
@@ -1106,6 +1272,7 @@ module tb_enc;
     run_long_backpressure();
     run_random_rep();
     run_reset(stream);
+    run_duo();
 
     check(drops_seen == drops_expected, $sformatf(
           "drained packets %0d, expected %0d", drops_seen, drops_expected));
