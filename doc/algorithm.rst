@@ -264,6 +264,8 @@ The interleaver acts on couples. The second constituent's couple x (x = 0 to K/2
 
 with A and B swapped when x is even: it encodes (B(pi(x)), A(pi(x))) for even x and (A(pi(x)), B(pi(x))) for odd x. The permutation is a bijection exactly when P is coprime with K/2 (the same condition as coprime with K, because K/2 is even) and (P*l + S(l)) mod 4 is one to one over l = 0..3. A duo-binary set must also keep S(0) and S(3) of one parity and S(1) and S(2) of one parity. In every cycle of a half-iteration a lane reads and writes the couples at the local offsets x and W-1-x of its window (warm-up included), and the duo-binary extrinsic memory has two classes, the couple parities. With W a multiple of 4 and P odd, pi(x) and pi(W-1-x) differ in parity for every x exactly when S(l) and S(3-l) have the same parity for every l. The descriptor checker tests the mod-4 rule and the parity rule for a duo-binary job and fails it with ILV_COLLISION. P is tested with the parameter-set checks, which give PSET_INVALID when it is not coprime with K.
 
+The two rules make the permutation a bijection and the memories contention-free, but they do not make every rate entry decodable. The class map l -> (P*l + S(l)) mod 4 decides how the interleaver meets a mask that punctures systematic bits. With the reference R = 8/9 masks the A bit of every natural couple 0 mod 4 is punctured, and a set whose class map sends class 3 to class 0 then has two code words for every transmitted stream, so a noiseless block can still fail its CRC. Three other class maps never decode the reference R = 2/3 masks. The block does not reject these sets, because the failure depends on the rate entry and not on the permutation alone. You should choose the S of a duo-binary set from the nine class maps that decode every reference rate (Reference model document, section Duo-binary permutations and the reference masks). The reference permutation S = [3, 13, 27, 5] is not one of them: it fails the R = 8/9 masks with P = 1 mod 4 and the R = 2/3 masks with P = 3 mod 4.
+
 Mother layout
 ~~~~~~~~~~~~~
 
