@@ -6,26 +6,26 @@ module alf_acs_r4
 #(
     parameter bit BACKWARD = 1'b0
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              load,
-    input  logic [  NUM_STATES-1:0][SM_W-1:0] init,
-    input  logic                              step_valid,
-    input  logic [NUM_BRANCHES-1:0][BM_W-1:0] branch,
-    output logic [  NUM_STATES-1:0][SM_W-1:0] metric
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            code_duo,
+    input  logic                            load,
+    input  logic [NUM_STATES-1:0][SM_W-1:0] init,
+    input  logic                            step_valid,
+    input  logic [ NUM_PATHS-1:0][BM_W-1:0] path_metric,
+    output logic [NUM_STATES-1:0][SM_W-1:0] metric
 );
 
   logic [NUM_STATES-1:0][NUM_CANDIDATES-1:0][SM_W-1:0] candidate;
   logic [NUM_STATES-1:0][1:0][SM_W-1:0] pair_best;
   logic [NUM_STATES-1:0][SM_W-1:0] metric_next;
 
-  // Add branch metrics to the source metrics
+  // Add path metrics to the source metrics
   for (genvar state = 0; state < NUM_STATES; state++) begin : g_state
     for (genvar rank = 0; rank < NUM_CANDIDATES; rank++) begin : g_candidate
       localparam int Path = BACKWARD ? NUM_CANDIDATES * state + rank : path_into(state, rank);
       localparam int Source = BACKWARD ? path_end(Path) : path_origin(Path);
-      localparam int Branch = path_branch(Path);
-      assign candidate[state][rank] = metric[Source] + SM_W'($signed(branch[Branch]));
+      assign candidate[state][rank] = metric[Source] + SM_W'($signed(path_metric[Path]));
     end
   end
 
@@ -56,18 +56,15 @@ module alf_acs_r4
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  localparam logic signed [SM_W-1:0] GAP_HIGH = SM_W'(CANDIDATE_GAP);
-
   // Check a modulo vector spread pair by pair
-  function automatic logic spread_within(logic [NUM_STATES-1:0][SM_W-1:0] vector,
-                                         logic signed [SM_W-1:0] limit);
+  function automatic logic spread_within(logic [NUM_STATES-1:0][SM_W-1:0] vector, int limit);
     logic [SM_W-1:0] offset;
     logic bounded;
     bounded = 1'b1;
     for (int first = 0; first < NUM_STATES; first++) begin
       for (int second = first + 1; second < NUM_STATES; second++) begin
         offset = vector[first] - vector[second];
-        if ($signed(offset) > limit || $signed(offset) < -limit) bounded = 1'b0;
+        if (int'($signed(offset)) > limit || int'($signed(offset)) < -limit) bounded = 1'b0;
       end
     end
     return bounded;
@@ -80,15 +77,38 @@ module alf_acs_r4
     METRIC_SETTLED
   } metric_phase_e;
 
-  localparam distance_t DISTANCE = trellis_distance(BACKWARD);
+  localparam distance_t DISTANCE[MODES] = '{
+      trellis_distance(BACKWARD, 1'b0),
+      trellis_distance(BACKWARD, 1'b1)
+  };
 
-  // Track what the metric register holds
+  // Track what the metric register holds and in which mode
   metric_phase_e phase;
+  logic metric_duo;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase <= METRIC_UNKNOWN;
     else if (load) phase <= METRIC_START;
     else if (step_valid && phase == METRIC_START) phase <= METRIC_FIRST;
     else if (step_valid && phase == METRIC_FIRST) phase <= METRIC_SETTLED;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) metric_duo <= code_duo;
+  end
+
+  // Check the spread of the path metrics of a step
+  logic branch_close;
+  int   path_high;
+  int   path_low;
+  always_comb begin
+    path_high = int'($signed(path_metric[0]));
+    path_low  = path_high;
+    for (int path = 1; path < NUM_PATHS; path++) begin
+      if (int'($signed(path_metric[path])) > path_high)
+        path_high = int'($signed(path_metric[path]));
+      if (int'($signed(path_metric[path])) < path_low) path_low = int'($signed(path_metric[path]));
+    end
+    branch_close = phase == METRIC_UNKNOWN || path_high - path_low <= BRANCH_SPREAD[metric_duo];
   end
 
   // Check the comparison preconditions and the metric bounds
@@ -100,6 +120,7 @@ module alf_acs_r4
   logic metric_pair_bound;
   logic [SM_W-1:0] gap;
   logic [SM_W-1:0] pair_offset;
+  int pair_limit;
   always_comb begin
     next_largest = 1'b1;
     candidates_close = 1'b1;
@@ -107,26 +128,23 @@ module alf_acs_r4
       for (int rank = 0; rank < NUM_CANDIDATES; rank++) begin
         gap = metric_next[state] - candidate[state][rank];
         if ($signed(gap) < 0) next_largest = 1'b0;
-        if ($signed(gap) > GAP_HIGH) candidates_close = 1'b0;
+        if (int'($signed(gap)) > CANDIDATE_GAP[metric_duo]) candidates_close = 1'b0;
       end
     end
-    init_settled = spread_within(init, SM_W'(SPREAD_SETTLED));
-    metric_first_bound = phase != METRIC_FIRST || spread_within(metric, SM_W'(SPREAD_FIRST));
+    init_settled = spread_within(init, SPREAD_SETTLED[code_duo]);
+    metric_first_bound = phase != METRIC_FIRST || spread_within(metric, SPREAD_FIRST[metric_duo]);
     metric_settled_bound = (phase != METRIC_START && phase != METRIC_SETTLED) ||
-        spread_within(metric, SM_W'(SPREAD_SETTLED));
+        spread_within(metric, SPREAD_SETTLED[metric_duo]);
     metric_pair_bound = 1'b1;
     for (int first = 0; first < NUM_STATES; first++) begin
       for (int second = 0; second < NUM_STATES; second++) begin
         pair_offset = metric[second] - metric[first];
+        pair_limit  = pair_spread(DISTANCE[metric_duo], first, second, metric_duo);
         if (int'($signed(
                 pair_offset
-            )) > pair_spread(
-                DISTANCE, first, second
-            ) || int'($signed(
+            )) > pair_limit || int'($signed(
                 pair_offset
-            )) < -pair_spread(
-                DISTANCE, first, second
-            )) begin
+            )) < -pair_limit) begin
           metric_pair_bound = 1'b0;
         end
       end
@@ -136,6 +154,8 @@ module alf_acs_r4
 
   a_next_largest :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> next_largest);
+  a_branch_close :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> branch_close);
   a_candidates_close :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> candidates_close);
   a_init_settled :

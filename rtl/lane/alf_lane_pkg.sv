@@ -8,6 +8,8 @@ package alf_lane_pkg;
   localparam int NUM_CANDIDATES = 4;
   localparam int NUM_PATHS = NUM_STATES * NUM_CANDIDATES;
   localparam int NUM_BRANCHES = 16;
+  localparam int NUM_SYMBOLS = 4;
+  localparam int SYMBOL_PATHS = NUM_PATHS / NUM_SYMBOLS;
 
   // Datapath widths
   localparam int BM_W = LU_W + 1;
@@ -16,15 +18,22 @@ package alf_lane_pkg;
   localparam int LE_W = LLR_W + 1;
   localparam int SCALED_W = LE_W + 5;
   localparam int SUM_W = SCALED_W - 2;
+  localparam int LS_W = CH_W + 1;
 
-  // Input and metric bounds
+  // Input bounds
   localparam int LU_MAX = 158;
+  localparam int LU_DUO_MAX = 189;
   localparam int CH_MAX = 31;
   localparam int EXT_MAX = 127;
-  localparam int SPREAD_SETTLED = 567;
-  localparam int SPREAD_FIRST = 945;
-  localparam int CANDIDATE_GAP = 1323;
-  localparam int STEP_SPREAD = LU_MAX + CH_MAX;
+
+  // Metric bounds of each mode, indexed by code_duo
+  localparam int MODES = 2;
+  localparam int STEP_SPREAD[MODES] = '{LU_MAX + CH_MAX, 378};
+  localparam int BRANCH_SPREAD[MODES] = '{2 * (LU_MAX + CH_MAX), 378};
+  localparam int SPREAD_SETTLED[MODES] = '{567, 756};
+  localparam int SPREAD_FIRST[MODES] = '{945, 1134};
+  localparam int CANDIDATE_GAP[MODES] = '{1323, 1512};
+  localparam int LU_BOUND[MODES] = '{LU_MAX, LU_DUO_MAX};
 
   // Trellis distance of every state pair, up to three steps
   localparam int DISTANCE_W = 2;
@@ -102,27 +111,151 @@ package alf_lane_pkg;
     return found;
   endfunction
 
-  // Trellis distance d(x, y) bounds the metric difference of states x and y by
-  // STEP_SPREAD * (d + 2) in every vector a recursion reaches from a settled start. It is the least
-  // fixed point of d(x, y) = 1 + max over the sources s of y of min over the sources r of x of
-  // d(r, s), where the sources are the predecessors forward and the successors backward.
-  function automatic distance_t trellis_distance(bit backward);
-    int source[2*NUM_STATES];
+  // Duo-binary constituent, state 4*s1 + 2*s2 + s3 and symbol z = 2*A + B
+  function automatic int duo_feedback(int state, int symbol);
+    return ((symbol >> 1) ^ symbol ^ (state >> 2) ^ state) & 1;
+  endfunction
+
+  function automatic int duo_next(int state, int symbol);
+    int s1;
+    int s2;
+    int b;
+    s1 = (state >> 2) & 1;
+    s2 = (state >> 1) & 1;
+    b  = symbol & 1;
+    return 4 * duo_feedback(state, symbol) + 2 * (s1 ^ b) + (s2 ^ b);
+  endfunction
+
+  // Parities as 2*Y + W
+  function automatic int duo_parity(int state, int symbol);
+    int s2;
+    int s3;
+    int f;
+    s2 = (state >> 1) & 1;
+    s3 = state & 1;
+    f  = duo_feedback(state, symbol);
+    return 2 * (f ^ s2 ^ s3) + (f ^ s3);
+  endfunction
+
+  // Label phi(s) under which the radix-4 wiring holds a duo-binary state
+  function automatic int duo_label(int state);
+    int s1;
+    int s2;
+    int s3;
+    s1 = (state >> 2) & 1;
+    s2 = (state >> 1) & 1;
+    s3 = state & 1;
+    return 4 * (s1 ^ s2) + 2 * s1 + (s2 ^ s3);
+  endfunction
+
+  function automatic int duo_state(int label);
+    int found;
+    found = 0;
+    for (int state = 0; state < NUM_STATES; state++) begin
+      if (duo_label(state) == label) found = state;
+    end
+    return found;
+  endfunction
+
+  // Symbol of the duo-binary edge that a radix-4 path stands for
+  function automatic int duo_path_symbol(int path);
+    int found;
+    found = 0;
+    for (int symbol = 0; symbol < NUM_SYMBOLS; symbol++) begin
+      if (duo_next(duo_state(path_origin(path)), symbol) == duo_state(path_end(path))) begin
+        found = symbol;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic int duo_path_parity(int path);
+    return duo_parity(duo_state(path_origin(path)), duo_path_symbol(path));
+  endfunction
+
+  // Symbol of a path, {u0, u1} in binary mode
+  function automatic int path_symbol(int path, bit duo);
+    return duo ? duo_path_symbol(path) : path & 3;
+  endfunction
+
+  // Path of the given rank among those of a symbol
+  function automatic int symbol_path(int symbol, int rank, bit duo);
+    int count;
+    int found;
+    count = 0;
+    found = 0;
+    for (int path = 0; path < NUM_PATHS; path++) begin
+      if (path_symbol(path, duo) == symbol) begin
+        if (count == rank) found = path;
+        count++;
+      end
+    end
+    return found;
+  endfunction
+
+  // Symbol values, formed in front of the input register. Duo-binary mode adds Ls(z) to E(z), and
+  // binary mode passes the Lu of both trellis steps on with a zero third value.
+  typedef logic signed [SYM_N-1:0][LU_W-1:0] apri_t;
+
+  function automatic apri_t symbol_apriori(logic duo, apri_t apri, logic signed [1:0][CH_W-1:0] ls);
+    apri_t lu;
+    if (duo) begin
+      lu[0] = apri[0] - LU_W'($signed(ls[1]));
+      lu[1] = apri[1] - LU_W'($signed(ls[0]));
+      lu[2] = apri[2] - LU_W'($signed(ls[0])) - LU_W'($signed(ls[1]));
+    end else begin
+      lu[0] = apri[0];
+      lu[1] = apri[1];
+      lu[2] = '0;
+    end
+    return lu;
+  endfunction
+
+  // Sums in front of the input register, lu + lp of each step, or Y + W of a couple in sum[0]
+  function automatic logic [1:0][BM_W-1:0] step_sums(logic duo, logic signed [1:0][LU_W-1:0] lu,
+                                                     logic signed [1:0][CH_W-1:0] lp);
+    logic [1:0][BM_W-1:0] sum;
+    sum[0] = BM_W'($signed(lp[0])) + (duo ? BM_W'($signed(lp[1])) : BM_W'($signed(lu[0])));
+    sum[1] = BM_W'($signed(lp[1])) + BM_W'($signed(lu[1]));
+    return sum;
+  endfunction
+
+  // Tell whether a state is the source of another over one step (binary) or one couple
+  function automatic logic is_source(int source, int state, bit backward, bit duo);
+    logic found;
+    found = 1'b0;
+    for (int u = 0; u < (duo ? NUM_CANDIDATES : 2); u++) begin
+      if (duo && backward && path_end(NUM_CANDIDATES * state + u) == source) found = 1'b1;
+      if (duo && !backward && path_end(NUM_CANDIDATES * source + u) == state) found = 1'b1;
+      if (!duo && backward && trellis_next(state, u) == source) found = 1'b1;
+      if (!duo && !backward && trellis_next(source, u) == state) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Trellis distance d(x, y) bounds the metric difference of states x and y in every vector that a
+  // recursion reaches from a settled start (see pair_spread). It is the least fixed point of
+  // d(x, y) = 1 + max over the sources s of y of min over the sources r of x of d(r, s). The
+  // sources are the predecessors forward and the successors backward, over one trellis step in
+  // binary mode and over one couple in duo-binary mode.
+  function automatic distance_t trellis_distance(bit backward, bit duo);
+    int source[NUM_STATES*NUM_CANDIDATES];
+    int fan;
     int found;
     int nearest;
     int farthest;
+    int candidate;
     distance_t distance;
     distance_t previous;
 
-    // List the two sources of every state
+    // List the sources of every state
+    fan = duo ? NUM_CANDIDATES : 2;
     for (int state = 0; state < NUM_STATES; state++) begin
       found = 0;
       for (int other = 0; other < NUM_STATES; other++) begin
-        for (int u = 0; u < 2; u++) begin
-          if (backward ? trellis_next(state, u) == other : trellis_next(other, u) == state) begin
-            source[2*state+found] = other;
-            found++;
-          end
+        if (is_source(other, state, backward, duo)) begin
+          source[NUM_CANDIDATES*state+found] = other;
+          found++;
         end
       end
     end
@@ -134,12 +267,12 @@ package alf_lane_pkg;
       for (int first = 0; first < NUM_STATES; first++) begin
         for (int second = 0; second < NUM_STATES; second++) begin
           farthest = 0;
-          for (int own = 0; own < 2; own++) begin
+          for (int own = 0; own < fan; own++) begin
             nearest = 3;
-            for (int other = 0; other < 2; other++) begin
-              if (int'(previous[source[2*first+other]][source[2*second+own]]) < nearest) begin
-                nearest = int'(previous[source[2*first+other]][source[2*second+own]]);
-              end
+            for (int other = 0; other < fan; other++) begin
+              candidate = int'(previous[source[NUM_CANDIDATES*first+other]]
+                                       [source[NUM_CANDIDATES*second+own]]);
+              if (candidate < nearest) nearest = candidate;
             end
             if (nearest > farthest) farthest = nearest;
           end
@@ -150,10 +283,14 @@ package alf_lane_pkg;
     return distance;
   endfunction
 
-  // Metric difference bound of a state pair
-  function automatic int pair_spread(distance_t distance, int first, int second);
+  // Metric difference bound of a state pair, STEP_SPREAD * (d + 2) in binary mode and
+  // STEP_SPREAD * (d + 1) in duo-binary mode. The farthest pairs (three steps, two couples) then
+  // get the spread after the first radix-4 step, and every pair admits a settled start.
+  localparam int PAIR_OFFSET[MODES] = '{2, 1};
+
+  function automatic int pair_spread(distance_t distance, int first, int second, bit duo);
     if (first == second) return 0;
-    return STEP_SPREAD * (int'(distance[first][second]) + 2);
+    return STEP_SPREAD[duo] * (int'(distance[first][second]) + PAIR_OFFSET[duo]);
   endfunction
 
 endpackage

@@ -10,7 +10,9 @@ module alf_lane_xstart_tb;
   localparam int LU_W = 9;
   localparam int CH_W = 6;
   localparam int EXT_W = 8;
+  localparam int SYM_N = 3;
   localparam int LU_MAX = 158;
+  localparam int EXT_MAX = 127;
   localparam int CH_MAX = 31;
   localparam int SPREAD = 200;
 
@@ -22,6 +24,7 @@ module alf_lane_xstart_tb;
   logic clk;
   logic rst_n;
   logic [3:0] ext_scale;
+  logic code_duo;
 
   // Both recursions, index 0 forward and 1 backward
   logic [1:0] valid;
@@ -29,22 +32,23 @@ module alf_lane_xstart_tb;
   logic [1:0] emit;
   logic [NUM_STATES*SM_W-1:0] init[2];
   logic [NUM_STATES*SM_W-1:0] peer[2];
-  logic [2*LU_W-1:0] lu[2];
+  logic [SYM_N*LU_W-1:0] apri[2];
   logic [2*CH_W-1:0] lp[2];
   logic [2*CH_W-1:0] ls[2];
   logic [NUM_STATES*SM_W-1:0] metric[2];
   logic [1:0] out_valid;
-  logic [2*EXT_W-1:0] ext[2];
+  logic [SYM_N*EXT_W-1:0] ext[2];
   logic [1:0] hd[2];
 
   alf_siso_lane dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .ext_scale    (ext_scale),
+      .code_duo     (code_duo),
       .fwd_valid    (valid[0]),
       .fwd_first    (first[0]),
       .fwd_init     (init[0]),
-      .fwd_lu       (lu[0]),
+      .fwd_apri     (apri[0]),
       .fwd_lp       (lp[0]),
       .fwd_ls       (ls[0]),
       .fwd_emit     (emit[0]),
@@ -56,7 +60,7 @@ module alf_lane_xstart_tb;
       .bwd_valid    (valid[1]),
       .bwd_first    (first[1]),
       .bwd_init     (init[1]),
-      .bwd_lu       (lu[1]),
+      .bwd_apri     (apri[1]),
       .bwd_lp       (lp[1]),
       .bwd_ls       (ls[1]),
       .bwd_emit     (emit[1]),
@@ -73,6 +77,7 @@ module alf_lane_xstart_tb;
   int cycle;
   int steps_left[2];
   int loaded[2];
+  int duo_windows;
   logic [NUM_STATES*SM_W-1:0] window_init[2];
   bit in_reset;
 
@@ -105,7 +110,7 @@ module alf_lane_xstart_tb;
     int base;
     logic [NUM_STATES*SM_W-1:0] start;
     logic [NUM_STATES*SM_W-1:0] other;
-    logic [2*LU_W-1:0] unit;
+    logic [SYM_N*LU_W-1:0] unit;
     logic [2*CH_W-1:0] parity;
     logic [2*CH_W-1:0] systematic;
     valid[side] = pick(4) != 0;
@@ -114,6 +119,7 @@ module alf_lane_xstart_tb;
     if (valid[side]) begin
       if (steps_left[side] == 0) begin
         first[side] = 1'b1;
+        duo_windows += int'(code_duo);
         steps_left[side] = 1 + pick(MAX_WINDOW);
         base = pick(4096);
         for (int state = 0; state < NUM_STATES; state++) begin
@@ -125,8 +131,11 @@ module alf_lane_xstart_tb;
         emit[side] = pick(2);
       end
       steps_left[side]--;
+      for (int index = 0; index < SYM_N; index++) begin
+        if (code_duo) unit[index*LU_W+:LU_W] = LU_W'(draw(EXT_MAX));
+        else unit[index*LU_W+:LU_W] = index < 2 ? LU_W'(draw(LU_MAX)) : '0;
+      end
       for (int step = 0; step < 2; step++) begin
-        unit[step*LU_W+:LU_W] = LU_W'(draw(LU_MAX));
         parity[step*CH_W+:CH_W] = CH_W'(draw(CH_MAX));
         systematic[step*CH_W+:CH_W] = CH_W'(draw(CH_MAX));
       end
@@ -134,12 +143,12 @@ module alf_lane_xstart_tb;
       for (int state = 0; state < NUM_STATES; state++) begin
         other[state*SM_W+:SM_W] = SM_W'(start[state*SM_W+:SM_W] + draw(SPREAD));
       end
-      lu[side]   = unit;
+      apri[side] = unit;
       lp[side]   = parity;
       ls[side]   = systematic;
       peer[side] = other;
     end else begin
-      lu[side]   = 'x;
+      apri[side] = 'x;
       lp[side]   = 'x;
       ls[side]   = 'x;
       init[side] = 'x;
@@ -177,13 +186,14 @@ module alf_lane_xstart_tb;
     in_reset = 1'b1;
     rst_n = 1'b0;
     ext_scale = 'x;
+    code_duo = 'x;
     valid = 'x;
     first = 'x;
     emit = 'x;
     for (int side = 0; side < 2; side++) begin
       init[side] = 'x;
       peer[side] = 'x;
-      lu[side]   = 'x;
+      apri[side] = 'x;
       lp[side]   = 'x;
       ls[side]   = 'x;
     end
@@ -194,13 +204,17 @@ module alf_lane_xstart_tb;
     first = '0;
     emit = '0;
     ext_scale = 4'(EXT_SCALE);
+    code_duo = 1'b0;
+    duo_windows = 0;
     @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
     $display("reset released at cycle %0d", cycle);
 
-    // Run windows of random length on both recursions
+    // Run windows of random length on both recursions. The mode changes only while both
+    // recursions are between windows, so that every window keeps one mode.
     for (cycle = RESET_CYCLES + 1; cycle < RUN_CYCLES; cycle++) begin
+      if (steps_left[0] == 0 && steps_left[1] == 0 && pick(2) == 1) code_duo = !code_duo;
       for (int side = 0; side < 2; side++) begin
         drive(side);
         if (loaded[side] > 0 || (valid[side] && first[side])) loaded[side]++;
@@ -212,6 +226,7 @@ module alf_lane_xstart_tb;
       end
     end
 
+    $display("%0d window starts in duo-binary mode", duo_windows);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

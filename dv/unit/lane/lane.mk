@@ -57,7 +57,7 @@ lane-xstart: $(LANE_BUILD)/xstart/rtl.vvp
 	  { echo "lane-xstart: FAILED"; exit 1; }
 	@echo "lane-xstart: passed"
 
-# Unbounded spread proof of both add-compare-select units, 16 tasks run one after another
+# Unbounded spread proof of both add-compare-select units in both modes, 32 tasks, two at a time
 lane-formal:
 	dv/formal/run.sh acs_spread
 
