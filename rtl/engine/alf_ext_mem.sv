@@ -28,29 +28,29 @@ module alf_ext_mem
     input logic              lane_second,
 
     // A-priori values at the lane stage, ports 0 and 1 forward, 2 and 3 backward
-    output logic [3:0][NUM_LANES-1:0][EXT_W-1:0] apr_data,
+    output logic [3:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] apr_data,
 
     // Write-back at the extrinsic stage
-    input logic                                 wr_en,
-    input logic [3:0][          1:0]            wr_cls,
-    input logic [3:0][   ADDR_W-1:0]            wr_row,
-    input logic [3:0][    WIN_W-1:0]            wr_rot,
-    input logic [3:0][NUM_LANES-1:0][EXT_W-1:0] wr_data,
+    input logic                                      wr_en,
+    input logic [3:0][          1:0]                 wr_cls,
+    input logic [3:0][   ADDR_W-1:0]                 wr_row,
+    input logic [3:0][    WIN_W-1:0]                 wr_rot,
+    input logic [3:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] wr_data,
 
     // Accesses per class RAM, for checks
     output logic [3:0] cls_rd,
     output logic [3:0] cls_wr
 );
 
-  localparam int ROW_BITS = NUM_LANES * EXT_W;
+  localparam int ROW_BITS = NUM_LANES * EXT_ELEM_W;
   localparam int NUM_CLASSES = 4;
 
-  typedef logic [3:0][NUM_LANES-1:0][EXT_W-1:0] quad_row_t;
+  typedef logic [3:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] quad_row_t;
 
   logic [NUM_CLASSES-1:0] ram_en;
   logic [NUM_CLASSES-1:0][ADDR_W-1:0] ram_addr;
-  logic [NUM_CLASSES-1:0][NUM_LANES-1:0][EXT_W-1:0] ram_rdata;
-  logic [NUM_CLASSES-1:0][NUM_LANES-1:0][EXT_W-1:0] ram_wdata;
+  logic [NUM_CLASSES-1:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] ram_rdata;
+  logic [NUM_CLASSES-1:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] ram_wdata;
   logic [NUM_CLASSES-1:0][ADDR_W-1:0] rd_addr_cls;
   logic [NUM_CLASSES-1:0][ADDR_W-1:0] wr_addr_cls;
 
@@ -129,7 +129,7 @@ module alf_ext_mem
   // Rotate class rows onto the lanes
   alf_bank_net #(
       .NUM_LANES(NUM_LANES),
-      .WIDTH(EXT_W),
+      .WIDTH(EXT_ELEM_W),
       .WRITE(1'b0)
   ) u_rd_net (
       .clk      (clk),
@@ -147,7 +147,7 @@ module alf_ext_mem
   // Rotate lane results back onto the class rows
   alf_bank_net #(
       .NUM_LANES(NUM_LANES),
-      .WIDTH(EXT_W),
+      .WIDTH(EXT_ELEM_W),
       .WRITE(1'b1)
   ) u_wr_net (
       .clk      (clk),

@@ -4,7 +4,7 @@ module alf_bank_net
   import alf_pkg::*;
 #(
     parameter int NUM_LANES = 32,
-    parameter int WIDTH = 8,
+    parameter int WIDTH = EXT_ELEM_W,
     parameter bit WRITE = 1'b0,
     localparam int WIN_W = $clog2(NUM_LANES + 1)
 ) (

@@ -8,24 +8,27 @@ module alf_ilv_agen
     localparam int ROW_W = $clog2(K_MAX / NUM_LANES / 4),
     localparam int WIN_W = $clog2(NUM_LANES + 1)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        setup_start,
-    input  logic [  K_W-1:0]            k,
-    input  logic [  P_W-1:0]            p,
-    input  logic [      3:0][  P_W-1:0] s,
-    output logic                        setup_done,
-    output logic [WIN_W-1:0]            windows,
-    output logic [  K_W-1:0]            win_len,
-    output logic [WIN_W-1:0]            p_mod_m,
-    input  logic                        hi_start,
-    input  logic                        hi_d2,
-    input  logic                        adv,
-    output logic                        addr_valid,
-    output logic [      3:0][      1:0] addr_cls,
-    output logic [      3:0][ROW_W-1:0] addr_row,
-    output logic [      3:0][WIN_W-1:0] addr_rot,
-    output logic                        collision
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            setup_start,
+    input  logic [      K_W-1:0]            k,
+    input  logic [      P_W-1:0]            p,
+    input  logic [          3:0][  P_W-1:0] s,
+    input  logic [   CODE_W-1:0]            code,
+    input  logic [JOB_WIN_W-1:0]            num_windows,
+    input  logic [      K_W-1:0]            win_steps,
+    output logic                            setup_done,
+    output logic [    WIN_W-1:0]            windows,
+    output logic [      K_W-1:0]            win_len,
+    output logic [    WIN_W-1:0]            p_mod_m,
+    input  logic                            hi_start,
+    input  logic                            hi_d2,
+    input  logic                            adv,
+    output logic                            addr_valid,
+    output logic [          3:0][      1:0] addr_cls,
+    output logic [          3:0][ROW_W-1:0] addr_row,
+    output logic [          3:0][WIN_W-1:0] addr_rot,
+    output logic                            collision
 );
 
   localparam int NUM_PORTS = 4;
@@ -134,9 +137,6 @@ module alf_ilv_agen
   logic [MOD_W-1:0] p_rem;
   logic [WIN_W-1:0] m_reg;
   logic [K_W-1:0] n_reg;
-  logic big_block;
-
-  assign big_block = (k >= K_W'(SMALL_LEN * NUM_LANES));
 
   // Run the setup sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,29 +173,59 @@ module alf_ilv_agen
     end
   end
 
+  // Values to load, binary and duo-binary
+  value_t [NUM_VALUES-1:0] load_binary;
+  value_t [NUM_VALUES-1:0] load_duo;
+  value_t p_twice;
+  value_t [3:0] s_twice;
+
+  always_comb begin
+    p_twice = value_t'(p) << 1;
+    for (int l = 0; l < 4; l++) s_twice[l] = value_t'(s[l]) << 1;
+
+    load_binary[V_FWD_EVEN] = value_t'(s[0]);
+    load_binary[V_FWD_ODD] = value_t'(p) + value_t'(s[1]);
+    load_binary[V_BWD_EVEN] = p_twice + value_t'(s[2]);
+    load_binary[V_BWD_ODD] = p_twice + value_t'(p) + value_t'(s[3]);
+    load_binary[V_DELTA_02] = '0;
+    load_binary[V_DELTA_13] = '0;
+    load_binary[V_DELTA_20] = value_t'(p) << 2;
+    load_binary[V_DELTA_31] = value_t'(p) << 2;
+
+    // A duo-binary tracker holds twice its couple position, the offset of the couple's A half,
+    // and the B tracker runs one above it. The delta slots take 2(pi(x+1) - pi(x)) for x mod 4
+    // = 0 to 3, complete, and the backward starts take 2S(3) - 2P, to which the warm-up shift is
+    // added as in binary mode. K is added where a term is taken away, and with P and S below K/2
+    // every value stays below 3K.
+    load_duo[V_FWD_EVEN] = s_twice[0];
+    load_duo[V_FWD_ODD] = s_twice[0] | value_t'(1);
+    load_duo[V_BWD_EVEN] = value_t'(k) + s_twice[3] - p_twice;
+    load_duo[V_BWD_ODD] = (value_t'(k) + s_twice[3] - p_twice) | value_t'(1);
+    for (int l = 0; l < 4; l++) begin
+      load_duo[V_DELTA_02+l] = value_t'(k) + p_twice + s_twice[(l+1)%4] - s_twice[l];
+    end
+  end
+
   // Compute the setup values
+  logic duo_mode;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       k_value <= '0;
       m_reg <= '0;
       n_reg <= '0;
       p_rem <= '0;
+      duo_mode <= 1'b0;
       value <= '0;
       warm_shift <= '0;
       quotient <= '0;
     end else if (setup_start) begin
       k_value <= value_t'(k);
-      m_reg <= big_block ? WIN_W'(NUM_LANES) : WIN_W'(k >> 5);
-      n_reg <= big_block ? (k >> LANE_BITS) : K_W'(SMALL_LEN);
+      m_reg <= WIN_W'(num_windows);
+      n_reg <= win_steps << 1;
       p_rem <= MOD_W'(p);
-      value[V_FWD_EVEN] <= value_t'(s[0]);
-      value[V_FWD_ODD] <= value_t'(p) + value_t'(s[1]);
-      value[V_BWD_EVEN] <= (value_t'(p) << 1) + value_t'(s[2]);
-      value[V_BWD_ODD] <= (value_t'(p) << 1) + value_t'(p) + value_t'(s[3]);
-      value[V_DELTA_02] <= '0;
-      value[V_DELTA_13] <= '0;
-      value[V_DELTA_20] <= value_t'(p) << 2;
-      value[V_DELTA_31] <= value_t'(p) << 2;
+      duo_mode <= (code == CODE_DUO);
+      value <= (code == CODE_DUO) ? load_duo : load_binary;
       warm_shift <= WARM_W'(p) << $clog2(WARM_LEN);
       quotient <= '0;
     end else begin
@@ -211,22 +241,27 @@ module alf_ilv_agen
           end
         end
 
-        // Form pi(2) - pi(0), pi(3) - pi(1), pi(-2), pi(-1), pi(-16) and pi(-15)
+        // Form pi(-16) and pi(-15), and in binary mode pi(2) - pi(0), pi(3) - pi(1), pi(-2)
+        // and pi(-1)
         SETUP_DIFF: begin
-          value[V_DELTA_02] <= sub_mod(value[V_BWD_EVEN], value[V_FWD_EVEN], k_value);
-          value[V_DELTA_13] <= sub_mod(value[V_BWD_ODD], value[V_FWD_ODD], k_value);
-          value[V_BWD_EVEN] <= sub_mod(value[V_BWD_EVEN], value[V_DELTA_20], k_value);
-          value[V_BWD_ODD]  <= sub_mod(value[V_BWD_ODD], value[V_DELTA_31], k_value);
           value[V_FWD_EVEN] <= sub_mod(value[V_FWD_EVEN], value_t'(warm_shift), k_value);
           value[V_FWD_ODD]  <= sub_mod(value[V_FWD_ODD], value_t'(warm_shift), k_value);
+          if (!duo_mode) begin
+            value[V_DELTA_02] <= sub_mod(value[V_BWD_EVEN], value[V_FWD_EVEN], k_value);
+            value[V_DELTA_13] <= sub_mod(value[V_BWD_ODD], value[V_FWD_ODD], k_value);
+            value[V_BWD_EVEN] <= sub_mod(value[V_BWD_EVEN], value[V_DELTA_20], k_value);
+            value[V_BWD_ODD]  <= sub_mod(value[V_BWD_ODD], value[V_DELTA_31], k_value);
+          end
         end
 
-        // Form the deltas that complete 4P, and pi(14) and pi(15)
+        // Form pi(14) and pi(15), and in binary mode the deltas that complete 4P
         SETUP_DELTA: begin
-          value[V_DELTA_20] <= sub_mod(value[V_DELTA_20], value[V_DELTA_02], k_value);
-          value[V_DELTA_31] <= sub_mod(value[V_DELTA_31], value[V_DELTA_13], k_value);
           value[V_BWD_EVEN] <= add_mod(value[V_BWD_EVEN], value_t'(warm_shift), k_value);
           value[V_BWD_ODD]  <= add_mod(value[V_BWD_ODD], value_t'(warm_shift), k_value);
+          if (!duo_mode) begin
+            value[V_DELTA_20] <= sub_mod(value[V_DELTA_20], value[V_DELTA_02], k_value);
+            value[V_DELTA_31] <= sub_mod(value[V_DELTA_31], value[V_DELTA_13], k_value);
+          end
         end
 
         // Divide by N for the window and by M for P mod M, one quotient bit per cycle
@@ -269,8 +304,7 @@ module alf_ilv_agen
   pos_t [NUM_PORTS-1:0] start_d2;
   pos_t [NUM_PORTS-1:0] start_d1;
   pos_t delta_d1;
-  pos_t [1:0] delta_even;
-  pos_t [1:0] delta_odd;
+  pos_t [3:0] delta;
   logic [OFF_W:0] n_short;
   logic [WIN_W-1:0] last_win;
 
@@ -287,52 +321,70 @@ module alf_ilv_agen
     start_d1[2] = '{win: WIN_W'(1), off: OFF_W'(WARM_LEN - 2)};
     start_d1[3] = '{win: WIN_W'(1), off: OFF_W'(WARM_LEN - 1)};
     delta_d1 = '{win: '0, off: OFF_W'(2)};
-    delta_even[0] = '{win: quotient[V_DELTA_02], off: OFF_W'(value[V_DELTA_02])};
-    delta_even[1] = '{win: quotient[V_DELTA_20], off: OFF_W'(value[V_DELTA_20])};
-    delta_odd[0] = '{win: quotient[V_DELTA_13], off: OFF_W'(value[V_DELTA_13])};
-    delta_odd[1] = '{win: quotient[V_DELTA_31], off: OFF_W'(value[V_DELTA_31])};
+    for (int l = 0; l < 4; l++) begin
+      delta[l] = '{win: quotient[V_DELTA_02+l], off: OFF_W'(value[V_DELTA_02+l])};
+    end
   end
 
   // Trackers: forward even, forward odd, backward even, backward odd
   pos_t [NUM_PORTS-1:0] tracker;
+  pos_t [NUM_PORTS-1:0] step;
+  pos_t [NUM_PORTS-1:0] step_next;
   logic d2_mode;
-  logic phase;
+  logic [1:0] phase;
+  logic [1:0] phase_next;
+  logic step_d2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       addr_valid <= 1'b0;
       d2_mode <= 1'b0;
-      phase <= 1'b0;
+      phase <= '0;
     end else begin
       addr_valid <= adv;
       if (adv) begin
-        if (hi_start) begin
-          d2_mode <= hi_d2;
-          phase   <= 1'b0;
-        end else begin
-          phase <= !phase;
-        end
+        if (hi_start) d2_mode <= hi_d2;
+        phase <= phase_next;
       end
     end
   end
 
-  // Step every tracker by two offsets
+  // Pick the step of every tracker for the next advance, so the tracker adders start from
+  // registers. A binary tracker alternates between two deltas of its own. A duo-binary pair moves
+  // one couple per advance through the four deltas in turn, and the backward pair starts at
+  // pi(W+7) - pi(W+6) and runs through them the other way.
+  assign phase_next = hi_start ? 2'd0 : phase + 2'd1;
+  assign step_d2 = hi_start ? hi_d2 : d2_mode;
+
+  always_comb begin
+    step_next = {NUM_PORTS{delta_d1}};
+    if (step_d2 && duo_mode) begin
+      step_next[0] = delta[phase_next];
+      step_next[1] = delta[phase_next];
+      step_next[2] = delta[2'd2-phase_next];
+      step_next[3] = delta[2'd2-phase_next];
+    end else if (step_d2) begin
+      step_next[0] = delta[{phase_next[0], 1'b0}];
+      step_next[1] = delta[{phase_next[0], 1'b1}];
+      step_next[2] = delta[{phase_next[0], 1'b0}];
+      step_next[3] = delta[{phase_next[0], 1'b1}];
+    end
+  end
+
+  // Step every tracker by its registered step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracker <= '0;
+      step <= '0;
     end else if (adv) begin
+      step <= step_next;
       if (hi_start) begin
         tracker <= hi_d2 ? start_d2 : start_d1;
-      end else if (d2_mode) begin
-        tracker[0] <= pos_add(tracker[0], delta_even[phase], m_reg, n_short);
-        tracker[1] <= pos_add(tracker[1], delta_odd[phase], m_reg, n_short);
-        tracker[2] <= pos_sub(tracker[2], delta_even[phase], m_reg, n_short);
-        tracker[3] <= pos_sub(tracker[3], delta_odd[phase], m_reg, n_short);
       end else begin
-        tracker[0] <= pos_add(tracker[0], delta_d1, m_reg, n_short);
-        tracker[1] <= pos_add(tracker[1], delta_d1, m_reg, n_short);
-        tracker[2] <= pos_sub(tracker[2], delta_d1, m_reg, n_short);
-        tracker[3] <= pos_sub(tracker[3], delta_d1, m_reg, n_short);
+        tracker[0] <= pos_add(tracker[0], step[0], m_reg, n_short);
+        tracker[1] <= pos_add(tracker[1], step[1], m_reg, n_short);
+        tracker[2] <= pos_sub(tracker[2], step[2], m_reg, n_short);
+        tracker[3] <= pos_sub(tracker[3], step[3], m_reg, n_short);
       end
     end
   end
@@ -371,6 +423,25 @@ module alf_ilv_agen
     setup_start |-> (k >= K_W'(K_MIN) && k <= K_W'(K_MAX) && k[6:0] == '0 && value_t'(p) < value_t'(k)))
   else $error("alf_ilv_agen: bad setup, K %0d P %0d", k, p);
 
+  logic [JOB_WIN_W-1:0] context_windows;
+  logic [K_W-1:0] context_steps;
+
+  assign context_windows = job_windows(k, code, NUM_LANES);
+  assign context_steps   = job_win_steps(k, code, NUM_LANES);
+
+  a_setup_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    setup_start |-> (code inside {CODE_BINARY, CODE_DUO} && num_windows == context_windows &&
+      win_steps == context_steps))
+  else $error("alf_ilv_agen: CODE %0d, M %0d, W %0d at K %0d", code, num_windows, win_steps, k);
+
+  a_setup_duo_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    setup_start && code == CODE_DUO |-> (value_t'(p) << 1) < value_t'(k) &&
+      (value_t'(s[0]) << 1) < value_t'(k) && (value_t'(s[1]) << 1) < value_t'(k) &&
+      (value_t'(s[2]) << 1) < value_t'(k) && (value_t'(s[3]) << 1) < value_t'(k))
+  else $error("alf_ilv_agen: duo-binary P or S not below K/2");
+
   a_hi_start_with_adv :
   assert property (@(posedge clk) disable iff (!rst_n) hi_start |-> adv)
   else $error("alf_ilv_agen: hi_start without adv");
@@ -400,6 +471,16 @@ module alf_ilv_agen
     assert property (@(posedge clk) disable iff (!rst_n)
       addr_valid && !d2_mode |-> addr_rot[t] == (!addr_warm ? WIN_W'(0) : (t < 2) ? last_win : WIN_W'(1)))
     else $error("alf_ilv_agen: port %0d rotation %0d in D1", t, addr_rot[t]);
+  end
+
+  // A couple, and a pair of D1 offsets, takes one row and rotation in two neighbouring classes
+  for (genvar t = 0; t < NUM_PORTS; t += 2) begin : g_pair_check
+    a_couple_halves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      addr_valid && (duo_mode || !d2_mode) |->
+        (addr_rot[t+1] == addr_rot[t] && addr_row[t+1] == addr_row[t] && !addr_cls[t][0] &&
+         addr_cls[t+1] == (addr_cls[t] | 2'd1)))
+    else $error("alf_ilv_agen: ports %0d and %0d split a couple", t, t + 1);
   end
 
   a_half_length :

@@ -9,7 +9,7 @@ export FLOW_VARIANT = $(if $(filter 1,$(BANK_NET_WRITE)),write,read)
 
 export VERILOG_FILES = $(ALF_ROOT)/rtl/common/alf_pkg.sv \
                        $(ALF_ROOT)/rtl/ilv/alf_bank_net.sv
-export VERILOG_TOP_PARAMS = NUM_LANES 32 WIDTH 8 WRITE $(BANK_NET_WRITE)
+export VERILOG_TOP_PARAMS = NUM_LANES 32 WIDTH 12 WRITE $(BANK_NET_WRITE)
 export SDC_FILE = $(ALF_ROOT)/syn/bank_net/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

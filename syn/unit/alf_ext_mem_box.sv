@@ -28,14 +28,14 @@ module alf_ext_mem
     input logic              lane_second,
 
     // A-priori values at the lane stage, ports 0 and 1 forward, 2 and 3 backward
-    output logic [3:0][NUM_LANES-1:0][EXT_W-1:0] apr_data,
+    output logic [3:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] apr_data,
 
     // Write-back at the extrinsic stage
-    input logic                                 wr_en,
-    input logic [3:0][          1:0]            wr_cls,
-    input logic [3:0][   ADDR_W-1:0]            wr_row,
-    input logic [3:0][    WIN_W-1:0]            wr_rot,
-    input logic [3:0][NUM_LANES-1:0][EXT_W-1:0] wr_data,
+    input logic                                      wr_en,
+    input logic [3:0][          1:0]                 wr_cls,
+    input logic [3:0][   ADDR_W-1:0]                 wr_row,
+    input logic [3:0][    WIN_W-1:0]                 wr_rot,
+    input logic [3:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] wr_data,
 
     // Accesses per class RAM, for checks
     output logic [3:0] cls_rd,

@@ -37,8 +37,8 @@ top.engine_top := alf_engine
 
 params.axi := NUM_RD 2 NUM_WR 6
 params.rr_match := ENTRIES 16 DATA_W 512 ITEMS 64 LEN_W 17
-params.bank_net_read := NUM_LANES 32 WIDTH 8 WRITE 0
-params.bank_net_write := NUM_LANES 32 WIDTH 8 WRITE 1
+params.bank_net_read := NUM_LANES 32 WIDTH 12 WRITE 0
+params.bank_net_write := NUM_LANES 32 WIDTH 12 WRITE 1
 
 # Time the engine with every lane replaced by a box of registers on its ports. The lane's outputs
 # are registered, so paths out of a lane are exact; paths into a lane end at the box registers and
