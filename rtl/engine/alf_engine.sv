@@ -36,6 +36,9 @@ module alf_engine
 
   typedef logic [NUM_STATES-1:0][SM_W-1:0] metric_t;
 
+  // Extrinsic values of a couple, E(01) first
+  typedef logic [SYM_N-1:0][EXT_W-1:0] couple_t;
+
   typedef struct packed {
     logic [3:0][1:0]        cls;
     logic [3:0][ADDR_W-1:0] row;
@@ -54,6 +57,7 @@ module alf_engine
   logic [K_W-1:0] blk_steps;
   logic [K_W-1:0] blk_quads;
   logic [3:0] blk_ext_scale;
+  logic blk_duo;
   logic blk_hd_buf;
   eng_step_t [CTL_DEPTH-1:0] ctl;
   logic capture;
@@ -92,8 +96,8 @@ module alf_engine
   // Datapath
   logic [NUM_LANES-1:0][4*CH_W-1:0] ch_fwd_item;
   logic [NUM_LANES-1:0][4*CH_W-1:0] ch_bwd_item;
-  logic [3:0][NUM_LANES-1:0][EXT_W-1:0] apr_data;
-  logic [3:0][NUM_LANES-1:0][EXT_W-1:0] ext_wr_data;
+  logic [3:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] apr_data;
+  logic [3:0][NUM_LANES-1:0][EXT_ELEM_W-1:0] ext_wr_data;
   logic [3:0][NUM_LANES-1:0] hd_wr_bits;
   logic [3:0] cls_rd;
   logic [3:0] cls_wr;
@@ -107,8 +111,12 @@ module alf_engine
   logic boundary_busy;
   logic [NUM_LANES-1:0] fwd_out_valid;
   logic [NUM_LANES-1:0] bwd_out_valid;
-  logic [NUM_LANES-1:0][1:0][EXT_W-1:0] fwd_ext;
-  logic [NUM_LANES-1:0][1:0][EXT_W-1:0] bwd_ext;
+  couple_t [NUM_LANES-1:0] fwd_ext;
+  couple_t [NUM_LANES-1:0] bwd_ext;
+  logic lane_fwd_swap;
+  logic lane_bwd_swap;
+  logic wr_fwd_swap;
+  logic wr_bwd_swap;
   logic [NUM_LANES-1:0][1:0] fwd_hd;
   logic [NUM_LANES-1:0][1:0] bwd_hd;
   logic [K_W-1:0] pop_row;
@@ -148,6 +156,7 @@ module alf_engine
       .blk_steps     (blk_steps),
       .blk_quads     (blk_quads),
       .blk_ext_scale (blk_ext_scale),
+      .blk_duo       (blk_duo),
       .blk_hd_buf    (blk_hd_buf),
       .ctl           (ctl),
       .capture       (capture),
@@ -184,6 +193,9 @@ module alf_engine
         .k          (slot_job[b].k),
         .p          (slot_job[b].p),
         .s          (slot_job[b].s),
+        .code       (slot_job[b].code),
+        .num_windows(slot_job[b].windows),
+        .win_steps  (slot_job[b].win_steps),
         .setup_done (setup_done[b]),
         .windows    (agen_windows[b]),
         .win_len    (agen_win_len[b]),
@@ -311,26 +323,62 @@ module alf_engine
       .busy         (boundary_busy)
   );
 
+  // Exchange 01 and 10 of an even interleaved couple. The forward couple x and the backward
+  // couple W-1-x have the parities of the step and of its complement, as W is a multiple of 4.
+  assign lane_fwd_swap = blk_duo && ctl[ST_LANE].d2 && !ctl[ST_LANE].step[0];
+  assign lane_bwd_swap = blk_duo && ctl[ST_LANE].d2 && ctl[ST_LANE].step[0];
+  assign wr_fwd_swap   = blk_duo && ctl[ST_EXT].d2 && !ctl[ST_EXT].step[0];
+  assign wr_bwd_swap   = blk_duo && ctl[ST_EXT].d2 && ctl[ST_EXT].step[0];
+
+  function automatic couple_t swap_symbols(couple_t couple, logic swap);
+    couple_t result;
+    result = couple;
+    if (swap) begin
+      result[0] = couple[1];
+      result[1] = couple[0];
+    end
+    return result;
+  endfunction
+
   // Lanes
   for (genvar j = 0; j < NUM_LANES; j++) begin : g_lane
-    logic [1:0][LU_W-1:0] fwd_lu;
+    logic [SYM_N-1:0][LU_W-1:0] fwd_apri;
     logic [1:0][CH_W-1:0] fwd_lp;
     logic [1:0][CH_W-1:0] fwd_ls;
-    logic [1:0][LU_W-1:0] bwd_lu;
+    logic [SYM_N-1:0][LU_W-1:0] bwd_apri;
     logic [1:0][CH_W-1:0] bwd_lp;
     logic [1:0][CH_W-1:0] bwd_ls;
+    couple_t fwd_couple;
+    couple_t bwd_couple;
+    couple_t fwd_result;
+    couple_t bwd_result;
 
     assign lane_live[j] = (WIN_W'(j) < blk_windows);
 
-    // Build the branch inputs of both steps, the systematic value being 0 in D2
+    // Take a couple from the two halves of its extrinsic word
+    assign fwd_couple   = swap_symbols(couple_t'({apr_data[1][j], apr_data[0][j]}), lane_fwd_swap);
+    assign bwd_couple   = swap_symbols(couple_t'({apr_data[3][j], apr_data[2][j]}), lane_bwd_swap);
+
+    // Build the a-priori inputs, E + ys of each trellis step in binary mode and the three symbol
+    // values in duo-binary mode, the systematic value being 0 in D2
     always_comb begin
       for (int i = 0; i < 2; i++) begin
         fwd_ls[i] = ch_fwd_item[j][i*2*CH_W+:CH_W];
         bwd_ls[i] = ch_bwd_item[j][i*2*CH_W+:CH_W];
         fwd_lp[i] = ch_fwd_item[j][i*2*CH_W+CH_W+:CH_W];
         bwd_lp[i] = ch_bwd_item[j][i*2*CH_W+CH_W+:CH_W];
-        fwd_lu[i] = LU_W'(signed'(apr_data[i][j])) + LU_W'(signed'(fwd_ls[i]));
-        bwd_lu[i] = LU_W'(signed'(apr_data[2+i][j])) + LU_W'(signed'(bwd_ls[i]));
+      end
+      for (int z = 0; z < SYM_N; z++) begin
+        if (blk_duo) begin
+          fwd_apri[z] = LU_W'(signed'(fwd_couple[z]));
+          bwd_apri[z] = LU_W'(signed'(bwd_couple[z]));
+        end else if (z < 2) begin
+          fwd_apri[z] = LU_W'(signed'(apr_data[z][j][EXT_W-1:0])) + LU_W'(signed'(fwd_ls[z]));
+          bwd_apri[z] = LU_W'(signed'(apr_data[2+z][j][EXT_W-1:0])) + LU_W'(signed'(bwd_ls[z]));
+        end else begin
+          fwd_apri[z] = '0;
+          bwd_apri[z] = '0;
+        end
       end
     end
 
@@ -338,10 +386,11 @@ module alf_engine
         .clk          (clk),
         .rst_n        (rst_n),
         .ext_scale    (blk_ext_scale),
+        .code_duo     (blk_duo),
         .fwd_valid    (ctl[ST_LANE].valid && lane_live[j]),
         .fwd_first    (ctl[ST_LANE].first),
         .fwd_init     (fwd_init[j]),
-        .fwd_lu       (fwd_lu),
+        .fwd_apri     (fwd_apri),
         .fwd_lp       (fwd_lp),
         .fwd_ls       (fwd_ls),
         .fwd_emit     (ctl[ST_LANE].valid && ctl[ST_LANE].second && lane_live[j]),
@@ -353,7 +402,7 @@ module alf_engine
         .bwd_valid    (ctl[ST_LANE].valid && lane_live[j]),
         .bwd_first    (ctl[ST_LANE].first),
         .bwd_init     (bwd_init[j]),
-        .bwd_lu       (bwd_lu),
+        .bwd_apri     (bwd_apri),
         .bwd_lp       (bwd_lp),
         .bwd_ls       (bwd_ls),
         .bwd_emit     (ctl[ST_LANE].valid && ctl[ST_LANE].second && lane_live[j]),
@@ -364,14 +413,27 @@ module alf_engine
         .bwd_hd       (bwd_hd[j])
     );
 
-    // Lane results onto the four ports
+    // Swap the symbols of an even interleaved couple back to natural order
+    assign fwd_result = swap_symbols(fwd_ext[j], wr_fwd_swap);
+    assign bwd_result = swap_symbols(bwd_ext[j], wr_bwd_swap);
+
+    // Lane results onto the four ports, a duo-binary word split over the two ports of its couple
     always_comb begin
-      for (int i = 0; i < 2; i++) begin
-        ext_wr_data[i][j] = lane_live[j] ? fwd_ext[j][i] : '0;
-        ext_wr_data[2+i][j] = lane_live[j] ? bwd_ext[j][i] : '0;
-        hd_wr_bits[i][j] = lane_live[j] && fwd_hd[j][i];
-        hd_wr_bits[2+i][j] = lane_live[j] && bwd_hd[j][i];
+      if (!lane_live[j]) begin
+        for (int p = 0; p < 4; p++) ext_wr_data[p][j] = '0;
+      end else if (blk_duo) begin
+        {ext_wr_data[1][j], ext_wr_data[0][j]} = fwd_result;
+        {ext_wr_data[3][j], ext_wr_data[2][j]} = bwd_result;
+      end else begin
+        for (int i = 0; i < 2; i++) begin
+          ext_wr_data[i][j]   = EXT_ELEM_W'(fwd_ext[j][i]);
+          ext_wr_data[2+i][j] = EXT_ELEM_W'(bwd_ext[j][i]);
+        end
       end
+      hd_wr_bits[0][j] = lane_live[j] && (wr_fwd_swap ? fwd_hd[j][1] : fwd_hd[j][0]);
+      hd_wr_bits[1][j] = lane_live[j] && (wr_fwd_swap ? fwd_hd[j][0] : fwd_hd[j][1]);
+      hd_wr_bits[2][j] = lane_live[j] && (wr_bwd_swap ? bwd_hd[j][1] : bwd_hd[j][0]);
+      hd_wr_bits[3][j] = lane_live[j] && (wr_bwd_swap ? bwd_hd[j][0] : bwd_hd[j][1]);
     end
   end
 
@@ -499,7 +561,8 @@ module alf_engine
 
   a_read_classes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ctl[ST_ADDR].valid && !(ctl[ST_ADDR].first && ctl[ST_ADDR].d2)) |-> (rd_same_class == '0))
+    (ctl[ST_ADDR].valid && !(ctl[ST_ADDR].d2 && agen_collision[act_slot])) |->
+      (rd_same_class == '0))
   else $error("alf_engine %0d: two ports read one class RAM", ENGINE_ID);
 
   a_agen_valid :

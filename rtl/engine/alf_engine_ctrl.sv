@@ -39,6 +39,7 @@ module alf_engine_ctrl
     output logic      [      K_W-1:0] blk_steps,
     output logic      [      K_W-1:0] blk_quads,
     output logic      [          3:0] blk_ext_scale,
+    output logic                      blk_duo,
     output logic                      blk_hd_buf,
     output eng_step_t [CTL_DEPTH-1:0] ctl,
 
@@ -131,7 +132,7 @@ module alf_engine_ctrl
   assign ld_take = ld_valid && ld_ready;
   assign ld_we = ld_take;
   assign ld_slot = load_ptr;
-  assign ld_quads = quads_of(ld_job.k, NUM_LANES);
+  assign ld_quads = ld_job.win_steps >> 1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,8 +211,10 @@ module alf_engine_ctrl
   end
 
   assign ctl = {ctl_q, ctl_issue};
-  assign abort = ctl_q[ST_ADDR].valid && ctl_q[ST_ADDR].first && ctl_q[ST_ADDR].d2 &&
-      agen_collision;
+  // Stop on a class collision in any D2 step. A binary step covers all four residues of the
+  // pattern, so its first step finds every collision, but a duo-binary step covers two couples and
+  // a parity fault of S(1) and S(2) shows only from the second step on.
+  assign abort = ctl_q[ST_ADDR].valid && ctl_q[ST_ADDR].d2 && agen_collision;
 
   // Decide at the end of a D1 whether the previous iteration already met the stop rule
   assign continue_d2 = !(chk_pass && stable);
@@ -232,6 +235,7 @@ module alf_engine_ctrl
       blk_steps <= '0;
       blk_quads <= '0;
       blk_ext_scale <= '0;
+      blk_duo <= 1'b0;
       blk_hd_buf <= 1'b0;
       stop_iter <= '0;
       stop_decoded <= 1'b0;
@@ -249,10 +253,11 @@ module alf_engine_ctrl
             step <= '0;
             et_active <= slot_job[dec_ptr].et_en && (slot_job[dec_ptr].crc_len != '0);
             chk_wanted <= 1'b0;
-            blk_quads <= quads_of(slot_job[dec_ptr].k, NUM_LANES);
-            blk_steps <= quads_of(slot_job[dec_ptr].k, NUM_LANES) << 1;
-            blk_windows <= windows_of_k(slot_job[dec_ptr].k);
+            blk_quads <= slot_job[dec_ptr].win_steps >> 1;
+            blk_steps <= slot_job[dec_ptr].win_steps;
+            blk_windows <= WIN_W'(slot_job[dec_ptr].windows);
             blk_ext_scale <= slot_job[dec_ptr].ext_scale;
+            blk_duo <= (slot_job[dec_ptr].code == CODE_DUO);
             blk_hd_buf <= hd_own[0];
           end
         end
@@ -309,15 +314,6 @@ module alf_engine_ctrl
     end
   end
 
-  // Windows of a block
-  // Return through a variable, because Verilator counts neither arm of an if whose arms return.
-  function automatic logic [WIN_W-1:0] windows_of_k(logic [K_W-1:0] k);
-    logic [WIN_W-1:0] windows;
-    if (k >= K_W'(32 * NUM_LANES)) windows = WIN_W'(NUM_LANES);
-    else windows = WIN_W'(k >> 5);
-    return windows;
-  endfunction
-
   // Decision buffers, owned from start until their beats are read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,7 +359,7 @@ module alf_engine_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) remaining <= '0;
     else if (start_now)
-      remaining <= decode_bound(slot_job[dec_ptr].k, slot_job[dec_ptr].max_iter, NUM_LANES);
+      remaining <= block_bound(slot_job[dec_ptr].win_steps, slot_job[dec_ptr].max_iter);
     else if (state == B_STOP) remaining <= '0;
     else if (remaining != '0) remaining <= remaining - 1'b1;
   end
@@ -380,7 +376,7 @@ module alf_engine_ctrl
       bound_q <= '0;
     end else if (start_now) begin
       elapsed <= '0;
-      bound_q <= decode_bound(slot_job[dec_ptr].k, slot_job[dec_ptr].max_iter, NUM_LANES);
+      bound_q <= block_bound(slot_job[dec_ptr].win_steps, slot_job[dec_ptr].max_iter);
     end else if (state != B_IDLE) begin
       elapsed <= elapsed + 1'b1;
     end
@@ -389,6 +385,35 @@ module alf_engine_ctrl
   a_done_in_bound :
   assert property (@(posedge clk) disable iff (!rst_n) eng_done |-> (elapsed < bound_q))
   else $error("alf_engine_ctrl: block took %0d cycles, bound %0d", elapsed + 1, bound_q);
+
+  // The checker fills M and W of every job with the rule of its code
+  logic start_shape_ok;
+
+  assign start_shape_ok = (slot_job[dec_ptr].windows == job_windows(
+      slot_job[dec_ptr].k, slot_job[dec_ptr].code, NUM_LANES
+  )) && (slot_job[dec_ptr].win_steps == job_win_steps(
+      slot_job[dec_ptr].k, slot_job[dec_ptr].code, NUM_LANES
+  )) && ((slot_job[dec_ptr].win_steps >> 1) <= K_W'(CFG.k_max / (4 * NUM_LANES))) &&
+      (slot_job[dec_ptr].code != CODE_DUO || slot_job[dec_ptr].win_steps[1:0] == 2'b00);
+
+  a_job_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) start_now |-> start_shape_ok)
+  else
+    $error(
+        "alf_engine_ctrl: K %0d code %0d with M %0d and W %0d",
+        slot_job[dec_ptr].k,
+        slot_job[dec_ptr].code,
+        slot_job[dec_ptr].windows,
+        slot_job[dec_ptr].win_steps
+    );
+
+  a_bound_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n) start_now |-> (block_bound(
+      slot_job[dec_ptr].win_steps, slot_job[dec_ptr].max_iter
+  ) == decode_bound(
+      slot_job[dec_ptr].k, slot_job[dec_ptr].max_iter, NUM_LANES, slot_job[dec_ptr].code
+  )))
+  else $error("alf_engine_ctrl: block bound apart from the decode bound of its job");
 
   a_start_done_alternate :
   assert property (@(posedge clk) disable iff (!rst_n) eng_start |-> (state == B_IDLE));

@@ -45,10 +45,12 @@ package alf_engine_pkg;
     logic [K_W-1:0]    beats;
   } eng_rec_t;
 
-  // Quads per window (N/4) of a block, with N = K/M and M = min(lanes, K/32)
-  function automatic logic [K_W-1:0] quads_of(logic [K_W-1:0] k, int unsigned lanes);
-    if (k >= K_W'(32 * lanes)) return k >> $clog2(4 * lanes);
-    else return K_W'(8);
+  // Decode bound T(K, I) of a block from its own W, 2*I*(W + 24) + 40 cycles
+  function automatic logic [TIME_W+3:0] block_bound(logic [K_W-1:0] win_steps,
+                                                    logic [ITER_W-1:0] iters);
+    logic [TIME_W+3:0] half_time;
+    half_time = (TIME_W + 4)'(win_steps) + (TIME_W + 4)'(HALF_LAT);
+    return (TIME_W + 4)'(iters) * half_time * 2 + (TIME_W + 4)'(BLOCK_OVH);
   endfunction
 
 endpackage

@@ -29,22 +29,8 @@ module alf_chan_loader
   localparam int M_W = $clog2(NUM_LANES + 1);
   localparam int STEPS_PER_GROUP = POS_PER_GROUP / 2;
   localparam int GSTEP_W = $clog2(STEPS_PER_GROUP + 1);
-  localparam int WIN_STEPS = 16;
-  localparam int LANE_SHIFT = $clog2(2 * NUM_LANES);
 
   typedef logic [NUM_LANES-1:0][STEP_W-1:0] row_t;
-
-  // Windows and radix-4 steps per window of a block
-  function automatic logic [M_W-1:0] windows_of_k(logic [K_W-1:0] k);
-    logic [K_W-1:0] k32;
-    k32 = k >> 5;
-    return (k32 < K_W'(NUM_LANES)) ? M_W'(k32) : M_W'(NUM_LANES);
-  endfunction
-
-  function automatic logic [ROW_W:0] steps_of_k(logic [K_W-1:0] k);
-    if (k >= K_W'(32 * NUM_LANES)) return (ROW_W + 1)'(k >> LANE_SHIFT);
-    return (ROW_W + 1)'(WIN_STEPS);
-  endfunction
 
   // Rotate a row so that entry j comes from entry (j + amount) mod L
   function automatic row_t rotate_down(row_t value, logic [LANE_W-1:0] amount);
@@ -179,8 +165,8 @@ module alf_chan_loader
     if (grp_fire && !hold_free) skid <= grp;
     if (hold_free && (skid_valid || grp_fire)) begin
       hold <= hold_next;
-      hold_windows <= windows_of_k(hold_next.job.k);
-      hold_steps <= steps_of_k(hold_next.job.k);
+      hold_windows <= M_W'(hold_next.job.windows);
+      hold_steps <= (ROW_W + 1)'(hold_next.job.win_steps);
     end
   end
 
@@ -364,8 +350,8 @@ module alf_chan_loader
   );
 
   assign copy_job = buffer_job[job_sel];
-  assign copy_windows = windows_of_k(copy_job.k);
-  assign copy_steps = steps_of_k(copy_job.k);
+  assign copy_windows = M_W'(copy_job.windows);
+  assign copy_steps = (ROW_W + 1)'(copy_job.win_steps);
   assign copy_active = (full_count != '0) && map_done[copy_sel];
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) target_engine[e] = (copy_job.engine == 2'(e));
@@ -515,6 +501,11 @@ module alf_chan_loader
   a_eop_all_read :
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_fire && ld_eop |-> copy_row == copy_steps && !read_pending && !stage_valid);
+  a_job_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_fire |-> hold_windows != '0 && 32'(hold_windows) <= NUM_LANES &&
+                   32'(hold_steps) <= DEPTH &&
+                   2 * 32'(hold_windows) * 32'(hold_steps) == 32'(hold.job.k));
   a_lanes_pow2 :
   assert property (@(posedge clk) (NUM_LANES & (NUM_LANES - 1)) == 0);
 `endif

@@ -2,6 +2,7 @@
 
 module tb_engine;
   import alf_pkg::*;
+  import alf_engine_pkg::*;
   import alf_model_dpi_pkg::*;
 
 `ifndef TB_LANES
@@ -12,6 +13,7 @@ module tb_engine;
   localparam alf_cfg_t CFG = '{num_engines: 1, num_lanes: LANES, k_max: 8192, radix: 4};
   localparam int ROW_W = $clog2(CFG.k_max / (2 * LANES));
   localparam int TIMEOUT = 400000;
+  localparam int ADDR_DELAY = ST_EXT - ST_ADDR;
 
   // Half-iteration budget beyond W and block overhead of the decode bound T(K, I)
   localparam int SPEC_HALF_EXTRA = 24;
@@ -38,11 +40,14 @@ module tb_engine;
     int seed;
     bit reset_before;
     bit burst;
+    int code;
   } case_t;
 
   typedef struct {
     string name;
     chandle job;
+    chandle step_job;
+    int code;
     int k;
     int status;
     int iterations;
@@ -148,7 +153,17 @@ module tb_engine;
     c.es_n0 = es_n0;
     c.seed = seed;
     c.reset_before = reset_before;
+    c.code = 0;
     cases.push_back(c);
+  endfunction
+
+  // Add one duo-binary case
+  function automatic void add_duo(string name, int k, int p, int s0, int s1, int s2, int s3,
+                                  int data_mask, int parity_mask, int period, int crc_len,
+                                  int max_iter, int et_en, int mode, int es_n0, int seed);
+    add(name, k, p, s0, s1, s2, s3, data_mask, parity_mask, period, crc_len, max_iter, et_en, mode,
+        es_n0, seed);
+    cases[$].code = 1;
   endfunction
 
   // Cases of this lane count
@@ -186,11 +201,42 @@ module tb_engine;
     end else begin
       add("warmup-k8192-n2048-noisy", 8192, 13, 3, 13, 27, 5, 'h7E, 'h83, 8, 24, 3, 0, 0, 250, 181);
     end
+
+    // Duo-binary blocks, the reference interleaver first
+    add_duo("duo-k128-ref-ilv", 128, 9, 3, 13, 27, 5, 1, 1, 1, 16, 4, 0, 0, 0, 201);
+    add_duo("duo-k1024-et", 1024, 9, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 0, 211);
+    add_duo("duo-k1152", 1152, 11, 3, 13, 27, 5, 'h7E, 'h83, 8, 24, 6, 0, 0, 300, 221);
+    add_duo("duo-k3968", 3968, 9, 3, 13, 27, 5, 1, 1, 1, 24, 6, 0, 0, 50, 231);
+    add_duo("duo-k8192-r8/9-6it", 8192, 9, 3, 13, 27, 5, 'hFEFE, 'h0005, 16, 24, 6, 0, 0, 950, 241);
+
+    // Binary and duo-binary blocks alternating on one engine, some payloads twice in a row
+    add_duo("alt-duo-a", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 1, 0, 251);
+    add_duo("alt-duo-a-again", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 1, 0, 251);
+    add("alt-bin-b", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 1, 0, 251);
+    add("alt-bin-b-again", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 1, 0, 251);
+    add_duo("alt-duo-c", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 150, 261);
+    add("alt-bin-c", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 150, 261);
+    add_duo("alt-duo-c-again", 1024, 11, 3, 13, 27, 5, 1, 1, 1, 16, 8, 1, 0, 150, 261);
+
+    // Noisy and saturated duo-binary blocks, so that every warm-up value reaches the decisions
+    add_duo("duo-warmup-r8/9-noisy", 1024, 11, 3, 13, 27, 5, 'hFEFE, 'h0005, 16, 16, 6, 0, 0, 600,
+            271);
+    add_duo("duo-warmup-k256-noisy", 256, 9, 3, 13, 27, 5, 1, 1, 1, 16, 6, 0, 0, -600, 281);
+    add_duo("duo-all-saturated-opposite", 512, 9, 3, 13, 27, 5, 1, 1, 1, 16, 3, 0, 5, 0, 291);
+    add_duo("duo-all-erasure", 384, 11, 3, 13, 27, 5, 1, 1, 1, 16, 2, 1, 2, 0, 301);
+
+    // A parity fault of S(1) and S(2) collides from the second D2 step on, and the next block
+    // starts clean
+    add_duo("duo-collision", 1024, 9, 3, 13, 26, 5, 1, 1, 1, 16, 4, 0, 0, 0, 311);
+    add_duo("duo-after-collision", 640, 11, 3, 13, 27, 5, 1, 1, 1, 0, 3, 0, 0, 0, 321);
+    add("bin-after-duo", 640, 11, 3, 13, 27, 5, 1, 1, 1, 0, 3, 0, 0, 0, 321);
   end
 
   // Build one model job and its expected result
   function automatic expect_t model_run(case_t c);
     expect_t e;
+    int pkg_windows;
+    int pkg_steps;
     e.name = c.name;
     e.job = alf_dpi_job_new(
         c.k,
@@ -210,21 +256,63 @@ module tb_engine;
         c.et_en,
         16
     );
+    e.step_job = alf_dpi_job_new(
+        c.k,
+        LANES,
+        c.p,
+        c.s0,
+        c.s1,
+        c.s2,
+        c.s3,
+        c.data_mask,
+        c.parity_mask,
+        c.period,
+        c.ext_scale,
+        c.crc_poly,
+        c.crc_len,
+        c.max_iter,
+        c.et_en,
+        16
+    );
+    alf_dpi_job_set_code(e.job, c.code);
+    alf_dpi_job_set_code(e.step_job, c.code);
     alf_dpi_make_block(e.job, c.seed, c.es_n0, c.mode);
+    alf_dpi_make_block(e.step_job, c.seed, c.es_n0, c.mode);
     e.status = alf_dpi_run(e.job);
+    void'(alf_dpi_run(e.step_job));
     e.iterations = alf_dpi_iterations(e.job);
+    e.code = c.code;
     e.k = c.k;
-    e.windows = (c.k / 32 < LANES) ? c.k / 32 : LANES;
-    e.steps = c.k / e.windows / 2;
+    e.windows = alf_dpi_job_windows(e.job);
+    e.steps = alf_dpi_job_win_steps(e.job);
     e.bound = 2 * c.max_iter * (e.steps + SPEC_HALF_EXTRA) + SPEC_BLOCK_EXTRA;
+    pkg_windows = int'(job_windows(K_W'(c.k), CODE_W'(c.code), LANES));
+    pkg_steps = int'(job_win_steps(K_W'(c.k), CODE_W'(c.code), LANES));
+    if (pkg_windows != e.windows || pkg_steps != e.steps)
+      fail($sformatf(
+           "%s: alf_pkg gives M %0d and W %0d, the model %0d and %0d",
+           c.name,
+           pkg_windows,
+           pkg_steps,
+           e.windows,
+           e.steps
+           ));
     return e;
   endfunction
 
-  function automatic alf_job_t job_of(case_t c, int index);
+  function automatic void free_expect(expect_t e);
+    alf_dpi_job_free(e.job);
+    alf_dpi_job_free(e.step_job);
+  endfunction
+
+  function automatic alf_job_t job_of(case_t c, expect_t e, int index);
     alf_job_t j;
     j = '0;
     j.tag = 32'(index);
     j.k = K_W'(c.k);
+    j.code = CODE_W'(c.code);
+    j.windows = JOB_WIN_W'(e.windows);
+    j.win_steps = K_W'(e.steps);
     j.max_iter = ITER_W'(c.max_iter);
     j.et_en = 1'(c.et_en);
     j.llr_scale = 8'd16;
@@ -275,7 +363,7 @@ module tb_engine;
       ld_sop   = (t == 0);
       ld_eop   = (t == w - 1);
       ld_row   = ROW_W'(t);
-      ld_job   = job_of(c, index);
+      ld_job   = job_of(c, e, index);
       for (int j = 0; j < LANES; j++) begin
         if (j < m) begin
           ld_data[j*STEP_W+:POS_W] = pos_record(e.job, j * n + 2 * t, sigma[j] * n + 2 * t);
@@ -295,7 +383,7 @@ module tb_engine;
 
   task automatic apply_reset();
     rst_n = 1'b0;
-    while (pending.size() != 0) alf_dpi_job_free(pending.pop_front().job);
+    while (pending.size() != 0) free_expect(pending.pop_front());
     to_start.delete();
     repeat (20) @(negedge clk);
     rst_n = 1'b1;
@@ -340,8 +428,8 @@ module tb_engine;
         apply_reset();
       end
       e = model_run(cases[i]);
-      $display("load %s: K %0d, model status %0d, %0d iterations", e.name, e.k, e.status,
-               e.iterations);
+      $display("load %s: %s K %0d, model status %0d, %0d iterations", e.name,
+               (e.code != 0) ? "duo-binary" : "binary", e.k, e.status, e.iterations);
       pending.push_back(e);
       to_start.push_back(e);
       load_block(cases[i], e, i);
@@ -401,10 +489,98 @@ module tb_engine;
   int half_count;
   int half_max;
 
+  // Extrinsic elements and decisions written in the current half-iteration, by natural bit
+  logic [EXT_ELEM_W-1:0] wb_elem[CFG.k_max];
+  int wb_count[CFG.k_max];
+  bit wb_hd[CFG.k_max];
+  int wb_writes;
+  bit wb_d2;
+  int wb_halves;
+  int wb_errors;
+
+  function automatic void clear_writes();
+    for (int i = 0; i < CFG.k_max; i++) wb_count[i] = 0;
+    wb_writes = 0;
+  endfunction
+
+  // Record the elements of one write-back cycle at their natural bit positions
+  function automatic void take_writes();
+    int m;
+    int n;
+    m = int'(dut.blk_windows);
+    n = 2 * int'(dut.blk_steps);
+    for (int p = 0; p < 4; p++) begin
+      for (int j = 0; j < m; j++) begin
+        int window;
+        int bit_index;
+        window = (j + int'(dut.addr_pipe[ADDR_DELAY].rot[p])) % m;
+        bit_index = window * n + 4 * int'(dut.addr_pipe[ADDR_DELAY].row[p]) +
+            int'(dut.addr_pipe[ADDR_DELAY].cls[p]);
+        wb_elem[bit_index] = dut.ext_wr_data[p][j];
+        wb_hd[bit_index] = dut.hd_wr_bits[p][j];
+        wb_count[bit_index]++;
+      end
+    end
+    wb_d2 = dut.ctl[ST_EXT].d2;
+    wb_writes++;
+  endfunction
+
+  // Step the model by one half-iteration and compare every element written in it
+  function automatic void check_half(expect_t e);
+    int errors;
+    int first_bad;
+    errors = 0;
+    first_bad = -1;
+    alf_dpi_dec_half(e.step_job);
+    for (int i = 0; i < e.k; i++) begin
+      bit bad;
+      bad = (wb_count[i] != 1);
+      if (e.code != 0) begin
+        logic [SYM_N*EXT_W-1:0] word;
+        word = {wb_elem[i|1], wb_elem[i&~1]};
+        for (int z = 1; z <= 3; z++) begin
+          int model;
+          model = alf_dpi_dec_ext(e.step_job, 3 * (i / 2) + z - 1);
+          if (int'(signed'(word[(z-1)*EXT_W+:EXT_W])) != model) bad = 1'b1;
+        end
+      end else begin
+        int model;
+        model = alf_dpi_dec_ext(e.step_job, i);
+        if (int'(signed'(wb_elem[i][EXT_W-1:0])) != model) bad = 1'b1;
+        if (wb_elem[i][EXT_ELEM_W-1:EXT_W] != '0) bad = 1'b1;
+      end
+      if (wb_d2 && int'(wb_hd[i]) != alf_dpi_dec_hd(e.step_job, i)) bad = 1'b1;
+      if (bad) begin
+        errors++;
+        if (first_bad < 0) first_bad = i;
+      end
+    end
+    wb_halves++;
+    if (errors != 0) begin
+      wb_errors++;
+      if (wb_errors <= 4)
+        fail($sformatf(
+             "%s: half-iteration %0d (%s) differs from the model at %0d bits, first at bit %0d",
+             e.name,
+             wb_halves,
+             wb_d2 ? "D2" : "D1",
+             errors,
+             first_bad
+             ));
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       decoding.delete();
+      clear_writes();
     end else begin
+      if (dut.ctl[ST_EXT].valid && dut.ctl[ST_EXT].second) take_writes();
+      if ((dut.u_ctrl.agen_hi_start || eng_done) && wb_writes != 0) begin
+        if (decoding.size() == 0) fail("write-back without a block");
+        else check_half(decoding[0]);
+        clear_writes();
+      end
       if (dut.u_ctrl.state != 2'd2) half_count <= half_count + 1;
       if (dut.u_ctrl.agen_hi_start) begin
         half_count <= 1;
@@ -414,22 +590,36 @@ module tb_engine;
       if (eng_start) begin
         start_cycle <= cycle;
         half_max <= 0;
-        if (to_start.size() == 0) fail("eng_start without a loaded block");
-        else decoding.push_back(to_start.pop_front());
+        wb_halves = 0;
+        wb_errors = 0;
+        if (to_start.size() == 0) begin
+          fail("eng_start without a loaded block");
+        end else begin
+          decoding.push_back(to_start.pop_front());
+          alf_dpi_dec_start(decoding[$].step_job);
+        end
       end
       if (eng_done) begin
         expect_t e;
         int took;
+        int half_last;
         took = int'(cycle - start_cycle);
+        half_last = (half_count > half_max) ? half_count : half_max;
         if (decoding.size() == 0) begin
           fail("eng_done without a block");
         end else begin
           e = decoding.pop_front();
-          $display("  %s: M %0d, W %0d, half-iteration %0d (budget %0d), block %0d (bound %0d)",
-                   e.name, e.windows, e.steps, half_max, e.steps + SPEC_HALF_EXTRA, took, e.bound);
+          $display("%s from cycle %0d, %0d half-iterations checked",
+                   $sformatf(
+                       "  %s: M %0d, W %0d, half-iteration %0d (budget %0d), block %0d (bound %0d)",
+                       e.name, e.windows, e.steps, half_last, e.steps + SPEC_HALF_EXTRA, took,
+                       e.bound), start_cycle, wb_halves);
           if (took > e.bound) fail($sformatf("%s: block took %0d cycles", e.name, took));
-          if (half_max > e.steps + SPEC_HALF_EXTRA)
-            fail($sformatf("%s: half-iteration took %0d cycles", e.name, half_max));
+          if (half_last > e.steps + SPEC_HALF_EXTRA)
+            fail($sformatf("%s: half-iteration took %0d cycles", e.name, half_last));
+          if (e.status != int'(ST_ILV_COLLISION) && wb_halves < 2 * e.iterations)
+            fail($sformatf(
+                 "%s: %0d half-iterations checked of %0d", e.name, wb_halves, 2 * e.iterations));
         end
       end
     end
@@ -499,9 +689,15 @@ module tb_engine;
       end
       if (!rst_n) continue;
       if (errors == 0)
-        pass($sformatf("%s: status %0d, %0d iterations", e.name, e.status, e.iterations));
+        pass($sformatf(
+             "%s: status %0d, %0d iterations, taken by cycle %0d",
+             e.name,
+             e.status,
+             e.iterations,
+             cycle
+             ));
       checked++;
-      alf_dpi_job_free(e.job);
+      free_expect(e);
       void'(pending.pop_front());
     end
   end

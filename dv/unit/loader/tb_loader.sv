@@ -9,6 +9,7 @@ module tb_loader;
   localparam int ROW_W = $clog2(CFG.k_max / (2 * CFG.num_lanes));
   localparam int NUM_BLOCKS = 40;
   localparam int WATCHDOG = 2000000;
+  localparam int DUO_SIZES[4] = '{1152, 3968, 2176, 256};
 
   class tb_block;
     alf_job_t job;
@@ -77,17 +78,48 @@ module tb_loader;
     return a;
   endfunction
 
-  // Build a block with random positions
-  function automatic tb_block make_block(bit fail);
+  // Windows of a block by the rule of the algorithm specification: M = min(L, K/32), halved for
+  // a duo-binary block whose window of K/(2M) couples is not a multiple of 4
+  function automatic int spec_windows(int k, int code);
+    int m;
+    m = (k / 32 < NUM_LANES) ? k / 32 : NUM_LANES;
+    if (code == 1 && (k / (2 * m)) % 4 != 0) m = m / 2;
+    return m;
+  endfunction
+
+  // A duo-binary K whose halved window would exceed K_max/(2L) couples is rejected by the checker
+  function automatic bit duo_k_allowed(int k);
+    return k / (2 * spec_windows(k, 1)) <= int'(CFG.k_max) / (2 * NUM_LANES);
+  endfunction
+
+  // Build a block with random positions, of a given K and code when k_fixed is not 0
+  function automatic tb_block make_block(bit fail, int k_fixed = 0, int code_fixed = -1);
     tb_block blk;
     int k;
     int p;
-    blk = new();
-    do k = 128 * $urandom_range(1, 64); while (k % 7 == 0);
+    int code;
+    int m;
+    blk  = new();
+    code = (code_fixed >= 0) ? code_fixed : int'($urandom_range(0, 1));
+    if (k_fixed != 0) k = k_fixed;
+    else do k = 128 * $urandom_range(1, 64); while (k % 7 == 0 || (code == 1 && !duo_k_allowed(k)));
     do p = $urandom_range(1, k - 1); while (gcd(p, k) != 1);
+    m = spec_windows(k, code);
     blk.job = '0;
     blk.job.k = K_W'(k);
     blk.job.p = P_W'(p);
+    blk.job.code = CODE_W'(code);
+    blk.job.windows = job_windows(K_W'(k), CODE_W'(code), NUM_LANES);
+    blk.job.win_steps = job_win_steps(K_W'(k), CODE_W'(code), NUM_LANES);
+    check(int'(blk.job.windows) == m && int'(blk.job.win_steps) == k / (2 * m), $sformatf(
+          "K %0d code %0d: the job gets M %0d and W %0d, the rule %0d and %0d",
+          k,
+          code,
+          blk.job.windows,
+          blk.job.win_steps,
+          m,
+          k / (2 * m)
+          ));
     blk.job.tag = $urandom;
     blk.job.engine = 2'($urandom_range(0, NUM_ENGINES - 1));
     blk.fail = fail;
@@ -130,7 +162,7 @@ module tb_loader;
         int errors;
         blk = expected[0];
         k = int'(blk.job.k);
-        m = (k / 32 < NUM_LANES) ? k / 32 : NUM_LANES;
+        m = spec_windows(k, int'(blk.job.code));
         n = k / m;
         w = n / 2;
         errors = 0;
@@ -163,13 +195,14 @@ module tb_loader;
         if (row_seen == w) begin
           void'(expected.pop_front());
           row_seen = 0;
-          $display("block K %0d P %0d to engine %0d: %0d rows checked", k, blk.job.p,
-                   blk.job.engine, w);
+          $display("block K %0d %s P %0d to engine %0d: M %0d, %0d rows checked", k,
+                   (blk.job.code != '0) ? "duo-binary" : "binary", blk.job.p, blk.job.engine, m, w);
         end
       end
     end
-    ld_ready <= hold_engines ? '0 :
-        (NUM_ENGINES'($urandom) | ((($urandom_range(0, 99) < ready_percent)) ? '1 : '0));
+    ld_ready <= hold_engines ? '0 : (NUM_ENGINES'($urandom) | ((($urandom_range(
+        0, 99
+    ) < ready_percent)) ? '1 : '0));
     cycle_count <= cycle_count + 1;
   end
 
@@ -192,6 +225,19 @@ module tb_loader;
     rst_n <= 1'b1;
     @(posedge clk);
     started = 1'b1;
+
+    // Duo-binary and binary blocks of one K, the odd multiples of 128 with 16 windows
+    $display("duo-binary placement");
+    foreach (DUO_SIZES[n]) begin
+      for (int code = 1; code >= 0; code--) begin
+        tb_block blk;
+        blk = make_block(1'b0, DUO_SIZES[n], code);
+        expected.push_back(blk);
+        send_block(blk, DUO_SIZES[n] / 64);
+      end
+    end
+
+    $display("random blocks");
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       tb_block blk;
       bit fail;
@@ -218,8 +264,8 @@ module tb_loader;
     end
     for (int b = 0; b < 3; b++) begin
       tb_block blk;
-      longint start;
-      blk = make_block(1'b1);
+      longint  start;
+      blk   = make_block(1'b1);
       start = cycle_count;
       send_block(blk, 0);
       check(cycle_count - start <= 12, $sformatf(
