@@ -97,7 +97,7 @@ The scheduler keeps two assignment entries per engine, oldest first. An entry na
 - ``eng_done`` removes the started entry.
 - A report with ``engine_valid`` set removes exactly the entry that names the reported job.
 
-Jobs of one engine start in dispatch order, but they do not fail in that order: a header mismatch in ``alf_harq`` can be reported while an older job of the same engine still waits for its input. So a failure removes its own entry and never the oldest. A failed job never starts. If its report arrives only after the next job of the engine has started, ``eng_start`` has marked the failed entry, and the removal then passes the started flag to the remaining entry. An engine is eligible for a job when it has no entry, or one entry and a remaining time (``eng_remaining`` plus the bounds of its entries not started) of at most LEAD_TIME. The bound of a job is computed by the checker with a shift-and-add loop while the GCD runs, and an assertion compares it with ``decode_bound`` of ``alf_pkg``.
+Jobs of one engine start in dispatch order, but they do not fail in that order: a header mismatch in ``alf_harq`` can be reported while an older job of the same engine still waits for its input. So a failure removes its own entry and never the oldest. A failed job never starts. If its report arrives only after the next job of the engine has started, ``eng_start`` has marked the failed entry, and the removal then passes the started flag to the remaining entry. An engine is eligible for a job when it has no entry, or one entry and a remaining time (``eng_remaining`` plus the bounds of its entries not started) of at most LEAD_TIME. The bound of a job is computed by the checker from the job's own W, which counts couples in a duo-binary block, with a shift-and-add loop while the GCD runs. An assertion compares it with ``decode_bound`` of ``alf_pkg`` called with the job's CODE.
 
 Memory clients
 --------------
@@ -121,7 +121,9 @@ Decoder engine
 
 The engine holds two channel buffers, the extrinsic class memories, the a-priori reuse memory, the forward and backward state-metric stacks, the window boundary registers, the two hard-decision buffers and two CRC units. Lane j decodes natural window j in D1 and interleaved window sigma(j) in D2 (the window v with (P*v) mod M = j). The lanes run in lockstep, so every large memory is a few wide RAMs, and every RAM write is a whole row.
 
-A half-iteration presents W + 8 radix-4 steps to each recursion of every lane. In cycle c = 0 to 7 the forward recursion takes warm-up step c-8 and the backward recursion warm-up step W+7-c, which are the G = 16 trellis steps on each side of the window (see the algorithm specification, section "Window boundaries"). From cycle 8 on, the X-shaped schedule of the reference (section "New high throughput architecture") follows unchanged: in its cycle c = 0 to W-1 every lane advances its forward recursion by radix-4 step c and its backward recursion by step W-1-c. The warm-up reuses the lane's own add-compare-select units, as it is just the first eight steps of each recursion. A half-iteration takes at most W + 24 cycles (W + 23 as built: W + 8 steps, two idle cycles in the middle and 13 cycles of pipeline).
+M, W and the code of a block are taken from its job context (``windows``, ``win_steps`` and ``code``) at ``eng_start`` and held with the extrinsic scale until the block stops. Every lane gets ``code_duo`` from the block's code. In duo-binary mode one radix-4 step is one couple, so the schedule, the warm-up, the stacks, the boundary registers, the channel buffers and the decision store work as in binary mode. Binary and duo-binary blocks can follow each other on one engine with nothing carried over, because the first iteration of every block starts from zero boundaries and masked extrinsics and is never taken as stable.
+
+A half-iteration presents W + 8 radix-4 steps to each recursion of every lane. In cycle c = 0 to 7 the forward recursion takes warm-up step c-8 and the backward recursion warm-up step W+7-c, which are the G = 16 trellis steps on each side of the window (see the algorithm specification, section "Window boundaries"). From cycle 8 on, the X-shaped schedule of the reference (section "New high throughput architecture") follows unchanged: in its cycle c = 0 to W-1 every lane advances its forward recursion by radix-4 step c and its backward recursion by step W-1-c. The warm-up reuses the lane's own add-compare-select units, as it is just the first eight steps of each recursion. A half-iteration takes at most W + 24 cycles in both modes (W + 23 as built: W + 8 steps, two idle cycles in the middle and 13 cycles of pipeline).
 
 The engine is organized as follows.
 
@@ -129,6 +131,9 @@ The engine is organized as follows.
 - The channel buffer of a block is two RAMs, one for rows 0 to W/2-1 and one for rows W/2 to W-1. A warm-up cycle c reads row W-8+c for the forward recursion and row 7-c for the backward one, so each RAM is read once per cycle, as in the X schedule.
 - A warm-up step needs the values of the neighbouring window, which sit in another lane of the same row. The engine reads each channel row one stage ahead of the lanes and registers it after a rotation across the M lanes: in a forward warm-up cycle lane j takes lane (j - r) mod M, in a backward warm-up cycle lane (j + r) mod M, with r = 1 in D1 and r = P mod M in D2, and the rotation is 0 in every other cycle. D1 uses the s and p1 fields and D2 the p2 field of the rotated row. Lanes M and above take zero items in every cycle, so an idle lane's inputs never toggle with the channel values of the live windows. No lane has a second read port.
 - The a-priori values of a warm-up step come through the class memories and the read network with the rotation of the address generator, like those of any other step.
+- The lane inputs are formed behind the reuse memory, just ahead of the lane's input register, so the replay of the emitting half takes the same path as a fresh read. In binary mode a-priori value i is the low 8 bits of port i (forward) or port 2 + i (backward) plus ys, and the third value is 0. In duo-binary mode the forward couple is the 24-bit word of ports 0 and 1 and the backward couple that of ports 2 and 3, each value sign-extended. The lane's values are packed back into the port elements in the same way, with bits 11:8 zero in binary mode.
+- In D2 of a duo-binary block the swap of 01 and 10 is selected by the step index of the control word. The forward couple of cycle c (warm-up or X schedule) has the parity of c and the backward couple the other parity, so exactly one of the two is swapped in every cycle. The swap is applied to the a-priori word at the lane stage, and to the lane's extrinsic values and decision bits at the write-back stage.
+- The controller fails a block with ILV_COLLISION when the address generator flags a collision in any D2 step, before the first D2 write. A binary step touches all four residues of the pattern S, so the first D2 step finds every binary fault. A duo-binary step touches two couples, and a parity fault of S(1) and S(2) shows from the second step on.
 - The window boundaries are captured in the emitting half, LANE_MET_LAT cycles after X step W-8 is presented, when the lane shows the input metrics of forward step W-8 (alpha at local offset N-G) and of backward step 7 (beta at local offset G). The captured vectors are then moved, one lane step per cycle, into the register set of D1 or D2, so that lane j holds the forward vector captured by lane (j - r) mod M and the backward vector captured by lane (j + r) mod M. The ring wraps at lane M-1, never at the last lane of the engine. The rotation ends long before the next half-iteration of the same kind starts. The first iteration of a block starts every lane from zeros. The register sets of D1 and D2 are two alike banks, each an instance of ``alf_boundary_bank`` with its shift count, so that each bank can be laid out alone.
 - Each block keeps one hard-decision buffer for all its iterations, and the two buffers alternate between blocks. Stability is found by comparing each bit with the value it overwrites. A block waits before ``eng_start`` only while both buffers hold results that the packer has not read, so the decode bound holds from ``eng_start``.
 - One CRC unit checks the decoding block for early termination and is set up at ``eng_start``. A second one in the output stage computes the final status of each result.
@@ -140,73 +145,111 @@ SISO lane
 
 ``alf_siso_lane`` has no memory. The engine presents, in one cycle, the inputs of one forward and one backward radix-4 step:
 
-- ``fwd_valid`` with ``fwd_lu``, ``fwd_lp`` and ``fwd_ls`` for the two trellis steps of one radix-4 step (index 0 the earlier one). ``fwd_ls`` is ys in D1 and 0 in D2. ``fwd_first`` marks the first step of the recursion (the first warm-up step), which starts from ``fwd_init`` instead of the lane's own metric.
+- ``fwd_valid`` with ``fwd_apri``, ``fwd_lp`` and ``fwd_ls`` for the two trellis steps of one radix-4 step (index 0 the earlier one). In binary mode ``fwd_apri`` holds Lu of the two steps and 0, and ``fwd_ls`` is ys in D1 and 0 in D2. ``fwd_first`` marks the first step of the recursion (the first warm-up step), which starts from ``fwd_init`` instead of the lane's own metric.
 - ``bwd_valid`` with the inputs of the two trellis steps of one backward radix-4 step, and ``bwd_first`` with ``bwd_init`` on the first.
 - ``fwd_emit`` and ``bwd_emit`` in the emitting half of the X schedule, with ``fwd_peer`` = the backward metric that ``bwd_metric`` showed for the same radix-4 step, and ``bwd_peer`` = the forward metric that ``fwd_metric`` showed for it.
+- ``code_duo`` with every step, 0 for binary mode. Section Duo-binary mode below gives the ports in the other mode.
 
 The lane promises:
 
 - ``fwd_metric`` shows, LANE_MET_LAT = 2 cycles after a forward step is presented, that step's input metric (alpha at its first trellis step). One cycle after the last step's input metric it shows the metric after the last step, and holds it until the next step. ``bwd_metric`` does the same for the backward recursion (beta after its second trellis step, then beta at 0 after the last step).
-- ``fwd_out_valid`` rises LANE_EXT_LAT = 10 cycles after an emit step is presented, with ``fwd_ext`` and ``fwd_hd`` for its two trellis steps. ``fwd_ext`` is sat(e + ls), with e and sat as in the algorithm specification, and ``fwd_hd`` is 1 where L < 0. The backward side is the same.
+- ``fwd_out_valid`` rises LANE_EXT_LAT = 10 cycles after an emit step is presented, with ``fwd_ext`` and ``fwd_hd`` for its two trellis steps. ``fwd_ext`` is sat(e + ls), with e and sat as in the algorithm specification, and ``fwd_hd`` is 1 where L < 0. ``fwd_ext[2]`` is 0. The backward side is the same.
 - Steps of consecutive half-iterations may be presented back to back, but then the final metric of the first is not shown. The emitting half must start at least one idle cycle after the storing half, so that the peer metric of its first step is available.
 - ``ext_scale`` must stay stable while emit steps are in flight.
 
 The metrics are 12-bit modulo values. The engine only stores them and hands them back.
 
-Inside the lane, the input register holds lu, lp and ls of both trellis steps and the sums lu + lp, and the 16 branch metrics of a recursion are formed behind it. Each add-compare-select unit loads the start vector into its metric register in the cycle in which the first step of a recursion enters the lane. Its metric register therefore always holds the input metric of the step in progress, which feeds the candidate adders, the LLR unit and, one register later, ``fwd_metric`` or ``bwd_metric``. A first step that enters while the unit still takes the last step of the previous recursion overwrites that step's result, which the lane never shows. Each LLR unit takes both vectors relative to state 0, adds the first trellis step to every origin state and the second to every end state, and joins the two halves at the middle states. Each bit value then has eight sums, which are reduced to one in three maximum stages. The LLR latency stays at five cycles.
+Inside the lane, the input register holds the three a-priori values (Lu(z) in duo-binary mode, which the lane forms in front of the register), lp, ls, the mode and the sums lu + lp of both steps (Y + W of the couple in duo-binary mode). The branch unit behind it forms the 32 path metrics of the radix-4 wiring and registers them, so that the candidate adders of both add-compare-select units start from a register. The mode select and the branch adders then sit outside the path into the metric register, which was the worst path of the lane in release 1.0.
+
+Each add-compare-select unit loads the start vector into its metric register in the cycle in which the first path metrics of a recursion enter the branch register, one cycle after the first step enters the lane. Its metric register therefore always holds the input metric of the step whose path metrics sit beside it, and it feeds the candidate adders, the LLR unit and ``fwd_metric`` or ``bwd_metric`` directly. A first step that enters while the unit still takes the last step of the previous recursion overwrites that step's result, which the lane never shows.
+
+Each LLR unit takes both vectors relative to state 0 and adds the origin metric, the path metric and the end metric of each of the 32 paths, which the path width holds exactly (see the algorithm specification, section Duo-binary fixed point). It registers the sums grouped by symbol in the order of the mode, reduces each group of eight to two and then to one, takes the bit maxima from the four symbol maxima in binary mode and subtracts in the last stage. Each LLR unit takes four cycles in both modes, and the extrinsic stage four more.
 
 Spread proof
 ^^^^^^^^^^^^
 
-The spread bound of the algorithm specification is proved for both add-compare-select units, unbounded, with ``make lane-formal`` (SymbiYosys, ``dv/formal/acs_spread/acs_spread.sby``). The proof uses a bound per state pair. Two states at trellis distance d differ by at most 189 (d + 2), which gives 567, 756 or 945. The trellis distance is the least solution of d(x, x) = 0 and d(x, y) = 1 + max over the sources s of y of min over the sources r of x of d(r, s), where the sources are the predecessors for the forward recursion and the successors for the backward recursion. It depends on x XOR y only:
+The spread bound of the algorithm specification is proved for both add-compare-select units in both modes, unbounded, with ``make lane-formal`` (SymbiYosys, ``dv/formal/acs_spread/acs_spread.sby``). The proof uses a bound per state pair. In binary mode the step spread is 189 per trellis step, and two states at trellis distance d differ by at most 189 (d + 2), which gives 567, 756 or 945. In duo-binary mode the step spread is 378 per couple, and two states at distance d differ by at most 378 (d + 1), which gives 756 or 1,134. The trellis distance is the least solution of d(x, x) = 0 and d(x, y) = 1 + max over the sources s of y of min over the sources r of x of d(r, s), where the sources are the predecessors for the forward recursion and the successors for the backward recursion. They are taken over one trellis step in binary mode and over one couple (the four paths of a state in the radix-4 wiring, with the states under their labels) in duo-binary mode. The distance depends on x XOR y only:
 
 .. list-table::
    :header-rows: 1
 
    * - x XOR y
-     - Forward d
-     - Backward d
+     - Forward d, binary
+     - Backward d, binary
+     - Forward d, duo-binary
+     - Backward d, duo-binary
    * - 1
      - 3
+     - 1
+     - 2
      - 1
    * - 2
      - 2
      - 2
+     - 1
+     - 1
    * - 3
      - 3
      - 2
+     - 2
+     - 1
    * - 4
      - 1
      - 3
+     - 1
+     - 2
    * - 5
      - 3
      - 3
+     - 2
+     - 2
    * - 6
      - 2
      - 3
+     - 1
+     - 2
    * - 7
      - 3
      - 3
+     - 2
+     - 2
 
-A settled start vector (spread at most 567, asserted on every load by ``a_init_settled``) meets every pair bound. If the metric register meets them before a step, it meets them after the step, for any lu within 158 and lp within 31 in magnitude, which includes all-saturated inputs of opposite sign. The pair bounds imply a spread of at most 945, and the four candidates of every state then lie within 1,323 of each other, below half the modulo range, so every comparison by subtraction is correct.
+``trellis_distance`` of ``alf_lane_pkg`` computes these tables at elaboration, and ``pair_spread`` gives the bound of a pair in either mode. A settled start vector (spread at most 567 in binary mode and 756 in duo-binary mode, asserted on every load by ``a_init_settled``) meets every pair bound. If the metric register meets them before a step, it meets them after the step, for any inputs in the range of the mode, which includes all-saturated inputs of opposite sign. The inputs are Lu within 158 and lp within 31 in binary mode, and E(z) within 127 with lp and ls within 31 in duo-binary mode. The pair bounds imply a spread of at most 945 (1,134 in duo-binary mode), and the four candidates of every state then lie within 1,323 (1,512) of each other, below half the modulo range, so every comparison by subtraction is correct.
 
-The proof has 16 tasks, one per recursion and group of state pairs (from state g to states g + 1 to g + 3, and to g + 4 for g below 4, modulo 8). Each task proves the pairs of its group after a step and assumes every pair bound one cycle earlier, as the other tasks prove it. Together they form an induction over every pair, and each task is itself decided by k-induction (``prove`` mode). The 16 tasks took 8 minutes of processor time in all, from under 10 seconds to about one minute each, and ``make lane-formal`` runs them one after another. The same pair bounds are checked in every simulation of the lane by the assertion ``a_metric_pair_bound``, beside the spread assertions for the first and later steps. The proof bounds the metrics only. That each unit selects the largest candidate is checked against the reference model by the lane test.
+The proof has 32 tasks, one per mode, recursion and group of state pairs (from state g to states g + 1 to g + 3, and to g + 4 for g below 4, modulo 8). The binary tasks are ``forward_0`` to ``backward_7`` and the duo-binary tasks ``duo_forward_0`` to ``duo_backward_7``. The harness forms the path metrics from the port values with the lane's own input functions and branch unit, including its register. Each task proves the pairs of its group after a step and assumes every pair bound one cycle earlier, as the other tasks prove it. Together they form an induction over every pair, and each task is itself decided by k-induction (``prove`` mode, depth 2). The 32 tasks took 7.7 minutes of processor time in all, 4.6 minutes for the binary tasks and 3.1 minutes for the duo-binary ones, from 5 to 34 seconds each. ``make lane-formal`` runs them two at a time, in about 4 minutes. A branch unit that adds the second step's metric twice in binary mode, or the symbol value twice in duo-binary mode, fails the induction of ``forward_0`` and ``duo_forward_0``, so the assumptions leave room for a counterexample.
+
+The same pair bounds are checked in every simulation of the lane by the assertion ``a_metric_pair_bound``, in the mode of the loaded recursion, beside the spread assertions for the first and later steps. The proof bounds the metrics only. That each unit selects the largest candidate is checked against the reference model by the lane test.
 
 Interleaver address generator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``alf_ilv_agen`` is set up once per block: ``setup_start`` with K, P and S stable until ``setup_done``, which rises within 64 cycles and stays high until the next setup. It then gives M (``windows``), N (``win_len``) and P mod M (``p_mod_m``). Its only arithmetic on signals is addition, subtraction, comparison and shifts, and a sequential divider during setup.
+``alf_ilv_agen`` is set up once per block with ``setup_start``. Its setup inputs must stay stable until ``setup_done``, which rises within 64 cycles and stays high until the next setup. The window split comes from the job context, so the generator never derives it from K.
+
+===============  ======  ==========  =====================================================
+Port             Width   Direction   Use
+===============  ======  ==========  =====================================================
+``k``            14      in          K
+``p``, ``s``     13      in          P and S(0) to S(3) of the parameter set
+``code``         2       in          CODE of the parameter set, 0 or 1
+``num_windows``  7       in          M of the job context (``windows``)
+``win_steps``    14      in          W of the job context, radix-4 steps or couples
+``windows``      WIN_W   out         M
+``win_len``      14      out         N = 2W, in bits in both modes
+``p_mod_m``      WIN_W   out         P mod M
+===============  ======  ==========  =====================================================
+
+WIN_W is the width of a lane count up to L. The generator asserts that M and W are those of ``job_windows`` and ``job_win_steps`` for K and CODE, and that P and S are below K/2 for CODE = 1. Its only arithmetic on signals is addition, subtraction, comparison and shifts, and a sequential divider during setup.
 
 A half-iteration starts with ``hi_start`` together with the first ``adv``, and ``hi_d2`` is stable through it. It has W + 8 ``adv`` cycles. For ``adv`` cycle c (c = 0 to W+7), AGEN_LAT = 1 cycle later ``addr_valid`` is high with four addresses: port 0 for local offset 2c-16, port 1 for 2c-15, port 2 for 2t and port 3 for 2t+1, t = W+7-c. The offsets therefore run over -G to N+G-1, and the first eight cycles are the warm-up.
 
 For an offset x, D1 gives class x mod 4, row (x mod N) div 4 and rotation M-1 for x < 0, 0 for 0 <= x < N and 1 for x >= N. That is the neighbouring window, one lane down or up. D2 gives, with v = pi(x mod K), rotation v div N, class (v mod N) mod 4 and row (v mod N) div 4, so the window of a warm-up position is carried in the rotation like any other. ``collision`` is high with an address set of D2 in which two ports share a class.
 
-The trackers step by two offsets per ``adv``. In D2 the forward ones start at pi(K-16) and pi(K-15), and the backward ones at pi(N+14) and pi(N+15). The setup forms these from pi(0), pi(1), pi(-2) and pi(-1) with 16*P mod K, and moves the backward ones by P mod M windows (N*P is (P mod M)*N modulo K). Because G is a multiple of 4, the trackers step through the same phases of the pattern S as without the warm-up.
+The trackers step by two offsets per ``adv``. In D2 the forward ones start at pi(K-16) and pi(K-15), and the backward ones at pi(N+14) and pi(N+15). The setup forms these from pi(0), pi(1), pi(-2) and pi(-1) with 16*P mod K, and moves the backward ones by P mod M windows (N*P is (P mod M)*N modulo K). Because G is a multiple of 4, the trackers step through the same phases of the pattern S as without the warm-up. Each tracker adds a step register, which every ``adv`` loads with the delta of the following step, so the mode and phase selects sit in front of that register and not in the tracker's own loop. Duo-binary mode changes only the loaded values and the order of the deltas (see Duo-binary mode, Extrinsic memories).
 
 Bank network
 ~~~~~~~~~~~~
 
-``alf_bank_net`` moves one row between the four class memories and the four ports with a rotation modulo M, with BANK_NET_LAT = 1 cycle of latency.
+``alf_bank_net`` moves one row between the four class memories and the four ports with a rotation modulo M, with BANK_NET_LAT = 1 cycle of latency. A lane element is WIDTH bits wide, EXT_ELEM_W = 12 in both networks of the extrinsic memory and 1 in the hard-decision store. The network has no mode. A duo-binary couple passes as two elements on two ports with one rotation.
 
 - Read (``WRITE`` = 0): ``in_data[c]`` is the row read from class memory c. ``out_data[p][j] = in_data[sel_cls[p]][(j + sel_rot[p]) mod M]`` for j < M, and 0 for j >= M.
 - Write (``WRITE`` = 1): ``in_data[p][j]`` is lane j's value for port p. For the port p with ``sel_cls[p]`` = c, ``out_data[c][(j + sel_rot[p]) mod M] = in_data[p][j]`` and ``out_we[c]`` is set. If two ports select one class, the lower port number wins.
@@ -220,6 +263,8 @@ Scheduler
 ---------
 
 ``alf_sched`` keeps, per queue, a prefetch buffer of four descriptors, the checked jobs waiting for dispatch, a 16-entry reorder buffer indexed by dispatch sequence, and the completion ring state. The field checks that need no parameter set are made on the read data, and the checker takes one descriptor at a time for the rest, so the sequential GCD (at most 30 cycles) is shared by all queues. Completion records are written one at a time in ring order per queue. CQ_PROD advances and the completion event is raised only when the record's write response has returned. The event (``alf_cpl_event_t``) carries the queue, the status, the clip count and ``encode``, which is set for a job whose descriptor had OP = 2.
+
+The checker takes a descriptor in four steps. In the first cycle it copies the named set and its rate entry into its snapshot register. In the second it evaluates every rule on the snapshot and registers the outcomes, together with M and W of the job (``job_windows`` and ``job_win_steps`` of K and CODE), and it starts the GCD of P and K. While the GCD runs, a shift-and-add loop forms the decode bound 2*I*(W + 24) + 40. When both are done, the snapshot with CODE, M and W is written into the snapshot store at the descriptor's slot, and the status goes to the slot. Dispatch copies CODE, M and W into ``code``, ``windows`` and ``win_steps`` of every job it builds, decode or encode, and a binary job gets the M and W that the released units derived from K.
 
 Dispatch takes at most one job every two cycles, so every count and flag it changes is seen before the next choice. The head of each queue may leave when it has passed its checks and has a reorder entry and a completion slot, and then:
 
@@ -262,7 +307,7 @@ Statistics
 Rate recovery and loader
 ------------------------
 
-``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests and is kept by the stream matcher below. The job's length plan is computed in a few cycles after intake and filled into the table, and a request is issued only once its plan is in. The matcher's items pass through the repetition combiner to the depuncturing pipeline, and both advance only while the group queue has room and the queue of packet owners can take one more job. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle.
+``alf_rate_rec`` takes one 64-LLR beat per cycle. Its outstanding-request table holds up to 16 requests and is kept by the stream matcher below. The job's length plan is computed in a few cycles after intake and filled into the table, and a request is issued only once its plan is in. The matcher's items pass through the repetition combiner to the depuncturing pipeline, and both advance only while the group queue has room and the queue of packet owners can take one more job. The loader has two staging buffers of one block each, so one can be copied into an engine while the next fills. A staging buffer holds radix-4 step t of window w in bank (w + t) mod L, so one step of every window is read in one cycle. M and W are those of the job context, so a duo-binary block of 16 windows at 32 lanes is placed as 16 windows of W couples, and the p2 values of interleaved window v go to lane (P*v) mod M of that M.
 
 A group first enters a one-entry input stage, which is free again in any cycle where its group is used up, so the loader accepts one group per cycle. The group ready is driven from flip-flops only: it is low exactly while a skid entry holds a group, and a group that arrives while the input stage is busy is parked there and moves into the input stage in the first cycle the stage is free, ahead of any new group. The ready therefore falls one cycle after the input stage stalls, which the skid entry absorbs, and the loader still takes one group per cycle while its input stage is used up every cycle. From the input stage, the chunk of the group that falls into the current window (at most L steps), the bank enables and the bank addresses are computed and registered together with the group's steps. The steps are rotated onto their banks and written in the next cycle. The copy of a block starts at the earliest in the second cycle after its end mark leaves the input stage, so it never reads a row before that row is written. Data groups wait in the input stage while both staging buffers hold finished blocks, but a failed end mark leaves it in the cycle after it arrives.
 
@@ -397,7 +442,7 @@ Header stage
 
 A job is taken from the scheduler into the job queue when the queue has room. In the same cycle a combining job queues a one-beat read of its source header and a storing job a one-beat write of its invalid destination header, which holds only FORMAT = HARQ_FMT, so the header traffic of up to four jobs is in flight together. IDs 8 and 9 are not ordered, so a header write could overtake the header read of an older combining job whose source is this job's destination. To avoid this, the destination of a storing job is compared, when the job is taken, with the source of every header read that is queued or in flight. Its header write waits until the newest matching read has returned, and a write that matches none is issued at once. Header reads of other buffers never delay it.
 
-The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0, another K or PSET, or FORMAT 2 or 3 gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set and, for a combining job, ``harq_src_fmt`` set to bit 0 of FORMAT. A combining job is also queued for the source reads when it leaves, with its source beat count (3K/64 or 3K/128). A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
+The job at the head leaves when its header read has returned and its header write response has returned. A read error or a write error gives a BUS_ERROR report, a header with VALID = 0, another K, PSET or CODE than the job's, or FORMAT 2 or 3 gives a HARQ_MISMATCH report, and otherwise the job is handed to rate recovery with ``harq_count`` set and, for a combining job, ``harq_src_fmt`` set to bit 0 of FORMAT. A combining job is also queued for the source reads when it leaves, with its source beat count (3K/64 or 3K/128). A job without HARQ flags leaves as soon as it is at the head and rate recovery is ready.
 
 Source reads
 ~~~~~~~~~~~~
@@ -469,12 +514,12 @@ Output packer
 
 Each engine has its own packer. It packs eight hard-decision beats into each 512-bit data beat, writes the data from OUT_ADDR + 64, then the header at OUT_ADDR, and reports to the scheduler when every write response has returned. Every data beat and the header go out as one-beat requests, each issued only when its beat is complete. The packer takes a data beat only every eight cycles, and a request issued ahead of its data would hold the shared write data channel, and the HARQ sums behind it, for that long. The result of a storing job is taken with its store outcome (see HARQ outcomes to the packers). An outcome with ``store_err`` set makes the job BUS_ERROR: the packer reads and drops its hard decisions, writes nothing and reports BUS_ERROR, also for a result with ``decoded`` clear.
 
-A decoded storing job with a clean outcome enters the four-entry commit queue once both responses of its output have returned without error, and otherwise reports BUS_ERROR. Whenever the packer is between results, also while it is idle, it writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``, FORMAT = ``harq_fmt``) of every job in the commit queue that has not been written, oldest first, before it takes the next result. It reports each job after the response of its commit. The commit write follows the responses of its own output, not the output of later jobs, so the packer takes the next result while the previous job waits for its responses and its commit. It takes a new result only while fewer than four decoded storing jobs with a clean outcome are between their result and their report. This keeps the commit queue from filling while a response that would free it is still queued behind another job's response. Reports of one packer can therefore leave out of result order, each after every write of its job has its response.
+A decoded storing job with a clean outcome enters the four-entry commit queue once both responses of its output have returned without error, and otherwise reports BUS_ERROR. Whenever the packer is between results, also while it is idle, it writes the destination HARQ header (VALID = 1, K, PSET, COUNT = ``harq_count``, FORMAT = ``harq_fmt``, CODE = ``code``) of every job in the commit queue that has not been written, oldest first, before it takes the next result. It reports each job after the response of its commit. The commit write follows the responses of its own output, not the output of later jobs, so the packer takes the next result while the previous job waits for its responses and its commit. It takes a new result only while fewer than four decoded storing jobs with a clean outcome are between their result and their report. This keeps the commit queue from filling while a response that would free it is still queued behind another job's response. Reports of one packer can therefore leave out of result order, each after every write of its job has its response.
 
 Encoder
 -------
 
-``alf_encoder`` sits beside the decode path. It takes encode jobs from the scheduler's encode port, reads each block from the bit stream into one of three input buffers, runs two passes over it at 32 trellis steps per cycle per constituent, and repeats every coded bit REP times on its way to the coded stream. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
+``alf_encoder`` sits beside the decode path. It takes encode jobs from the scheduler's encode port, reads each block from the bit stream into one of three input buffers, runs two passes over it at 32 trellis steps (16 duo-binary couples) per cycle per constituent, and repeats every coded bit REP times on its way to the coded stream. A block moves through three stages, each on its own buffer, so up to three blocks are in the encoder at once:
 
 ========  =========================================  =========================
 Stage     Work                                       Cycles at K = 8,192
@@ -529,9 +574,9 @@ The interleaved addresses of steps 32c to 32c+31 are pi(32c + t) = (pi(t) + 32*B
 Constituent encoders
 ~~~~~~~~~~~~~~~~~~~~
 
-The constituent code is linear, so 32 steps are computed in look-ahead form. With A the zero-input state transition, the state after a chunk is S' = A^32 S xor F u, and the parity of step t is p(t) = H(t) S xor G(t) u, where F, G(t) and H(t) are constant bit matrices built at elaboration from the algorithm specification's trellis. G(t) u is a balanced XOR tree of at most 32 inputs and is registered a cycle before the state recursion, so the loop through the state register is one matrix of three bits plus one XOR. Pass 1 of the first constituent uses the same form with 64 steps per beat while the block loads. Pass 1 of the second constituent reads 32 interleaved bits per cycle. Both start from state 0 and leave the final states Z1 and Z2 with the buffer.
+The constituent code is linear, so 32 steps are computed in look-ahead form. With A the zero-input state transition, the state after a chunk is S' = A^32 S xor F u, and the parity of step t is p(t) = H(t) S xor G(t) u, where F, G(t) and H(t) are constant bit matrices built at elaboration from the algorithm specification's trellis, one set per code (see Duo-binary mode). G(t) u is a balanced XOR tree of at most 32 inputs and is registered a cycle before the state recursion, so the loop through the state register is one matrix of three bits plus one XOR. Pass 1 of the first constituent uses the same form with 64 steps per beat while the block loads. Pass 1 of the second constituent reads 32 interleaved bits per cycle. Both start from state 0 and leave the final states Z1 and Z2 with the buffer.
 
-The circulation state C = (I xor A^K)^-1 Z depends only on K mod 7 and Z, because A^7 = I. It comes from a 6-by-8 constant table built at elaboration by searching the eight states for the one that solves the equation. K mod 7 is the sum of the octal digits of K, reduced twice. Pass 2 starts both constituents from their circulation states.
+The circulation state C = (I xor A^K)^-1 Z depends only on K mod 7 and Z, because A^7 = I. It comes from a 6-by-8 constant table of the code, built at elaboration by searching the eight states for the one that solves the equation. K mod 7 is the sum of the octal digits of K, reduced twice. Pass 2 starts both constituents from their circulation states.
 
 Puncturing and packing
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -568,12 +613,24 @@ A duo-binary job travels through the same units as a binary one. The checker cop
 Checks
 ~~~~~~
 
-The checker tests the duo-binary rules on the snapshot, in the order of the interface specification: the K rule with ``duo_k_invalid``, a reserved CODE and the K/2 limits on P and S with the other set checks, and for CODE = 1 the mod-4 rule and the parity rule on S last, with status ILV_COLLISION. The permutation checks are four small adds and compares of the low two bits of P and S, so they cost no cycle. A job that fails them completes like every failed descriptor, with no engine, no input request and no HARQ access. The engine's run-time collision detector stays, and in duo-binary mode it fires exactly when the parity rule fails (see Extrinsic memories below), so for an accepted job it never fires.
+The checker evaluates the duo-binary rules in its second cycle, with the other checks on the snapshot, and registers each outcome beside the set flag, so a descriptor takes no extra cycle. The rules and the status that each one gives are:
+
+===================================================================  ===============
+Rule on the snapshot                                                 Status
+===================================================================  ===============
+CODE = 1 and ``duo_k_invalid`` of K, L and the largest K             K_INVALID
+CODE 2 or 3                                                          PSET_INVALID
+CODE = 1 and P or an S(l) not below K/2                              PSET_INVALID
+CODE = 1 and (P*l + S(l)) mod 4 not one to one over l = 0..3         ILV_COLLISION
+CODE = 1 and S(0), S(3) or S(1), S(2) of different parity            ILV_COLLISION
+===================================================================  ===============
+
+The first failure in the order K_INVALID, PSET_INVALID, ILV_COLLISION gives the status, behind the field and K checks that the fetch stage made on the read data. The K rule reads CODE even when the set fails a later check. The residues are formed from the low two bits of P and S with 2-bit adds. A job that fails any of these rules completes like every failed descriptor, with no engine, no input request and no HARQ access. A binary set is never tested against the mod-4 rule at the checker, so a binary permutation that is not contention-free still reaches the engine and fails there with ILV_COLLISION, as in release 1.0. The engine's run-time collision detector stays, and in duo-binary mode it fires exactly when the parity rule fails (see Extrinsic memories below), so for an accepted job it never fires.
 
 SISO lane
 ~~~~~~~~~
 
-The lane gains the input ``code_duo``, which is stable through a half-iteration like ``ext_scale``. The a-priori input of each recursion has three values, ``fwd_apri`` and ``bwd_apri`` (``SYM_N`` values of ``LU_W`` bits):
+The lane gains the input ``code_duo``, which it takes with every step and carries along with it. Every step of one recursion must have the mode of its first step (assertions ``a_fwd_code_kept`` and ``a_bwd_code_kept``), which the engine meets by holding the mode stable through a half-iteration. The a-priori input of each recursion has three values, ``fwd_apri`` and ``bwd_apri`` (``SYM_N`` values of ``LU_W`` bits):
 
 =========  ===============================================  ===============================================
 Port       Binary mode                                      Duo-binary mode
@@ -592,26 +649,73 @@ hd[0]      1 where L < 0 for the earlier step               A of the decided sym
 hd[1]      the same for the later step                      B of the decided symbol
 =========  ===============================================  ===============================================
 
-In duo-binary mode the lane forms Ls(z) from ``ls`` and Lu(z) = E(z) + Ls(z) itself, ahead of its input register. Behind that register the branch-metric unit forms the 32 path metrics of the radix-4 wiring, each chosen by the mode from the binary branch of the path or the duo-binary edge of the path table, and both add-compare-select units take their candidates from these path metrics. The mode select sits in front of the branch register, so the loop through the metric register gains no gate. Each LLR unit forms the four symbol maxima of the 32 path sums with the grouping of the mode, and then two bit values or three symbol values. LANE_MET_LAT and LANE_EXT_LAT keep their values in both modes, and so does the latency of each LLR unit.
+In duo-binary mode the lane forms Ls(z) from ``ls`` and Lu(z) = E(z) + Ls(z) itself, ahead of its input register. Behind that register the branch unit forms the 32 path metrics of the radix-4 wiring, each chosen by the mode from the binary branch of the path or the duo-binary edge of the path table, and registers them for both add-compare-select units. The mode select sits in front of that register, so the loop through the metric register gains no gate. The add-compare-select units keep their wiring in both modes and hold the duo-binary states under their labels phi(s), so ``fwd_metric``, ``bwd_metric``, the start vectors and the peer vectors are label-indexed in duo-binary mode.
+
+Each LLR unit forms the four symbol maxima of the 32 path sums with the grouping of the mode, and then two bit values or the three symbol values L(z) = M(z) - M(00). The extrinsic stage removes Lu(z), scales and rounds as in binary mode, adds Ls(z) and saturates. The hard decision is the symbol with the largest value, with L(00) = 0 and a tie going to the first of 00, 01, 10 and 11, and ``hd`` gives its A and B. LANE_MET_LAT and LANE_EXT_LAT keep their values in both modes, and both LLR units take four cycles in either mode.
+
+The lane asserts the input ranges of the mode on every step. In binary mode ``apri[0]`` and ``apri[1]`` lie within 158 and ``apri[2]`` is 0. In duo-binary mode every E(z) lies within 127, and the Lu(z) formed from it within 189. In both modes ``lp`` and ``ls`` lie within 31. The path metrics of every step lie within 378 of each other in both modes (``a_branch_close``), and the spread assertions of the add-compare-select units and the LLR units take the bounds of the recursion's mode (see Spread proof).
 
 Extrinsic memories
 ~~~~~~~~~~~~~~~~~~
 
-Every element of the class memories, the a-priori reuse memory and both bank networks widens from 8 to 12 bits per window, so a class row is 384 bits with 32 lanes. Binary mode uses bits 7:0 of an element and writes bits 11:8 as 0. A duo-binary couple keeps its three values as one 24-bit word, E(01) in bits 7:0, E(10) in bits 15:8 and E(11) in bits 23:16. Its low 12 bits sit in the class memory of the couple's A bit and its high 12 bits in that of its B bit, at the row of those bits, so couple x of a window uses classes 2(x mod 2) and 2(x mod 2) + 1 and row x div 2, exactly the addresses of its bits 2x and 2x + 1 in binary mode. D1 therefore needs no new addressing.
+Every element of the class memories, the a-priori reuse memory and both bank networks widens from 8 to EXT_ELEM_W = 12 bits per window, so a class row is 384 bits with 32 lanes. Binary mode uses bits 7:0 of an element and writes bits 11:8 as 0. A duo-binary couple keeps its three values as one 24-bit word, E(01) in bits 7:0, E(10) in bits 15:8 and E(11) in bits 23:16. Its low 12 bits sit in the class memory of the couple's A bit and its high 12 bits in that of its B bit, at the row of those bits, so couple x of a window uses classes 2(x mod 2) and 2(x mod 2) + 1 and row x div 2, exactly the addresses of its bits 2x and 2x + 1 in binary mode. D1 therefore needs no new addressing.
 
-In D2 the address generator works on couples: for the forward couple it gives both halves (ports 0 and 1) one rotation and one row from pi(x) of the couple interleaver over K/2, and for the backward couple the same on ports 2 and 3. The collision detector flags two ports on one class as before, which in duo-binary mode happens exactly when the two couples share a parity. The interleaved couple index has the parity of the local offset x, because W is a multiple of 4, so the swap of 01 and 10 on an even couple is the same for every lane in a cycle. The engine applies it to the 24-bit word between the read network and the lane, and to the lane's extrinsic values and hard decisions between the lane and the write network and the hard-decision store. Stale values of the previous block are masked in the first iteration in both modes, as released.
+``alf_ext_mem`` keeps its ports and timing, with 12-bit elements on both data ports:
+
+================  ==========================  =========================================================
+Port              Width                       Use
+================  ==========================  =========================================================
+``apr_data``      4 x L x EXT_ELEM_W          a-priori elements at the lane stage, ports 0 and 1 forward
+``wr_data``       4 x L x EXT_ELEM_W          extrinsic elements at the write-back
+================  ==========================  =========================================================
+
+The engine joins a forward couple from ports 0 (low half) and 1 (high half), and a backward couple from ports 2 and 3, and splits the lane's values the same way for the write-back. The RAM wrapper maps a 384-bit class row onto two ``fakeram7_64x256`` macros side by side, with the top 128 bits of the second one unused, and the 1,536-bit reuse row onto six. The memory therefore holds 14 macros instead of 8. The platform has no 64-word macro of 128 bits, and the wrapper keeps tiling with one macro type.
+
+In D2 the address generator works on couples: for the forward couple it gives both halves (ports 0 and 1) one rotation and one row from pi(x) of the couple interleaver over K/2, and for the backward couple the same on ports 2 and 3. Each tracker holds twice its couple position, which is the bit offset of the couple's A half in the window, and the B tracker of each pair runs one offset above it, so the class, row and rotation outputs are formed exactly as in binary mode. The setup loads the forward start 2*S(0) - 16*P, the backward start 2*P*(W+7) + 2*S(3) (formed as 14*P + 2*S(3) and then moved by P mod M windows like a binary start) and the four deltas 2*(P + S((l+1) mod 4) - S(l)), all modulo K. The forward pair takes the deltas in the order l = 0, 1, 2, 3, and the backward pair in the order 2, 1, 0, 3, one per ``adv``.
+
+The collision detector flags two ports on one class as before, which in duo-binary mode happens exactly when the two couples share a parity. The interleaved couple index has the parity of the local offset x, because W is a multiple of 4, so the swap of 01 and 10 on an even couple is the same for every lane in a cycle. The address generator has no swap output, because the engine knows x from its own schedule: in ``adv`` cycle c the forward couple c - 8 is even for even c, and the backward couple W + 7 - c is even for odd c. The engine applies the swap to the 24-bit word between the read network and the lane, and to the lane's extrinsic values and hard decisions between the lane and the write network and the hard-decision store. Stale values of the previous block are masked in the first iteration in both modes, as released.
+
+The interleaver unit test (``make -f dv/unit/ilv/ilv.mk ilv-test``) checks every address set of D1 and D2 against the couple interleaver computed from its formula, and against the reference model's, at K = 128, 384, 640, 896, 1,024, 1,152, 1,920, 3,968 and 8,192 and on twelve random permutations, with 32 and with 4 lanes. These include the 16-window blocks and W = 128 couples (64 rows) with 32 lanes. It also checks the collision flag of every D2 set for sets that break the parity rule, and round trips of split couples through both bank networks.
 
 Hard decisions
 ~~~~~~~~~~~~~~
 
-The two bits of a couple go to the hard-decision store at the addresses of bits 2x and 2x + 1 with the couple's rotation, after the swap back on an even interleaved couple. The stable compare uses the swapped bits, so it compares the decided A and B of each natural couple with those of the previous iteration. The natural-order reader, the CRC and the output stage see K bits in natural order as in binary mode.
+The two bits of a couple go to the hard-decision store at the addresses of bits 2x and 2x + 1 with the couple's rotation. On an even interleaved couple they are swapped back before the write network, with the same step-parity select as the extrinsic values, so the store never holds an interleaved A and B. The stable compare uses the swapped bits, so it compares the decided A and B of each natural couple with those of the previous iteration. The natural-order reader, the CRC and the output stage see K bits in natural order as in binary mode, and the reader steps through W/2 rows per window of the block's own W.
 
 Encoder
 ~~~~~~~
 
-A duo-binary constituent encodes 16 couples a cycle, 32 bits as in binary mode, so the loading, the passes, their overlap and the puncturer keep their cycle counts. The look-ahead matrices of the duo-binary constituent are built at elaboration from its trellis, like the binary ones. The circulation table is indexed by (K/2) mod 7, and the second constituent reads its 16 interleaved couples a cycle through the input banks with the couple permutation over K/2 and the swap of A and B on even couples. The coded stream follows the mother layout, so puncturing, packing and repetition are unchanged.
+A duo-binary job takes the same stages, buffers and cycle counts as a binary one. A chunk of 32 bits holds 16 couples and a beat holds 32, so each constituent encodes 16 couples a cycle, and pass 1 of the first constituent encodes 32 couples a beat while the block loads. The code is kept in the buffer's context (``duo`` in ``alf_enc_ctx_t``) and travels as a register bit with every beat of the load stage, every chunk of pass 1 and every item of pass 2. In each stage that bit selects between the binary and the duo-binary look-ahead matrices, both built at elaboration from the trellis of their code. Blocks of the two codes therefore follow each other in every stage without a gap. The select adds at most one gate level to each three-bit state loop (load stage, pass 1 and pass 2), because every select of the matrices is a register bit of its stage.
+
+Both bits of a couple lie in one chunk, because a chunk starts at an even bit. Note that the duo-binary G(t) of the first bit of a couple has a 1 at bit t + 1, because Y of couple j depends on B(j), the bit after it.
+
+The duo-binary circulation state comes from a second 6-by-8 table, built by the same search over the couple trellis and indexed by (K/2) mod 7, which intake forms from the octal digits of K/2. Pass 2 asserts that both constituents end every block in the state they started from (``a_circular``), in both codes.
+
+Couple j is made of bits 2j and 2j + 1, so it sits in the bank pair 2q and 2q + 1 with q = j mod 16, at bank row j div 16. Chunk c of the second constituent holds the interleaved couples x = 16c + t for t = 0 to 15. Because 16c + t and t have the same residue mod 4,
+
+    pi(16c + t) = (pi(t) + 16*B(c)) mod K/2, with B(c) = (c*P) mod (K/32)
+
+Couple t of every chunk therefore reads the bank pair q(t) = pi(t) mod 16 at bank row (h(q) + B(c)) mod (K/32), where h(q) = pi(t) div 16. B(c) and the row arithmetic are those of binary mode, and the interleaved read is unchanged.
+
+The released rule, (P*l + S(l)) mod 4 one to one over l = 0..3, keeps the banks free of conflicts. With t = 4a + l, pi(t) mod 16 = (4Pa + P*l + S(l)) mod 16. Its residue mod 4 is (P*l + S(l)) mod 4, which is different for each l, and for one l the four values of a give four different 4Pa mod 16, because P is odd. The 16 couples of a chunk therefore use 16 different bank pairs, and every bank serves one bit a cycle. The same argument over a = 0 to 7 gives the 32 different banks of binary mode.
+
+For a duo-binary job the setup unit steps through the couples t = 0 to 15 with the running sum P*t mod K/2, which takes 16 cycles instead of 32 and stays hidden behind the load. Each couple writes h(q) into the row offsets of both banks of its pair and sets the crossbar selects of its two bits. For an even t the A bit of the interleaved couple is read from bank 2q + 1 and the B bit from bank 2q, which is the swap of A and B on even couples. The couple 16c + t has the parity of t, so the swap is fixed for each crossbar output.
+
+The descriptor checker tests a duo-binary job against the mod-4 rule and the parity rule on S before the job reaches the encoder. The encoder keeps its own intake test of the mod-4 rule in both codes as a backstop. The coded stream follows the mother layout, so puncturing, packing and repetition are unchanged.
+
+The encoder unit test measures back-to-back K = 8,192 blocks as in binary mode (``make -f dv/unit/enc/enc.mk enc-test``):
+
+=============================  =======  ===  ================  =============
+Jobs                           Masks    REP  Cycles per block  Gb/s, 533 MHz
+=============================  =======  ===  ================  =============
+duo-binary                     R = 1/3  1    257               16.99
+duo-binary                     R = 8/9  1    257               16.99
+binary and duo-binary in turn  R = 8/9  1    257               16.99
+=============================  =======  ===  ================  =============
+
+With binary jobs, every handshake and coded beat of the phases of the released encoder unit test (seeds 1 and 2) falls in the same cycle as on the design without the duo-binary mode. The encoder has not been synthesized with the duo-binary matrices, so the slack and area figures of the section Encoder are those of the binary-only design.
 
 HARQ
 ~~~~
 
-The header stage compares the CODE of a source header with the job's CODE like K and PSET, and the output packer writes the job's CODE into the committing header. The invalidating header keeps CODE at 0, because its VALID is 0.
+The header stage compares the CODE of a source header (byte 0x0A bits 3:2) with the job's CODE beside K and PSET, in both formats, and a difference fails the job with HARQ_MISMATCH before its input request, as a K mismatch does. A header written by the released design holds 0 there, so it passes the check of a binary job only. The output packer writes the job's CODE into the committing header. The invalidating header keeps CODE at 0, because its VALID is 0.
