@@ -593,3 +593,85 @@ Row LW-2 comes from the review of the plan. The changed specification (the 4-bit
      - minor
      - The header stage writes the source header's FORMAT into the job as ``harq_src_fmt``, and the fetcher, the combine stage and the cancel count use it (Microarchitecture, section HARQ combiner).
      - Assertions ``a_good_source_used`` and ``a_src_bound``. Back-to-back formats and conversions of the HARQ unit test. Top-level tests ``harq_fmt_alternate`` and ``harq_fmt_mixed``, and the campaign's format draws.
+
+Review of the duo-binary mode
+-----------------------------
+
+Rows DB-1 to DB-5 come from the review of the plan. The specification of the mode (the CODE field, the code, the couple interleaver and its rules, the windows, the symbol decoder, the radix-4 wiring and the fixed-point bounds) was then reviewed from the requirements and that specification alone. The review recomputed the trellis, the circulation table, the relabeling and the path table, the window rule for every K at 4 and 32 lanes, the interleaver rules against an exhaustive bijection test, the half-iteration table with a decoder written from the text alone, the spread bounds with all-saturated inputs, the status order of the checks and the decode bounds, and found them sound. DS-1 to DS-4 are what it found otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DB-1
+     - Duo-binary K = 4,224 has W = 66 at 32 windows, so 16 windows would give W = 132 couples, beyond the 64-row per-window memories. At K = 3,968 and 16 iterations the block takes 4,776 cycles while a T(K, I) with the binary W says 2,792, so the lead-time rule over-assigns the engine. A loader that lays K = 1,152 out as 32 windows of 18 rows while the engine reads 16 of 36 decodes garbage.
+     - high
+     - 16 windows only for odd multiples of 128 from 1,152 to 3,968 with 32 lanes. A duo-binary K that is an odd multiple of 128 above 4,096 fails K_INVALID. M and W are in the job context, and the loader, the engine, the natural-order reader, the address generator's setup, T(K, I) and the lead-time rule use them (Code and fixed-point algorithm, section Duo-binary mode, and Interface, sections Descriptor checks and Dispatch).
+     - Engine test at 32 lanes, duo-binary K = 1,152 and 3,968 on 16 windows bit-exact (``make -f dv/unit/engine/engine.mk engine-test-32``). Loader test at M = 16. Checker test of M, W and the bound 4,776 at K = 3,968 (``make -f dv/unit/sched/sched.mk sched-test``). Top-level tests ``duo_closed_loop`` and ``duo_checks`` (K = 4,224 and 7,808 in the shipped configuration), ``throughput_duo_1152``, and the shipped campaign with duo-binary K = 3,968 at 16 iterations.
+   * - DB-2
+     - The relabeling matches the wiring of the radix-4 trellis but not the labels of its edges. With only the branch metrics rerouted, the maximum for symbol 00 mixes 00 and 11 edges, and every symbol value and hard decision is wrong.
+     - high
+     - The lane chooses a branch metric per path by the mode, and both LLR units form four symbol maxima with a mode-selected grouping of the 32 paths, outside the loop and with equal latency. No relabeling maps the 16 binary branches one to one onto the duo-binary ones, so the choice is per path (Code and fixed-point algorithm, section Radix-4 wiring).
+     - Lane test in duo-binary mode, every path metric, symbol value, extrinsic and hard decision of every step against the model (``make -f dv/unit/lane/lane.mk lane-test``).
+   * - DB-3
+     - CODE = 1, K = 1,024, P = 1, S = (0, 0, 2, 2). All S are even, so the two couples of a cycle never share a class memory and the run-time detector never fires, but the permutation is no bijection: couples 2 and 3 mod 4 are never visited in D2, their decisions are never written, and a job with CRC length 0 completes NO_CRC with the previous block's bits.
+     - high
+     - For CODE = 1 the checker tests the mod-4 rule and the parity rule on the set snapshot and fails the job with ILV_COLLISION before it uses an engine or issues a request. The run-time detector stays as a backstop.
+     - Checker test of every duo-binary rule and the status order. Top-level test ``duo_checks``: that set with CRC length 0 and 16 right after another block, decode and encode, ILV_COLLISION with no output and the destination header untouched.
+   * - DB-4
+     - A natural couple (A, B) = (1, 0) read as an even interleaved couple is symbol 01 to D2, which decides 01 and stores A = 0, B = 1: about K/4 bit errors on random data and every block CRC_FAIL.
+     - medium
+     - The swap is applied to the hard-decision write and to its stable compare.
+     - Engine tests, every decision written in every half-iteration against the model. Top-level test ``duo_closed_loop``, noiseless blocks with a CRC end OK with exact bits.
+   * - DB-5
+     - A warm-up of 16 couples takes 16 cycles, so K = 8,192 at 6 iterations takes 1,960 cycles, 8.9 Gb/s for four engines, and exceeds the W + 24 half-iteration bound.
+     - medium
+     - The duo-binary warm-up is 8 couples, the same 16 bits as the binary one, in the specification and the model, and the fixed-point loss is measured with it.
+     - Engine test at 32 lanes, every half-iteration within W + 24 cycles in both modes. Top-level test ``throughput_duo`` against 9 Gb/s.
+   * - DS-1
+     - The K rule said a K is rejected when the halved M exceeds the window limit of 128 couples, but M is a window count and 16 never exceeds 128, so read literally no K is rejected.
+     - low
+     - The rule names the window W = K/(2M) after halving (Code and fixed-point algorithm, section Duo-binary mode, Windows).
+     - Model self test of the K rule against the interface rule for every multiple of 128 at 4, 16 and 32 lanes. Checker test of the K rule.
+   * - DS-2
+     - CODE = 1, K = 128, P = 2, S = (0, 1, 1, 0) passes the mod-4 and parity rules but P is not coprime with K/2. The algorithm text gave ILV_COLLISION for the bijection rule and the interface gave PSET_INVALID.
+     - low
+     - The algorithm text gives ILV_COLLISION for the mod-4 and parity rules only, and P is tested with the parameter-set checks (PSET_INVALID).
+     - Checker test of the status order: a duo-binary set with an even P gives PSET_INVALID, also where its S fails the mod-4 rule (``make -f dv/unit/sched/sched.mk sched-test``).
+   * - DS-3
+     - The reason for the parity rule pointed to a text that said neither which two couples a lane touches in one cycle nor what a duo-binary class is, so the rule could not be checked from the specification. P = 1, S = (0, 0, 1, 3) is a bijection that the rule rejects.
+     - low
+     - The interleaver section states that a lane touches couples x and W-1-x in every cycle, warm-up included, that the duo-binary classes are the couple parities, and why the rule is exactly the condition for different classes.
+     - Interleaver unit test, every duo-binary address set checked and the collision flag raised for sets that fail the parity rule (``make -f dv/unit/ilv/ilv.mk ilv-test``).
+   * - DS-4
+     - A duo-binary storing job that fails ILV_COLLISION at the checks makes no HARQ access, so its destination keeps a committed header, while the interface's list of destination states after a failure allowed old contents only after a failed invalidating write or a reset.
+     - low
+     - The list names a failure at the descriptor checks, among them a duo-binary ILV_COLLISION.
+     - Top-level test ``duo_checks``, destination header unchanged after that failure.
+
+The microarchitecture of the mode was reviewed afterwards from the requirements, the specification and the microarchitecture document alone. The review worked binary and duo-binary blocks back to back on one engine, the 16-window sizes through the loader, the channel buffers, the address generator and the boundary ring, the couple addresses of every cycle, the swap on reads, writes and decisions, the lane latencies, the spread proof's induction, the 12-bit packing, the encoder's couple banks, the checker order and the HARQ header CODE, and found them sound. DU-1 and DU-2 are what it found otherwise. Both were faults of the text only: the RTL already did what the fixed text says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DU-1
+     - The address generator's text gave the backward pair of duo-binary trackers the same deltas as the forward pair without saying that it subtracts them. Read as an add, at K = 1,152, P = 181, S = (311, 100, 60, 321) the backward tracker goes from couple 40 to couple 482 instead of 174 in its second cycle, a wrong row and rotation.
+     - low
+     - The text says that the backward pair walks down and subtracts the deltas in the order 2, 1, 0, 3.
+     - Interleaver unit test, every duo-binary address set of every D2 cycle against the couple interleaver computed from the specification (``make -f dv/unit/ilv/ilv.mk ilv-test``).
+   * - DU-2
+     - The first-iteration mask was described for the released 8-bit values. A mask of bits 7:0 only would hand a duo-binary block the high bits of E(10) and E(11) that the previous block left in bits 11:8 of the elements.
+     - low
+     - The text says that the mask zeroes whole rows of the read network, all 12 bits of every element.
+     - Engine tests and the top-level test ``duo_alternate``: duo-binary blocks right after duo-binary blocks on one engine, bit-exact against the model.

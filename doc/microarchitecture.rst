@@ -671,9 +671,9 @@ Port              Width                       Use
 
 The engine joins a forward couple from ports 0 (low half) and 1 (high half), and a backward couple from ports 2 and 3, and splits the lane's values the same way for the write-back. The RAM wrapper maps a 384-bit class row onto two ``fakeram7_64x256`` macros side by side, with the top 128 bits of the second one unused, and the 1,536-bit reuse row onto six. The memory therefore holds 14 macros instead of 8. The platform has no 64-word macro of 128 bits, and the wrapper keeps tiling with one macro type.
 
-In D2 the address generator works on couples: for the forward couple it gives both halves (ports 0 and 1) one rotation and one row from pi(x) of the couple interleaver over K/2, and for the backward couple the same on ports 2 and 3. Each tracker holds twice its couple position, which is the bit offset of the couple's A half in the window, and the B tracker of each pair runs one offset above it, so the class, row and rotation outputs are formed exactly as in binary mode. The setup loads the forward start 2*S(0) - 16*P, the backward start 2*P*(W+7) + 2*S(3) (formed as 14*P + 2*S(3) and then moved by P mod M windows like a binary start) and the four deltas 2*(P + S((l+1) mod 4) - S(l)), all modulo K. The forward pair takes the deltas in the order l = 0, 1, 2, 3, and the backward pair in the order 2, 1, 0, 3, one per ``adv``.
+In D2 the address generator works on couples: for the forward couple it gives both halves (ports 0 and 1) one rotation and one row from pi(x) of the couple interleaver over K/2, and for the backward couple the same on ports 2 and 3. Each tracker holds twice its couple position, which is the bit offset of the couple's A half in the window, and the B tracker of each pair runs one offset above it, so the class, row and rotation outputs are formed exactly as in binary mode. The setup loads the forward start 2*S(0) - 16*P, the backward start 2*P*(W+7) + 2*S(3) (formed as 14*P + 2*S(3) and then moved by P mod M windows like a binary start) and the four deltas 2*(P + S((l+1) mod 4) - S(l)), all modulo K. The forward pair adds the deltas in the order l = 0, 1, 2, 3, and the backward pair, which walks down, subtracts them in the order 2, 1, 0, 3, one per ``adv``.
 
-The collision detector flags two ports on one class as before, which in duo-binary mode happens exactly when the two couples share a parity. The interleaved couple index has the parity of the local offset x, because W is a multiple of 4, so the swap of 01 and 10 on an even couple is the same for every lane in a cycle. The address generator has no swap output, because the engine knows x from its own schedule: in ``adv`` cycle c the forward couple c - 8 is even for even c, and the backward couple W + 7 - c is even for odd c. The engine applies the swap to the 24-bit word between the read network and the lane, and to the lane's extrinsic values and hard decisions between the lane and the write network and the hard-decision store. Stale values of the previous block are masked in the first iteration in both modes, as released.
+The collision detector flags two ports on one class as before, which in duo-binary mode happens exactly when the two couples share a parity. The interleaved couple index has the parity of the local offset x, because W is a multiple of 4, so the swap of 01 and 10 on an even couple is the same for every lane in a cycle. The address generator has no swap output, because the engine knows x from its own schedule: in ``adv`` cycle c the forward couple c - 8 is even for even c, and the backward couple W + 7 - c is even for odd c. The engine applies the swap to the 24-bit word between the read network and the lane, and to the lane's extrinsic values and hard decisions between the lane and the write network and the hard-decision store. Stale values of the previous block are masked in the first iteration in both modes, as released: the mask zeroes whole rows of the read network, all 12 bits of every element, so a duo-binary block never sees the high bits that a previous block left.
 
 The interleaver unit test (``make -f dv/unit/ilv/ilv.mk ilv-test``) checks every address set of D1 and D2 against the couple interleaver computed from its formula, and against the reference model's, at K = 128, 384, 640, 896, 1,024, 1,152, 1,920, 3,968 and 8,192 and on twelve random permutations, with 32 and with 4 lanes. These include the 16-window blocks and W = 128 couples (64 rows) with 32 lanes. It also checks the collision flag of every D2 set for sets that break the parity rule, and round trips of split couples through both bank networks.
 

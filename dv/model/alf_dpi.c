@@ -439,6 +439,15 @@ void alf_dpi_enc_set_rep(void *handle, int rep) {
 
 int alf_dpi_enc_rep(void *handle) { return alf_rep_of(&enc_of(handle)->code); }
 
+/* Lanes of the build, 32 when never set; the duo-binary K rule depends on them */
+void alf_dpi_enc_set_lanes(void *handle, int lanes) {
+  alf_dpi_enc_t *enc = enc_of(handle);
+
+  enc->code.lanes = lanes;
+  if (enc->status >= 0)
+    enc->status = alf_enc_block(&enc->code, enc->info, enc->coded, &enc->nbits);
+}
+
 /* A block already encoded is encoded again in the new mode */
 void alf_dpi_enc_set_code(void *handle, int code) {
   alf_dpi_enc_t *enc = enc_of(handle);

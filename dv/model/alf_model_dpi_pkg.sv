@@ -255,6 +255,10 @@ package alf_model_dpi_pkg;
     chandle enc,
     int code
   );
+  import "DPI-C" function void alf_dpi_enc_set_lanes(
+    chandle enc,
+    int lanes
+  );
   import "DPI-C" function void alf_dpi_enc_random(
     chandle enc,
     int seed

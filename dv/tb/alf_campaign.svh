@@ -29,6 +29,7 @@ typedef enum int {
   KIND_HARQ_BUS_ERROR,
   KIND_ENCODE,
   KIND_ENCODE_INPUT,
+  KIND_DUO_LONG,
   KIND_COUNT
 } job_kind_e;
 
@@ -42,9 +43,14 @@ class alf_campaign;
   int submitted[ALF_NUM_QUEUES];
   int big_jobs;
   int rep_drawn[5];
+  int duo_drawn;
+  int duo_long_drawn;
 
   // HARQ formats are drawn unless +campaign_harq_fmt=0, which keeps every buffer at 8 bits
   bit draw_formats = 1'b1;
+
+  // The duo-binary code is drawn unless +campaign_duo=0, which keeps every set binary
+  bit draw_duo = 1'b1;
   int source_formats[4];
   int dest_formats[2];
   int conversions;
@@ -55,10 +61,23 @@ class alf_campaign;
   // Sets 13 to 15 keep one configuration, rewritten through an invalid phase during the run
   localparam int FIRST_REWRITE_SET = 13;
 
+  // Sets of the duo-binary code. Set 6 still fails PSET_INVALID at a K that P = 3 divides, set 8
+  // still fails at rate entries 0 to 2 and collides at rate entry 3, and set 5 is not VALID.
+  // Set 12 holds P = 67, which is not below K/2 at K = 128. With +campaign_duo=0 these sets stay
+  // as the quick tests program them.
+  localparam int DUO_INVALID_SET = 5;
+  localparam int DUO_SMALL_SET = 6;
+  localparam int DUO_COLLISION_SET = 8;
+  localparam int DUO_CRC8_SET = 12;
+  localparam int DUO_REWRITE_SET = FIRST_REWRITE_SET + 2;
+
   function new(alf_env env);
+    int use_duo = 1;
     this.env  = env;
     this.host = env.host;
     this.sb   = env.sb;
+    void'($value$plusargs("campaign_duo=%d", use_duo));
+    draw_duo = use_duo != 0;
 
     // Job mix
     weight[KIND_DECODE]         = 300;
@@ -89,6 +108,9 @@ class alf_campaign;
     weight[KIND_HARQ_BUS_ERROR] = 8;
     weight[KIND_ENCODE]         = 60;
     weight[KIND_ENCODE_INPUT]   = 20;
+
+    // Bursts of three duo-binary blocks of 16 windows at 16 iterations, only with 32 lanes
+    weight[KIND_DUO_LONG]       = draw_duo && env.cfg.num_lanes == 32 ? 12 : 0;
     total_weight = 0;
     foreach (weight[i]) total_weight += weight[i];
   endfunction
@@ -124,9 +146,12 @@ class alf_campaign;
 
   function alf_job draw_job(job_kind_e kind);
     alf_job j;
-    int well_formed_sets[$] = '{0, 0, 1, 2, 4, 7, 12};
+    int binary_sets[$] = '{0, 0, 1, 2, 4, 7, 12};
+    int duo_sets[$] = '{DUO_SMALL_SET, DUO_CRC8_SET, DUO_CRC8_SET};
     int rate = int'($urandom_range(99)) < 60 ? int'($urandom_range(3)) : int'($urandom_range(7, 4));
-    j = env.job(int'($urandom_range(3)), draw_k(), well_formed_sets[$urandom_range(6)], rate,
+    int pset = draw_duo && $urandom_range(3) == 0 ? duo_sets[$urandom_range(2)] :
+        binary_sets[$urandom_range(draw_duo ? 5 : 6)];
+    j = env.job(int'($urandom_range(3)), draw_k(), pset, rate,
                 int'($urandom_range(99)) < 90 ? int'($urandom_range(6, 1)) : 16, 0,
                 int'($urandom_range(700)));
     j.et = $urandom_range(1);
@@ -169,27 +194,48 @@ class alf_campaign;
           j.harq_fmt = 1'b1;
         end
       endcase
+      // A duo-binary K that is an odd multiple of 128 above 4,096 fails only with 32 lanes
       KIND_K_INVALID:
-      case ($urandom_range(2))
+      case ($urandom_range(draw_duo ? 3 : 2))
         0: j.k = 128 * int'($urandom_range(64, 1)) + int'($urandom_range(127, 1));
         1: j.k = int'($urandom_range(127));
-        default: j.k = 8192 + 128 * int'($urandom_range(100, 1));
+        2: j.k = 8192 + 128 * int'($urandom_range(100, 1));
+        default: begin
+          j.pset = DUO_CRC8_SET;
+          j.k = 4096 + 256 * int'($urandom_range(15)) + 128;
+          if (j.k % 7 == 0) j.k -= 256;
+        end
       endcase
       KIND_K_MULT7: j.k = 896 * int'($urandom_range(9, 1));
       KIND_PSET_INVALID: begin
-        int invalid_sets[$] = '{5, 6, 8, 9, 10, 11};
-        j.pset = invalid_sets[$urandom_range(5)];
+        int invalid_sets[$] = '{5, 6, 8, 9, 10, 11, DUO_CRC8_SET};
+        j.pset = invalid_sets[$urandom_range(draw_duo ? 6 : 5)];
         if (j.pset == 6) j.k = 384 * int'($urandom_range(10, 1));
-        if (j.pset == 10 || j.pset == 11) j.k = 128;
+        if (j.pset == 10 || j.pset == 11 || j.pset == DUO_CRC8_SET) j.k = 128;
         if (j.pset == 8) j.rate = int'($urandom_range(2));
       end
       KIND_PSET_REWRITE: j.pset = FIRST_REWRITE_SET + int'($urandom_range(2));
-      KIND_ILV_COLLISION: j.pset = 3;
+
+      // Binary collisions are found by the engine, duo-binary ones by the descriptor checks
+      KIND_ILV_COLLISION:
+      if (!draw_duo || $urandom_range(1) == 0) j.pset = 3;
+      else begin
+        j.pset = DUO_COLLISION_SET;
+        j.rate = 3;
+        if (j.k == 128) j.k = 256;
+      end
       KIND_READ_ERROR: j.read_error = 1'b1;
       KIND_OUT_ERROR: j.out_error = 1'b1;
       KIND_HARQ_COMBINE, KIND_HARQ_STORE, KIND_HARQ_MISMATCH, KIND_HARQ_BUS_ERROR:
       attach_harq(j, kind);
       KIND_ENCODE: j.op = ALF_OP_ENCODE;
+      KIND_DUO_LONG: begin
+        j.pset = DUO_CRC8_SET;
+        j.k = 3968;
+        j.max_iter = 16;
+        j.et = 1'b0;
+        j.mode = 0;
+      end
       KIND_ENCODE_INPUT: begin
         fault_e faults[$] = '{FAULT_SHORT, FAULT_LONG, FAULT_MISLABEL, FAULT_BAD_CHECK, FAULT_SKIP,
                               FAULT_STOP, FAULT_UNANSWERED, FAULT_CUT, FAULT_STALL};
@@ -217,32 +263,40 @@ class alf_campaign;
     int dst_beats = int'(harq_buffer_bytes(j.k, dst_format) - 64) / 64;
     bit combine = kind != KIND_HARQ_STORE;
     bit store = kind == KIND_HARQ_STORE || $urandom_range(3) != 0;
+    int code = host.psets[j.pset].code;
+    int mismatch;
     j.llr_scale = int'($urandom_range(12, 2));
     if (combine) begin
       j.harq_combine = 1'b1;
       j.harq_src = src_addr;
       harq_buffers.push_back(src_addr);
-      if (kind == KIND_HARQ_MISMATCH)
-        case ($urandom_range(draw_formats ? 3 : 2))
-          0: env.hx.harq_prefill(src_addr, 0, j.k, j.pset, 1, 0, int'($urandom), src_format);
+      if (kind == KIND_HARQ_MISMATCH) begin
+        mismatch = int'($urandom_range(2 + int'(draw_formats) + int'(draw_duo)));
+        if (!draw_duo && mismatch == 3) mismatch = 4;
+        case (mismatch)
+          0:
+          env.hx.harq_prefill(src_addr, 0, j.k, j.pset, 1, 0, int'($urandom), src_format, code);
           1: env.hx.harq_prefill(src_addr, 1, j.k == 128 ? 256 : j.k - 128, j.pset, 1, 0,
-                                 int'($urandom), src_format);
+                                 int'($urandom), src_format, code);
           2: env.hx.harq_prefill(src_addr, 1, j.k, (j.pset + 1) % 16, 1, 0, int'($urandom),
-                                 src_format);
+                                 src_format, code);
+          3:
+          env.hx.harq_prefill(src_addr, 1, j.k, j.pset, 1, 0, int'($urandom), src_format,
+                              1 - code);
           default:
           env.hx.harq_prefill(src_addr, 1, j.k, j.pset, 1, 0, int'($urandom),
-                              2 + int'($urandom_range(1)));
+                              2 + int'($urandom_range(1)), code);
         endcase
-      else
+      end else
         env.hx.harq_prefill(src_addr, 1, j.k, j.pset, int'($urandom_range(255, 1)), 0,
-                            int'($urandom), src_format);
+                            int'($urandom), src_format, code);
     end
     if (store) begin
       j.harq_store = 1'b1;
       j.harq_dst = dst_addr;
       j.harq_fmt = dst_format == 1;
       harq_buffers.push_back(dst_addr);
-      env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5, -1, dst_format);
+      env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5, -1, dst_format, code);
     end
 
     // Set HARQ_FMT on some jobs that do not store, which ignore it
@@ -275,7 +329,7 @@ class alf_campaign;
           j.harq_dst = dst_addr;
           j.harq_fmt = dst_format == 1;
           harq_buffers.push_back(dst_addr);
-          env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5, -1, dst_format);
+          env.hx.harq_prefill(dst_addr, 1, j.k, j.pset, 3, 5, -1, dst_format, code);
         end
         beat = dst_addr + 64 * longint'($urandom_range(dst_beats, 1));
         env.mem.add_write_error(beat, beat + 64);
@@ -285,12 +339,17 @@ class alf_campaign;
     endcase
   endfunction
 
-  // Submit one job, with the extra outcomes its kind allows
+  // Submit one job, with the extra outcomes its kind allows. A duo-binary burst submits three
+  // long blocks in a row, so that they meet busy engines.
   task submit(job_kind_e kind);
+    drawn[kind]++;
+    repeat (kind == KIND_DUO_LONG ? 3 : 1) submit_one(kind);
+  endtask
+
+  task submit_one(job_kind_e kind);
     alf_job j = draw_job(kind);
     int cpl_slot = submitted[j.q] % host.cq_entries[j.q];
     longint unsigned slot_addr = host.cq_base[j.q] + 64 * longint'(cpl_slot);
-    drawn[kind]++;
     if (kind == KIND_CPL_ERROR) begin
       while (host.room(j.q) <= 0) @(posedge env.ctl.clk);
       sb.cq_error_slot[j.q][cpl_slot] = 1'b1;
@@ -299,6 +358,8 @@ class alf_campaign;
     host.submit(j);
     submitted[j.q]++;
     rep_drawn[j.rep_count()]++;
+    if (j.code() == 1) duo_drawn++;
+    if (kind == KIND_DUO_LONG) duo_long_drawn++;
     if (j.harq_combine && j.src_format >= 0) source_formats[j.src_format]++;
     if (j.harq_store && j.check_status < 0) dest_formats[j.harq_fmt]++;
     if (j.harq_combine && j.harq_store && j.check_status < 0 && j.src_format != int'(j.harq_fmt))
@@ -339,6 +400,23 @@ class alf_campaign;
     end
   endtask
 
+  // Turn four of the quick tests' sets into duo-binary sets that fail or pass as they did
+  task program_duo_sets();
+    pset_t ps = host.psets[DUO_INVALID_SET];
+    ps.code = 1;
+    host.program_pset(DUO_INVALID_SET, ps);
+    ps = host.psets[DUO_SMALL_SET];
+    ps.code = 1;
+    host.program_pset(DUO_SMALL_SET, ps);
+    ps = host.psets[DUO_COLLISION_SET];
+    ps.code = 1;
+    ps.s[3] = 6;
+    host.program_pset(DUO_COLLISION_SET, ps);
+    ps = env.make_pset(67, 3, 13, 27, 5, 8, 'h07, 4);
+    ps.code = 1;
+    host.program_pset(DUO_CRC8_SET, ps);
+  endtask
+
   // Statistics of every queue, the same registers and 64-bit values as the quick tests
   task check_statistics();
     for (int q = 0; q < ALF_NUM_QUEUES; q++) host.check_counters(q);
@@ -370,8 +448,10 @@ class alf_campaign;
       pset_t ps = env.make_pset(67, 3, 13, 27, 5, 16, 'h1021, 6);
       if (s == FIRST_REWRITE_SET + 1) ps = env.make_pset(71, 0, 0, 0, 0, 8, 'h07, 4);
       if (s == FIRST_REWRITE_SET + 2) ps = env.make_pset(67, 3, 13, 27, 5, 24, 'h864CFB, 5);
+      ps.code = draw_duo && s == DUO_REWRITE_SET ? 1 : 0;
       host.program_pset(s, ps);
     end
+    if (draw_duo) program_duo_sets();
     foreach (weight[i])
     if (weight[i] == 0) not_enabled = {not_enabled, " ", kind_name(i)};
     alf_log::note($sformatf("campaign of %0d jobs, kinds not enabled:%s", env.jobs, not_enabled));
@@ -398,6 +478,8 @@ class alf_campaign;
     foreach (drawn[i])
     if (weight[i] > 0) alf_log::note($sformatf("kind %s drawn %0d times", kind_name(i), drawn[i]));
     alf_log::note($sformatf("%0d jobs at K = 8,192", big_jobs));
+    alf_log::note($sformatf("%0d jobs drawn with the duo-binary code, %0d of them at K = 3,968 with 16 iterations",
+                            duo_drawn, duo_long_drawn));
     for (int r = 1; r <= 4; r++)
       alf_log::note($sformatf("%0d jobs drawn at REP %0d", rep_drawn[r], r));
     alf_log::note($sformatf(

@@ -258,7 +258,10 @@ class alf_env;
     alf_log::check(value == 0, $sformatf("Q_CTRL reserved bits read 0x%08h", value));
     host.wr(alf_ps_reg(3, ALF_PS_CTRL), 'hFFFF_FFFF);
     host.rd(alf_ps_reg(3, ALF_PS_CTRL), value);
-    alf_log::check(value == 'h1FF1, $sformatf("PS_CTRL holds 0x%08h", value));
+    expected = ALF_PS_CTRL_VALID | ALF_PS_CTRL_CODE_MASK | ALF_PS_CTRL_EXT_SCALE_MASK |
+        ALF_PS_CTRL_CRC_LEN_MASK;
+    alf_log::check(value == expected, $sformatf(
+                   "PS_CTRL holds 0x%08h, expected 0x%08h", value, expected));
     host.wr(alf_ps_reg(3, ALF_PS_CTRL), 0);
     host.wr(alf_ps_reg(3, ALF_PS_P), 'hFFFF_FFFF);
     host.rd(alf_ps_reg(3, ALF_PS_P), value);
@@ -944,23 +947,34 @@ class alf_env;
   endtask
 
   // Full-rate K = 8,192 blocks at R = 8/9 behind a 200-cycle memory, timed by record offers.
-  // HARQ jobs read their source and write their destination in the given formats.
-  task test_throughput(bit harq = 1'b0, int b_latency = 0, int src_format = 0, int dst_format = 0);
+  // HARQ jobs read their source and write their destination in the given formats. Duo-binary
+  // blocks run on their own set. Duo-binary HARQ and a block size other than 8,192 are reported
+  // without a target.
+  task test_throughput(bit harq = 1'b0, int b_latency = 0, int src_format = 0, int dst_format = 0,
+                       bit duo = 1'b0, int k = 8192);
     int total = 24;
     int first = 4;
     int last = 20;
+    int pset = 0;
     longint start_cycle;
     longint end_cycle;
     real bits_per_cycle;
     real gbps;
     int decoded = 0;
+    bit target = k == 8192 && !(duo && harq);
     alf_job sent[$];
     string name = harq ? "decode throughput with HARQ combine and store" : "decode throughput";
+    if (duo) name = {"duo-binary ", name};
+    if (k != 8192) name = $sformatf("%s at K = %0d", name, k);
     if (b_latency > 0) name = $sformatf("%s, %0d-cycle write responses", name, b_latency);
     if (harq && (src_format != 0 || dst_format != 0))
       name = $sformatf("%s, %0d-bit source and %0d-bit destination", name,
                        src_format == 1 ? 4 : 8, dst_format == 1 ? 4 : 8);
     bring_up(5, 5);
+    if (duo) begin
+      program_duo_psets();
+      pset = DUO_SET;
+    end
     mem.read_latency = 200;
     mem.set_backpressure(100);
     mem.b_delay_min = b_latency;
@@ -968,14 +982,14 @@ class alf_env;
     src.valid_pct = 100;
     src.req_ready_pct = 100;
     for (int i = 0; i < total; i++) begin
-      alf_job j = job(0, 8192, 0, 2, 6, 0, 900);
+      alf_job j = job(0, k, pset, 2, 6, 0, 900);
       j.et = 1'b0;
 
       // Combine with an all-zero earlier transmission, so every job still decodes
       if (harq) begin
         j.harq_combine = 1'b1;
         j.harq_src = hx.alloc_harq();
-        hx.harq_prefill(j.harq_src, 1, 8192, 0, 1, 0, -1, src_format);
+        hx.harq_prefill(j.harq_src, 1, k, pset, 1, 0, -1, src_format, host.psets[pset].code);
         j.harq_store = 1'b1;
         j.harq_dst = hx.alloc_harq();
         j.harq_fmt = dst_format == 1;
@@ -992,8 +1006,14 @@ class alf_env;
     end
     start_cycle = sb.cpl_cycles[first-1];
     end_cycle = sb.cpl_cycles[last-1];
-    bits_per_cycle = real'((last - first) * 8192) / real'(end_cycle - start_cycle);
+    bits_per_cycle = real'((last - first) * k) / real'(end_cycle - start_cycle);
     gbps = bits_per_cycle * 0.533;
+    if (!target) begin
+      alf_log::note($sformatf(
+                    "%s: %0d blocks in %0d cycles, %.2f bits per cycle, %.2f Gb/s at 533 MHz (reported)",
+                    name, last - first, end_cycle - start_cycle, bits_per_cycle, gbps));
+      return;
+    end
     alf_log::note($sformatf(
                   "%s: %0d blocks in %0d cycles, %.2f bits per cycle, %.2f Gb/s at 533 MHz (target 9)",
                   name, last - first, end_cycle - start_cycle, bits_per_cycle, gbps));
@@ -1008,6 +1028,7 @@ class alf_env;
           "throughput_harq_8to4", "throughput_rep2", "throughput_rep4":
       return 400_000;
       "ship_smoke": return 600_000;
+      "duo_closed_loop", "duo_alternate", "duo_checks": return 1_000_000;
       default: return 400_000;
     endcase
   endfunction
@@ -1030,6 +1051,7 @@ class alf_env;
 `include "alf_tests_review.svh"
 `include "alf_tests_rep.svh"
 `include "alf_tests_gate.svh"
+`include "alf_tests_duo.svh"
 
   // Test selection
   task run();
@@ -1110,6 +1132,7 @@ class alf_env;
         if (!found) run_rep_test(found);
         if (!found) run_gate_test(found);
         if (!found) run_harq_format_test(found);
+        if (!found) run_duo_test(found);
         if (!found) alf_log::fail({"unknown test ", test_name});
       end
     endcase

@@ -72,6 +72,7 @@ class alf_host;
       wr(base + alf_ps_per(r), ps.period[r] | ((ps.rep[r] - 1) << ALF_PS_PER_REP_SHIFT));
     end
     ctrl = (ps.ext_scale << ALF_PS_CTRL_EXT_SCALE_SHIFT) | (ps.crc_len << ALF_PS_CTRL_CRC_LEN_SHIFT);
+    ctrl |= (ps.code << ALF_PS_CTRL_CODE_SHIFT) & ALF_PS_CTRL_CODE_MASK;
     if (ps.valid) wr(base + ALF_PS_CTRL, ctrl | ALF_PS_CTRL_VALID);
     else wr(base + ALF_PS_CTRL, ctrl);
 
@@ -79,6 +80,7 @@ class alf_host;
     ps.p &= ALF_PS_PERM_MASK;
     foreach (ps.s[l]) ps.s[l] &= ALF_PS_PERM_MASK;
     ps.crc_poly &= ALF_PS_CRC_POLY_MASK;
+    ps.code &= ALF_PS_CTRL_CODE_MASK >> ALF_PS_CTRL_CODE_SHIFT;
     ps.ext_scale &= 'hF;
     ps.crc_len &= 'h1F;
     foreach (ps.period[r]) begin
@@ -162,6 +164,7 @@ class alf_host;
     int k;
     pset_t ps;
     int period;
+    int perm_limit;
     if (job.read_error) return ALF_ST_BUS_ERROR;
     if (job.op != ALF_OP_DECODE || (job.ctrl_extra & ALF_DESC_CTRL_RSVD_MASK) != 0 ||
         (job.block_extra & ALF_DESC_BLOCK_RSVD_MASK) != 0 || job.word_0c != 0 ||
@@ -170,10 +173,14 @@ class alf_host;
     if (job.harq_combine || job.harq_store) return ALF_ST_DESC_INVALID;
     foreach (job.tail_word[i]) if (job.tail_word[i] != 0) return ALF_ST_DESC_INVALID;
     k = job.k & 'hFFFF;
-    if (k % 128 != 0 || k < 128 || k > int'(cfg.k_max) || k % 7 == 0) return ALF_ST_K_INVALID;
     ps = job.ps;
+    if (k % 128 != 0 || k < 128 || k > int'(cfg.k_max) || k % 7 == 0) return ALF_ST_K_INVALID;
+
+    // The duo-binary K rule reads CODE also from a set that fails a later check
+    if (ps.code == 1 && duo_k_too_long(k, int'(cfg.num_lanes), int'(cfg.k_max)))
+      return ALF_ST_K_INVALID;
     period = ps.period[job.rate];
-    if (!ps.valid || period < 1 || period > 16) return ALF_ST_PSET_INVALID;
+    if (!ps.valid || ps.code > 1 || period < 1 || period > 16) return ALF_ST_PSET_INVALID;
     begin
       int empty;
       int values;
@@ -187,9 +194,11 @@ class alf_host;
       if (empty > 1 || (empty == 1 && values < period + 1)) return ALF_ST_PSET_INVALID;
     end
     if (ps.crc_len > 24 || (ps.crc_len > 0 && !ps.crc_poly[0])) return ALF_ST_PSET_INVALID;
-    if (ps.p >= k) return ALF_ST_PSET_INVALID;
-    foreach (ps.s[l]) if (ps.s[l] >= k) return ALF_ST_PSET_INVALID;
+    perm_limit = ps.code == 1 ? k / 2 : k;
+    if (ps.p >= perm_limit) return ALF_ST_PSET_INVALID;
+    foreach (ps.s[l]) if (ps.s[l] >= perm_limit) return ALF_ST_PSET_INVALID;
     if (gcd(ps.p, k) != 1) return ALF_ST_PSET_INVALID;
+    if (ps.code == 1 && !duo_permutation_ok(ps.p, ps.s)) return ALF_ST_ILV_COLLISION;
     return -1;
   endfunction
 
@@ -206,7 +215,7 @@ class alf_host;
       return;
     end
     ps = job.ps;
-    job.bound = decode_time(job.k, job.max_iter, int'(cfg.num_lanes));
+    job.bound = decode_time(job.k, job.max_iter, int'(cfg.num_lanes), ps.code);
     job.buf_bytes = 64 + job.k / 8;
     job.written = new[job.buf_bytes];
     model = alf_dpi_job_new(
@@ -233,6 +242,7 @@ class alf_host;
       return;
     end
     alf_dpi_job_set_rep(model, job.rep_count());
+    if (ps.code != 0) alf_dpi_job_set_code(model, ps.code);
     alf_dpi_make_block(model, job.seed, job.snr_cdb, job.mode);
     job.tx_len = alf_dpi_tx_len(model);
     job.tx = new[job.tx_len];

@@ -73,7 +73,9 @@ class alf_host_ext extends alf_host;
         int'(ps.crc_poly),
         ps.crc_len
     );
+    if (enc != null) alf_dpi_enc_set_lanes(enc, int'(cfg.num_lanes));
     if (enc != null) alf_dpi_enc_set_rep(enc, job.rep_count());
+    if (enc != null && ps.code != 0) alf_dpi_enc_set_code(enc, ps.code);
     return enc;
   endfunction
 
@@ -128,7 +130,11 @@ class alf_host_ext extends alf_host;
     bits.register(job, enc);
     cod.register(job, enc);
 
-    // A collision is found before the bit request
+    // A collision is found before the bit request. The testbench's checks have already rejected
+    // every duo-binary job that the model may refuse.
+    if (job.model_status != ALF_ST_OK && job.code() == 1)
+      alf_log::fail($sformatf("model encoder gives status %0d to a duo-binary job that passes the descriptor checks: %s",
+                              job.model_status, job.describe()));
     if (job.model_status != ALF_ST_OK) begin
       job.check_status = job.model_status;
       job.allowed[job.model_status] = 1'b1;
@@ -195,7 +201,7 @@ class alf_host_ext extends alf_host;
       return;
     end
     ps = job.ps;
-    job.bound = decode_time(job.k, job.max_iter, int'(cfg.num_lanes));
+    job.bound = decode_time(job.k, job.max_iter, int'(cfg.num_lanes), ps.code);
     job.buf_bytes = 64 + job.k / 8;
     job.written = new[job.buf_bytes];
     model = alf_dpi_job_new(
@@ -222,6 +228,7 @@ class alf_host_ext extends alf_host;
       return;
     end
     alf_dpi_job_set_rep(model, job.rep_count());
+    if (ps.code != 0) alf_dpi_job_set_code(model, ps.code);
 
     // Transmissions of one block share its info bits and draw their own noise
     if (info_seed.exists(job.tag)) begin
@@ -298,15 +305,16 @@ class alf_host_ext extends alf_host;
 
   // Fill a buffer in memory and in the expected images. With a seed, the sums of the 8-bit
   // format are random in -127..127, and the codes of the 4-bit format are random over all 16,
-  // 0b1000 among them. FORMAT 2 and 3 give an 8-bit buffer whose header names no format.
+  // 0b1000 among them. FORMAT 2 and 3 give an 8-bit buffer whose header names no format. The
+  // header names the constituent code given.
   function void harq_prefill(longint unsigned addr, int valid, int k, int pset, int count,
-                             int value, int seed = -1, int format = 0);
+                             int value, int seed = -1, int format = 0, int code = 0);
     chandle img;
     int data_format = format == 1 ? 1 : 0;
     if (!images.exists(addr)) images[addr] = alf_dpi_harq_buf_new();
     img = images[addr];
     alf_dpi_harq_buf_fill_fmt(img, valid, k, pset, count, data_format, value);
-    alf_dpi_harq_buf_set_byte(img, HARQ_HDR_FORMAT, format);
+    alf_dpi_harq_buf_set_byte(img, HARQ_HDR_FORMAT, format | (code << HARQ_HDR_CODE_LSB));
     if (seed >= 0) begin
       int unsigned state = seed;
       if (data_format == 0)

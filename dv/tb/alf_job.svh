@@ -27,6 +27,7 @@ typedef enum int {
 
 typedef struct {
   bit valid;
+  int code;
   int ext_scale;
   int crc_len;
   int unsigned crc_poly;
@@ -176,18 +177,24 @@ class alf_job;
     return (count < 1 || count > 4) ? 1 : count;
   endfunction
 
+  // Constituent code of the job's set, 0 binary and 1 duo-binary
+  function int code();
+    return ps.code;
+  endfunction
+
   function bit decodes();
     return allowed[ALF_ST_OK] || allowed[ALF_ST_CRC_FAIL] || allowed[ALF_ST_NO_CRC];
   endfunction
 
   function string describe();
     return $sformatf(
-        "tag 0x%08h q%0d slot %0d K %0d pset %0d rate %0d REP %0d iter %0d et %0d combine %0d store %0d HARQ_FMT %0d mode %0d seed %0d Es/N0 %0d cdB fault %s",
+        "tag 0x%08h q%0d slot %0d K %0d pset %0d CODE %0d rate %0d REP %0d iter %0d et %0d combine %0d store %0d HARQ_FMT %0d mode %0d seed %0d Es/N0 %0d cdB fault %s",
         tag,
         q,
         slot,
         k,
         pset,
+        ps.code,
         rate,
         rep_count(),
         max_iter,
@@ -203,8 +210,10 @@ class alf_job;
   endfunction
 endclass
 
-// Byte 0x0A of a HARQ header holds FORMAT in bits 1:0
+// Byte 0x0A of a HARQ header holds FORMAT in bits 1:0 and CODE in bits 3:2
 localparam int HARQ_HDR_FORMAT = 'h0A;
+localparam int HARQ_HDR_CODE_LSB =
+    ALF_HARQ_HDR_CODE_SHIFT - 8 * (HARQ_HDR_FORMAT - ALF_HARQ_HDR_COUNT_WORD);
 
 // Bytes of a HARQ buffer of K values per stream in a format, header included
 function automatic longint unsigned harq_buffer_bytes(int k, int format);
@@ -222,15 +231,40 @@ function automatic int gcd(int a, int b);
   return a;
 endfunction
 
-// Decode bound T(K, I) of the interface specification
-function automatic int decode_time(int k, int iters, int lanes);
+// Windows M of a block. A duo-binary block halves M when a window of K/(2M) couples is not a
+// multiple of 4.
+function automatic int job_windows(int k, int lanes, int code = 0);
   int windows;
-  int half_steps;
   windows = k / 32;
   if (windows > lanes) windows = lanes;
   if (windows < 1) return 0;
+  if (code == 1 && (k / (2 * windows)) % 4 != 0) windows /= 2;
+  return windows;
+endfunction
+
+// A duo-binary K whose halved windows would hold more than K_max/(2L) couples
+function automatic bit duo_k_too_long(int k, int lanes, int k_max);
+  int windows = job_windows(k, lanes, 1);
+  if (windows < 1 || windows == job_windows(k, lanes, 0)) return 1'b0;
+  return k / (2 * windows) > k_max / (2 * lanes);
+endfunction
+
+// Decode bound T(K, I) of the interface specification
+function automatic int decode_time(int k, int iters, int lanes, int code = 0);
+  int windows;
+  int half_steps;
+  windows = job_windows(k, lanes, code);
+  if (windows < 1) return 0;
   half_steps = k / (2 * windows);
   return 2 * iters * (half_steps + 24) + 40;
+endfunction
+
+// Duo-binary permutation rules: (P*l + S(l)) mod 4 one to one, S(0) and S(3) of one parity,
+// S(1) and S(2) of one parity
+function automatic bit duo_permutation_ok(int p, int s[4]);
+  bit [3:0] seen = '0;
+  for (int l = 0; l < 4; l++) seen[(p*l+s[l])%4] = 1'b1;
+  return seen == 4'hF && s[0] % 2 == s[3] % 2 && s[1] % 2 == s[2] % 2;
 endfunction
 
 // Check word of an input request from its number since reset, whose low byte is the ID

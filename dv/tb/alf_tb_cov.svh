@@ -37,6 +37,14 @@ class alf_tb_cov;
   localparam int FORMAT_CODES = 2;
   localparam int FORMAT_UNNAMED = 3;
 
+  // K classes of the constituent-code cover point. The odd multiples of 128 from 1,152 to 3,968
+  // are the duo-binary blocks of 16 windows with 32 lanes.
+  localparam int K_CLASS_128 = 0;
+  localparam int K_CLASS_SHORT = 1;
+  localparam int K_CLASS_HALVED = 2;
+  localparam int K_CLASS_8192 = 3;
+  localparam int K_CLASS_OTHER = 4;
+
   // Units seen busy at a reset
   localparam int UNIT_SCHED = 0;
   localparam int UNIT_RATE_REC = 1;
@@ -165,6 +173,26 @@ class alf_tb_cov;
     }
   endgroup
 
+  // Constituent code of good decode and encode completions, by K class and rate entry
+  covergroup cg_code with function sample (int code, int k_class, int rate);
+    cp_code: coverpoint code {bins binary = {0}; bins duo = {1};}
+    cp_k_class: coverpoint k_class {
+      bins k128 = {K_CLASS_128};
+      bins below_1024 = {K_CLASS_SHORT};
+      bins sixteen_windows = {K_CLASS_HALVED};
+      bins k8192 = {K_CLASS_8192};
+      bins other = {K_CLASS_OTHER};
+    }
+    cp_rate: coverpoint rate {
+      bins rate_1_3 = {0};
+      bins rate_2_3 = {1};
+      bins rate_8_9 = {2};
+      bins rate_8_9_full = {3};
+      bins rate_upper = {[4 : 7]};
+    }
+    code_x_k_x_rate: cross cp_code, cp_k_class, cp_rate;
+  endgroup
+
   covergroup cg_unknown_packet with function sample (int stream);
     cp_stream: coverpoint stream {bins llr = {0}; bins bits = {1};}
   endgroup
@@ -251,6 +279,7 @@ class alf_tb_cov;
     cg_llr_fault = new();
     cg_bit_fault = new();
     cg_rep = new();
+    cg_code = new();
     cg_harq_format = new();
     cg_unknown_packet = new();
     cg_axi_read = new();
@@ -284,7 +313,10 @@ class alf_tb_cov;
       if (job.et) cg_early_stop.sample(job.iterations, job.iterations < job.max_iter);
     end
     if (!job.read_error && (decoded_status(status) || (kind == KIND_ENCODE && status == ALF_ST_OK)))
+    begin
       cg_rep.sample(kind == KIND_ENCODE, job.rep_count());
+      cg_code.sample(job.code(), k_class(job.k), job.rate);
+    end
     if (job.check_status < 0 && !job.read_error) begin
       if (kind == KIND_ENCODE) cg_bit_fault.sample(job.fault);
       else cg_llr_fault.sample(job.fault);
@@ -292,6 +324,14 @@ class alf_tb_cov;
     if (kind != KIND_DECODE && kind != KIND_ENCODE && !job.read_error &&
         (job.check_status < 0 || job.harq_header_fail))
       harq_format(job, status);
+  endfunction
+
+  function int k_class(int k);
+    if (k == 128) return K_CLASS_128;
+    if (k < 1024) return K_CLASS_SHORT;
+    if (k % 256 == 128 && k <= 3968) return K_CLASS_HALVED;
+    if (k == 8192) return K_CLASS_8192;
+    return K_CLASS_OTHER;
   endfunction
 
   function void harq_format(alf_job job, int status);

@@ -272,12 +272,19 @@
     finish_enc();
   endtask
 
-  // Steady-state encode rate at K = 8,192 with a full-rate bit stream and no coded backpressure
-  task test_enc_throughput();
+  // Steady-state encode rate at K = 8,192 with a full-rate bit stream and no coded backpressure,
+  // of the binary or the duo-binary code
+  task test_enc_throughput(bit duo = 1'b0);
     int rates[2] = '{0, 2};
     string names[2] = '{"1/3", "8/9"};
+    string code_name = duo ? "duo-binary " : "";
     int blocks = 10;
+    int pset = 0;
     bring_up(5, 5);
+    if (duo) begin
+      program_duo_psets();
+      pset = DUO_SET;
+    end
     bits.valid_pct = 100;
     bits.req_ready_pct = 100;
     bits.back_to_back = 1'b1;
@@ -293,7 +300,7 @@
 
       // Submit the whole batch on one ring
       for (int i = 0; i < blocks; i++) begin
-        alf_job j = enc_job(0, 8192, 0, rates[r]);
+        alf_job j = enc_job(0, 8192, pset, rates[r]);
         host.submit(j);
         sent.push_back(j);
       end
@@ -302,8 +309,8 @@
       foreach (sent[i])
       if (sent[i].seen_status == ALF_ST_OK && cod.last_beat_cycle.exists(sent[i].tag)) finished++;
       if (finished < blocks) begin
-        alf_log::fail($sformatf("encode throughput at R = %s not measured, %0d of %0d blocks sent",
-                                names[r], finished, blocks));
+        alf_log::fail($sformatf("%sencode throughput at R = %s not measured, %0d of %0d blocks sent",
+                                code_name, names[r], finished, blocks));
         continue;
       end
 
@@ -317,10 +324,11 @@
                                cod.last_beat_cycle[sent[1].tag]) / real'(blocks - 2);
       gbps = 8192.0 / cycles_per_block * 0.533;
       alf_log::note($sformatf(
-                    "encode throughput at R = %s: %.1f cycles per block (largest %0d) over %0d blocks, %.2f Gb/s at 533 MHz (target 12)",
-                    names[r], cycles_per_block, widest, blocks - 2, gbps));
+                    "%sencode throughput at R = %s: %.1f cycles per block (largest %0d) over %0d blocks, %.2f Gb/s at 533 MHz (target 12)",
+                    code_name, names[r], cycles_per_block, widest, blocks - 2, gbps));
       alf_log::check(gbps >= 12.0, $sformatf(
-                     "encode throughput at R = %s %.2f Gb/s against 12 Gb/s", names[r], gbps));
+                     "%sencode throughput at R = %s %.2f Gb/s against 12 Gb/s", code_name, names[r],
+                     gbps));
     end
     finish_enc();
   endtask

@@ -17,15 +17,15 @@
   endfunction
 
   // Transmissions on alternating buffers, each checked before the next
-  task harq_sequence(string name, int q, int k, int rates[$], int snr_cdb, int info);
+  task harq_sequence(string name, int q, int k, int rates[$], int snr_cdb, int info, int pset = 0);
     int formats[$];
     foreach (rates[t]) formats.push_back(0);
-    harq_format_sequence(name, q, k, rates, formats, snr_cdb, info);
+    harq_format_sequence(name, q, k, rates, formats, snr_cdb, info, pset);
   endtask
 
   // As above, with transmission t stored in formats[t]
   task harq_format_sequence(string name, int q, int k, int rates[$], int formats[$], int snr_cdb,
-                            int info);
+                            int info, int pset = 0);
     longint unsigned buffers[2];
     alf_job j;
     buffers[0] = hx.alloc_harq();
@@ -33,7 +33,7 @@
     foreach (rates[t]) begin
       longint unsigned src_addr = t == 0 ? 0 : buffers[(t+1)%2];
       longint unsigned dst_addr = buffers[t%2];
-      j = harq_tx(q, k, rates[t], src_addr, dst_addr, info, snr_cdb, 0, formats[t]);
+      j = harq_tx(q, k, rates[t], src_addr, dst_addr, info, snr_cdb, pset, formats[t]);
       host.submit(j);
       wait_done();
       alf_log::note($sformatf(
@@ -418,8 +418,8 @@
     harq_format_sequence("4-bit IR", 3, 4096, '{2, 1, 0}, '{1, 1, 1}, -100, 152);
   endtask
 
-  // FORMAT 2 and 3 fail the header check. Bits 7:2 of the FORMAT byte are ignored, so 0xFD and
-  // 0xFC name the 4-bit and the 8-bit format.
+  // FORMAT 2 and 3 fail the header check. Bits 7:4 of the FORMAT byte are ignored, so 0xF1 and
+  // 0xF0 name the 4-bit and the 8-bit format of a binary buffer (bits 3:2 hold CODE).
   task test_harq_fmt_invalid();
     longint unsigned sources[6];
     longint unsigned dests[6];
@@ -434,7 +434,7 @@
       hx.harq_prefill(sources[i], 1, 512, 0, 2, 0, 161 + i, formats[i]);
     end
     for (int i = 4; i < 6; i++) begin
-      int unsigned byte_value = formats[i] == 1 ? 'hFD : 'hFC;
+      int unsigned byte_value = formats[i] == 1 ? 'hF1 : 'hF0;
       mem.write_byte(sources[i] + HARQ_HDR_FORMAT, 8'(byte_value));
       alf_dpi_harq_buf_set_byte(hx.images[sources[i]], HARQ_HDR_FORMAT, int'(byte_value));
     end

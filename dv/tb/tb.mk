@@ -21,12 +21,15 @@ TB_QUICK_TESTS += rep_closed_loop rep_harq_scale rep_late rep_late_label rep_lat
 	rep_short_long enc_throughput_rep
 TB_QUICK_TESTS += harq4_chase harq4_saturation harq4_levels harq4_mismatch harq4_dr4 harq4_dr5 harq4_bus_error \
 	harq4_reset harq4_reset_store harq_fmt_alternate harq_fmt_invalid harq_fmt_desc harq_fmt_mixed
+TB_QUICK_TESTS += duo_closed_loop duo_alternate duo_harq duo_checks duo_erasure duo_saturated \
+	duo_reset_decode duo_reset_encode enc_throughput_duo
 TB_SEED ?= 1
 
 # Seeds of the random initial state for the reset check, beside the one of the quick tests
 TB_INIT_SEEDS := 2 3 4 5 6
 
 TB_SHIP_TESTS := ship_smoke throughput throughput_rep2 throughput_rep4 campaign
+TB_SHIP_TESTS += duo_checks throughput_duo throughput_duo_1152
 TB_SHIP_CAMPAIGN_JOBS ?= 200
 TB_CAMPAIGN_SEEDS := 1 2 3 4
 TB_CAMPAIGN_JOBS ?= 500
@@ -99,8 +102,9 @@ tb-ship: tb-build-ship
 		$(TB_BUILD)/logs_ship $(TB_SEED) $(TB_SHIP_TESTS)
 
 # Throughput with every job combining and storing HARQ, with write responses at once and late,
-# and with 4-bit buffers
-TB_SHIP_HARQ_TESTS := throughput_harq throughput_harq_bresp throughput_harq4 throughput_harq_8to4
+# with 4-bit buffers and with duo-binary blocks
+TB_SHIP_HARQ_TESTS := throughput_harq throughput_harq_bresp throughput_harq4 throughput_harq_8to4 \
+	throughput_duo_harq
 
 tb-ship-harq: tb-build-ship
 	dv/tb/run_tests.sh $(TB_BUILD)/ship/Valf_tb_top $(TB_BUILD)/logs_ship_harq $(TB_SEED) \

@@ -71,17 +71,19 @@ port_ref.ext_mem_top := 2
 port_ref.harq_rd := 2
 port_ref.harq_wr := 2
 port_ref.boundary_bank := 2
+port_ref.harq_top := 2
 export ALF_PORT_REF = $(or $(port_ref.$(UNIT)),0)
 
 # Let hold repair insert buffers up to this share of the instances in percent, where the flow's
 # default limit stopped it with hold unmet (the scheduler's top part after 8,586 buffers, the
 # extrinsic memory's part after 3,724, the HARQ read and write ports after 2,937 and 2,053, the
-# boundary bank after 9,666)
+# boundary bank after 9,666, the HARQ combiner's top part after 7,997)
 hold_buf.sched_top := 50
 hold_buf.ext_mem_top := 50
 hold_buf.harq_rd := 50
 hold_buf.harq_wr := 50
 hold_buf.boundary_bank := 50
+hold_buf.harq_top := 50
 export ALF_HOLD_BUFFER_PERCENT = $(or $(hold_buf.$(UNIT)),0)
 export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/repair_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/repair_hook.tcl

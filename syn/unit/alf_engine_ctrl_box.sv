@@ -39,6 +39,7 @@ module alf_engine_ctrl
     output logic      [      K_W-1:0] blk_steps,
     output logic      [      K_W-1:0] blk_quads,
     output logic      [          3:0] blk_ext_scale,
+    output logic                      blk_duo,
     output logic                      blk_hd_buf,
     output eng_step_t [CTL_DEPTH-1:0] ctl,
 
@@ -104,6 +105,7 @@ module alf_engine_ctrl
         blk_steps,
         blk_quads,
         blk_ext_scale,
+        blk_duo,
         blk_hd_buf,
         ctl,
         capture,
@@ -164,6 +166,7 @@ module alf_engine_ctrl
     blk_steps,
     blk_quads,
     blk_ext_scale,
+    blk_duo,
     blk_hd_buf,
     ctl,
     capture,
