@@ -40,7 +40,7 @@ Expected values
 
 Encode jobs take their expected coded stream from the model encoder, and combining jobs take the source image and the rate-recovered values of their packet through the model combiner before the model decode. The model reads a source in the format that its header names and writes the destination image in the job's HARQ_FMT, rounding each sum of a 4-bit destination against the dither of its value index and the destination COUNT. A source that no job has stored is read from memory, header first, over the size of the format its header names. Transmissions of one block share its information bits and draw their own channel noise.
 
-The descriptor checks of the interface specification are computed in the testbench, in their stated order, from the descriptor and the host's copy of the parameter set at the time of submission. A job that passes them is run through the reference model (rate recovery and decode) with ``lanes`` set to the build's lane count and with the REP of its rate entry, so its packet is REP times the kept values, each copy with its own noise. The model gives the status, hard decisions, iterations and the clip and non-zero counts. An input fault replaces the model status with the input status it must produce.
+The descriptor checks of the interface specification are computed in the testbench, in their stated order, from the descriptor and the host's copy of the parameter set at the time of submission, the duo-binary rules on K, P and S and the duo-binary permutation rules included. A job that passes them is run through the reference model (rate recovery and decode) with ``lanes`` set to the build's lane count, with the REP of its rate entry and with the CODE of its set, so its packet is REP times the kept values, each copy with its own noise. The model gives the status, hard decisions, iterations and the clip and non-zero counts. An input fault replaces the model status with the input status it must produce. The decode bound T(K, I) of the latency rule takes the window count M of the job's own code, so a duo-binary block of 16 windows with 32 lanes has twice the binary W. The model checks a combining job's source header against the job's CODE and writes CODE into the committing header.
 
 The model has no stream matcher, so the testbench predicts the input statuses from the rules of the interface specification (sections Input timeout and Late packets). A request that times out or is passed over by a later request's packet fails with INPUT_TIMEOUT or INPUT_LABEL. Its packet, sent later, is drained and counted once in DROP_COUNT, and every other job decodes as the model says. For the latency rule, each beat of such a late packet within its planned length starts the timeout count of the oldest outstanding request again, exactly as a beat of that request's own packet.
 
@@ -95,7 +95,20 @@ Entry   Data mask    Parity mask    Period  REP  R
 
 At REP = 3 a run of three LLRs straddles two 64-LLR beats in every beat, and entry 7 at K = 128, 256 and 384 leaves 48, 32 and 16 LLRs in the last beat of the packet and 48, 96 and 16 bits in the last coded beat.
 
-The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput``, ``throughput_rep2``, ``throughput_rep4`` and a campaign of 200 jobs. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq``, ``throughput_harq_bresp``, ``throughput_harq4`` and ``throughput_harq_8to4`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
+The duo-binary tests (``duo_*``, ``enc_throughput_duo`` and ``throughput_duo*``) also program sets 13 to 15 with CODE = 1. Set 13 has P = 67, S = [3, 13, 27, 5] and the 16-bit CRC of set 0, set 14 has the reference interleaver P = 9, S = [3, 13, 27, 5] with the same CRC and serves K = 128, where P = 67 is not below K/2, and set 15 is set 13 without a CRC. Their rate entries 0 to 3 are those above, and entries 4 to 7 are:
+
+======  ===========  =============  ======  ===  ======
+Entry   Data mask    Parity mask    Period  REP  R
+======  ===========  =============  ======  ===  ======
+4       0x0003       0x0001         2       1    1/2
+5       0x0001       0x0001         1       2    1/6
+6       0xFEFE       0x0005         16      2    4/9
+7       0x0003       0x0002         2       1    1/2
+======  ===========  =============  ======  ===  ======
+
+Entry 4 keeps the parities Y of every couple and entry 7 the parities W, because a parity mask bit keeps Y at an even position and W at an odd one.
+
+The quick tests run at the small build (one engine of four lanes) on seed 1, and the smoke test also runs from the random initial states of seeds 2 to 6. ``make -f dv/tb/tb.mk tb-test`` builds and runs all of them. ``tb-ship`` builds the shipped configuration (four engines of 32 lanes) and runs ``ship_smoke``, ``throughput``, ``throughput_rep2``, ``throughput_rep4``, a campaign of 200 jobs, ``duo_checks``, ``throughput_duo`` and ``throughput_duo_1152``. ``tb-campaign`` runs four campaigns of 500 jobs side by side at the small build, on seeds 1 to 4 from the initial state of seed 1. All three join ``make test``. ``tb-ship-harq`` runs ``throughput_harq``, ``throughput_harq_bresp``, ``throughput_harq4``, ``throughput_harq_8to4`` and ``throughput_duo_harq`` at the shipped configuration and joins ``make test`` after ``tb-ship``, whose build it reuses. ``run_tests.sh`` runs three tests at a time (``TB_PARALLEL`` sets the number), each with its own log, and totals them in the order given.
 
 .. list-table::
    :header-rows: 1
@@ -276,7 +289,7 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - Retransmissions whose stored format alternates: chase at R = 8/9 and K = 1,024 stored in 8, 4, 8 and 4 bits, incremental redundancy at K = 2,048 (R = 8/9, 2/3, 1/3 and 1/3) in the same order, and chase at R = 2/3 and K = 512 in 4, 8, 4 and 8 bits, so every job but the first converts one format into the other. Decisions, codes, sums and headers are checked after each transmission
      - Format conversion
    * - harq_fmt_invalid
-     - Sources with FORMAT 2 and 3, combined alone and combined and stored in either format, between good jobs. Each must fail with HARQ_MISMATCH, issue no input request, read nothing beyond the header and leave its destination with an invalid header of its HARQ_FMT. Sources whose FORMAT byte is 0xFD and 0xFC, whose bits 7:2 the block ignores, must combine as 4-bit and 8-bit sources
+     - Sources with FORMAT 2 and 3, combined alone and combined and stored in either format, between good jobs. Each must fail with HARQ_MISMATCH, issue no input request, read nothing beyond the header and leave its destination with an invalid header of its HARQ_FMT. Sources whose FORMAT byte is 0xF1 and 0xF0, whose bits 7:4 the block ignores, must combine as 4-bit and 8-bit binary sources (bits 3:2 hold CODE)
      - Header check
    * - harq_fmt_mixed
      - Eight combining and storing jobs at K from 128 to 2,048, two on each queue, submitted together, whose source format changes with every job and destination format with every second job, once without and once with 30% readiness on every AXI channel, 120-cycle read latency and slow write responses. Then two jobs on one queue that name each other's buffers, one reading 4 bits and writing 8, the other the reverse, and an 8-bit STORE job followed by a 4-bit STORE job on the same destination from a higher-priority queue, whose header writes must reach memory as invalid, commit, invalid, commit
@@ -399,8 +412,47 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - Ship build, 16 jobs of K = 8,192 at R = 1/6 and 1/12 (rate entries 4 and 6), 6 iterations, no early termination, LLR stream at full rate, 200-cycle read latency. Counts the 8 blocks whose records are offered between the 4th and the 12th record offer and prints Gb/s at 533 MHz beside the bound of the LLR stream (768 and 1,536 beats per block, 5.69 and 2.84 Gb/s). Every block is checked bit-exact. Reported, not a target
      - Stream-bound decode throughput
    * - campaign
-     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn, entries 4 to 7 (REP 2, 3, 4 and 3) for 40% of the jobs, so decode, HARQ and encode jobs and every input fault also run with repetition. ``+campaign_rep=0`` keeps every entry at REP = 1. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums or codes, store only, fail the header check (VALID clear, another K, another set, or FORMAT 2 or 3), or meet a bus error on the source header, a source data beat or a destination data beat. The source and the destination of each HARQ job draw their format apart, so about half of the combining and storing jobs convert, and a quarter of the combining jobs that do not store set HARQ_FMT, which is ignored. Encode descriptors with HARQ_FMT set are among the descriptor failures. ``+campaign_harq_fmt=0`` keeps every buffer in the 8-bit format and draws the jobs of the campaign before the 4-bit format. Encode kinds run good blocks and every input fault of the bit stream. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
+     - Seeded jobs on all four queues (``+jobs=N``), each kind drawn from a weight table: decodes at random SNR, noiseless, saturated and erased input; truncated, cut, overlong, mislabeled, wrong-check, skipped, stopped, late, unanswered and stalled input; every descriptor, K and parameter-set failure, K multiples of 7, a non-contention-free permutation; bus errors on descriptor reads, output writes and record writes. K is mostly 128, 1,024 or a small multiple of 128, with about one job in a hundred at 8,192, and every rate entry is drawn, entries 4 to 7 (REP 2, 3, 4 and 3) for 40% of the jobs, so decode, HARQ and encode jobs and every input fault also run with repetition. ``+campaign_rep=0`` keeps every entry at REP = 1. Three sets are rewritten through an invalid phase while jobs that name them are queued, so such a job completes either with PSET_INVALID or exactly as the model says. Backpressure and stream rates change every few thousand cycles, the AXI write channels and the coded stream are held for up to 3,000 cycles at random, and memory reads take 200 cycles. HARQ kinds combine with a source of random sums or codes, store only, fail the header check (VALID clear, another K, another set, or FORMAT 2 or 3), or meet a bus error on the source header, a source data beat or a destination data beat. The source and the destination of each HARQ job draw their format apart, so about half of the combining and storing jobs convert, and a quarter of the combining jobs that do not store set HARQ_FMT, which is ignored. Encode descriptors with HARQ_FMT set are among the descriptor failures. ``+campaign_harq_fmt=0`` keeps every buffer in the 8-bit format and draws the jobs of the campaign before the 4-bit format. Encode kinds run good blocks and every input fault of the bit stream. About a quarter of the jobs on well-formed sets draw a duo-binary set instead (set 6 with P = 3 and S = 0, and set 12 with P = 67, S = [3, 13, 27, 5] and an 8-bit CRC), so every kind also runs with the duo-binary code. Set 5 (not VALID), set 8 (whose rate entry 3 fails only the duo-binary permutation rules) and the rewritten set 15 hold CODE = 1 as well, and the campaign draws ILV_COLLISION from the descriptor checks, P not below K/2 at K = 128, duo-binary K that are odd multiples of 128 above 4,096 (K_INVALID with 32 lanes, decoded with 4) and HARQ sources of the other CODE. With 32 lanes it also draws bursts of three duo-binary blocks of K = 3,968 at 16 iterations, whose decode bound of 4,776 cycles meets engines that are already busy. ``+campaign_duo=0`` keeps every set binary. Every HARQ buffer is compared with the model at the end, as are the statistics registers with the completions
      - Campaign, latency, isolation
+
+   * - duo_closed_loop
+     - Duo-binary blocks at K = 128 (set 14), 1,024, 1,152, 3,968 and 8,192 (set 13), at R = 1/3, 2/3 and 8/9 and at the R = 1/2 and REP = 2 entries (every entry at K = 1,024, two to five entries at the other K). For each pair of K and rate entry: an encode job, then a decode job whose packet is the model's coded bits at Es/N0 of 15 dB, a noiseless random block with the 16-bit CRC, and an AWGN block. Every coded beat and every decision is bit-exact, the encode and the two clean decodes must end OK, and the decoded bits must equal the information sent. The 8/9 masks at K = 128 on set 14 leave two information words per coded block (flipping bits 0, 8, ..., 120 changes no coded bit), so there the clean decodes are compared with the model only
+     - DB-1, DB-4, duo-binary code
+   * - duo_alternate
+     - Binary and duo-binary jobs in turn on one engine, at K = 128, 640, 1,152, 2,048 and 8,192 and rate entries 0 to 4, with early termination and two iterations. Then at K = 1,024 and 1,152 one payload decoded as binary, duo-binary, duo-binary and binary in a row with early termination, and encoded in the same order on the encoder. Every job must decode or encode bit-exact
+     - Mode changes, early termination
+   * - duo_harq
+     - Duo-binary HARQ sequences on alternating buffers: chase at K = 1,024 stored in 8, 4 and 8 bits, incremental redundancy at K = 2,048 in 4, 8 and 4 bits, at K = 1,152, and at K = 128 on set 14. Then a duo-binary and a binary commit on set 13, whose CODE is changed between jobs, must hold CODE 1 and 0 in their headers. A binary job on the duo-binary commit, duo-binary jobs on the binary commit and a job on a source of the reserved CODE 2 must fail with HARQ_MISMATCH, issue no input request and leave their sources as they were, and then a retransmission of each code must combine with the kept commit of its own code. Binary sources in both formats whose headers hold CODE 0, as the released design writes them, must combine as before
+     - HARQ header CODE
+   * - duo_checks
+     - CODE 2 and 3 give PSET_INVALID. Duo-binary K of 896, 1,792, 2,688 and 7,168 give K_INVALID. Duo-binary K of 4,224 and 7,808 give K_INVALID with 32 lanes and decode and encode with 4, beside 3,968, 4,096 and 4,352, which are valid in both, and a set that is not VALID but holds CODE = 1 gives K_INVALID at 4,224 with 32 lanes and PSET_INVALID with 4. P = 129 and S(0) = 128 give PSET_INVALID at K = 256 and are valid at K = 512 (a binary set with S(0) = 128 is valid at K = 256). Each right after a good duo-binary block on the engine, P = 1 and S = [0, 0, 2, 2] at K = 1,024 with CRC length 0 and 16, and P = 67 and S = [4, 14, 25, 9], which fails only the parity rule, must fail with ILV_COLLISION for decode and encode, with no input request, no output, no HARQ access and destination headers that stay as they were. The binary set with the same P and S decodes. Every check is made for decode and encode jobs, and the model's window counts, duo-binary K rule and permutation rules are compared with the testbench's own. Runs at both builds
+     - DB-1, DB-3, descriptor checks
+   * - duo_erasure
+     - All-erasure duo-binary blocks at K = 128, 1,024, 1,152 and 4,096, with the 16-bit CRC and without, at R = 1/3, 8/9 and 1/6 with early termination. None may report OK
+     - DR-3 for duo-binary
+   * - duo_saturated
+     - All-saturated duo-binary input with the opposite sign, with random signs and with the sent sign, at K = 128, 1,024, 1,152 and 2,048, at R = 1/3, 8/9 and 1/6 with LLR_SCALE 16, 255 and 2 in that order. Every decision, iteration count and clip count is bit-exact
+     - State-metric bound
+   * - duo_reset_decode
+     - Reset while the engine decodes a duo-binary block of K = 8,192 (a third of its decode bound after its last input beat), a register write and read and a bit-stream beat from the first cycle after reset, then duo-binary and binary decodes and a duo-binary encode
+     - Reset
+   * - duo_reset_encode
+     - Reset after ten coded beats of four duo-binary encode jobs of K = 4,096, the first-cycle accesses, then duo-binary encodes at every rate entry and a binary one
+     - Reset
+   * - enc_throughput_duo
+     - ``enc_throughput`` on set 13: ten duo-binary encode jobs of K = 8,192 at R = 1/3 and ten at R = 8/9. Fails below 12 Gb/s
+     - Duo-binary encoder throughput, target
+   * - throughput_duo
+     - ``throughput`` on set 13: duo-binary decode at K = 8,192, R = 8/9, 6 iterations, no early termination, behind the 200-cycle memory. Fails below 9 Gb/s
+     - DB-5, target
+   * - throughput_duo_harq
+     - ``throughput_duo`` with every job combining and storing HARQ. Reported, not a target
+     - Duo-binary HARQ throughput
+   * - throughput_duo_1152
+     - ``throughput_duo`` at K = 1,152, a block of 16 windows with 32 lanes. Reported, not a target
+     - DB-1, 16-window blocks
+
+The findings of the design review of the duo-binary mode are covered at the top level as follows. DB-1 (window count and decode bound of the 16-window blocks) is covered by ``duo_closed_loop`` at K = 1,152 and 3,968, by ``duo_checks`` at K = 4,224 and 7,808, by ``throughput_duo_1152`` and by the duo-binary bursts of the shipped campaign, whose latency is checked against the bound with the duo-binary W. DB-3 (a permutation that only the checker can reject) is covered by ``duo_checks``, DB-4 (swapped hard decisions) by every noiseless block of ``duo_closed_loop`` and DB-5 (warm-up length) by ``throughput_duo``. DB-2 is a finding of the lane and is covered by the lane's own testbench.
 
 The findings of the design review of repetition are covered at the top level as follows. LW-1 (one late packet fails the jobs behind it) is covered by ``rep_late``, ``rep_late_label`` and ``rep_late_bits``, and by the late kinds of the campaign, which now run at every REP. LW-3 (LLR_SCALE lowered with REP) is covered by ``rep_harq_scale``. LW-4 (encode rate below R = 0.176) is measured by ``enc_throughput_rep``.
 
@@ -508,6 +560,8 @@ The tests are built so that each of these is reached at least once. The scoreboa
      - rep_late, rep_late_label, rep_late_bits
    * - Every pair of source and destination format, each conversion, a source header of FORMAT 2 or 3, and a failed store in each format (covergroup ``cg_harq_format``)
      - harq_fmt_alternate, harq_fmt_invalid, harq4_dr4, harq4_dr5, campaign
+   * - Binary and duo-binary code by K class and rate entry (covergroup ``cg_code``)
+     - duo_alternate, duo_closed_loop, campaign
 
 Coverage
 --------
@@ -566,6 +620,9 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
      - Every completion of a job that passed its descriptor checks
    * - ``cg_rep``
      - Decode and encode crossed with REP 1 to 4
+     - Every published completion of a decode job that decoded or of an encode job that ended OK
+   * - ``cg_code``
+     - CODE (binary, duo-binary) crossed with K class (128, 256 to 896, odd multiples of 128 from 1,152 to 3,968, which are the duo-binary blocks of 16 windows with 32 lanes, 8,192, and every other K) and rate entry (0, 1, 2, 3, 4 to 7)
      - Every published completion of a decode job that decoded or of an encode job that ended OK
    * - ``cg_harq_format``
      - HARQ path by formats: combining alone from 8-bit sums or 4-bit codes, storing alone in either format, the four pairs of source and destination format, and a source header of FORMAT 2 or 3 combined alone or with a store in either format. Also the format of a storing job that failed after its header check
@@ -947,10 +1004,10 @@ The table follows these rules:
 
 - New rows are committed to the table before any of them is run.
 - Later draws only add rows, numbered after the highest ID.
-- A row leaves the table only when its fault does not build or its line is gone. It moves to ``dv/mutants/dropped.tsv`` with its reason, and its ID is never used again. A row whose line has moved is applied at the one line that still holds its old text.
+- A row leaves the table only when its fault does not build or its line is gone. It moves to ``dv/mutants/dropped.tsv`` with its reason, and its ID is never used again. A row whose line has moved is applied at the one line that still holds its old text. When the old text occurs more than once in its file, the line number of the row is updated to the line that holds the same statement.
 - Every row names a target of ``make test``, normally the unit test of the file it changes.
 - A survivor gets a new check in its unit's testbench. The design is never weakened so that a fault is caught.
-- A survivor that cannot change any output is proven equivalent with eqy by ``dv/mutants/prove.sh ID`` and waived in ``dv/mutants/waived.tsv`` with its proof. At most two rows are waived.
+- A survivor that cannot change any output is proven equivalent with eqy by ``dv/mutants/prove.sh ID`` and waived in ``dv/mutants/waived.tsv`` with its proof. At most two rows are waived. Both waivers are taken, so a later survivor that is proven equivalent is listed in ``dv/mutants/survivors.tsv`` and in the known issues instead.
 
 Cost of a run
 ~~~~~~~~~~~~~
@@ -982,13 +1039,13 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 70,000
      - 4.1
    * - ``enc-test``
-     - not recorded since the repetition phases (23,357 before them, against 100,000)
+     - 86,288
      - 400,000
-     - not recorded
+     - 4.6
    * - ``engine-test``
-     - 32,564
-     - 100,000
-     - 3.1
+     - 66,434
+     - 270,000
+     - 4.1
    * - ``harq-test``
      - 44,747
      - 180,000
@@ -998,17 +1055,17 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 1,200,000
      - 4.1
    * - ``ilv-test``
-     - 19,481
-     - 80,000
-     - 4.1
-   * - ``lane-test``
-     - 25,243
-     - 100,000
+     - 40,982
+     - 165,000
      - 4.0
+   * - ``lane-test``
+     - 31,597
+     - 100,000
+     - 3.2
    * - ``loader-test``
-     - 5,134
+     - 5,262
      - 20,000
-     - 3.9
+     - 3.8
    * - ``packer-test``
      - 28,191
      - 120,000
@@ -1018,13 +1075,15 @@ Most of the time of one mutant goes into building its testbench, so the mutant r
      - 68,000
      - 4.1
    * - ``sched-test``, shipped configuration
-     - 168,949
+     - 190,929
      - 700,000
-     - 4.1
+     - 3.7
    * - ``sched-test``, reduced configuration
-     - 486,001
+     - 675,885
      - 2,000,000
-     - 4.1
+     - 3.0
+
+The lengths of ``enc-test``, ``engine-test``, ``ilv-test``, ``lane-test``, ``loader-test`` and ``sched-test`` are those of the tests with their duo-binary cases, and the others are from before the duo-binary mode. The duo-binary cases took ``engine-test`` and ``ilv-test`` past a quarter of their watchdogs, which were raised with them to 270,000 and 165,000 cycles. A row of ``engine-test`` that ends on the watchdog (M05) ran 100,000 cycles in 74 s under the old watchdog, so with the new one such a row takes about 200 s.
 
 The table below gives the wall-clock time of one mutant per test in the old flow (``-O0`` builds without counters, runtime objects kept after the first build of a test) and in the present one. The old times were taken with ``MUTANT_JOBS=1`` on one core of the shared 8-core machine under a load average of about 17, and with a cold start, as a clean clone has. The 13 rows took 977 s and 13.3 minutes of CPU time (user and system, with every child process). The new times are those of the same rows in the two-core run of ``.ci/run`` given in section Results, two at a time, after ``make test`` had filled the cache.
 
@@ -1114,7 +1173,7 @@ Every row is killed except those below. M64 and the first M71 left the table bec
 
 M48 loads the DROP_COUNT shadow on every register read except DROP_COUNT_LO, so it changes a read only once the high word moves. ``host-test`` preloads the counter's low word near its wrap through the hierarchy, drains packets across 2^32 and reads other registers between the two words, and it kills M48 (``dv/mutants/run.sh M48``, 72 seconds). A row listed in ``dv/mutants/survivors.tsv`` is reported by the run without failing it, and a listed row that is killed fails the run until its listing is removed.
 
-Rows whose lines went with later changes left the table for ``dv/mutants/dropped.tsv`` with their reason (M01, M02, M10, M13, M19, M25, M35, M38, M39, M40, M57, M58, M63 and M72), and so did M79 and M80, whose faults do not build. Rows M73 to M78 and M81 to M84 were drawn afterwards in the stream matcher, the lane and the output packer. Only two rows may be waived, and both places are taken.
+Rows whose lines went with later changes left the table for ``dv/mutants/dropped.tsv`` with their reason (M01, M02, M10, M13, M19, M25, M29, M35, M38, M39, M40, M57, M58, M63, M72, M78 and M81), and so did M79 and M80, whose faults do not build. Rows M73 to M78 and M81 to M84 were drawn afterwards in the stream matcher, the lane and the output packer. Only two rows may be waived, and both places are taken.
 
 Five former survivors were settled as follows, each run alone with ``dv/mutants/run.sh ID`` or ``dv/mutants/prove.sh ID``:
 
@@ -1191,6 +1250,84 @@ Rows M107 to M111 were drawn on the lines that zero the payloads of the AXI writ
      - Killed by ``enc-test`` (101 s)
      - The count of a last beat is driven while the queue is empty, and ``a_idle_zero`` fires.
 
+Rows M112 to M141 were drawn on the lines that the duo-binary mode added or changed, with ``DRAW_SINCE`` set to the last commit before its specification. The header stage of the HARQ combiner had only two changed lines that mutate, so two more rows were drawn from the whole file. The bank network changed only its element width, so its rows were drawn from the whole file. Run in this order on the table before them, these commands give exactly rows M112 to M141::
+
+   DRAW_SINCE=fd66d0b dv/mutants/draw.sh 4 11 rtl/lane/
+   DRAW_SINCE=fd66d0b dv/mutants/draw.sh 4 12 rtl/ilv/alf_ilv_agen.sv
+   DRAW_SINCE=fd66d0b dv/mutants/draw.sh 4 13 rtl/enc/
+   DRAW_SINCE=fd66d0b dv/mutants/draw.sh 4 14 rtl/harq/alf_harq_hdr.sv
+   DRAW_SINCE=fd66d0b dv/mutants/draw.sh 4 15 rtl/sched/
+   DRAW_SINCE=fd66d0b dv/mutants/draw.sh 4 16 rtl/engine/alf_engine
+   DRAW_SINCE=fd66d0b dv/mutants/draw.sh 2 17 rtl/front/alf_chan_loader.sv
+   dv/mutants/draw.sh 4 18 rtl/ilv/alf_bank_net.sv
+   dv/mutants/draw.sh 2 19 rtl/harq/alf_harq_hdr.sv
+
+The duo-binary changes moved or removed lines of older rows. M29 (the tracker phase of the address generator is now a 2-bit count) and M78 and M81 (the LLR maxima of the lane were rewritten) left the table with their lines. The line numbers of M17, M36, M37, M65, M66, M67, M68, M77, M82, M83, M94, M96, M97 and M98 were updated. M82, M83 and M98 needed it, because their old text occurs twice in the file. The lines of M04, M05, M06, M21, M22, M23, M30, M41, M84, M99, M100, M101 and M102 moved too, and ``apply.sh`` follows them by their text, as it does for the rows that moved earlier.
+
+The 30 new rows and the 27 moved rows were run with ``MUTANT_JOBS=3 dv/mutants/run.sh ID ...``. The verdicts of the new rows are given below, with the wall-clock time of each row. Every moved row is killed except M94, which survives as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 18 36
+
+   * - Rows
+     - Test
+     - Time per row
+     - Verdict
+   * - M112 to M115 (lane)
+     - ``lane-test``
+     - 12 to 31 s
+     - Killed
+   * - M116 to M119 (address generator)
+     - ``ilv-test``
+     - 11 to 17 s
+     - Killed
+   * - M120 to M123 (encoder)
+     - ``enc-test``
+     - 11 to 14 s
+     - Killed
+   * - M124, M125, M140, M141 (HARQ header stage)
+     - ``harq-test``
+     - 11 to 17 s
+     - Killed, M141 after a new phase
+   * - M126 to M129 (descriptor checker)
+     - ``sched-test``
+     - 15 to 22 s
+     - Killed, M128 and M129 after a new case
+   * - M130 to M133 (engine)
+     - ``engine-test``
+     - 12 to 81 s
+     - Killed
+   * - M134, M135 (channel loader)
+     - ``loader-test``
+     - 6 and 8 s
+     - Killed
+   * - M136 to M139 (bank network)
+     - ``ilv-test``
+     - 12 to 21 s
+     - Killed
+
+Three rows survived their tests at first. Each got a new check in its unit's testbench, which passes on the design and kills the row (``dv/mutants/run.sh M128 M129 M141``, 13 to 16 s each).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Fault
+     - Check that catches it
+   * - M128
+     - The residue check of a duo-binary set subtracts P instead of adding it, which moves the residues of S(1) and S(3) by 2. Every set of the test passed or failed the rule alike either way.
+     - Case ``duo-binary rule edges`` of ``sched-test`` posts a set with residues 0, 2, 3 and 1 (P = 1, S = 0, 1, 1, 2), which passes, and one with residues 0, 0, 3 and 3 (S = 0, 3, 1, 0), which fails with ILV_COLLISION. The fault swaps both outcomes.
+   * - M129
+     - An S(l) equal to the limit passes the range check. The test had no S exactly at the limit.
+     - The same case posts S(0) = 512 in a duo-binary set and S(0) = 1,024 in a binary set, each PSET_INVALID at K = 1,024 and accepted at K = 2,048.
+   * - M141
+     - The header write of a storing job also waits on the read slot one past the open reads, which holds the source of the header read four reads back. A storing job to that buffer then waits for a read that no job will issue.
+     - Phase ``store to a source read four reads before`` of ``harq-test`` sends four combining jobs and then one storing job to the source of the first, with no job behind it. The assertion ``a_wait_bounded`` of the header stage fires.
+
+To measure the whole step, the other 63 rows were then run the same way. The two runs took 390 s and 646 s on the shared 8-core machine under a load average of about 20, so the 120 rows took 1,036 s on three jobs. The cache had been filled by one run of the eight unit tests of the first run, so the first rows of the other tests built their testbench whole (M59, M60 and M88 of ``rate-rec-test`` in 158 to 165 s, M69 of ``engine-test-32`` in 228 s). Of the 120 rows, 116 are killed, M49 and M56 are waived and M62 and M94 are listed. The ``engine-test`` rows took 12 to 85 s, the longest being M05, which ends on the watchdog.
+
 The table below counts the rows of each unit and how many of them change a control line, as the draw classifies lines.
 
 .. list-table::
@@ -1210,9 +1347,9 @@ The table below counts the rows of each unit and how many of them change a contr
      - 2
      - M03, M45, M46, M47, M48
    * - Scheduler
-     - 5
-     - 2
-     - M06, M54, M55, M56, M106
+     - 9
+     - 4
+     - M06, M54, M55, M56, M106, M126, M127, M128, M129
    * - AXI master
      - 6
      - 6
@@ -1222,25 +1359,25 @@ The table below counts the rows of each unit and how many of them change a contr
      - 7
      - M59, M60, M73, M74, M75, M76, M86, M87, M88, M89, M90, M91, M92, M93
    * - HARQ combiner
-     - 11
-     - 6
-     - M31, M32, M33, M34, M61, M62, M85, M102, M103, M104, M105
+     - 15
+     - 8
+     - M31, M32, M33, M34, M61, M62, M85, M102, M103, M104, M105, M124, M125, M140, M141
    * - Channel loader
-     - 9
-     - 9
-     - M21, M22, M23, M30, M53, M98, M99, M100, M101
+     - 11
+     - 10
+     - M21, M22, M23, M30, M53, M98, M99, M100, M101, M134, M135
    * - Engine controller and memories
-     - 9
-     - 6
-     - M04, M05, M16, M18, M24, M26, M27, M69, M70
+     - 13
+     - 8
+     - M04, M05, M16, M18, M24, M26, M27, M69, M70, M130, M131, M132, M133
    * - Interleaver and bank network
+     - 12
      - 5
-     - 3
-     - M17, M28, M29, M49, M50
+     - M17, M28, M49, M50, M116, M117, M118, M119, M136, M137, M138, M139
    * - Lane
-     - 4
+     - 6
      - 3
-     - M65, M77, M78, M81
+     - M65, M77, M112, M113, M114, M115
    * - CRC
      - 4
      - 3
@@ -1250,10 +1387,10 @@ The table below counts the rows of each unit and how many of them change a contr
      - 2
      - M41, M82, M83, M84
    * - Encoder
-     - 13
-     - 9
-     - M36, M37, M66, M67, M68, M94, M95, M96, M97, M108, M109, M110, M111
+     - 17
+     - 11
+     - M36, M37, M66, M67, M68, M94, M95, M96, M97, M108, M109, M110, M111, M120, M121, M122, M123
    * - All units
-     - 93
-     - 60
+     - 120
+     - 71
      -

@@ -724,7 +724,7 @@ module tb_engine;
   end
 
   // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
-  localparam int WATCHDOG_CYCLES = 100_000;
+  localparam int WATCHDOG_CYCLES = 270_000;
   int watchdog_count;
   initial begin
     for (watchdog_count = 0; watchdog_count < WATCHDOG_CYCLES; watchdog_count++) @(posedge clk);

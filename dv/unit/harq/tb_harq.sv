@@ -1460,6 +1460,22 @@ module tb_harq;
           ));
     end
 
+    // Four combining jobs, then a storing job to the source of the first. That read has returned
+    // before the storing job arrives and no job follows it, so its header write must not wait for
+    // a later read.
+    begin
+      tb_job readers[4];
+      tb_job writer;
+      foreach (readers[i]) readers[i] = make_job(1024, 1'b1, 1'b0, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      writer = make_job(1024, 1'b0, 1'b1, HDR_GOOD, RR_GOOD, 1'b0, 1'b0);
+      writer.job.harq_dst_addr = readers[0].job.harq_src_addr;
+      writer.passed_job.harq_dst_addr = readers[0].job.harq_src_addr;
+      readers[0].src_overwritten = 1'b1;
+      foreach (readers[i]) queue_job(readers[i]);
+      queue_job(writer);
+    end
+    run_phase("store to a source read four reads before");
+
     // Failed jobs stop their source reads and drain the ones in flight, and the next job
     // still combines with its own source
     begin

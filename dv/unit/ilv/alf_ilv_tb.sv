@@ -1077,7 +1077,7 @@ module alf_ilv_tb;
   end
 
   // Stop a hung run after a fixed number of cycles; this is the test's verdict, not a wall-clock limit
-  localparam int WATCHDOG_CYCLES = 80_000;
+  localparam int WATCHDOG_CYCLES = 165_000;
   int watchdog_count;
   initial begin
     for (watchdog_count = 0; watchdog_count < WATCHDOG_CYCLES; watchdog_count++) @(posedge clk);

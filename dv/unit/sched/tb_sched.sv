@@ -2539,6 +2539,50 @@ module tb_sched;
     finish_case("random traffic with duo-binary sets", start_errors);
   endtask
 
+  // Residue classes with the first two of one parity, and S at the limit of each code
+  task automatic case_duo_rule_edges();
+    int start_errors;
+    Job j;
+    start_errors = errors;
+    $display("[%0d] case: duo-binary rule edges", cycle);
+    reset_all();
+    duo_posted.delete();
+    duo_wanted.delete();
+    psets[12] <= make_code_set(0, 1'b1, 16, 1, 1024, 1, 1, 2);
+    psets[13] <= make_code_set(1, 1'b1, 16, 1, 0, 1, 1, 2);
+    psets[14] <= make_code_set(1, 1'b1, 16, 1, 0, 3, 1, 0);
+    psets[15] <= make_code_set(1, 1'b1, 16, 1, 512, 1, 1, 2);
+    @(posedge clk);
+
+    // Residues 0, 2, 3 and 1 pass, and residues 0, 0, 3 and 3 fail
+    post_both(13, 1024, 0, 0);
+    post_both(14, 1024, 11, 11);
+
+    // S(0) equal to K/2 fails a duo-binary set, and equal to K a binary set
+    post_both(15, 1024, 4, 4);
+    post_both(15, 2048, 0, 0);
+    post_both(12, 1024, 4, 4);
+    post_both(12, 2048, 0, 0);
+    drain("duo-binary rule edges");
+
+    foreach (duo_posted[n]) begin
+      j = duo_posted[n];
+      if (j.check != duo_wanted[n] || (j.check == 0) != j.dispatched)
+        fail($sformatf(
+             "descriptor %0d (set %0d, K %0d, op %0d) checks as %0d, dispatched %0d, expected %0d",
+             n,
+             j.pset,
+             j.k,
+             j.op,
+             j.check,
+             j.dispatched,
+             duo_wanted[n]
+             ));
+    end
+    load_sets();
+    finish_case("duo-binary rule edges", start_errors);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2588,6 +2632,7 @@ module tb_sched;
     case_duo_context();
     case_duo_lead_time();
     case_duo_random();
+    case_duo_rule_edges();
     $display("%0d passed, %0d failed", passed, failed);
     $finish(0);
   end
