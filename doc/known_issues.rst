@@ -42,6 +42,8 @@ Checks that fail or have not run
      - Status
    * - Quick test ``cov_crc_miss`` (``make -f dv/tb/tb.mk tb-test`` and ``tb-test-macro``)
      - Fails one check. The test rebuilds from its seed a block that the random test ``cov_sweep`` once drew, of K = 4,224 at R = 8/9 with 5 iterations at Es/N0 of 5 dB, decoded under the 16-bit CRC of parameter set 0, completes OK with 358 wrong bits in 287 of its 528 bytes. The design and the model agree on every bit and on the status. Long division of the decoded block by the generator gives its own CRC field (0x7166, against 0x71E7 sent), so this is a chance miss of the 16-bit CRC and not a fault of the check, which agrees with an independent long division on 1,280 random blocks of every K class (``make -f dv/model/model.mk model-test-crc``, which also rebuilds this block). A wrong block passes a 16-bit CRC with a probability of about 2^-16, about 0.2 % per quick run with its 130 failed blocks. A 16-bit CRC alone therefore cannot meet the rule that no bad block is reported good, and a parameter set with a 24-bit CRC lowers that probability to about 2^-24. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run. ``cov_sweep`` itself no longer draws that block, because its random draws follow the design's timing, which has changed since.
+   * - Branch coverage of ``alf_lane_pkg`` (``make coverage``)
+     - 6 of 10 branches (60 %), listed in ``dv/coverage/known_gaps.tsv``. The functions ``step_metric`` and ``pair_spread`` return from an arm of an ``if``, and Verilator counts no such arm, so four arms that run in every lane test show no count. Rewriting the two functions to return at their end would close the gap, and was not done in this release because it would move the lines of the lane's mutant rows and its laid-out netlist.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)
@@ -49,7 +51,7 @@ Checks that fail or have not run
    * - Surviving mutant M94 (``make mutants``)
      - Survives ``enc-test`` and is proven equivalent with eqy (``dv/mutants/prove.sh M94``, 16 minutes on the loaded machine), because the fault only narrows the constant 1 of a subtraction in the encoder's second pass from FILL_W + REP_W to FILL_W - REP_W bits, and the constant is extended to the other operand's width either way. It stays in the table as a listed survivor in ``dv/mutants/survivors.tsv``, because both waivers are taken.
    * - Placement of the engine
-     - The engine is placed in parts (``make synth``), its top (``engine_top``, 82,697 cells with boxes, +938.2 ps) holding every submodule that has a row of its own as a box. Paths across a box are timed in two parts, each against the 20 % port delay, and never in one piece. The fast corner and hold timing are checked only in the layout runs.
+     - The engine is placed in parts (``make synth``), its top (``engine_top``, 93,115 cells with boxes, +599.8 ps) holding every submodule that has a row of its own as a box. Paths across a box are timed in two parts, each against the 20 % port delay, and never in one piece. The fast corner and hold timing are checked only in the layout runs.
    * - Yosys elaboration of the shipped configuration
      - ``make elab`` checks the reduced configuration (one engine of four lanes), which holds every module of the design. The Yosys frontend inlines the whole hierarchy, and the shipped configuration with 128 lanes did not finish in 7 minutes, so it is checked by the two linters only.
    * - Completion latency of a collision found after dispatch
@@ -70,7 +72,7 @@ Weaknesses found
    * - Item
      - Detail
    * - Lane area
-     - One lane is 33,341 cells and 4,528 um\ :sup:`2` with its submodules kept (42,509 cells before the four area cuts), about 4.3 million cells for 128 lanes. The Synthesis and timing document, section Lane area, gives the breakdown.
+     - With the duo-binary mode one lane is 41,931 cells and 5,471 um\ :sup:`2` after synthesis, against 33,341 cells and 4,528 um\ :sup:`2` in release 1.2 (``make synth SYNTH_UNITS=lane``), about 5.4 million cells for 128 lanes. The growth is the register of 32 per-path branch metrics ahead of each add-compare-select unit and the LLR units' 32 path sums. The Synthesis and timing document, sections Lane area and Duo-binary mode, gives the breakdown.
    * - Rate recovery area
      - 178,073 cells, about 62 % of them in the depuncturing pipeline with its scale. Of the three cuts that keep every bit, proposed in the Synthesis and timing document, section Rate recovery area, two are applied, and the third, which reads the owner jobs from the job RAM, is not.
    * - Scheduler RAMs
@@ -97,5 +99,9 @@ Weaknesses found
      - The completion latency bound holds with LEAD_TIME at its reset value. With LEAD_TIME raised far above it (0xFFFF was tried), a job can be assigned to an engine behind a whole block and miss the bound by up to about 3,200 cycles (one engine, 20 jobs of K = 8,192 with MAX_ITER 4 on one queue). The interface does not yet state the largest LEAD_TIME for which the bound holds.
    * - 4-bit HARQ buffers
      - The 4-bit format rounds a stored sum again in every combining job. Against 8-bit buffers it loses 0.52 dB at FER 1e-2 with eight chase transmissions, and with four transmissions of which the last is saturated with the wrong sign it stays above FER 1e-2 up to 21.75 dB, where the 8-bit buffers cross at 14.9 dB (``make fer``). Once COUNT has saturated at 255 the dither of each value stays fixed, so further weak transmissions can stop adding. The Code and fixed-point algorithm document, section HARQ storage, names the cases in which the format should not be used.
+   * - Duo-binary permutations and the reference masks
+     - A duo-binary set that passes both permutation rules can still leave a rate entry undecodable. With the reference R = 8/9 masks, four of the 16 class maps that the rules allow give two code words for every transmitted stream, and three others never decode the reference R = 2/3 masks, although the code has full rank there. The reference permutation S = [3, 13, 27, 5] is among them for every P. The block does not reject these sets, because the failure depends on the rate entry, and the Code and fixed-point algorithm document, section Duo-binary mode, tells you to choose S from the nine class maps that decode every reference rate. The top-level test ``duo_closed_loop`` checks the blocks of the R = 8/9 masks at K = 128 with P = 9 against the model only, for this reason.
+   * - Run-time collision check in duo-binary mode
+     - The engine's class-memory detector sees only two classes in duo-binary mode, so it catches a set that fails the parity rule but not one that fails only the mod-4 rule, which is the bijection condition. Only the descriptor checker rejects such a set (finding DB-3 of the design review).
    * - Scheduler hazard tests
      - The unit-test cases for the registered HARQ hazard hold also pass on the design before their fix, because dispatch never fires in the cycle after a dispatch. The hold now relies on that rule, which the assertion ``a_dispatch_spaced`` checks in every test, and another assertion checks every dispatched head against the table and the entry being added.

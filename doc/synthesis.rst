@@ -238,15 +238,15 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=loader``
    * - Engine top, submodules as boxes
      - ``alf_engine``
-     - 82,697 with the boxes
-     - +938
+     - 93,115 with the boxes
+     - +599.8
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=engine_top``
    * - Engine controller
      - ``alf_engine_ctrl``
-     - 7,437
-     - +502
+     - 8,116
+     - +557.6
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=engine_ctrl``
@@ -259,8 +259,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=chan_buf``
    * - Extrinsic memory with its bank networks
      - ``alf_ext_mem``
-     - 58,743
-     - +157
+     - 88,658
+     - +37.4
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=ext_mem``
@@ -280,29 +280,29 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=engine_out``
    * - Interleaver address generator
      - ``alf_ilv_agen``
-     - 6,907
-     - +610
+     - 9,276
+     - +382.8
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=agen``
    * - Bank network, read
      - ``alf_bank_net``
-     - 27,099
-     - +383
+     - 41,670
+     - +284.9
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=bank_net_read``
    * - Bank network, write
      - ``alf_bank_net``
-     - 27,812
-     - +442
+     - 40,371
+     - +283.8
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=bank_net_write``
    * - SISO lane
      - ``alf_siso_lane``
-     - 33,341
-     - +104
+     - 41,931
+     - +460.5
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=lane``
@@ -322,8 +322,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=packer``
    * - Encoder
      - ``alf_encoder``
-     - 202,043
-     - +210.2
+     - 203,825
+     - +78.6
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=enc``

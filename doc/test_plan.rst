@@ -575,7 +575,7 @@ A line is a source line of a statement block that Verilator marks, and it is rea
 
 The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. In its place ``make test`` also runs the 32-lane engine test (``make -f dv/unit/engine/engine.mk engine-test-32``), and ``make coverage`` merges its data. Paths that only four engines of 32 lanes reach at the top level are not covered.
 
-Verilator counts no arm of an ``if`` that ends in a ``return`` inside a function, so a function with branches assigns its result to a variable and returns it at the end, as ``windows_of_k`` of ``alf_engine_ctrl`` does. ``steps_of_k`` of ``alf_chan_loader`` and ``clamp_size`` of ``alf_host_regs`` still return from an arm, and those arms show as not reached whether they run or not.
+Verilator counts no arm of an ``if`` that ends in a ``return`` inside a function, so a function with branches assigns its result to a variable and returns it at the end, as ``windows_of_k`` of ``alf_engine_ctrl`` does. ``steps_of_k`` of ``alf_chan_loader``, ``clamp_size`` of ``alf_host_regs``, and ``step_metric`` and ``pair_spread`` of ``alf_lane_pkg`` still return from an arm, and those arms show as not reached whether they run or not.
 
 Verilator places points only in code that some build elaborates. A generate branch that no build selects (the RAM macro mapping of the wrappers, for example) has no points and does not count against its file, so the figures say nothing about it. Expression and toggle coverage are not collected.
 
@@ -649,7 +649,9 @@ The covergroups sit in the top-level testbench (``alf_tb_cov``). They are sample
 Last coverage results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` on release 1.2, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with no listed gap. Every RTL file meets both targets, the lowest at 93.0 % of branches (``alf_rr_depunct``), and the quantize stage of the HARQ combiner (``alf_harq_quant``) is at 100 % of both. Of the 333 covergroup bins, 327 are hit and 6 are excluded. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed.
+``make coverage`` with the duo-binary mode, over the data of the unit tests, ``engine-test-32``, ``tb-test`` and ``tb-campaign``, passes with one listed gap. Every other RTL file meets both targets, the lowest at 96.6 % of lines (``alf_stream_match``) and 93.0 % of branches (``alf_rr_depunct``), and the quantize stage of the HARQ combiner (``alf_harq_quant``) is at 100 % of both. Of the 395 covergroup bins, 389 are hit and 6 are excluded, and 23 line and branch points are not reached and not excluded.
+
+The lane package (``alf_lane_pkg``) holds functions that run in simulation since the duo-binary mode. Its constant functions of the trellis, path and distance tables are excluded, and all 12 of its remaining lines are reached. Four of its 10 branches are arms of ``step_metric`` and ``pair_spread`` that end in a ``return``, so the file shows 60 % of branches and is listed in ``dv/coverage/known_gaps.tsv`` until both functions return through a variable. The ``B_WAIT`` exclusions of ``alf_engine_ctrl`` hold in duo-binary mode as well, because a duo-binary block never has more windows than a binary block of the same K, so its D1 is no shorter. A file below the target passes the report only while it is listed with its reason in ``dv/coverage/known_gaps.tsv``, and a listed gap that closes fails the report until its row is removed.
 
 The three files below were listed gaps before. Each branch that they did not reach is either counted now or ruled out by an assertion and excluded with it. The figures are after exclusions.
 

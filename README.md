@@ -1,4 +1,4 @@
-# Allegheny-FEC 1.2
+# Allegheny-FEC 1.3
 
 Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsystem in SystemVerilog for the baseband SoC of a D-band point-to-point backhaul radio. Software queues jobs in four prioritized descriptor rings in memory. The block fetches and checks each descriptor, takes the soft input from an LLR stream, optionally combines it with a stored HARQ buffer, decodes it on one of four radix-4 engines of 32 SISO lanes, writes the hard decisions over AXI4 and returns one completion record per descriptor. Encode jobs from the same rings take their bits from a bit stream and leave on a coded stream. The block runs on one 533 MHz clock on ASAP7.
 
@@ -26,6 +26,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - Two 8-state (13, 15) recursive systematic constituents with circular termination, almost regular permutation interleaver, periodic puncturing of period up to 16.
 - K from 128 to 8,192 in steps of 128 (multiples of 7 rejected), code rates from 1/12 to 8/9, up to 16 iterations, early termination on CRC pass with stable decisions.
 - Repetition below rate 1/3: each rate entry sends every kept value one to four times in a row. Rate recovery adds the copies of a value exactly before the scale, and the encoder repeats every coded bit on its way to the port.
+- A duo-binary constituent mode, selected per parameter set by its CODE field: two 8-state circular recursive systematic constituents of the DVB-RCS family over couples of bits, a couple interleaver with the A/B swap, and a symbol Max-Log-MAP decoder on the same radix-4 lanes through a state relabeling. Binary and duo-binary blocks share every rate entry, the HARQ buffers (whose headers carry CODE) and every engine, and follow each other on one engine with nothing carried across.
 - Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule, a 16-step warm-up on each side of every window and next-iteration initialization of window boundaries.
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
 - Input requests with block-assigned IDs and check words that change every 256 requests, input timeout, short and long stream detection and error containment per job, by one stream matcher that serves both input streams at one beat per cycle. The matcher keeps the last four requests of each stream that failed by timeout or label, so that their late packets are drained without failing the requests behind them.
@@ -34,7 +35,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
-Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. Release 1.2 adds compressed HARQ storage: a descriptor's HARQ_FMT writes its destination buffer as 4-bit codes, which halves the buffer and its memory traffic, and a source is read in the format that its header names. Only the stored copy is rounded, so a job decodes the same bits in either format. The 4-bit format costs little where a value is stored once or twice and more with each chase transmission, and the Code and fixed-point algorithm document says where not to use it. Eleven units and twelve layout parts of the large units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
+Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. Release 1.2 adds compressed HARQ storage: a descriptor's HARQ_FMT writes its destination buffer as 4-bit codes, which halves the buffer and its memory traffic, and a source is read in the format that its header names. Only the stored copy is rounded, so a job decodes the same bits in either format. The 4-bit format costs little where a value is stored once or twice and more with each chase transmission, and the Code and fixed-point algorithm document says where not to use it. Release 1.3 adds the duo-binary constituent mode (CODE = 1 in PS_CTRL bits 2:1) in the checker, the HARQ header, the encoder, the interleaver, the extrinsic memories, the lanes and the engines. Software that never writes CODE keeps the binary code, bit for bit. With 32 lanes a duo-binary block of K = 1,152 to 3,968 that is an odd multiple of 128 is decoded on 16 windows instead of 32, so it takes 1.4 (K = 1,152) to 1.7 (K = 3,968) times the cycles of a binary block, and a duo-binary K that is an odd multiple of 128 above 4,096 is rejected with K_INVALID. Every other duo-binary block takes the cycles of a binary one. Not every permutation suits the reference masks in duo-binary mode, and the Code and fixed-point algorithm document, section Duo-binary mode, says which to choose. Eleven units and twelve layout parts of the large units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
 
 ## Layout
 
@@ -80,7 +81,7 @@ A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (6 a
 | `make lane-xstart` | four-state start of the lane RTL from unknown state in Icarus (also part of `make test`) |
 | `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
 
-The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 GB, so layout goes unit by unit. The scheduler, rate recovery, the encoder, the HARQ combiner, the extrinsic memory and the hard-decision and boundary stores are laid out in parts, each large submodule alone and the rest of the unit with those submodules as boxes (`make pnr PNR_UNITS=sched_top`, for example), and the Synthesis and timing document, section Layout parts of the large units, lists the parts. Detailed route of a part of about 70,000 cells does not fit 24 GB, so the channel loader, the depuncturing top of rate recovery, the hard-decision store's top part and the engine top (82,697 cells with its boxes) wait for a further split.
+The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 GB, so layout goes unit by unit. The scheduler, rate recovery, the encoder, the HARQ combiner, the extrinsic memory and the hard-decision and boundary stores are laid out in parts, each large submodule alone and the rest of the unit with those submodules as boxes (`make pnr PNR_UNITS=sched_top`, for example), and the Synthesis and timing document, section Layout parts of the large units, lists the parts. Detailed route of a part of about 70,000 cells does not fit 24 GB, so the channel loader, the depuncturing top of rate recovery, the hard-decision store's top part and the engine top (93,115 cells with its boxes) wait for a further split.
 
 ## Measured results
 
@@ -93,12 +94,17 @@ Every figure below was measured on the design as released, except where the row 
 | Decoded throughput as above, with HARQ and write responses 200 cycles late | at least 9 Gb/s | 9.88 Gb/s (16 blocks in 7,068 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_bresp`) |
 | Decoded throughput as above, every job combining a 4-bit source and storing a 4-bit destination | at least 9 Gb/s | 9.69 Gb/s (16 blocks in 7,213 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq4`) |
 | Decoded throughput as above, every job combining an 8-bit source and storing a 4-bit destination | at least 9 Gb/s | 9.69 Gb/s (16 blocks in 7,213 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_harq_8to4`) |
+| Duo-binary decoded throughput, 4 engines, K = 8,192, R = 8/9, 6 iterations, early termination off, 200-cycle read latency | at least 9 Gb/s | 9.63 Gb/s (16 blocks in 7,256 cycles) | `make -f dv/tb/tb.mk tb-ship` (`throughput_duo`) |
+| Duo-binary decoded throughput as above, every job combining and storing HARQ | reported beside the 9 Gb/s figure | 9.89 Gb/s (16 blocks in 7,062 cycles) | `make -f dv/tb/tb.mk tb-ship-harq` (`throughput_duo_harq`) |
+| Duo-binary decoded throughput at K = 1,152 (16 windows), R = 8/9, 6 iterations | reported | 3.46 Gb/s (16 blocks in 2,840 cycles) | `make -f dv/tb/tb.mk tb-ship` (`throughput_duo_1152`) |
 | HARQ combining and storing job at K = 8,192, 200-cycle read latency | reported beside the 9 Gb/s figure | 387 cycles per job, 0.99 source beats per cycle; in 4-bit buffers 387 cycles per job, 0.50 source beats per cycle | `make -f dv/unit/harq/harq.mk harq-test` |
 | Encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates | `make -f dv/tb/tb.mk tb-test` (`enc_throughput`) |
+| Duo-binary encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates, and with binary and duo-binary blocks in turn | `make -f dv/unit/enc/enc.mk enc-test`, `make -f dv/tb/tb.mk tb-test` (`enc_throughput_duo`) |
 | Decoded throughput with repetition, 4 engines, K = 8,192, 6 iterations, 200-cycle read latency | reported beside the bound of the LLR stream (5.69 Gb/s at R = 1/6, 2.84 Gb/s at R = 1/12) | 5.68 Gb/s at R = 1/6 (8 blocks in 6,151 cycles), 2.84 Gb/s at R = 1/12 (8 blocks in 12,301 cycles) | `make -f dv/tb/tb.mk tb-ship` (`throughput_rep2`, `throughput_rep4`) |
 | Encoder throughput with repetition, K = 8,192, 1/3 masks | 12 Gb/s, not reachable below R = 0.176 (see the known issues) | 384 cycles per block and 11.37 Gb/s at R = 1/6, 768 cycles and 5.69 Gb/s at R = 1/12, each the bound of the coded stream | `make -f dv/unit/enc/enc.mk enc-test`, `make -f dv/tb/tb.mk tb-test` (`enc_throughput_rep`) |
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 1/3, 8 iterations | at most 0.2 dB | 0.016 dB | `make fer` |
 | Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9, 8 iterations | at most 0.2 dB | 0.141 dB | `make fer` |
+| Duo-binary fixed-point loss at FER 1e-2, K = 1,024, R = 1/3 and 8/9, 8 iterations, P = 481 and S = [34, 24, 30, 36] | at most 0.2 dB | 0.019 dB at R = 1/3, 0.114 dB at R = 8/9 | `make fer` |
 | Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, R = 1/6 and 1/12 (REP 2 and 4 on the 1/3 masks) | reported | 0.023 dB at R = 1/6, 0.018 dB at R = 1/12 | `make fer` |
 | Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, a REP = 1 and a REP = 4 transmission of the 1/3 entry combined in HARQ at one LLR scale | reported | 0.016 dB | `make fer` |
 | Loss of 4-bit against 8-bit HARQ buffers at FER 1e-2, K = 1,024, 8 iterations | reported | 0.128, 0.240 and 0.518 dB for 2, 4 and 8 chase transmissions at R = 8/9; 0.077 dB for incremental redundancy (R = 8/9, then the 1/3 positions); 0.061 dB for a REP = 1 and a REP = 4 transmission; no crossing up to 21.75 dB (above 6.8 dB) for four transmissions of which the last is saturated with the wrong sign | `make fer` |
@@ -107,7 +113,8 @@ Every figure below was measured on the design as released, except where the row 
 | Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs and HARQ buffers in both formats, smallest margin 2,254 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: channel loader +97.7 ps, lane +104 ps, extrinsic memory +157.4 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, encoder +210.2 ps, HARQ combiner +232.0 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, boundary store +331.5 ps, engine top with its submodules as boxes +938.2 ps), some from a run made before later changes of their unit, such as the statistics unit (Synthesis and timing document, section Results) | `make synth` |
+| Duo-binary half-iteration and block at 6 iterations, 32 lanes | half-iteration at most W + 24 cycles | K = 8,192: 151 and 1,813 cycles (W = 128); K = 1,152 on 16 windows: 59 and 709 (W = 36); K = 3,968 on 16 windows: 147 and 1,765 (W = 124) | `make -f dv/unit/engine/engine.mk engine-test-32` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: extrinsic memory +37.4 ps, encoder +78.6 ps, channel loader +97.7 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, HARQ combiner +232.0 ps, both bank networks +283.8 ps or more, address generator +382.8 ps, lane +460.5 ps, engine controller +557.6 ps, engine top with its submodules as boxes +599.8 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, boundary store +331.5 ps). The lane, the address generator, the bank networks, the extrinsic memory, the engine controller, the engine top and the encoder were run on the design with the duo-binary mode; the scheduler, the HARQ combiner, the output packer and the loader, which release 1.3 also changed, and the other units come from earlier runs (Synthesis and timing document, section Results) | `make synth` |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +356.9 ps, from the HARQ combiner's header stage to rate recovery's matcher, and positive slack between every pair of units, on the synthesized netlist of release 1.1 without placement (811,169 cells) | `make synth-top` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
@@ -127,8 +134,8 @@ Every figure below was measured on the design as released, except where the row 
 | Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`), the new quantize stage of the HARQ combiner at 100 % of both; 327 of the 333 covergroup bins hit and 6 excluded with reasons | `make coverage` |
-| Unit proofs | every proof decided | all 26 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units (16 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
-| Mutants | every row killed, or proved equivalent and waived (at most two) | 89 of 93 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers | `make mutants` |
+| Unit proofs | every proof decided | all 42 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units in both modes (32 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
+| Mutants | every row killed, or proved equivalent and waived (at most two) | 116 of 120 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers; the 30 rows of the duo-binary mode (M112 to M141) are all killed | `make mutants` |
 | CI time | under 30 minutes on eight cores, under 90 minutes on two | on eight cores: 15 minutes (890 s); pinned to two cores (`taskset`): 42 minutes (2,505 s), on the design before the boundary store's two banks, while layout and synthesis used the other six cores; every step passed in both, each on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,552 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
