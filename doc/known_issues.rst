@@ -29,7 +29,7 @@ Missed targets
    * - Encoder throughput of 12 Gb/s below R = 0.176
      - Not met at K = 8,192 with repetition on the 1/3 masks: 384 cycles per block and 11.37 Gb/s at REP = 2 (R = 1/6), 768 cycles and 5.69 Gb/s at REP = 4 (R = 1/12), each exactly the bound of the coded stream (``make -f dv/unit/enc/enc.mk enc-test``). The 128-bit coded stream carries at most 68.2 Gb/s times R, so no rate below 0.176 can reach 12 Gb/s (finding LW-4 of the design review). The target holds at R = 1/3 and 8/9 with REP = 1.
    * - Layout of the units above 30,000 cells
-     - The channel loader, the hard-decision store's top part, the engine top and the depuncturing top of rate recovery have no finished layout run, so their timing comes from ``make synth`` after global placement only. The depuncturing top (70,762 cells) ran out of the machine's 24 GB in detailed route, with the machine to itself, and the others are larger, so each of them needs a further split (Synthesis and timing document, section Layout parts of the large units). The scheduler, rate recovery, the encoder, the HARQ combiner, the extrinsic memory and the hard-decision and boundary stores are split into layout parts, and of these the scheduler's top part and its fetch, checker, completion and hazard parts, the top part and the scale slice of rate recovery, the encoder's top part, second pass and input buffer, and the HARQ combiner's quantizer and header stage are routed. The HARQ combiner's top part, combining stage and read and write ports and the boundary store's top part and bank have runs that were stopped or have not run (section Units not laid out). Four units are not routed after two runs each. The host registers: the first run placed them at 89 % on the 110 um die of the timing runs and was stopped halfway through its first detailed-route pass with 7,759 violations at 14 GB, and the second, on a 160 um die at 41 %, was ended by the out-of-memory killer at 17.6 GB, 20 % into that pass, while another layout ran beside it. The metric stack and the channel buffers: their macros' clock tree arrives hundreds of picoseconds after their registers' clock. The metric stack's first run missed hold at every macro input by up to 615 ps and stopped at the buffer limit, and its second, with its port delays counted from one of its registers, met setup and repaired hold with 8,330 buffers that detailed placement could not legalize. The channel buffers' first run failed in detailed placement, with no row left between its macros, and its second, with wider channels, missed setup behind the macros' read data by up to 428 ps and hold at their write data by up to 633 ps, and hold repair stopped at the buffer limit with -481 ps left. The extrinsic memory: its first run, which held both bank networks, left hold at -177 ps on its macros' write data after clock tree synthesis and was stopped in global route with 13,775 congested edges, and its second, with both bank networks as boxes, met hold after clock tree synthesis, but the repair after global route stopped with -35.0 ps left at a class memory's write data, and its detailed route was stopped. The two bank networks are listed in the row of the units of up to 30,000 cells. The whole decoder, with its 128 lanes, is several million cells and does not fit the 24 GB of one machine, so it is not laid out as one.
+     - The channel loader, the hard-decision store's top part, the engine top and the depuncturing top of rate recovery have no finished layout run, so their timing comes from ``make synth`` after global placement only. The depuncturing top (70,762 cells) ran out of the machine's 24 GB in detailed route, with the machine to itself, and the others are larger, so each of them needs a further split (Synthesis and timing document, section Layout parts of the large units). The scheduler, rate recovery, the encoder, the HARQ combiner, the extrinsic memory and the hard-decision and boundary stores are split into layout parts, and of these the scheduler's top part and its fetch, checker, completion and hazard parts, the top part and the scale slice of rate recovery, the encoder's top part, second pass and input buffer, and the HARQ combiner's quantizer, header stage, read and write ports and combining stage are routed. The HARQ combiner's top part and the boundary store's bank met hold after clock tree synthesis and were stopped in global route to free the machine, and the boundary store's top part has not run (section Units not laid out). Four units are not routed after two runs each. The host registers: the first run placed them at 89 % on the 110 um die of the timing runs and was stopped halfway through its first detailed-route pass with 7,759 violations at 14 GB, and the second, on a 160 um die at 41 %, was ended by the out-of-memory killer at 17.6 GB, 20 % into that pass, while another layout ran beside it. The metric stack and the channel buffers: their macros' clock tree arrives hundreds of picoseconds after their registers' clock. The metric stack's first run missed hold at every macro input by up to 615 ps and stopped at the buffer limit, and its second, with its port delays counted from one of its registers, met setup and repaired hold with 8,330 buffers that detailed placement could not legalize. The channel buffers' first run failed in detailed placement, with no row left between its macros, and its second, with wider channels, missed setup behind the macros' read data by up to 428 ps and hold at their write data by up to 633 ps, and hold repair stopped at the buffer limit with -481 ps left. The extrinsic memory: its first run, which held both bank networks, left hold at -177 ps on its macros' write data after clock tree synthesis and was stopped in global route with 13,775 congested edges, and its second, with both bank networks as boxes, met hold after clock tree synthesis, but the repair after global route stopped with -35.0 ps left at a class memory's write data, and its detailed route was stopped. The two bank networks are listed in the row of the units of up to 30,000 cells. The whole decoder, with its 128 lanes, is several million cells and does not fit the 24 GB of one machine, so it is not laid out as one.
 
 Checks that fail or have not run
 --------------------------------
@@ -44,6 +44,8 @@ Checks that fail or have not run
      - Fails one check. The test rebuilds from its seed a block that the random test ``cov_sweep`` once drew, of K = 4,224 at R = 8/9 with 5 iterations at Es/N0 of 5 dB, decoded under the 16-bit CRC of parameter set 0, completes OK with 358 wrong bits in 287 of its 528 bytes. The design and the model agree on every bit and on the status. Long division of the decoded block by the generator gives its own CRC field (0x7166, against 0x71E7 sent), so this is a chance miss of the 16-bit CRC and not a fault of the check, which agrees with an independent long division on 1,280 random blocks of every K class (``make -f dv/model/model.mk model-test-crc``, which also rebuilds this block). A wrong block passes a 16-bit CRC with a probability of about 2^-16, about 0.2 % per quick run with its 130 failed blocks. A 16-bit CRC alone therefore cannot meet the rule that no bad block is reported good, and a parameter set with a 24-bit CRC lowers that probability to about 2^-24. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run. ``cov_sweep`` itself no longer draws that block, because its random draws follow the design's timing, which has changed since.
    * - Branch coverage of ``alf_lane_pkg`` (``make coverage``)
      - 6 of 10 branches (60 %), listed in ``dv/coverage/known_gaps.tsv``. The functions ``step_metric`` and ``pair_spread`` return from an arm of an ``if``, and Verilator counts no such arm, so four arms that run in every lane test show no count. Rewriting the two functions to return at their end would close the gap, and was not done in this release because it would move the lines of the lane's mutant rows and its laid-out netlist.
+   * - Gate-level checks and layout of the units that release 1.3 changed
+     - ``make top-gate``, ``make top-gate-xstart``, ``make lane-gate``, ``make lane-lec`` and ``make lane-gate-xstart`` were last run on release 1.2 and not on the design with the duo-binary mode. The routed rows of the scheduler's parts, the HARQ combiner's parts, the output packer, the encoder's parts, the engine controller and the interleaver address generator are those of their designs before it: the mode widened the job context that they carry and changed the checker part, the header stage, the packer's committing header, the encoder's passes and setup, the controller and the address generator, and none of them was laid out again. Their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)
@@ -78,7 +80,7 @@ Weaknesses found
    * - Scheduler RAMs
      - The descriptor store and the reorder entries are register files, and the snapshots and results are flip-flop arrays. Before the dispatch changes of the shipped scheduler, forcing them onto register files as well cost 59 ps of slack (-78.4 ps against -19.1 ps). That variant has not been run on the present scheduler (+162.7 ps).
    * - Encoder area
-     - In the run of 199,463 cells, 135,135 of the encoder's cells were the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold. The encoder as released is 202,043 cells.
+     - In the run of 199,463 cells, 135,135 of the encoder's cells were the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold. The encoder as released is 203,825 cells, with the duo-binary constituent.
    * - HARQ throughput with late write responses
      - With every job combining and storing HARQ, the decoded throughput of release 1.2 is 9.88 Gb/s with write responses 200 cycles late. Before the 4-bit format it was 9.72 Gb/s at 256 cycles, and it fell below 9 Gb/s between 256 and 320 cycles (7.70 Gb/s at 320). The cause past 256 cycles has not been found. One likely limit is the 16-entry request queues of the HARQ write path (``make -f dv/tb/tb.mk tb-ship-harq`` with ``+b_latency``).
    * - Stale packets after a reset

@@ -163,7 +163,7 @@ Every part was placed, each on two cores in 3 to 19 minutes. The table gives the
      - +602.8
      - From the read pointer of the result queue through the CRC set-up to the CRC unit's inject register (16 levels)
 
-The parts other than ``engine_top`` add up to 1,475,421 cells for one engine: 32 lanes, two address generators, two metric stacks and one of every other part. The own logic of ``engine_top`` comes on top and was not separated from its boxes.
+The parts other than ``engine_top`` added up to 1,475,421 cells for one engine in release 1.2: 32 lanes, two address generators, two metric stacks and one of every other part. With the duo-binary mode the lane, the address generator, the extrinsic memory and the controller grew (Results), and the same parts add up to 1,785,633 cells. The own logic of ``engine_top`` comes on top and was not separated from its boxes. The worst paths above are those of the runs before the duo-binary mode.
 
 Results
 -------
@@ -354,6 +354,57 @@ The lane row is the lane with the area cuts of section Lane area applied. The ch
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 17-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
 Rate recovery is 178,073 cells (see Rate recovery area), and the hard-decision store and the boundary store of each engine were above 100,000 cells before the changes in Engine stores. Before it carried HARQ_FMT, the scheduler was 96,702 cells and 13,696 um\ :sup:`2` after synthesis, with eight register files and its snapshots and results in flip-flops. With all four of its RAMs forced onto register files (``FORCE_MACRO``), the scheduler of release 1.0 was 68,465 cells and 10,278 um\ :sup:`2`, 12 of which were the macros (nine ``fakeregfile_32x46`` for the descriptors and snapshots, three ``fakeregfile_64x64`` for the reorder entries and results), but it missed timing by more (see Failing paths). That variant has not been run on the present scheduler.
+
+Duo-binary area
+---------------
+
+The duo-binary mode changes the lane, the address generator, the extrinsic memory with its bank networks, the engine controller and the engine's own logic, and leaves the other parts of an engine as they were. The table compares one engine of release 1.2 with one of release 1.3, each unit synthesized alone and read after synthesis (``make synth``). The release 1.2 rows come from runs of that release's RTL made for this comparison, and the rows of the unchanged parts from runs of release 1.3, which count the same in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Per engine
+     - Release 1.2 (um\ :sup:`2`)
+     - Release 1.3 (um\ :sup:`2`)
+     - Change
+   * - SISO lane
+     - 32
+     - 4,528
+     - 5,471
+     - +20.8 %
+   * - Interleaver address generator
+     - 2
+     - 984
+     - 1,119
+     - +13.7 %
+   * - Extrinsic memory with both bank networks
+     - 1
+     - 18,663
+     - 31,033
+     - +66.3 %
+   * - Engine controller
+     - 1
+     - 1,153
+     - 1,229
+     - +6.5 %
+   * - Engine top with its submodules as boxes
+     - 1
+     - 24,541
+     - 26,047
+     - +6.1 %
+   * - Channel buffers, metric stacks (2), hard-decision store, boundary store and output stage
+     - 1
+     - 112,460
+     - 112,460
+     - unchanged
+   * - One engine
+     -
+     - 303,673
+     - 348,094
+     - +14.6 %
+
+The lane grows by the register of 32 per-path branch metrics in front of each add-compare-select unit, which the mode select needs outside the loop, and by the 32 path sums of each LLR unit. The extrinsic memory grows with its elements from 8 to 12 bits: its class rows of 384 bits take two ``fakeram7_64x256`` macros each and its reuse row six, 14 macros against 8. The engine top's figure includes the registers of its boxes, whose ports widened with the lane's and the extrinsic memory's. Four engines grow from about 1.21 to 1.39 mm\ :sup:`2` of cells and macros by this count.
 
 Lane area
 ---------
@@ -1103,6 +1154,39 @@ Unit results
      - 44 min
      - 5.5 GB
      - ``make pnr PNR_UNITS=harq_hdr``
+   * - Read port of the HARQ combiner (``alf_harq_rd``), port delays from the median flip-flop, 30 % utilization
+     - 14,180
+     - 6,719
+     - 31.9 %
+     - +553.3
+     - 0
+     - +9.4
+     - 0
+     - 56 min
+     - 8.6 GB
+     - ``make pnr PNR_UNITS=harq_rd``
+   * - Write port of the HARQ combiner (``alf_harq_wr``), port delays from the median flip-flop, 30 % utilization
+     - 10,945
+     - 2,540
+     - 33.8 %
+     - +345.3
+     - 0
+     - +12.3
+     - 0
+     - 15 min
+     - 4.7 GB
+     - ``make pnr PNR_UNITS=harq_wr``
+   * - Combining stage of the HARQ combiner (``alf_harq_comb``)
+     - 31,144
+     - 3,525
+     - 50.5 %
+     - +186.4
+     - 0
+     - +36.1
+     - 0
+     - 68 min
+     - 8.3 GB
+     - ``make pnr PNR_UNITS=harq_comb``
    * - Top part of the scheduler (``alf_sched``, four boxes), port delays from the median flip-flop
      - 52,652
      - 8,631
@@ -1270,9 +1354,9 @@ The encoder's input buffer (``enc_buf``, 39 % utilization before clock tree synt
 
 The first run of the depuncturing pipeline's top part (``rr_depunct_top``, 70,762 cells after synthesis) passed clock tree synthesis with 11,842 hold buffers on 1,847 endpoints, at 45 % utilization, and global route without a hold violation. Its detailed route, on six cores with the machine to itself, left 27,313 violations after the first pass and was ended by the out-of-memory killer at 24.3 GB early in the second. The router's memory grew with the routed area, from 2.4 GB at the start of the first pass to 22 GB at its end. A second detailed route from the same global route, on four cores with the C library's allocator limited to two arenas (``MALLOC_ARENA_MAX``), held 7.9 GB at 10 % of the first pass against 8.3 GB in the first run, and was stopped there because it would not fit beside the runs that shared the machine. The part does not fit one machine of 24 GB. Its depuncturing logic is one module, so a further split needs its RTL divided into modules.
 
-The first runs of the HARQ combiner's parts other than the quantizer and the header stage did not finish. The read and write ports (``harq_rd``, ``harq_wr``) hold small macros, and their first runs stopped in clock tree synthesis at the flow's buffer limit with hold unmet at the macros' write data (-264 ps after 2,937 buffers and -82 ps after 2,053). Their second runs, with the median port reference and the higher buffer limit, met hold (3,657 and 2,473 buffers), and detailed placement could not legalize the buffers at 40 % (DPL-0036). The third run of the read port, at 30 % with 10 um between its macros, met hold after clock tree synthesis with 876 buffers on 395 endpoints and after global route with 547 more, and was stopped 30 % into its first detailed-route pass (537 violations, 6.9 GB) to free the memory for the scheduler's top part. The write port's third run did not start. The combining stage (``harq_comb``) passed clock tree synthesis with 5,288 hold buffers on 1,733 endpoints, at 51 % utilization, and global route without a hold violation, and its detailed route was paused at its start by the memory guard and stopped. The top part (``harq_top``) has not run.
+The HARQ combiner's read port, write port and combining stage are routed (Unit results), on the design of release 1.2. The duo-binary mode since widened the job context that they carry by its CODE, M and W fields and changed none of their logic, and they were not laid out again. Their earlier runs did not finish. The read and write ports (``harq_rd``, ``harq_wr``) hold small macros, and their first runs stopped in clock tree synthesis at the flow's buffer limit with hold unmet at the macros' write data (-264 ps after 2,937 buffers and -82 ps after 2,053). Their second runs, with the median port reference and the higher buffer limit, met hold (3,657 and 2,473 buffers), and detailed placement could not legalize the buffers at 40 % (DPL-0036). The third run of the read port, at 30 % with 10 um between its macros, met hold after clock tree synthesis and was stopped in detailed route to free memory, and its fourth run, with the same settings, is the routed one. The write port's third run, at 30 %, is routed. The combining stage's first run passed global route and was stopped at the start of detailed route, and its second run is routed. The top part (``harq_top``, the combiner with its five parts as boxes) stopped in its first run in clock tree synthesis at the flow's buffer limit, after 7,997 hold buffers with -225.4 ps left at the header box's input registers, the pattern of the scheduler's top part. ``syn/pnr/config.mk`` now counts its port delays from the median flip-flop and raises its buffer limit, and its second run then met hold after clock tree synthesis with 2,550 buffers on 1,914 endpoints. It was stopped in global route to free the memory for the lane's detailed route and the final CI run.
 
-The boundary bank (``boundary_bank``) has 12,304 pins. Its first run stopped in pin placement, because they did not fit the perimeter of a die sized by utilization, and ``syn/pnr/config.mk`` now gives it a 170 um die. Its second run stopped in clock tree synthesis at the flow's buffer limit after 9,666 buffers on 6,150 endpoints, with -214 ps left at its row registers, which its capture inputs feed through one AND-OR against the 120 ps minimum input delay. ``syn/pnr/config.mk`` now sets the median port reference and the higher buffer limit for it, and its third run was stopped in global placement to free the machine. The top part of the boundary store (``boundary_top``) has not run.
+The boundary bank (``boundary_bank``) has 12,304 pins. Its first run stopped in pin placement, because they did not fit the perimeter of a die sized by utilization, and ``syn/pnr/config.mk`` now gives it a 170 um die. Its second run stopped in clock tree synthesis at the flow's buffer limit after 9,666 buffers on 6,150 endpoints, with -214 ps left at its row registers, which its capture inputs feed through one AND-OR against the 120 ps minimum input delay. ``syn/pnr/config.mk`` now sets the median port reference and the higher buffer limit for it, and its third run was stopped in global placement to free the machine. Its fourth run, with those settings, met hold after clock tree synthesis with 577 buffers on 524 endpoints, and was stopped in global route for the same reason as the HARQ combiner's top part. The top part of the boundary store (``boundary_top``) has not run.
 
 The first run of the host registers placed them at 89 % on the 110 um die of the timing runs (9,953 um\ :sup:`2` of cells), passed clock tree synthesis with 31 hold buffers and global route without hold violations, and was stopped halfway through its first detailed-route pass, with 7,759 violations at 14 GB after 13 minutes. ``syn/pnr/config.mk`` now gives the unit a 160 um die for layout. The second run, on that die at 41 % (10,035 um\ :sup:`2` of cells), passed clock tree synthesis without hold violations and global route with one hold buffer, and was ended by the out-of-memory killer 4 minutes into detailed route, at 17.6 GB and 20 % of the first pass, while a scheduler part was routed beside it with about 7 GB. The host registers need a machine to themselves for detailed route, and the known issues list them.
 

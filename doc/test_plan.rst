@@ -498,6 +498,7 @@ These are the results of the targets as last run on the merged design, one after
 
 The rows above for ``tb-test`` and the tests of ``tb-ship`` other than the campaign are those of the design before the 4-bit format. On the merged design with the 4-bit format, the quick tests of the HARQ combiner were run: the thirteen ``harq4_*`` and ``harq_fmt_*`` tests, the eleven ``harq_*`` tests of the 8-bit format, ``cov_harq_kinds``, ``sr9_reset_store``, ``store_same_dst``, ``hs12_overlap``, ``rep_harq_scale`` and ``match_timer``, with ``regs``, ``smoke``, ``desc_checks``, ``random`` and ``gate``, and every one passed (2,043 checks). ``tb-campaign`` on seeds 1 to 4, ``tb-ship-harq`` and the shipped campaign of 200 jobs passed on it as well. On the design one change earlier, before the HARQ write buffer decided its room a cycle ahead, the campaign also passed on seeds 5 to 8 (2,754 checks, smallest margin 2,233 cycles), and ``throughput_harq`` gave 9.91 Gb/s and ``throughput_harq_bresp`` 9.93 Gb/s. The rest of ``tb-test``, the reset check of smoke from six initial states, ``tb-test-macro`` and the other tests of ``tb-ship`` were not run on their own on the merged design. Release 1.2 then passed ``.ci/run`` on a clean clone on all eight cores, and with it every target of ``make test``, ``tb-test-macro`` and the reset check included (740 s). Before the 4-bit RTL was merged, the campaign seeds 1 to 4 with ``+campaign_harq_fmt=0`` passed on the released design with the stimulus of the earlier campaign (smallest margin 2,238 cycles, as before).
 
+Release 1.3, with the duo-binary mode, passed ``.ci/run`` on a clean clone with an empty HOME on all eight cores in 1,694 s, while a layout run and a synthesis run shared the machine: lint 130 s, ``make test`` 894 s with every target passing (among them ``tb-test`` with the duo-binary tests, ``tb-test-macro``, ``tb-campaign`` with 530 duo-binary jobs in its 2,000 and a smallest margin of 1,837 cycles, ``tb-ship`` with ``throughput_duo`` at 9.63 Gb/s, ``throughput_duo_1152`` at 3.46 Gb/s, ``duo_checks`` and the shipped campaign with 72 duo-binary jobs, and ``tb-ship-harq`` with ``throughput_duo_harq`` at 9.89 Gb/s), coverage 6 s, formal 141 s (42 tasks) and mutants 523 s (120 rows).
 Repetition figures
 ------------------
 

@@ -35,7 +35,7 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
-Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. Release 1.2 adds compressed HARQ storage: a descriptor's HARQ_FMT writes its destination buffer as 4-bit codes, which halves the buffer and its memory traffic, and a source is read in the format that its header names. Only the stored copy is rounded, so a job decodes the same bits in either format. The 4-bit format costs little where a value is stored once or twice and more with each chase transmission, and the Code and fixed-point algorithm document says where not to use it. Release 1.3 adds the duo-binary constituent mode (CODE = 1 in PS_CTRL bits 2:1) in the checker, the HARQ header, the encoder, the interleaver, the extrinsic memories, the lanes and the engines. Software that never writes CODE keeps the binary code, bit for bit. With 32 lanes a duo-binary block of K = 1,152 to 3,968 that is an odd multiple of 128 is decoded on 16 windows instead of 32, so it takes 1.4 (K = 1,152) to 1.7 (K = 3,968) times the cycles of a binary block, and a duo-binary K that is an odd multiple of 128 above 4,096 is rejected with K_INVALID. Every other duo-binary block takes the cycles of a binary one. Not every permutation suits the reference masks in duo-binary mode, and the Code and fixed-point algorithm document, section Duo-binary mode, says which to choose. Eleven units and twelve layout parts of the large units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
+Release 1.0 holds every unit of the requirements, built and tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 through the parameter sets, both stream matchers, rate recovery and the encoder, with the late-packet rule of the stream matchers. Release 1.2 adds compressed HARQ storage: a descriptor's HARQ_FMT writes its destination buffer as 4-bit codes, which halves the buffer and its memory traffic, and a source is read in the format that its header names. Only the stored copy is rounded, so a job decodes the same bits in either format. The 4-bit format costs little where a value is stored once or twice and more with each chase transmission, and the Code and fixed-point algorithm document says where not to use it. Release 1.3 adds the duo-binary constituent mode (CODE = 1 in PS_CTRL bits 2:1) in the checker, the HARQ header, the encoder, the interleaver, the extrinsic memories, the lanes and the engines. Software that never writes CODE keeps the binary code, bit for bit. With 32 lanes a duo-binary block of K = 1,152 to 3,968 that is an odd multiple of 128 is decoded on 16 windows instead of 32, so it takes 1.4 (K = 1,152) to 1.7 (K = 3,968) times the cycles of a binary block, and a duo-binary K that is an odd multiple of 128 above 4,096 is rejected with K_INVALID. Every other duo-binary block takes the cycles of a binary one. Not every permutation suits the reference masks in duo-binary mode, and the Code and fixed-point algorithm document, section Duo-binary mode, says which to choose. Eleven units and fifteen layout parts of the large units are laid out, as the Known issues document in `doc/` lists with every other shortfall.
 
 ## Layout
 
@@ -60,7 +60,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the engine and interleaver tests, which compile all of it without optimization. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-A run of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (6 and 7) of the eight-core machine with `taskset`, passed every step in 42 minutes (2,505 s: lint 102 s, test 1,513 s, coverage 4 s, formal 148 s and mutants 738 s, with elab beside them), while layout and synthesis runs used the other six cores and up to 21 GB of the 24 GB. On all eight cores, a run on a clean clone with an empty HOME passed every step in 15 minutes (890 s: lint 93 s, test 541 s, coverage 4 s, formal 61 s and mutants 191 s), with the boundary store in two banks, while the final report of one layout run shared the machine for its first minutes. The two-core run above was made before that change. Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
+A run of `.ci/run` of release 1.3 on a clean clone with an empty HOME passed every step in 28 minutes (1,694 s: lint 130 s, test 894 s, coverage 6 s, formal 141 s and mutants 523 s for 120 rows, with elab beside them) on the eight cores, while the lane's detailed route used three of them and a unit synthesis two, so it is not an idle-machine figure. Release 1.2 passed in 15 minutes (890 s) on all eight cores with the final report of one layout run beside it for its first minutes, and in 42 minutes (2,505 s) pinned to two cores (6 and 7) with `taskset` while layout and synthesis runs used the other six. Release 1.3 was not timed on two cores. Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
 
 | Target | What it does |
 |---|---|
@@ -110,11 +110,12 @@ Every figure below was measured on the design as released, except where the row 
 | Loss of 4-bit against 8-bit HARQ buffers at FER 1e-2, K = 1,024, 8 iterations | reported | 0.128, 0.240 and 0.518 dB for 2, 4 and 8 chase transmissions at R = 8/9; 0.077 dB for incremental redundancy (R = 8/9, then the 1/3 positions); 0.061 dB for a REP = 1 and a REP = 4 transmission; no crossing up to 21.75 dB (above 6.8 dB) for four transmissions of which the last is saturated with the wrong sign | `make fer` |
 | Late packets, REP = 4, source at 30 % of the stream rate, one packet held back 2,100 cycles, 20 jobs | only the held job fails | only the held job fails, the 19 others decode bit-exact, on the LLR stream with a timeout and with a label swap, and on the bit stream | `make -f dv/tb/tb.mk tb-test` (`rep_late`, `rep_late_label`, `rep_late_bits`) |
 | RTL bit-exact to the model | every block | every block of every unit and top-level test, checked bit by bit | `make test` |
-| Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with REP drawn from 1 to 4 for 40 % of the jobs and HARQ buffers in both formats, smallest margin 2,254 cycles; every output and HARQ buffer equal to the model's | `make -f dv/tb/tb.mk tb-campaign` |
+| Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with CODE drawn (530 duo-binary jobs), REP drawn from 1 to 4 and HARQ buffers in both formats, smallest margin 1,837 cycles; every output and HARQ buffer equal to the model's. In the shipped configuration, 204 records with 72 duo-binary jobs, 6 of them at K = 3,968 with 16 iterations on busy engines, no violation, smallest margin 2,818 cycles | `make -f dv/tb/tb.mk tb-campaign`, `make -f dv/tb/tb.mk tb-ship` (`campaign`) |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Duo-binary half-iteration and block at 6 iterations, 32 lanes | half-iteration at most W + 24 cycles | K = 8,192: 151 and 1,813 cycles (W = 128); K = 1,152 on 16 windows: 59 and 709 (W = 36); K = 3,968 on 16 windows: 147 and 1,765 (W = 124) | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: extrinsic memory +37.4 ps, encoder +78.6 ps, channel loader +97.7 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, HARQ combiner +232.0 ps, both bank networks +283.8 ps or more, address generator +382.8 ps, lane +460.5 ps, engine controller +557.6 ps, engine top with its submodules as boxes +599.8 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, boundary store +331.5 ps). The lane, the address generator, the bank networks, the extrinsic memory, the engine controller, the engine top and the encoder were run on the design with the duo-binary mode; the scheduler, the HARQ combiner, the output packer and the loader, which release 1.3 also changed, and the other units come from earlier runs (Synthesis and timing document, section Results) | `make synth` |
+| Area of the lane and of one engine, duo-binary mode against release 1.2 | reported | lane 5,471 um² against 4,528 um² (+20.8 %, 41,931 against 33,341 cells); one engine 348,094 um² against 303,673 um² (+14.6 %), as the sum of its parts with the engine top and its box registers | `make synth SYNTH_UNITS="lane agen ext_mem engine_ctrl engine_top"` on both releases, and the unchanged parts on release 1.3 |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +356.9 ps, from the HARQ combiner's header stage to rate recovery's matcher, and positive slack between every pair of units, on the synthesized netlist of release 1.1 without placement (811,169 cells) | `make synth-top` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
@@ -127,18 +128,19 @@ Every figure below was measured on the design as released, except where the row 
 | Layout of rate recovery's top part (with its matcher, repetition combiner and depuncturing pipeline as boxes) and its scale slice (one of eight alike slices) | as above | top part +392.7 ps setup, +5.6 ps hold, 52,522 cells, 9,753 um², 42.9 % utilization, port delays counted from one of its registers; scale slice +525.5 ps setup, +50.2 ps hold, 5,044 cells, 600 um², 40.5 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="rate_rec_top rr_scale"` |
 | Layout of the encoder's top part (the encoder with its buffers, second pass, matcher and repeater as boxes), its second pass and its input buffer (one of three alike buffers) | as above | top part +362.3 ps setup, +17.9 ps hold, 32,664 cells, 5,467 um², 43.3 % utilization; second pass +231.1 ps setup, +20.5 ps hold, 44,317 cells, 5,869 um², 44.1 % utilization; input buffer +458.6 ps setup, +45.0 ps hold, 45,261 cells, 6,750 um², 41.5 % utilization; TNS 0 and no route violation in any | `make pnr PNR_UNITS="enc_top enc_pass2 enc_buf"` |
 | Layout of the HARQ combiner's quantizer and header stage | as above | quantizer +416.1 ps setup, +49.4 ps hold, 11,526 cells, 1,328 um², 44.1 % utilization; header stage +391.7 ps setup, +42.3 ps hold, 16,939 cells, 2,322 um², 43.2 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="harq_quant harq_hdr"` |
+| Layout of the HARQ combiner's read port, write port and combining stage | as above | read port +553.3 ps setup, +9.4 ps hold, 14,180 cells, 6,719 um², 31.9 % utilization; write port +345.3 ps setup, +12.3 ps hold, 10,945 cells, 2,540 um², 33.8 % utilization; combining stage +186.4 ps setup, +36.1 ps hold, 31,144 cells, 3,525 um², 50.5 % utilization; TNS 0 and no route violation in any, on the design of release 1.2 | `make pnr PNR_UNITS="harq_rd harq_wr harq_comb"` |
 | Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out lane, 189 s of proof (4 min 52 s in all) | `make lane-lec` |
 | Lane unit test on the lane netlist | no failed check | 117,849 checks, 0 failed, on the routed netlist (and on the synthesized one) | `make lane-gate` |
 | Lane started from unknown state, every control output known after reset | no unknown output | 16,222 checks, 0 failed, on the RTL and on the routed netlist | `make lane-xstart`, `make lane-gate-xstart` |
 | Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (891,895 cells), every output port known in each of the 401 cycles after reset | `make top-gate-xstart` |
 | Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
-| Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both, the lowest at 93.0 % of branches (`alf_rr_depunct`), the new quantize stage of the HARQ combiner at 100 % of both; 327 of the 333 covergroup bins hit and 6 excluded with reasons | `make coverage` |
+| Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 93.0 % of branches (`alf_rr_depunct`); every file that the duo-binary mode changed at 100 % of both, except the lane package at 60 % of its branches, a gap of the coverage counting listed in the known issues; 389 of the 395 covergroup bins hit, the 62 duo-binary bins of CODE by K class by rate entry among them, and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 42 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units in both modes (32 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 116 of 120 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers; the 30 rows of the duo-binary mode (M112 to M141) are all killed | `make mutants` |
-| CI time | under 30 minutes on eight cores, under 90 minutes on two | on eight cores: 15 minutes (890 s); pinned to two cores (`taskset`): 42 minutes (2,505 s), on the design before the boundary store's two banks, while layout and synthesis used the other six cores; every step passed in both, each on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
+| CI time | under 30 minutes on eight cores, under 90 minutes on two | release 1.3 on eight cores: 28 minutes (1,694 s) while a layout run of three threads and a synthesis run of two shared the machine; release 1.2: 15 minutes (890 s) on eight cores and 42 minutes (2,505 s) pinned to two cores (`taskset`); release 1.3 was not timed on two cores; every step passed in each run, each on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
 
-The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 33,341 cells, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,475,421 cells, plus the engine top's own logic, so four engines are about 5.9 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). Of the areas, only those of the lane (4,528 um² after synthesis, 4,820 um² routed), the encoder (28,552 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
+The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 41,931 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,785,633 cells (1,475,421 in release 1.2), plus the engine top's own logic, so four engines are about 7.1 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). By area after synthesis, the duo-binary mode makes a lane 20.8 % larger (5,471 against 4,528 um²) and an engine 14.6 % larger (348,094 against 303,673 um², with the engine top's box registers counted), as the Synthesis and timing document gives part by part in its section Duo-binary area. Of the other areas, only those of the encoder (28,751 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
 
 The top-level tests run in the reduced configuration, except those of `tb-ship` and `tb-ship-harq`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes. Tests that fail a check and are listed in the Known issues document are reported by `dv/tb/known_failures.tsv` without failing the run.
 
