@@ -231,8 +231,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=enc_match``
    * - Channel loader
      - ``alf_chan_loader``
-     - 110,398
-     - +97.7
+     - 110,898
+     - +191.3
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=loader``
@@ -315,8 +315,8 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - ``make synth SYNTH_UNITS=crc``
    * - Output packer
      - ``alf_out_packer``
-     - 10,842
-     - +516.5
+     - 10,807
+     - +366.9
      - slow (WC)
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=packer``
@@ -349,7 +349,7 @@ The table gives the cells after synthesis (with the RAM macros counted as one ce
      - global placement and placement repair (``3_4_place_resized``)
      - ``make synth SYNTH_UNITS=boundary``
 
-The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units) and its own select register for the job multiplexer (see Failing paths). The hierarchy of the earlier ``engine`` run, made before the changes of section Engine stores, gave the sizes of the units inside the engine: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
+The lane, address generator, bank network, extrinsic memory, engine controller, engine top, encoder, output packer and channel loader rows were run on release 1.3, with the duo-binary mode. Of the parts of units that release 1.3 also changed, the scheduler's checker part (``make synth SYNTH_UNITS=sched_check``, 30,617 cells, +487.5 ps) and the HARQ combiner's header stage (``make synth SYNTH_UNITS=harq_hdr``, 16,556 cells, +589.7 ps) were run on it too, and the rows of the whole scheduler and the whole HARQ combiner are from before it. The lane row is the lane with the area cuts of section Lane area applied. The channel loader row is the loader with its output queue (see Timing between units) and its own select register for the job multiplexer (see Failing paths). The hierarchy of the earlier ``engine`` run, made before the changes of section Engine stores, gave the sizes of the units inside the engine: two address generators of 7,182 and 6,865 cells, the read and write bank networks of 27,056 and 27,086 cells, the hard-decision bank network of 4,411 cells, two CRC units of 9,283 cells, the boundary store of 107,126 cells, the hard-decision store of 130,067 cells and the two metric stacks of 38,184 and 34,081 cells around their macros.
 
 The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 17-bit lengths) and a one-bit payload in place of the seven bits that rate recovery keeps, so its item and report outputs carry the 20 % output delay instead of going into the depuncturing pipeline. The encoder's matcher runs as ``alf_enc_match`` with its three entries.
 
@@ -967,7 +967,18 @@ Unit results
      - 32 min
      - 4.1 GB
      - ``make pnr PNR_UNITS=crc``
-   * - SISO lane (``alf_siso_lane``)
+   * - SISO lane (``alf_siso_lane``) with the duo-binary mode
+     - 45,362
+     - 5,829
+     - 42.8 %
+     - +442.2
+     - 0
+     - +23.1
+     - 0
+     - 104 min
+     - 12.9 GB
+     - ``make pnr PNR_UNITS=lane``
+   * - SISO lane of release 1.2, binary only
      - 36,136
      - 4,820
      - 42.7 %

@@ -114,10 +114,10 @@ Every figure below was measured on the design as released, except where the row 
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 151 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,813 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Duo-binary half-iteration and block at 6 iterations, 32 lanes | half-iteration at most W + 24 cycles | K = 8,192: 151 and 1,813 cycles (W = 128); K = 1,152 on 16 windows: 59 and 709 (W = 36); K = 3,968 on 16 windows: 147 and 1,765 (W = 124) | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: extrinsic memory +37.4 ps, encoder +78.6 ps, channel loader +97.7 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, HARQ combiner +232.0 ps, both bank networks +283.8 ps or more, address generator +382.8 ps, lane +460.5 ps, engine controller +557.6 ps, engine top with its submodules as boxes +599.8 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, boundary store +331.5 ps). The lane, the address generator, the bank networks, the extrinsic memory, the engine controller, the engine top and the encoder were run on the design with the duo-binary mode; the scheduler, the HARQ combiner, the output packer and the loader, which release 1.3 also changed, and the other units come from earlier runs (Synthesis and timing document, section Results) | `make synth` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: extrinsic memory +37.4 ps, encoder +78.6 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, channel loader +191.3 ps, HARQ combiner +232.0 ps, both bank networks +283.8 ps or more, address generator +382.8 ps, lane +460.5 ps, engine controller +557.6 ps, output packer +366.9 ps, engine top with its submodules as boxes +599.8 ps, every other unit +260 ps or more (hard-decision store +329.1 ps, boundary store +331.5 ps). The lane, the address generator, the bank networks, the extrinsic memory, the engine controller, the engine top, the encoder, the output packer and the channel loader were run on the design with the duo-binary mode, and so were the scheduler's checker part (+487.5 ps) and the HARQ combiner's header stage (+589.7 ps); the whole scheduler, the whole HARQ combiner and the other units come from earlier runs (Synthesis and timing document, section Results) | `make synth` |
 | Area of the lane and of one engine, duo-binary mode against release 1.2 | reported | lane 5,471 um² against 4,528 um² (+20.8 %, 41,931 against 33,341 cells); one engine 348,094 um² against 303,673 um² (+14.6 %), as the sum of its parts with the engine top and its box registers | `make synth SYNTH_UNITS="lane agen ext_mem engine_ctrl engine_top"` on both releases, and the unchanged parts on release 1.3 |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +356.9 ps, from the HARQ combiner's header stage to rate recovery's matcher, and positive slack between every pair of units, on the synthesized netlist of release 1.1 without placement (811,169 cells) | `make synth-top` |
-| Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | setup WNS +135.5 ps and TNS 0 at the slow corner, hold WNS +26.6 ps at the fast corner, no route violation, 36,136 cells, 4,820 um², 42.7 % utilization | `make pnr PNR_UNITS=lane` |
+| Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | with the duo-binary mode: setup WNS +442.2 ps and TNS 0 at the slow corner, hold WNS +23.1 ps at the fast corner, no route violation, 45,362 cells, 5,829 um², 42.8 % utilization (the binary lane of release 1.2: +135.5 ps, +26.6 ps, 36,136 cells, 4,820 um²) | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
 | Layout of the output packer and the CRC | as above | packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um², laid out before it wrote HARQ_FMT into the committing header; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um²; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
 | Layout of the interleaver address generator | as above | +353.1 ps setup, +37.3 ps hold, no route violation, 8,182 cells, 993 um², 30.5 % utilization | `make pnr PNR_UNITS=agen` |
@@ -129,11 +129,11 @@ Every figure below was measured on the design as released, except where the row 
 | Layout of the encoder's top part (the encoder with its buffers, second pass, matcher and repeater as boxes), its second pass and its input buffer (one of three alike buffers) | as above | top part +362.3 ps setup, +17.9 ps hold, 32,664 cells, 5,467 um², 43.3 % utilization; second pass +231.1 ps setup, +20.5 ps hold, 44,317 cells, 5,869 um², 44.1 % utilization; input buffer +458.6 ps setup, +45.0 ps hold, 45,261 cells, 6,750 um², 41.5 % utilization; TNS 0 and no route violation in any | `make pnr PNR_UNITS="enc_top enc_pass2 enc_buf"` |
 | Layout of the HARQ combiner's quantizer and header stage | as above | quantizer +416.1 ps setup, +49.4 ps hold, 11,526 cells, 1,328 um², 44.1 % utilization; header stage +391.7 ps setup, +42.3 ps hold, 16,939 cells, 2,322 um², 43.2 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="harq_quant harq_hdr"` |
 | Layout of the HARQ combiner's read port, write port and combining stage | as above | read port +553.3 ps setup, +9.4 ps hold, 14,180 cells, 6,719 um², 31.9 % utilization; write port +345.3 ps setup, +12.3 ps hold, 10,945 cells, 2,540 um², 33.8 % utilization; combining stage +186.4 ps setup, +36.1 ps hold, 31,144 cells, 3,525 um², 50.5 % utilization; TNS 0 and no route violation in any, on the design of release 1.2 | `make pnr PNR_UNITS="harq_rd harq_wr harq_comb"` |
-| Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out lane, 189 s of proof (4 min 52 s in all) | `make lane-lec` |
-| Lane unit test on the lane netlist | no failed check | 117,849 checks, 0 failed, on the routed netlist (and on the synthesized one) | `make lane-gate` |
-| Lane started from unknown state, every control output known after reset | no unknown output | 16,222 checks, 0 failed, on the RTL and on the routed netlist | `make lane-xstart`, `make lane-gate-xstart` |
-| Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (891,895 cells), every output port known in each of the 401 cycles after reset | `make top-gate-xstart` |
-| Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL | `make top-gate` |
+| Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out lane, 189 s of proof (4 min 52 s in all), on the lane of release 1.2 | `make lane-lec` |
+| Lane unit test on the lane netlist | no failed check | 117,849 checks, 0 failed, on the routed netlist (and on the synthesized one), on the lane of release 1.2 | `make lane-gate` |
+| Lane started from unknown state, every control output known after reset | no unknown output | on the RTL of release 1.3, 16,267 checks, 0 failed, with 216 duo-binary window starts; on the routed netlist of the release 1.2 lane, 16,222 checks, 0 failed | `make lane-xstart`, `make lane-gate-xstart` |
+| Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (891,895 cells), every output port known in each of the 401 cycles after reset, on the design of release 1.2 | `make top-gate-xstart` |
+| Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL, on the design of release 1.2 | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 93.0 % of branches (`alf_rr_depunct`); every file that the duo-binary mode changed at 100 % of both, except the lane package at 60 % of its branches, a gap of the coverage counting listed in the known issues; 389 of the 395 covergroup bins hit, the 62 duo-binary bins of CODE by K class by rate entry among them, and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 42 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units in both modes (32 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
