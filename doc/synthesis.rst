@@ -1399,7 +1399,7 @@ Two more targets check a flat netlist of the reduced top (``alf_top_small``, one
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Every check below was run on the synthesized netlist (``1_2_yosys.v``) of the lane with its area cuts, from a layout run of the present lane RTL, named with ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST``. Run times are wall times on the shared eight-core machine with other jobs running.
+The lane with the duo-binary mode was laid out again (``make pnr PNR_UNITS=lane``, Unit results), and on its netlists ``make lane-lec`` proved the synthesized netlist equivalent to the RTL (98 s of proof in ABC, by register correspondence first), ``make lane-gate`` passed 147,121 checks with 0 failed on the routed netlist (54,042 binary and 50,986 duo-binary), and ``make lane-gate-xstart`` passed 16,267 checks with 216 duo-binary window starts. The rest of this section gives the runs of the binary lane of release 1.2. Every check below was run on the synthesized netlist (``1_2_yosys.v``) of the lane with its area cuts, from a layout run of the present lane RTL, named with ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST``. Run times are wall times on the shared eight-core machine with other jobs running.
 
 .. list-table::
    :header-rows: 1
