@@ -72,6 +72,12 @@ port_ref.harq_rd := 2
 port_ref.harq_wr := 2
 port_ref.boundary_bank := 2
 port_ref.harq_top := 2
+
+# The reduced parts take the settings that the full parts of the same kind needed
+port_ref.engine_top_l8 := 2
+port_ref.boundary_top_l16 := 2
+port_ref.hd_store_top_k2048 := 2
+port_ref.loader_l8 := 2
 export ALF_PORT_REF = $(or $(port_ref.$(UNIT)),0)
 
 # Let hold repair insert buffers up to this share of the instances in percent, where the flow's
@@ -84,6 +90,10 @@ hold_buf.harq_rd := 50
 hold_buf.harq_wr := 50
 hold_buf.boundary_bank := 50
 hold_buf.harq_top := 50
+hold_buf.engine_top_l8 := 50
+hold_buf.boundary_top_l16 := 50
+hold_buf.hd_store_top_k2048 := 50
+hold_buf.loader_l8 := 50
 export ALF_HOLD_BUFFER_PERCENT = $(or $(hold_buf.$(UNIT)),0)
 export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/repair_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/repair_hook.tcl
@@ -99,6 +109,7 @@ macro_gap.chan_buf := 10
 macro_gap.ext_mem_top := 10
 macro_gap.harq_rd := 10
 macro_gap.harq_wr := 10
+macro_gap.loader_l8 := 10
 export MACRO_ROW_GAP = $(macro_gap.$(UNIT))
 
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/report.tcl
