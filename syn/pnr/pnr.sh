@@ -15,8 +15,9 @@ fi
 for unit in "${units[@]}"; do
   work=$root/build/pnr/$unit
 
-  # Start from an empty folder, because the flow does not rebuild a step when the configuration changes
-  rm -rf "$work"
+  # Start from an empty folder, because the flow does not rebuild a step when the configuration
+  # changes. PNR_RESUME=1 keeps the folder, so that a stopped run goes on from its last finished step.
+  [[ ${PNR_RESUME:-0} == 1 ]] || rm -rf "$work"
   mkdir -p "$work"
   echo "pnr: $unit started $(date +%T)"
   start=$SECONDS
