@@ -19,7 +19,7 @@ ifdef ALF_RAM_MACROS
 ENGINE_VFLAGS += -f dv/ram/ram.f
 endif
 
-.PHONY: engine-test engine-test-32 engine-lint engine-test-macro
+.PHONY: engine-test engine-test-32 engine-test-8 engine-lint engine-test-macro
 
 # Four lanes by default, the shipped 32 lanes as a separate target because its build is slower
 engine-test: $(ENGINE_BUILD)/l4/Vtb_engine
@@ -33,6 +33,14 @@ engine-test-32: $(ENGINE_BUILD)/l32/Vtb_engine
 	$< +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) +verilator+quiet \
 	  $(call cov_file,engine-test-32,seed$(ENGINE_SEED)) | tee $(ENGINE_BUILD)/l32/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENGINE_BUILD)/l32/test.log | tail -n 1 | grep -q ' 0 failed$$'
+
+# Eight lanes without coverage, the size at which the engine top is laid out; not part of make test
+engine-test-8:
+	$(MAKE) --no-print-directory -f dv/unit/engine/engine.mk build/engine-8/l8/Vtb_engine COV_VFLAGS= \
+	  ENGINE_BUILD=build/engine-8
+	build/engine-8/l8/Vtb_engine +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2 $(SIM_ARGS) \
+	  +verilator+quiet | tee build/engine-8/l8/test.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/engine-8/l8/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
 	mkdir -p $(ENGINE_BUILD)/l$*
