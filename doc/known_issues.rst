@@ -46,8 +46,6 @@ Checks that fail or have not run
      - 6 of 10 branches (60 %), listed in ``dv/coverage/known_gaps.tsv``. The functions ``step_metric`` and ``pair_spread`` return from an arm of an ``if``, and Verilator counts no such arm, so four arms that run in every lane test show no count. Rewriting the two functions to return at their end would close the gap, and was not done in this release because it would move the lines of the lane's mutant rows and its laid-out netlist.
    * - Gate-level checks and layout of the units that release 1.3 changed
      - ``make top-gate`` and ``make top-gate-xstart`` were last run on release 1.2 and not on the design with the duo-binary mode, whose lane alone was laid out again and passed ``make lane-gate``, ``make lane-lec`` and ``make lane-gate-xstart``. The routed rows of the scheduler's parts, the HARQ combiner's parts, the output packer, the encoder's parts, the engine controller and the interleaver address generator are those of their designs before it: the mode widened the job context that they carry and changed the checker part, the header stage, the packer's committing header, the encoder's passes and setup, the controller and the address generator, and none of them was laid out again. Their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so.
-   * - CI time of release 1.3 on two cores
-     - ``.ci/run`` of release 1.3 passed in 1,694 s on the eight cores with a layout and a synthesis run beside it, and was not timed pinned to two cores. Release 1.2 took 2,505 s there. The duo-binary tests made ``make test`` longer (894 s on the loaded eight cores against 541 s for release 1.2 with the machine nearly to itself), so the two-core time must be measured again against the 90-minute limit.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)

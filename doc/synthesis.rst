@@ -1340,7 +1340,40 @@ A layout run must finish within a few hours, so a unit of more than about 90,000
      - ``alf_crc_par``
      - routed (Unit results)
 
-The channel loader (112,535 cells in its unit run) is not split, because synthesis folds its address maps into it. The boundary store (91,011) keeps the registers of its two constituents in two alike banks (``alf_boundary_bank``), so it is laid out as ``boundary_top`` with both banks as boxes and as ``boundary_bank``, one run for both banks. Detailed route of the 70,762-cell depuncturing top ran out of the machine's 24 GB (section Units not laid out), so a part must stay well below that size, and the loader, the depuncturing top and the hard-decision store's top part need their RTL divided into modules before they can be laid out. The engine top (82,697 cells with its boxes) needs a split of its own logic or lighter boxes. The top parts of the hard-decision store and the depuncturing pipeline are mostly their own logic and stay at 83,702 and 70,762 cells. Of the new parts, ``sched_top``, ``sched_fetch``, ``sched_cpl``, ``sched_check``, ``sched_hazard``, ``rate_rec_top``, ``rr_scale``, ``enc_top``, ``enc_pass2``, ``enc_buf``, ``harq_quant`` and ``harq_hdr`` are routed so far. The rate-recovery matcher was routed with a one-bit payload in place of the seven bits that rate recovery carries, so its row stands in for the instance.
+The boundary store (91,011 cells) keeps the registers of its two constituents in two alike banks (``alf_boundary_bank``), so it is laid out as ``boundary_top`` with both banks as boxes and as ``boundary_bank``, one run for both banks. The rate-recovery matcher was routed with a one-bit payload in place of the seven bits that rate recovery carries, so its row stands in for the instance.
+
+Detailed route of the 70,762-cell depuncturing top ran out of the machine's 24 GB (section Units not laid out), and the HARQ combiner's top part of 31,567 cells reached 14.7 GB within its first detailed-route pass, so a part must stay well below 70,000 cells. Four parts stay above 40,000 cells after every split: the channel loader (110,898 cells in its unit run), which has no large submodule because synthesis folds its address maps into it, the engine top (93,115 cells with its boxes), and the top parts of the hard-decision store (83,702) and the boundary store (57,404), which are mostly their own logic. Past 40,000 cells the requirements let a block be laid out at a reduced size, so these four are laid out at the sizes of the table below. Each part keeps its RTL and its boxes and takes a smaller configuration from ``syn/unit/alf_layout_pkg.sv`` as its top parameter ``CFG`` (``params`` in ``syn/unit/config.mk``). Fewer lanes narrow the rotations, selects and box ports of a part, and every pipeline stage, state machine and per-lane register stays. The hard-decision store's top part keeps its 32 lanes and takes a largest K of 2,048 instead, because its array of 16,384 bits and its column selects grow with K and not with the lanes. The loader at 8 lanes also takes a largest K of 2,048, which keeps its staging banks at the 128 rows and on the ``fakeram7_128x64`` macros of the full loader. The depuncturing top has no size parameter, because the 512-bit stream fixes its 64 LLRs per beat, so it needs its RTL divided into modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reduced part
+     - Full part
+     - Configuration
+     - Cells of the full part
+     - Cells reduced
+   * - ``loader_l8``
+     - ``loader``
+     - 8 lanes, largest K 2,048
+     - 110,898
+     - 40,862
+   * - ``engine_top_l8``
+     - ``engine_top``
+     - 8 lanes, largest K 8,192
+     - 93,115
+     - 29,824
+   * - ``hd_store_top_k2048``
+     - ``hd_store_top``
+     - 32 lanes, largest K 2,048
+     - 83,702
+     - 30,818
+   * - ``boundary_top_l16``
+     - ``boundary_top``
+     - 16 lanes, largest K 8,192
+     - 57,404
+     - 28,725
+
+The engine at 8 lanes decodes like the shipped one: its unit test at 8 lanes (``make -f dv/unit/engine/engine.mk engine-test-8``, outside ``make test``) matches the model on every bit, with 38 results passed and none failed in 36,794 cycles. That test holds both stores at 8 lanes. The loader at 8 lanes, the boundary store at 16 lanes and the hard-decision store at a largest K of 2,048 are not simulated at these sizes.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1453,7 +1486,7 @@ Three groups of payloads at the ports of the reduced top come from storage witho
 
 A reset on the 577 output registers of the W slice was timed first. It gave 26,473 cells, 3,470 um\ :sup:`2` and +430.0 ps, on the path from the read pointer of the W order queue into those registers (18 levels), where the design without it has +574 ps. The flow maps a register with reset and enable onto ``DFFASRHQNx1`` with an inverter and a wider enable gate on every bit. The gate at the port gives 26,162 cells and 3,444 um\ :sup:`2`, so it was kept. Its worst path (+276.7 ps, 14 levels) runs from the same read pointer through the client select to ``wr_dat_ready``, logic that neither change touches, behind a chain of buffers that placement built differently. The gate adds one level on the paths from WVALID and the slice registers to the port, and none of them is among the ten worst.
 
-The table gives the runs on the design with the gates, each made with its make target, which synthesized the netlist in one Yosys run. Run times are wall times on the shared eight-core machine, with layout runs and other builds beside them.
+The table gives the runs on release 1.3, with the duo-binary mode, each made with its make target, which synthesized the netlist in one Yosys run. Run times are wall times on the shared eight-core machine, with layout runs and other builds beside them.
 
 .. list-table::
    :header-rows: 1
@@ -1463,14 +1496,16 @@ The table gives the runs on the design with the gates, each made with its make t
      - Result
      - Run time
    * - Synthesis
-     - 891,895 cells with a cell area of 125,223 um² without the macros. They are 143,285 flip-flops (26,026 ``DFFASRHQNx1`` with asynchronous reset or set and 117,259 ``DFFHQx4`` without, most of them the arrays of 4,096 bits or less), 748,475 logic cells and 135 RAM macros (52 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 28 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``).
-     - 18 min 21 s, 3.4 GB
+     - 933,831 cells with a cell area of 130,543 um² without the macros. They are 147,145 flip-flops (26,301 ``DFFASRHQNx1`` with asynchronous reset or set and 120,844 ``DFFHQx4`` without), 786,545 logic cells and 141 RAM macros (57 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 29 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``).
+     - 23 min 8 s, 3.3 GB
    * - ``make top-gate-xstart``
      - Passed, 3,234 checks and none failed. Every output port was known in each of the 401 cycles after reset, payloads included, whether or not their valid was high. ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response.
-     - 14 min 48 s after the synthesis, nearly all of it the Icarus compilation, with a peak of 9.8 GB
+     - 6 min after the synthesis, 3 min of it the Icarus compilation
    * - ``make top-gate``
-     - Passed, 37 checks and none failed (seed 1, 2,850 cycles), with the same port signature as the test ``gate`` on the RTL in ``tb-test`` (9AF96038FF757D8E). Yosys flattened the netlist onto the cell functions into 145 MB of Verilog, and the C++ compilers started only after Verilator had released its memory.
-     - 28 min in all: 5 min 13 s to flatten (9.1 GB), 13 min 54 s to verilate (9.7 GB), 8 min 15 s to compile with two jobs (8.2 GB together) and 38 s to run
+     - Passed, 37 checks and none failed (seed 1, 2,850 cycles), with the same port signature as the test ``gate`` on the RTL in ``tb-test`` (9AF96038FF757D8E).
+     - 22 min in all: 3 min 49 s to flatten, 9 min 20 s to verilate, 8 min 28 s to compile with two jobs and 17 s to run
+
+The same checks on release 1.2 gave the same results on a netlist of 891,895 cells (143,285 flip-flops and 135 RAM macros), synthesized in 18 min 21 s. There ``make top-gate-xstart`` took 14 min 48 s after the synthesis with a peak of 9.8 GB, and ``make top-gate`` 28 min (9.1 GB to flatten, 9.7 GB to verilate and 8.2 GB for the two compile jobs). The duo-binary mode adds 41,936 cells to the reduced top, of which its four lanes account for 34,360 by the unit runs of the lane in both releases (Duo-binary area).
 
 Icarus needs close to 10 GB to compile the netlist. Two earlier compilations were killed at 6.8 GB and 8.9 GB when the machine ran out of memory, while other jobs held the rest of it.
 

@@ -60,7 +60,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the engine and interleaver tests, which compile all of it without optimization. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-A run of `.ci/run` of release 1.3 on a clean clone with an empty HOME passed every step in 28 minutes (1,694 s: lint 130 s, test 894 s, coverage 6 s, formal 141 s and mutants 523 s for 120 rows, with elab beside them) on the eight cores, while the lane's detailed route used three of them and a unit synthesis two, so it is not an idle-machine figure. Release 1.2 passed in 15 minutes (890 s) on all eight cores with the final report of one layout run beside it for its first minutes, and in 42 minutes (2,505 s) pinned to two cores (6 and 7) with `taskset` while layout and synthesis runs used the other six. Release 1.3 was not timed on two cores. Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
+A run of `.ci/run` of release 1.3 on a clean clone with an empty HOME passed every step in 28 minutes (1,694 s: lint 130 s, test 894 s, coverage 6 s, formal 141 s and mutants 523 s for 120 rows, with elab beside them) on the eight cores, while the lane's detailed route used three of them and a unit synthesis two, so it is not an idle-machine figure. Release 1.2 passed in 15 minutes (890 s) on all eight cores with the final report of one layout run beside it for its first minutes, and in 42 minutes (2,505 s) pinned to two cores (6 and 7) with `taskset` while layout and synthesis runs used the other six. Pinned to two cores (6 and 7) with `taskset`, release 1.3 passed in 58 minutes (3,488 s: lint 123 s, test 1,889 s, coverage 4 s, formal 236 s and mutants 1,236 s), while layout runs, a Yosys synthesis of the reduced top and its gate-level builds used the other six cores. Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
 
 | Target | What it does |
 |---|---|
@@ -138,7 +138,7 @@ Every figure below was measured on the design as released, except where the row 
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 93.0 % of branches (`alf_rr_depunct`); every file that the duo-binary mode changed at 100 % of both, except the lane package at 60 % of its branches, a gap of the coverage counting listed in the known issues; 389 of the 395 covergroup bins hit, the 62 duo-binary bins of CODE by K class by rate entry among them, and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 42 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units in both modes (32 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 116 of 120 killed, 2 waived with eqy proofs (M49, M56), 2 survivors listed in the known issues: M62 and M94, each proven equivalent with eqy beyond the two waivers; the 30 rows of the duo-binary mode (M112 to M141) are all killed | `make mutants` |
-| CI time | under 30 minutes on eight cores, under 90 minutes on two | release 1.3 on eight cores: 28 minutes (1,694 s) while a layout run of three threads and a synthesis run of two shared the machine; release 1.2: 15 minutes (890 s) on eight cores and 42 minutes (2,505 s) pinned to two cores (`taskset`); release 1.3 was not timed on two cores; every step passed in each run, each on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
+| CI time | under 30 minutes on eight cores, under 90 minutes on two | release 1.3: 28 minutes (1,694 s) on eight cores while a layout run of three threads and a synthesis run of two shared the machine, and 58 minutes (3,488 s) pinned to two cores (`taskset`) while layout runs used the other six; release 1.2: 15 minutes (890 s) on eight cores and 42 minutes (2,505 s) pinned to two cores; every step passed in each run, each on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 lanes of 41,931 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 1,785,633 cells (1,475,421 in release 1.2), plus the engine top's own logic, so four engines are about 7.1 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). By area after synthesis, the duo-binary mode makes a lane 20.8 % larger (5,471 against 4,528 um²) and an engine 14.6 % larger (348,094 against 303,673 um², with the engine top's box registers counted), as the Synthesis and timing document gives part by part in its section Duo-binary area. Of the other areas, only those of the encoder (28,751 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
 
