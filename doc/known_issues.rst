@@ -44,8 +44,8 @@ Checks that fail or have not run
      - Fails one check. The test rebuilds from its seed a block that the random test ``cov_sweep`` once drew, of K = 4,224 at R = 8/9 with 5 iterations at Es/N0 of 5 dB, decoded under the 16-bit CRC of parameter set 0, completes OK with 358 wrong bits in 287 of its 528 bytes. The design and the model agree on every bit and on the status. Long division of the decoded block by the generator gives its own CRC field (0x7166, against 0x71E7 sent), so this is a chance miss of the 16-bit CRC and not a fault of the check, which agrees with an independent long division on 1,280 random blocks of every K class (``make -f dv/model/model.mk model-test-crc``, which also rebuilds this block). A wrong block passes a 16-bit CRC with a probability of about 2^-16, about 0.2 % per quick run with its 130 failed blocks. A 16-bit CRC alone therefore cannot meet the rule that no bad block is reported good, and a parameter set with a 24-bit CRC lowers that probability to about 2^-24. The test stays in the suite and is listed in ``dv/tb/known_failures.tsv``, which reports it without failing the run. ``cov_sweep`` itself no longer draws that block, because its random draws follow the design's timing, which has changed since.
    * - Branch coverage of ``alf_lane_pkg`` (``make coverage``)
      - 6 of 10 branches (60 %), listed in ``dv/coverage/known_gaps.tsv``. The functions ``step_metric`` and ``pair_spread`` return from an arm of an ``if``, and Verilator counts no such arm, so four arms that run in every lane test show no count. Rewriting the two functions to return at their end would close the gap, and was not done in this release because it would move the lines of the lane's mutant rows and its laid-out netlist.
-   * - Gate-level checks and layout of the units that release 1.3 changed
-     - ``make top-gate`` and ``make top-gate-xstart`` were last run on release 1.2 and not on the design with the duo-binary mode, whose lane alone was laid out again and passed ``make lane-gate``, ``make lane-lec`` and ``make lane-gate-xstart``. The routed rows of the scheduler's parts, the HARQ combiner's parts, the output packer, the encoder's parts, the engine controller and the interleaver address generator are those of their designs before it: the mode widened the job context that they carry and changed the checker part, the header stage, the packer's committing header, the encoder's passes and setup, the controller and the address generator, and none of them was laid out again. Their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so.
+   * - Layout of the units that release 1.3 changed
+     - Of the units that the duo-binary mode changed, only the lane was laid out again, and it passed ``make lane-gate``, ``make lane-lec`` and ``make lane-gate-xstart``. The routed rows of the scheduler's parts, the HARQ combiner's parts, the output packer, the encoder's parts, the engine controller and the interleaver address generator are those of their designs before it: the mode widened the job context that they carry and changed the checker part, the header stage, the packer's committing header, the encoder's passes and setup, the controller and the address generator, and none of them was laid out again. Their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)

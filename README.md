@@ -132,8 +132,8 @@ Every figure below was measured on the design as released, except where the row 
 | Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out duo-binary lane, 98 s of proof | `make lane-lec` |
 | Lane unit test on the lane netlist | no failed check | 147,121 checks, 0 failed (54,042 binary and 50,986 duo-binary), on the routed netlist of the duo-binary lane | `make lane-gate` |
 | Lane started from unknown state, every control output known after reset | no unknown output | 16,267 checks, 0 failed, with 216 duo-binary window starts, on the RTL and on the routed netlist of the duo-binary lane | `make lane-xstart`, `make lane-gate-xstart` |
-| Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (891,895 cells), every output port known in each of the 401 cycles after reset, on the design of release 1.2 | `make top-gate-xstart` |
-| Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL, on the design of release 1.2 | `make top-gate` |
+| Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (933,831 cells), every output port known in each of the 401 cycles after reset, and five registers read back over AXI4-Lite | `make top-gate-xstart` |
+| Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 93.0 % of branches (`alf_rr_depunct`); every file that the duo-binary mode changed at 100 % of both, except the lane package at 60 % of its branches, a gap of the coverage counting listed in the known issues; 389 of the 395 covergroup bins hit, the 62 duo-binary bins of CODE by K class by rate entry among them, and 6 excluded with reasons | `make coverage` |
 | Unit proofs | every proof decided | all 42 proof tasks of the 8 proofs decided unbounded, among them the state-metric spread of both add-compare-select units in both modes (32 tasks), the encoder request table bound on the whole encoder, and the late-packet table of the stream matcher | `make formal` |
