@@ -802,6 +802,40 @@ The fourth run was made on release 1.1, with the loader's registered group ready
 
 The drop event of each stream matcher still reaches the drop counter without a register, and with the late-packet table it is the second worst pair, at +423.8 ps. The loader's group ready now leaves the loader from a flip-flop, and its pair with the HARQ combiner has +759.6 ps over 13 levels.
 
+The fifth run was made on release 1.3, with the duo-binary mode, whose job context widens the job ports between the scheduler, the loader, the HARQ combiner, the engines and the encoder by its CODE, M and W fields. Synthesis took 19 minutes and timing 14 minutes on one core of the loaded machine, with a peak of about 2.6 GB in timing. The top without the engines' contents was 834,596 cells and 142,422 um\ :sup:`2`. Every path between two units has positive slack, the worst +376.3 ps. The table gives the worst path of each pair in the fifth run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 10
+
+   * - Worst path of a pair of units
+     - Slack (ps)
+     - Levels
+   * - Rate recovery (matcher beat register) to the drop counter of the statistics
+     - +376.3
+     - 26
+   * - Encoder (matcher head) to the drop counter of the statistics
+     - +408.0
+     - 25
+   * - HARQ combiner (read pointer of the header stage's job queue) to the request number of rate recovery's matcher
+     - +418.2
+     - 24
+   * - Rate recovery (matcher free pointer) to the HARQ combiner's report
+     - +496.7
+     - 29
+   * - Rate recovery (matcher free pointer) to the encoder's completion marks
+     - +522.0
+     - 28
+   * - AXI master (read pointer of the W order queue) to the read pointer of the HARQ write port's sums
+     - +576.7
+     - 21
+   * - Channel loader (skid entry valid) to the HARQ combiner's input queue
+     - +771.8
+     - 12
+   * - Every other pair
+     - +606.8 or more
+     -
+
 Every handshake between units was then checked for combinational paths through more than one unit. Each unit under ``alf_top`` was read with Yosys on its own, flattened, with every flip-flop kept, and every combinational path from an input port to an output port was listed bit by bit. Three such paths exist: the output packer's ``res_ready`` and ``store_ready`` follow its result and store outcome inputs, and the scheduler's ``rep_ready`` follows every ``rep_valid`` through the round-robin grant of its report port. Every input that these outputs drive ends at flip-flops in the unit that receives it, so no combinational chain crosses two unit boundaries, in the reduced and in the shipped configuration. The longest path that crosses one boundary without a register is the report path from rate recovery through the scheduler's grant into the encoder's completion marks, about 35 gate levels in the mapped netlist, well below the path that failed. Outside the handshakes, the drop event of each stream matcher reaches the 64-bit drop counter in the host registers without a register, and the late-packet table of release 1.1 lengthens the matcher's side of it, so it should be read in the next timing run.
 
 Loader output queue
