@@ -1432,9 +1432,9 @@ The encoder's input buffer (``enc_buf``, 39 % utilization before clock tree synt
 
 The first run of the depuncturing pipeline's top part (``rr_depunct_top``, 70,762 cells after synthesis) passed clock tree synthesis with 11,842 hold buffers on 1,847 endpoints, at 45 % utilization, and global route without a hold violation. Its detailed route, on six cores with the machine to itself, left 27,313 violations after the first pass and was ended by the out-of-memory killer at 24.3 GB early in the second. The router's memory grew with the routed area, from 2.4 GB at the start of the first pass to 22 GB at its end. A second detailed route from the same global route, on four cores with the C library's allocator limited to two arenas (``MALLOC_ARENA_MAX``), held 7.9 GB at 10 % of the first pass against 8.3 GB in the first run, and was stopped there because it would not fit beside the runs that shared the machine. The part does not fit one machine of 24 GB. Its depuncturing logic is one module, so a further split needs its RTL divided into modules.
 
-The HARQ combiner's read port, write port and combining stage are routed (Unit results), on the design of release 1.2. The duo-binary mode since widened the job context that they carry by its CODE, M and W fields and changed none of their logic, and they were not laid out again. Their earlier runs did not finish. The read and write ports (``harq_rd``, ``harq_wr``) hold small macros, and their first runs stopped in clock tree synthesis at the flow's buffer limit with hold unmet at the macros' write data (-264 ps after 2,937 buffers and -82 ps after 2,053). Their second runs, with the median port reference and the higher buffer limit, met hold (3,657 and 2,473 buffers), and detailed placement could not legalize the buffers at 40 % (DPL-0036). The third run of the read port, at 30 % with 10 um between its macros, met hold after clock tree synthesis and was stopped in detailed route to free memory, and its fourth run, with the same settings, is the routed one. The write port's third run, at 30 %, is routed. The combining stage's first run passed global route and was stopped at the start of detailed route, and its second run is routed. The top part (``harq_top``, the combiner with its five parts as boxes) stopped in its first run in clock tree synthesis at the flow's buffer limit, after 7,997 hold buffers with -225.4 ps left at the header box's input registers, the pattern of the scheduler's top part. ``syn/pnr/config.mk`` now counts its port delays from the median flip-flop and raises its buffer limit, and its second run then met hold after clock tree synthesis with 2,550 buffers on 1,914 endpoints. It was stopped in global route to free the memory for the lane's detailed route and the final CI run.
+The HARQ combiner's read port, write port and combining stage are routed (Unit results), on the design of release 1.2. The duo-binary mode since widened the job context that they carry by its CODE, M and W fields and changed none of their logic, and they were not laid out again. Their earlier runs did not finish. The read and write ports (``harq_rd``, ``harq_wr``) hold small macros, and their first runs stopped in clock tree synthesis at the flow's buffer limit with hold unmet at the macros' write data (-264 ps after 2,937 buffers and -82 ps after 2,053). Their second runs, with the median port reference and the higher buffer limit, met hold (3,657 and 2,473 buffers), and detailed placement could not legalize the buffers at 40 % (DPL-0036). The third run of the read port, at 30 % with 10 um between its macros, met hold after clock tree synthesis and was stopped in detailed route to free memory, and its fourth run, with the same settings, is the routed one. The write port's third run, at 30 %, is routed. The combining stage's first run passed global route and was stopped at the start of detailed route, and its second run is routed. The top part (``harq_top``, the combiner with its five parts as boxes) stopped in its first run in clock tree synthesis at the flow's buffer limit, after 7,997 hold buffers with -225.4 ps left at the header box's input registers, the pattern of the scheduler's top part. ``syn/pnr/config.mk`` now counts its port delays from the median flip-flop and raises its buffer limit, and its second run then met hold after clock tree synthesis with 2,550 buffers on 1,914 endpoints. It was stopped in global route to free the memory for the lane's detailed route and the final CI run. Its third run, on release 1.3, met hold after clock tree synthesis in the same way (2,550 buffers on 1,914 endpoints) and passed global route with +583.2 ps of setup slack and 61 more hold buffers, at 46 % utilization and 8,115 um\ :sup:`2`. Its detailed route was ended by the out-of-memory killer at 14.7 GB, 80 % into the first pass with 2,855 violations, while the boundary bank's detailed route, a Yosys synthesis and a CI run shared the machine. The part has had three runs without a routed result, and the known issues list it.
 
-The boundary bank (``boundary_bank``) has 12,304 pins. Its first run stopped in pin placement, because they did not fit the perimeter of a die sized by utilization, and ``syn/pnr/config.mk`` now gives it a 170 um die. Its second run stopped in clock tree synthesis at the flow's buffer limit after 9,666 buffers on 6,150 endpoints, with -214 ps left at its row registers, which its capture inputs feed through one AND-OR against the 120 ps minimum input delay. ``syn/pnr/config.mk`` now sets the median port reference and the higher buffer limit for it, and its third run was stopped in global placement to free the machine. Its fourth run, with those settings, met hold after clock tree synthesis with 577 buffers on 524 endpoints, and was stopped in global route for the same reason as the HARQ combiner's top part. The top part of the boundary store (``boundary_top``) has not run.
+The boundary bank (``boundary_bank``) has 12,304 pins. Its first run stopped in pin placement, because they did not fit the perimeter of a die sized by utilization, and ``syn/pnr/config.mk`` now gives it a 170 um die. Its second run stopped in clock tree synthesis at the flow's buffer limit after 9,666 buffers on 6,150 endpoints, with -214 ps left at its row registers, which its capture inputs feed through one AND-OR against the 120 ps minimum input delay. ``syn/pnr/config.mk`` now sets the median port reference and the higher buffer limit for it, and its third run was stopped in global placement to free the machine. Its fourth run, with those settings, met hold after clock tree synthesis with 577 buffers on 524 endpoints, and was stopped in global route for the same reason as the HARQ combiner's top part. Its fifth run, on release 1.3 with the same settings, met hold after clock tree synthesis with 577 buffers on 524 endpoints, and passed global route with +328.1 ps of setup slack and 68 more hold buffers, at 22 % utilization on its 170 um die. Its detailed route reached 19.2 GB, with 8,923 violations at 70 % of the first pass, and was stopped there after 23 minutes, because it held most of the machine's memory and its route could not have finished in the time left. The bank has had five runs without a routed result, and the known issues list it. The top part of the boundary store is laid out at 16 lanes (``boundary_top_l16``, section Layout parts of the large units).
 
 The first run of the host registers placed them at 89 % on the 110 um die of the timing runs (9,953 um\ :sup:`2` of cells), passed clock tree synthesis with 31 hold buffers and global route without hold violations, and was stopped halfway through its first detailed-route pass, with 7,759 violations at 14 GB after 13 minutes. ``syn/pnr/config.mk`` now gives the unit a 160 um die for layout. The second run, on that die at 41 % (10,035 um\ :sup:`2` of cells), passed clock tree synthesis without hold violations and global route with one hold buffer, and was ended by the out-of-memory killer 4 minutes into detailed route, at 17.6 GB and 20 % of the first pass, while a scheduler part was routed beside it with about 7 GB. The host registers need a machine to themselves for detailed route, and the known issues list them.
 
