@@ -576,6 +576,8 @@ A line is a source line of a statement block that Verilator marks, and it is rea
 
 The shipped-configuration build (``tb-build-ship``) is built without counters, because they would make its 6-minute build about 2.6 times longer, as they do for the reduced build. In its place ``make test`` also runs the 32-lane engine test (``make -f dv/unit/engine/engine.mk engine-test-32``), and ``make coverage`` merges its data. Paths that only four engines of 32 lanes reach at the top level are not covered.
 
+The engine test also builds with 8 lanes (``make -f dv/unit/engine/engine.mk engine-test-8``), the size at which the engine top is laid out. It runs outside ``make test``, without coverage counters, and passed with 38 results and none failed in 36,794 cycles of its 270,000-cycle watchdog.
+
 Verilator counts no arm of an ``if`` that ends in a ``return`` inside a function, so a function with branches assigns its result to a variable and returns it at the end, as ``windows_of_k`` of ``alf_engine_ctrl`` does. ``steps_of_k`` of ``alf_chan_loader``, ``clamp_size`` of ``alf_host_regs``, and ``step_metric`` and ``pair_spread`` of ``alf_lane_pkg`` still return from an arm, and those arms show as not reached whether they run or not.
 
 Verilator places points only in code that some build elaborates. A generate branch that no build selects (the RAM macro mapping of the wrappers, for example) has no points and does not count against its file, so the figures say nothing about it. Expression and toggle coverage are not collected.
