@@ -153,39 +153,26 @@ boxed.boundary_top := rtl/engine/alf_boundary_bank.sv
 box.boundary_top := syn/unit/alf_boundary_bank_box.sv syn/unit/alf_box_core.sv
 keep.boundary_top := 1000
 
-# Reduced sizes of the parts that stay above 40,000 cells after every split. Each runs the same RTL
-# and boxes as its full part with a smaller configuration from syn/unit/alf_layout_pkg.sv: the engine
-# top with 8 lanes, the boundary store's top part with 16, the hard-decision store's top part with
-# all 32 lanes and a largest K of 2,048, because its array grows with K and not with the lanes, and
-# the loader with 8 lanes and a largest K of 2,048, which keeps its banks at the 128 rows and the
-# macros of the full loader.
-top.engine_top_l8 := alf_engine
-params.engine_top_l8 := CFG alf_layout_pkg::CFG_LANES8
-boxed.engine_top_l8 := $(boxed.engine_top)
-box.engine_top_l8 := $(box.engine_top)
-keep.engine_top_l8 := 1000
-top.loader_l8 := alf_chan_loader
-params.loader_l8 := CFG alf_layout_pkg::CFG_LANES8_K2048
-top.boundary_top_l16 := alf_boundary
-params.boundary_top_l16 := CFG alf_layout_pkg::CFG_LANES16
-boxed.boundary_top_l16 := $(boxed.boundary_top)
-box.boundary_top_l16 := $(box.boundary_top)
-keep.boundary_top_l16 := 1000
-top.hd_store_top_k2048 := alf_hd_store
-params.hd_store_top_k2048 := CFG alf_layout_pkg::CFG_K2048
-boxed.hd_store_top_k2048 := $(boxed.hd_store_top)
-box.hd_store_top_k2048 := $(box.hd_store_top)
-keep.hd_store_top_k2048 := 1000
-
 # Raise the frontend's unroll limit for the parts whose boxes fold more than 4,000 input bits in one
 # loop (the boundary box in the engine, the checker box with its parameter sets in the scheduler,
 # the bank boxes in the boundary store)
 slang.engine_core := --unroll-limit=100000
 slang.boundary_top := --unroll-limit=100000
 slang.engine_top := --unroll-limit=100000
-slang.engine_top_l8 := --unroll-limit=100000
-slang.boundary_top_l16 := --unroll-limit=100000
 slang.sched_top := --unroll-limit=100000
+
+# Reduced sizes of the parts that stay above 40,000 cells after every split. Each runs the same RTL
+# and boxes as its full part with a smaller configuration from syn/unit/alf_layout_pkg.sv: the engine
+# top with 8 lanes, the boundary store's top part with 16, the hard-decision store's top part with
+# all 32 lanes and a largest K of 2,048, because its array grows with K and not with the lanes, and
+# the loader with 8 lanes and a largest K of 2,048, which keeps its banks at the 128 rows and the
+# macros of the full loader.
+reduce = $(foreach v,top boxed box keep slang,$(eval $(v).$(1) := $($(v).$(2)))) \
+         $(eval params.$(1) := CFG alf_layout_pkg::$(3))
+$(call reduce,engine_top_l8,engine_top,CFG_LANES8)
+$(call reduce,loader_l8,loader,CFG_LANES8_K2048)
+$(call reduce,boundary_top_l16,boundary_top,CFG_LANES16)
+$(call reduce,hd_store_top_k2048,hd_store_top,CFG_K2048)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(top.$(UNIT))
