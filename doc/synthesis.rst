@@ -1045,6 +1045,17 @@ Unit results
      - 98 min
      - 3.9 GB
      - ``make pnr PNR_UNITS=engine_ctrl``
+   * - Engine top at 8 lanes (``alf_engine``, submodules as boxes, ``engine_top_l8``), port delays from the median flip-flop
+     - 34,182
+     - 9,077
+     - 43.6 %
+     - +1,104.3
+     - 0
+     - +17.3
+     - 0
+     - 84 min
+     - 16.3 GB
+     - ``make pnr PNR_UNITS=engine_top_l8``
    * - Stream matcher with the parameters of rate recovery (``alf_stream_match``)
      - 14,877
      - 2,065
@@ -1255,7 +1266,7 @@ Unit results
      - 17.6 GB
      - ``make pnr PNR_UNITS=rate_rec_top``
 
-The eleven units and twelve parts meet every target of the layout. The AXI master, on its 100 um die with its port delays counted from one of its registers (section Layout), needed 29 hold buffers after clock tree synthesis and 7 after global route. It also has +994.0 ps of setup slack at the fast corner and +25.2 ps of hold slack at the slow corner, and its detailed route went from 7,575 violations after its first pass to none after its twentieth, in 47 minutes on two cores. It was laid out on the released design, with its W channel zeroed while WVALID is low. The scheduler's completion part, one of the layout parts of section Layout parts of the large units, needed 2,697 hold buffers on 2,394 endpoints after clock tree synthesis, none after global route, and seven detailed-route passes (5,810 violations after the first). It also has +1,098.2 ps of setup slack at the fast corner and +55.2 ps of hold slack at the slow corner. The hazard part needed 102 hold buffers on 228 endpoints and eight passes (7,015 violations after the first), and has +1,172.6 ps and +51.2 ps at the other corners. The fetch part needed 5,120 hold buffers on 1,388 endpoints after clock tree synthesis and one after global route, and four passes (6,608 violations after the first), and has +748.2 ps and +61.6 ps at the other corners. The scale slice of rate recovery needed no hold buffer and four detailed-route passes (754 violations after the first), and has +1,070.1 ps and +34.5 ps at the other corners. The encoder's top part needed 2,538 hold buffers on 956 endpoints and five passes (6,859 violations after the first), and has +1,073.5 ps and +52.5 ps at the other corners. The encoder's second pass needed 3,798 hold buffers on 516 endpoints after clock tree synthesis and one after global route, and five passes (10,525 violations after the first), and has +838.8 ps and +53.6 ps at the other corners. Its detailed route was paused for 39 minutes while two other routes shared the memory, and that pause is part of its run time. The first run of rate recovery's top part stopped in clock tree synthesis, where the registers of the matcher box and the inputs of the job RAM's macros missed hold by up to 342 ps against the ideal port clock, and hold repair reached the buffer limit after 10,593 buffers with -155 ps left. Its second run counted the port delays from one of its registers (section Layout), needed 2,311 hold buffers on 1,117 endpoints after clock tree synthesis and 34 after global route, and seven passes (10,003 violations after the first) on four cores, and has +1,034.3 ps of setup slack at the fast corner and +26.0 ps of hold slack at the slow corner. The first run of the checker part (``sched_check``, 50 hold buffers, 45 % utilization) was stopped at the end of its first detailed-route pass with 10,775 violations, to free the machine. Its second run, at the 30 % utilization that ``syn/pnr/config.mk`` now sets, needed 59 hold buffers on 40 endpoints and eight passes (10,587 violations after the first) on two cores, and has +943.3 ps of setup slack at the fast corner and +41.9 ps of hold slack at the slow corner. The first run of the scheduler's top part (``sched_top``) stopped in clock tree synthesis, where 8,109 endpoints missed hold by up to 271 ps, nearly all of them box registers behind the parameter-set inputs, which run from the ports straight into the checker box, and hold repair reached the flow's buffer limit after 8,582 buffers with -239 ps left. The second run counted its port delays from one of its registers (section Layout). Then 7,431 endpoints, the same box registers, missed hold by up to 34.4 ps after clock tree synthesis, because a 20 ps minimum input delay leaves no room for the skew of a 12,685-sink tree, and hold repair again stopped at the buffer limit, after 8,586 buffers with -1.6 ps left. Its third run counted the port delays from the median flip-flop once the tree was built and allowed hold repair buffers up to 50 % of the instances (``port_ref`` 2 and ``hold_buf`` in ``syn/pnr/config.mk``, section Layout). It met hold after clock tree synthesis with 11,711 buffers on 7,375 endpoints and after global route with 165 more, and its detailed route went from 9,119 violations after the first pass through 1,000, 556, 11, 3 and 3 to one, which stayed for sixteen passes before the 23rd cleared it, on four cores at 16.8 GB. It has +797.6 ps of setup slack at the fast corner and +12.6 ps of hold slack at the slow corner. The stream matcher of rate recovery, laid out as released in 1.1 with its late-packet table, also has +854.2 ps of setup slack at the fast corner and +54.0 ps of hold slack at the slow corner, the repetition combiner +1,199.4 ps and +49.5 ps, and the encoder's coded-stream repeater +841.7 ps and +104.7 ps. They ran on two cores each while other builds loaded the machine, on the design before the port payloads were zeroed while their valid is low (section Top netlist results), which adds one AND gate at each payload output of the matcher and the repeater. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The output packer was laid out before it wrote HARQ_FMT into the committing header, and the bit-stream matcher before its late-packet table and its zeroed request fields, so neither row is the unit as released. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher. The HARQ combiner's quantizer, on two cores, needed 981 hold buffers on 524 endpoints after clock tree synthesis and none after global route, and five detailed-route passes (2,970 violations after the first), and has +980.9 ps of setup slack at the fast corner and +44.3 ps of hold slack at the slow corner. Its header stage needed 1,232 hold buffers on 2,336 endpoints after clock tree synthesis and none after global route, and four passes (2,494 violations after the first), and has +956.3 ps and +52.9 ps at the other corners.
+The eleven units and sixteen parts, one of them at a reduced size, meet every target of the layout. The AXI master, on its 100 um die with its port delays counted from one of its registers (section Layout), needed 29 hold buffers after clock tree synthesis and 7 after global route. It also has +994.0 ps of setup slack at the fast corner and +25.2 ps of hold slack at the slow corner, and its detailed route went from 7,575 violations after its first pass to none after its twentieth, in 47 minutes on two cores. It was laid out on the released design, with its W channel zeroed while WVALID is low. The scheduler's completion part, one of the layout parts of section Layout parts of the large units, needed 2,697 hold buffers on 2,394 endpoints after clock tree synthesis, none after global route, and seven detailed-route passes (5,810 violations after the first). It also has +1,098.2 ps of setup slack at the fast corner and +55.2 ps of hold slack at the slow corner. The hazard part needed 102 hold buffers on 228 endpoints and eight passes (7,015 violations after the first), and has +1,172.6 ps and +51.2 ps at the other corners. The fetch part needed 5,120 hold buffers on 1,388 endpoints after clock tree synthesis and one after global route, and four passes (6,608 violations after the first), and has +748.2 ps and +61.6 ps at the other corners. The scale slice of rate recovery needed no hold buffer and four detailed-route passes (754 violations after the first), and has +1,070.1 ps and +34.5 ps at the other corners. The encoder's top part needed 2,538 hold buffers on 956 endpoints and five passes (6,859 violations after the first), and has +1,073.5 ps and +52.5 ps at the other corners. The encoder's second pass needed 3,798 hold buffers on 516 endpoints after clock tree synthesis and one after global route, and five passes (10,525 violations after the first), and has +838.8 ps and +53.6 ps at the other corners. Its detailed route was paused for 39 minutes while two other routes shared the memory, and that pause is part of its run time. The first run of rate recovery's top part stopped in clock tree synthesis, where the registers of the matcher box and the inputs of the job RAM's macros missed hold by up to 342 ps against the ideal port clock, and hold repair reached the buffer limit after 10,593 buffers with -155 ps left. Its second run counted the port delays from one of its registers (section Layout), needed 2,311 hold buffers on 1,117 endpoints after clock tree synthesis and 34 after global route, and seven passes (10,003 violations after the first) on four cores, and has +1,034.3 ps of setup slack at the fast corner and +26.0 ps of hold slack at the slow corner. The first run of the checker part (``sched_check``, 50 hold buffers, 45 % utilization) was stopped at the end of its first detailed-route pass with 10,775 violations, to free the machine. Its second run, at the 30 % utilization that ``syn/pnr/config.mk`` now sets, needed 59 hold buffers on 40 endpoints and eight passes (10,587 violations after the first) on two cores, and has +943.3 ps of setup slack at the fast corner and +41.9 ps of hold slack at the slow corner. The first run of the scheduler's top part (``sched_top``) stopped in clock tree synthesis, where 8,109 endpoints missed hold by up to 271 ps, nearly all of them box registers behind the parameter-set inputs, which run from the ports straight into the checker box, and hold repair reached the flow's buffer limit after 8,582 buffers with -239 ps left. The second run counted its port delays from one of its registers (section Layout). Then 7,431 endpoints, the same box registers, missed hold by up to 34.4 ps after clock tree synthesis, because a 20 ps minimum input delay leaves no room for the skew of a 12,685-sink tree, and hold repair again stopped at the buffer limit, after 8,586 buffers with -1.6 ps left. Its third run counted the port delays from the median flip-flop once the tree was built and allowed hold repair buffers up to 50 % of the instances (``port_ref`` 2 and ``hold_buf`` in ``syn/pnr/config.mk``, section Layout). It met hold after clock tree synthesis with 11,711 buffers on 7,375 endpoints and after global route with 165 more, and its detailed route went from 9,119 violations after the first pass through 1,000, 556, 11, 3 and 3 to one, which stayed for sixteen passes before the 23rd cleared it, on four cores at 16.8 GB. It has +797.6 ps of setup slack at the fast corner and +12.6 ps of hold slack at the slow corner. The stream matcher of rate recovery, laid out as released in 1.1 with its late-packet table, also has +854.2 ps of setup slack at the fast corner and +54.0 ps of hold slack at the slow corner, the repetition combiner +1,199.4 ps and +49.5 ps, and the encoder's coded-stream repeater +841.7 ps and +104.7 ps. They ran on two cores each while other builds loaded the machine, on the design before the port payloads were zeroed while their valid is low (section Top netlist results), which adds one AND gate at each payload output of the matcher and the repeater. The engine controller also has +975.7 ps of setup slack at the fast corner and +41.5 ps of hold slack at the slow corner, and its detailed route left 1,896 violations after its first pass, 23 before its last and none after it, on three cores of the loaded machine. The output packer also has +936.7 ps of setup slack at the fast corner and +49.5 ps of hold slack at the slow corner, and the CRC +1,219.4 ps and +42.5 ps. The output packer was laid out before it wrote HARQ_FMT into the committing header, and the bit-stream matcher before its late-packet table and its zeroed request fields, so neither row is the unit as released. The lane ran on four cores of the loaded machine, with 98 minutes of detailed route at a peak of 11.2 GB. Its routed netlist holds 36,136 cells against 33,341 after synthesis, and its figures come from the summary of an earlier form of ``syn/pnr/report.tcl``, which counted every instance, filler and tap cells included (87,604). Detailed route left 8,272 violations after its first pass, 1,015, 641 and 23 after the next three, and none after the last. The statistics unit and the bit-stream matcher also have positive slack at the other corner of each check: +705.5 ps of setup slack at the fast corner and +60.1 ps of hold slack at the slow corner for the statistics unit, and +914.9 ps and +27.4 ps for the bit-stream matcher. The HARQ combiner's quantizer, on two cores, needed 981 hold buffers on 524 endpoints after clock tree synthesis and none after global route, and five detailed-route passes (2,970 violations after the first), and has +980.9 ps of setup slack at the fast corner and +44.3 ps of hold slack at the slow corner. Its header stage needed 1,232 hold buffers on 2,336 endpoints after clock tree synthesis and none after global route, and four passes (2,494 violations after the first), and has +956.3 ps and +52.9 ps at the other corners.
 
 The statistics unit synthesizes to 14,603 cells with 2,489 flip-flops, more than the 3,671 cells of the Results table, which were measured on an earlier version of the unit. The floorplan adds one tie cell per flip-flop for the unused asynchronous set pin of ``DFFASRHQNx1``, clock tree synthesis adds 158 clock buffers and hold repair adds 33 buffers. Its die is about 76 um square. Detailed route left 3,988 violations after its first pass, 257 after the second, 130 after the third and none after the fourth. The bit-stream matcher was 3,087 cells after synthesis in its layout run, before its request fields were zeroed (3,966 cells in the Results table), and the flow adds 125 tie cells, 28 clock buffers and 78 hold buffers. Its detailed route went from 668 violations after the first pass to none after the fourth.
 
@@ -1332,7 +1343,7 @@ A layout run must finish within a few hours, so a unit of more than about 90,000
    * -
      - ``harq_comb``
      - ``alf_harq_comb``
-     - 22,272, stopped (section Units not laid out)
+     - 22,272, routed (Unit results)
    * -
      - ``harq_hdr``
      - ``alf_harq_hdr``
@@ -1344,11 +1355,11 @@ A layout run must finish within a few hours, so a unit of more than about 90,000
    * -
      - ``harq_rd``
      - ``alf_harq_rd``
-     - 9,406, stopped (section Units not laid out)
+     - 9,406, routed (Unit results)
    * -
      - ``harq_wr``
      - ``alf_harq_wr``
-     - 7,503, stopped (section Units not laid out)
+     - 7,503, routed (Unit results)
    * - Extrinsic memory (58,743)
      - ``ext_mem_top``
      - ``alf_ext_mem``, both bank networks as boxes
@@ -1420,7 +1431,7 @@ These runs of the bank networks and the first run of the AXI master were made be
 
 The second runs of both bank networks, at 20 % utilization on two cores each, also stopped in detailed route. The read network (3,048 um\ :sup:`2` of cells, 28 hold buffers after clock tree synthesis and no hold violation after global route) had 4,807 violations halfway through its first detailed-route pass and 19,183 at its end, after 23 minutes at 11.3 GB, and was stopped there to free memory for the other runs. The write network (3,130 um\ :sup:`2`, 6 hold buffers) was ended by the out-of-memory killer at 9.5 GB halfway through its first pass, with 3,614 violations, while two other layout runs and a CI run shared the 24 GB. The larger die raised the router's memory from about 6 GB to between 9 and 11 GB and did not lower the violations of the first pass. Each bank network has had two runs without a routed result, and the known issues list them.
 
-Of the units above 30,000 cells, the lane, the AXI master and the layout parts in Unit results are routed. The host registers, the metric stack and the channel buffers have had two runs each without a routed result (below), the scheduler's top part is routed in its third run (section Unit results), and the channel loader, the HARQ combiner's top part, combining stage and read and write ports, the hard-decision and boundary stores, the engine top and the depuncturing top of rate recovery have no finished run (the depuncturing top ran out of memory in detailed route, below), and the extrinsic memory has had two runs without a routed result. Their timing comes from ``make synth`` only. The lane's runs are listed below.
+Of the units above 30,000 cells, the lane, the AXI master and the layout parts in Unit results are routed. The host registers, the metric stack, the channel buffers and the extrinsic memory have had two runs each without a routed result, the HARQ combiner's top part three and the boundary bank five (all below), and the scheduler's top part is routed in its third run (section Unit results). The depuncturing top of rate recovery ran out of memory in detailed route (below), and the channel loader, the engine top and the top parts of the two stores have had one run each at a reduced size, of which the engine top is routed (Unit results) and the other three have no finished detailed route (below). Their timing comes from ``make synth`` and from the global route of these runs. The lane's runs are listed below.
 
 The metric stack (``metric_stack``) has had two runs, on three cores each. Its twelve ``fakeram7_64x256`` macros spread over a die of about 243 um, and their clock tree reached them through sinks of 338 um of wire on average, far later than the 120 ps minimum input delay. In the first run, with the port delays against the ideal clock, 2,116 read-data outputs missed setup by up to 874 ps after clock tree synthesis (253 ps after repair), and every macro input (9,227 endpoints, the write data first) missed hold by up to 615 ps. Hold repair stopped at the flow's buffer limit after 11,490 buffers with -547 ps left. The second run counted the port delays from one of its registers (``port_ref`` in ``syn/pnr/config.mk``). Setup was then met after repair, and 1,160 macro inputs missed hold by up to 201 ps, because the macros' clock still arrives about 200 ps after that register's. Hold repair met its 20 ps margin with 8,330 buffers, which detailed placement could not then legalize (DPL-0036), so the run stopped in clock tree synthesis. The known issues list the unit.
 
@@ -1435,6 +1446,41 @@ The first run of the depuncturing pipeline's top part (``rr_depunct_top``, 70,76
 The HARQ combiner's read port, write port and combining stage are routed (Unit results), on the design of release 1.2. The duo-binary mode since widened the job context that they carry by its CODE, M and W fields and changed none of their logic, and they were not laid out again. Their earlier runs did not finish. The read and write ports (``harq_rd``, ``harq_wr``) hold small macros, and their first runs stopped in clock tree synthesis at the flow's buffer limit with hold unmet at the macros' write data (-264 ps after 2,937 buffers and -82 ps after 2,053). Their second runs, with the median port reference and the higher buffer limit, met hold (3,657 and 2,473 buffers), and detailed placement could not legalize the buffers at 40 % (DPL-0036). The third run of the read port, at 30 % with 10 um between its macros, met hold after clock tree synthesis and was stopped in detailed route to free memory, and its fourth run, with the same settings, is the routed one. The write port's third run, at 30 %, is routed. The combining stage's first run passed global route and was stopped at the start of detailed route, and its second run is routed. The top part (``harq_top``, the combiner with its five parts as boxes) stopped in its first run in clock tree synthesis at the flow's buffer limit, after 7,997 hold buffers with -225.4 ps left at the header box's input registers, the pattern of the scheduler's top part. ``syn/pnr/config.mk`` now counts its port delays from the median flip-flop and raises its buffer limit, and its second run then met hold after clock tree synthesis with 2,550 buffers on 1,914 endpoints. It was stopped in global route to free the memory for the lane's detailed route and the final CI run. Its third run, on release 1.3, met hold after clock tree synthesis in the same way (2,550 buffers on 1,914 endpoints) and passed global route with +583.2 ps of setup slack and 61 more hold buffers, at 46 % utilization and 8,115 um\ :sup:`2`. Its detailed route was ended by the out-of-memory killer at 14.7 GB, 80 % into the first pass with 2,855 violations, while the boundary bank's detailed route, a Yosys synthesis and a CI run shared the machine. The part has had three runs without a routed result, and the known issues list it.
 
 The boundary bank (``boundary_bank``) has 12,304 pins. Its first run stopped in pin placement, because they did not fit the perimeter of a die sized by utilization, and ``syn/pnr/config.mk`` now gives it a 170 um die. Its second run stopped in clock tree synthesis at the flow's buffer limit after 9,666 buffers on 6,150 endpoints, with -214 ps left at its row registers, which its capture inputs feed through one AND-OR against the 120 ps minimum input delay. ``syn/pnr/config.mk`` now sets the median port reference and the higher buffer limit for it, and its third run was stopped in global placement to free the machine. Its fourth run, with those settings, met hold after clock tree synthesis with 577 buffers on 524 endpoints, and was stopped in global route for the same reason as the HARQ combiner's top part. Its fifth run, on release 1.3 with the same settings, met hold after clock tree synthesis with 577 buffers on 524 endpoints, and passed global route with +328.1 ps of setup slack and 68 more hold buffers, at 22 % utilization on its 170 um die. Its detailed route reached 19.2 GB, with 8,923 violations at 70 % of the first pass, and was stopped there after 23 minutes, because it held most of the machine's memory and its route could not have finished in the time left. The bank has had five runs without a routed result, and the known issues list it. The top part of the boundary store is laid out at 16 lanes (``boundary_top_l16``, section Layout parts of the large units).
+
+The four parts laid out at reduced sizes (section Layout parts of the large units) had one run each on release 1.3, each with its port delays counted from the median flip-flop and the higher buffer limit (``syn/pnr/config.mk``). Each passed clock tree synthesis and global route with no hold violation and positive setup slack, as the table gives. Their detailed routes took more memory than the machine had beside the other runs, between 10.8 and 14.9 GB within their first passes, so only one of them could route at a time, and only the engine top finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Hold buffers after clock tree synthesis and after global route
+     - Utilization and area after global route
+     - Setup WNS after global route (ps)
+     - Detailed route
+   * - ``loader_l8``
+     - 1,135 on 890 endpoints, none
+     - 42 %, 11,519 um\ :sup:`2`
+     - +226.9
+     - 2,063 violations at 30 % of the first pass, at 11.9 GB, stopped
+   * - ``engine_top_l8``
+     - 1,454 on 849 endpoints, 8
+     - 44 %, 9,147 um\ :sup:`2`
+     - +1,064.6
+     - routed in four passes (6,745, 157, 62 and no violations), 62 minutes at up to 16.3 GB
+   * - ``hd_store_top_k2048``
+     - 73 on 44 endpoints, none
+     - 42 %, 5,139 um\ :sup:`2`
+     - +396.5
+     - 17,625 violations after the first pass (23 minutes, 10.8 GB), 10,891 at 60 % of the second, stopped
+   * - ``boundary_top_l16``
+     - 4,295 on 5,905 endpoints, 31
+     - 47 %, 7,617 um\ :sup:`2`
+     - +263.4
+     - stopped in pin access, before the first pass
+
+The engine top's first detailed route was ended by the out-of-memory killer at 9.2 GB, 10 % into its first pass, while the reduced top's gate-level build shared the machine, and its second was stopped in pin access to free memory. Its third, taken on from the same global route (``PNR_RESUME=1``), routed with no violation and no negative slack at either corner (Unit results). It also has +1,423.1 ps of setup slack at the fast corner and +22.8 ps of hold slack at the slow corner. The hard-decision store's top part was stopped after 45 minutes of detailed route, because its violations were falling too slowly to finish in the time left, to free the memory for the engine top and the loader. The loader and the boundary store's top part were stopped when the machine's free memory fell below 2 GB, to keep the older routes alive. The congestion of the hard-decision store's top part points at its array and column selects, and its next run should take a lower utilization. The known issues list the other three parts.
+
+A run of the HARQ combiner's header stage (``harq_hdr``) on release 1.3 passed clock tree synthesis with 1,694 hold buffers and global route with +280.6 ps and no hold violation, and was stopped at half of its first detailed-route pass, with 2,365 violations at 5.8 GB, to free memory for the reduced parts. Its routed row in Unit results is of release 1.2.
 
 The first run of the host registers placed them at 89 % on the 110 um die of the timing runs (9,953 um\ :sup:`2` of cells), passed clock tree synthesis with 31 hold buffers and global route without hold violations, and was stopped halfway through its first detailed-route pass, with 7,759 violations at 14 GB after 13 minutes. ``syn/pnr/config.mk`` now gives the unit a 160 um die for layout. The second run, on that die at 41 % (10,035 um\ :sup:`2` of cells), passed clock tree synthesis without hold violations and global route with one hold buffer, and was ended by the out-of-memory killer 4 minutes into detailed route, at 17.6 GB and 20 % of the first pass, while a scheduler part was routed beside it with about 7 GB. The host registers need a machine to themselves for detailed route, and the known issues list them.
 

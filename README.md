@@ -129,6 +129,7 @@ Every figure below was measured on the design as released, except where the row 
 | Layout of the encoder's top part (the encoder with its buffers, second pass, matcher and repeater as boxes), its second pass and its input buffer (one of three alike buffers) | as above | top part +362.3 ps setup, +17.9 ps hold, 32,664 cells, 5,467 um², 43.3 % utilization; second pass +231.1 ps setup, +20.5 ps hold, 44,317 cells, 5,869 um², 44.1 % utilization; input buffer +458.6 ps setup, +45.0 ps hold, 45,261 cells, 6,750 um², 41.5 % utilization; TNS 0 and no route violation in any | `make pnr PNR_UNITS="enc_top enc_pass2 enc_buf"` |
 | Layout of the HARQ combiner's quantizer and header stage | as above | quantizer +416.1 ps setup, +49.4 ps hold, 11,526 cells, 1,328 um², 44.1 % utilization; header stage +391.7 ps setup, +42.3 ps hold, 16,939 cells, 2,322 um², 43.2 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="harq_quant harq_hdr"` |
 | Layout of the HARQ combiner's read port, write port and combining stage | as above | read port +553.3 ps setup, +9.4 ps hold, 14,180 cells, 6,719 um², 31.9 % utilization; write port +345.3 ps setup, +12.3 ps hold, 10,945 cells, 2,540 um², 33.8 % utilization; combining stage +186.4 ps setup, +36.1 ps hold, 31,144 cells, 3,525 um², 50.5 % utilization; TNS 0 and no route violation in any, on the design of release 1.2 | `make pnr PNR_UNITS="harq_rd harq_wr harq_comb"` |
+| Layout of the channel loader, the engine top and the two stores' top parts at reduced sizes | as above | engine top at 8 lanes routed: setup WNS +1,104.3 ps and TNS 0 at the slow corner, hold WNS +17.3 ps at the fast corner, no route violation, 34,182 cells, 9,077 um², 43.6 % utilization; the other three not routed and listed in the known issues; each of the four passed clock tree synthesis and global route on release 1.3 with no hold violation and setup WNS of +226.9 ps (loader, 8 lanes, K up to 2,048), +1,064.6 ps (engine top, 8 lanes), +396.5 ps (hard-decision store's top part, K up to 2,048) and +263.4 ps (boundary store's top part, 16 lanes) | `make pnr PNR_UNITS="loader_l8 engine_top_l8 hd_store_top_k2048 boundary_top_l16"` |
 | Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out duo-binary lane, 98 s of proof | `make lane-lec` |
 | Lane unit test on the lane netlist | no failed check | 147,121 checks, 0 failed (54,042 binary and 50,986 duo-binary), on the routed netlist of the duo-binary lane | `make lane-gate` |
 | Lane started from unknown state, every control output known after reset | no unknown output | 16,267 checks, 0 failed, with 216 duo-binary window starts, on the RTL and on the routed netlist of the duo-binary lane | `make lane-xstart`, `make lane-gate-xstart` |
