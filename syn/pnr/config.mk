@@ -72,12 +72,6 @@ port_ref.harq_rd := 2
 port_ref.harq_wr := 2
 port_ref.boundary_bank := 2
 port_ref.harq_top := 2
-
-# The reduced parts take the settings that the full parts of the same kind needed
-port_ref.engine_top_l8 := 2
-port_ref.boundary_top_l16 := 2
-port_ref.hd_store_top_k2048 := 2
-port_ref.loader_l8 := 2
 export ALF_PORT_REF = $(or $(port_ref.$(UNIT)),0)
 
 # Let hold repair insert buffers up to this share of the instances in percent, where the flow's
@@ -90,10 +84,11 @@ hold_buf.harq_rd := 50
 hold_buf.harq_wr := 50
 hold_buf.boundary_bank := 50
 hold_buf.harq_top := 50
-hold_buf.engine_top_l8 := 50
-hold_buf.boundary_top_l16 := 50
-hold_buf.hd_store_top_k2048 := 50
-hold_buf.loader_l8 := 50
+
+# Give the parts laid out at reduced sizes the median port reference and the higher buffer limit,
+# because each has box registers or macros behind its ports like the parts above
+$(foreach unit,engine_top_l8 boundary_top_l16 hd_store_top_k2048 loader_l8, \
+  $(eval port_ref.$(unit) := 2)$(eval hold_buf.$(unit) := 50))
 export ALF_HOLD_BUFFER_PERCENT = $(or $(hold_buf.$(UNIT)),0)
 export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/repair_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/repair_hook.tcl
