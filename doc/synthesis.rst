@@ -930,7 +930,7 @@ The 4-bit format adds 12,052 cells to the combiner. The quantize stage (``u_quan
 Layout
 ------
 
-``make pnr`` takes each unit named in ``PNR_UNITS`` (``lane`` by default) through the stock flow to detailed route and the final report, one unit at a time, because a routed unit can take most of the memory. It uses ``syn/pnr/config.mk``, which reads the unit table of ``syn/unit/config.mk`` and turns the timing-driven and routability-driven placement passes back on, and the same constraint file as the unit runs. Clock tree synthesis builds a real tree, and hold is repaired at the fast corner with a margin of 20 ps. Each unit builds in ``build/pnr/<unit>``, which is emptied before the run because the flow does not rebuild a step when only the configuration has changed.
+``make pnr`` takes each unit named in ``PNR_UNITS`` (``lane`` by default) through the stock flow to detailed route and the final report, one unit at a time, because a routed unit can take most of the memory. It uses ``syn/pnr/config.mk``, which reads the unit table of ``syn/unit/config.mk`` and turns the timing-driven and routability-driven placement passes back on, and the same constraint file as the unit runs. Clock tree synthesis builds a real tree, and hold is repaired at the fast corner with a margin of 20 ps. Each unit builds in ``build/pnr/<unit>``, which is emptied before the run because the flow does not rebuild a step when only the configuration has changed. With ``PNR_RESUME=1`` the folder is kept, and a stopped run goes on from its last finished step, for example a detailed route stopped for memory from its global route.
 
 The constraints give every data port a maximum delay of 20 % of the period and a separate minimum delay. An input's minimum is 120 ps, because a neighbouring unit launches it from the same clock tree, so its earliest arrival carries the tree's insertion delay and a clock-to-q. With a minimum of 0 against the ideal port clock, hold repair padded every input of the lane and stopped at the flow's buffer limit. An output's minimum is 0.
 
