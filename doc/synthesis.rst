@@ -1461,7 +1461,7 @@ The four parts laid out at reduced sizes (section Layout parts of the large unit
      - 1,135 on 890 endpoints, none
      - 42 %, 11,519 um\ :sup:`2`
      - +226.9
-     - 2,063 violations at 30 % of the first pass, at 11.9 GB, stopped
+     - 11,526 violations after the first pass (18 minutes, up to 14.8 GB), stopped
    * - ``engine_top_l8``
      - 1,454 on 849 endpoints, 8
      - 44 %, 9,147 um\ :sup:`2`
@@ -1476,9 +1476,9 @@ The four parts laid out at reduced sizes (section Layout parts of the large unit
      - 4,295 on 5,905 endpoints, 31
      - 47 %, 7,617 um\ :sup:`2`
      - +263.4
-     - stopped in pin access, before the first pass
+     - no violation at 10 % of the first pass, at 5.2 GB, stopped
 
-The engine top's first detailed route was ended by the out-of-memory killer at 9.2 GB, 10 % into its first pass, while the reduced top's gate-level build shared the machine, and its second was stopped in pin access to free memory. Its third, taken on from the same global route (``PNR_RESUME=1``), routed with no violation and no negative slack at either corner (Unit results). It also has +1,423.1 ps of setup slack at the fast corner and +22.8 ps of hold slack at the slow corner. The hard-decision store's top part was stopped after 45 minutes of detailed route, because its violations were falling too slowly to finish in the time left, to free the memory for the engine top and the loader. The loader and the boundary store's top part were stopped when the machine's free memory fell below 2 GB, to keep the older routes alive. The congestion of the hard-decision store's top part points at its array and column selects, and its next run should take a lower utilization. The known issues list the other three parts.
+The engine top's first detailed route was ended by the out-of-memory killer at 9.2 GB, 10 % into its first pass, while the reduced top's gate-level build shared the machine, and its second was stopped in pin access to free memory. Its third, taken on from the same global route (``PNR_RESUME=1``), routed with no violation and no negative slack at either corner (Unit results). It also has +1,423.1 ps of setup slack at the fast corner and +22.8 ps of hold slack at the slow corner. The hard-decision store's top part was stopped after 45 minutes of detailed route, because its violations were falling too slowly to finish in the time left, to free the memory for the engine top and the loader. The loader's first detailed route reached 11.9 GB at 30 % of its first pass, with 2,063 violations, and the boundary store's top part was in pin access, when both were stopped because the machine's free memory fell below 2 GB, to keep the older routes alive. Both were taken on from their global routes once the engine top had finished. The loader's first pass then ended with 11,526 violations, and it was stopped there to land this release's results, and the boundary store's top part was stopped again for memory at 10 % of its first pass, with no violation so far. The congestion of the hard-decision store's top part points at its array and column selects, and its next run should take a lower utilization. The known issues list the other three parts.
 
 A run of the HARQ combiner's header stage (``harq_hdr``) on release 1.3 passed clock tree synthesis with 1,694 hold buffers and global route with +280.6 ps and no hold violation, and was stopped at half of its first detailed-route pass, with 2,365 violations at 5.8 GB, to free memory for the reduced parts. Its routed row in Unit results is of release 1.2.
 

@@ -60,7 +60,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the engine and interleaver tests, which compile all of it without optimization. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-A run of `.ci/run` of release 1.3 on a clean clone with an empty HOME passed every step in 28 minutes (1,694 s: lint 130 s, test 894 s, coverage 6 s, formal 141 s and mutants 523 s for 120 rows, with elab beside them) on the eight cores, while the lane's detailed route used three of them and a unit synthesis two, so it is not an idle-machine figure. Release 1.2 passed in 15 minutes (890 s) on all eight cores with the final report of one layout run beside it for its first minutes, and in 42 minutes (2,505 s) pinned to two cores (6 and 7) with `taskset` while layout and synthesis runs used the other six. Pinned to two cores (6 and 7) with `taskset`, release 1.3 passed in 58 minutes (3,488 s: lint 123 s, test 1,889 s, coverage 4 s, formal 236 s and mutants 1,236 s), while layout runs, a Yosys synthesis of the reduced top and its gate-level builds used the other six cores. Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
+A run of `.ci/run` of release 1.3 on a clean clone with an empty HOME passed every step in 28 minutes (1,694 s: lint 130 s, test 894 s, coverage 6 s, formal 141 s and mutants 523 s for 120 rows, with elab beside them) on the eight cores, while the lane's detailed route used three of them and a unit synthesis two, so it is not an idle-machine figure. Release 1.2 passed in 15 minutes (890 s) on all eight cores with the final report of one layout run beside it for its first minutes, and in 42 minutes (2,505 s) pinned to two cores (6 and 7) with `taskset` while layout and synthesis runs used the other six. Pinned to two cores (6 and 7) with `taskset`, release 1.3 passed in 58 minutes (3,488 s: lint 123 s, test 1,889 s, coverage 4 s, formal 236 s and mutants 1,236 s), while layout runs, a Yosys synthesis of the reduced top and its gate-level builds used the other six cores, and a second such run, with one layout route beside it, passed in 56 minutes (3,347 s). Before the object cache, the split builds and the early stop of the mutants, release 1.1 took 41 minutes (2,488 s) on all eight cores of the idle machine. The mutant step deletes each copy's build as soon as its verdict is known, because the copies of all 93 rows together once filled the disk.
 
 | Target | What it does |
 |---|---|
