@@ -167,7 +167,8 @@ slang.sched_top := --unroll-limit=100000
 # all 32 lanes and a largest K of 2,048, because its array grows with K and not with the lanes, and
 # the loader with 8 lanes and a largest K of 2,048, which keeps its banks at the 128 rows and the
 # macros of the full loader.
-reduce = $(foreach v,top boxed box keep slang,$(eval $(v).$(1) := $($(v).$(2)))) \
+reduce = $(foreach v,top boxed keep slang,$(eval $(v).$(1) := $($(v).$(2)))) \
+         $(eval box.$(1) := $(box.$(2)) syn/unit/alf_layout_pkg.sv) \
          $(eval params.$(1) := CFG alf_layout_pkg::$(3))
 $(call reduce,engine_top_l8,engine_top,CFG_LANES8)
 $(call reduce,loader_l8,loader,CFG_LANES8_K2048)
@@ -181,8 +182,7 @@ export WORK_HOME = $(ALF_ROOT)/build/synth/$(UNIT)
 
 RTL_FILES := $(shell cat $(addprefix $(ALF_ROOT)/,$(shell sed 's/^-f //' $(ALF_ROOT)/rtl/alf.f)))
 
-export VERILOG_FILES = $(addprefix $(ALF_ROOT)/,$(filter-out $(boxed.$(UNIT)),$(RTL_FILES)) $(box.$(UNIT)) \
-                        $(if $(params.$(UNIT)),syn/unit/alf_layout_pkg.sv))
+export VERILOG_FILES = $(addprefix $(ALF_ROOT)/,$(filter-out $(boxed.$(UNIT)),$(RTL_FILES)) $(box.$(UNIT)))
 export VERILOG_DEFINES = -D ALF_RAM_MACROS
 export VERILOG_TOP_PARAMS = $(params.$(UNIT))
 export SDC_FILE = $(ALF_ROOT)/syn/unit/constraint.sdc
