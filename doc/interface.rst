@@ -26,24 +26,24 @@ m_axi_r*               --     master     AXI4 read data: rid (4), rdata (512), r
 llr_req_valid          1      out        LLR input request
 llr_req_ready          1      in
 llr_req_id             8      out        request ID
-llr_req_check          8      out        request check word
+llr_req_check          16     out        request check word
 llr_req_queue          2      out        queue of the job
 llr_req_tag            32     out        tag of the descriptor
 s_llr_tdata            512    in         64 LLRs, LLR j in bits 8j+7..8j, signed
 s_llr_tkeep            64     in         byte valid, used on the TLAST beat only
 s_llr_tlast            1      in         last beat of a packet
-s_llr_tuser            16     in         request ID in bits 7..0, check word in bits 15..8
+s_llr_tuser            24     in         request ID in bits 7..0, check word in bits 23..8
 s_llr_tvalid           1      in
 s_llr_tready           1      out
 bit_req_valid          1      out        bit-stream input request (same fields as the LLR request)
 bit_req_ready          1      in
 bit_req_id             8      out
-bit_req_check          8      out
+bit_req_check          16     out
 bit_req_queue          2      out
 bit_req_tag            32     out
 s_bit_tdata            64     in         64 information bits, bit i of the beat is block bit 64b+i
 s_bit_tlast            1      in
-s_bit_tuser            16     in         request ID and check word as on the LLR stream
+s_bit_tuser            24     in         request ID and check word as on the LLR stream
 s_bit_tvalid           1      in
 s_bit_tready           1      out
 m_cod_tdata            128    out        coded bits in transmission order, first bit in bit 0
@@ -59,7 +59,9 @@ The AXI4 master always uses INCR bursts of 64-byte beats (awsize and arsize 6), 
 Reset
 -----
 
-The block has one clock domain and one reset. While ``rst_n`` is low, and for two clock edges after it rises (the reset synchronizer), every valid and ready output is low, so no port accepts or offers a transfer. Reset returns every register to its reset value and abandons every job, every queued descriptor and every outstanding bus transaction. The memory model and the stream sources must be reset with the block. Packets that were meant for requests issued before the reset are kept out by resetting the stream sources with the block. Software should also write a new EPOCH value after reset and before it enables a queue. This changes the check words of the new requests, but because the check word also holds bits 15:8 of the request number, which reset clears, a new EPOCH alone does not keep every old packet out (see Input requests).
+The block has one clock domain and one reset. While ``rst_n`` is low, and for three clock edges after it rises (two in the reset synchronizer and one in the release stage of every unit), every valid and ready output is low, so no port accepts or offers a transfer. Reset returns every register to its reset value and abandons every job, every queued descriptor and every outstanding bus transaction. The memory model must be reset with the block.
+
+After reset, and before it enables a queue, software must write an EPOCH that no request since the stream sources were last reset has carried, for example a count of resets kept in software. Every packet of a request issued before the reset then carries another EPOCH in its check word, so it matches no new request and is drained and counted in DROP_COUNT (see Input requests). The stream sources therefore need not be reset with the block.
 
 Every output port is at a known level from the first clock edge after reset ends, also while its valid is low. The write data channel (``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``), the check word, queue and tag of both input request channels (``llr_req_check``, ``llr_req_queue``, ``llr_req_tag`` and the same fields of ``bit_req``) and the coded stream payload (``m_cod_tdata``, ``m_cod_tlast``, ``m_cod_tuser``) are zero whenever their valid is low. Any other payload may hold an old value while its valid is low, and you must not read meaning into it.
 
@@ -336,7 +338,7 @@ A job that uses the destination of a storing job in flight waits at dispatch (se
 Input requests and the LLR stream
 ---------------------------------
 
-Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID, the check word, the queue and the TAG. The block numbers the requests of the stream from 0 after reset with a 16-bit request number N, which wraps to 0 after 65,535. The ID is bits 7:0 of N, so it is unique among outstanding requests, and the check word is EPOCH xor bitreverse(ID) xor (bits 15:8 of N) xor 0x5A. The check word takes EPOCH as it was when the job entered the block's request table (in rate recovery, or in the encoder for the bit stream), which can be some requests before the request is offered, so you should change EPOCH only while no request waits to be issued. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
+Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID, the check word, the queue and the TAG. The block numbers the requests of the stream from 0 after reset with a 16-bit request number N, which wraps to 0 after 65,535. The ID is bits 7:0 of N, so it is unique among outstanding requests. The check word is 16 bits wide: bits 7:0 are bitreverse(ID) xor (bits 15:8 of N) xor 0x5A, and bits 15:8 are EPOCH. The check word takes EPOCH as it was when the job entered the block's request table (in rate recovery, or in the encoder for the bit stream), which can be some requests before the request is offered, so you should change EPOCH only while no request waits to be issued. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
 
 A request is outstanding from the cycle after its handshake on the request channel until its job's input completes or fails, so a beat taken in the handshake cycle is matched without it. The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
 
@@ -357,7 +359,7 @@ A beat that carries the ID of a request that has already failed is part of a dra
 
 DROP_COUNT counts packets, not beats. It advances by one at the first beat of every packet that matches no outstanding request, and never for the later beats of that packet, which are drained up to its TLAST or the first beat with another TUSER, also across a timeout of the oldest request. The rest of a packet after INPUT_LONG is drained in the same way but is not counted, because the packet started as the input of the job that completes with INPUT_LONG. Its beats still count as cycles without a beat for the timeout of the next request.
 
-An ID comes back every 256 requests, but with another check word, because bits 15:8 of N have changed. While EPOCH is unchanged, the ID and check word of a request repeat only 65,536 requests later. A late packet of a failed request is therefore drained, and never taken as the input of another request, as long as it starts before 65,536 further requests of its stream have been issued. A change of EPOCH can make the check word of a later request equal to that of an earlier one, so you should change EPOCH only while no packet of a failed request can still arrive.
+An ID comes back every 256 requests, but with another check word, because bits 15:8 of N have changed. Under one EPOCH, the ID and check word of a request repeat only 65,536 requests later. A request never matches a packet whose check word carries another EPOCH, whatever the request numbers, and reset clears N but not the EPOCH that software writes afterwards. A late packet of a failed request is therefore drained, and never taken as the input of another request, as long as it starts before 65,536 further requests of its stream have been issued under its EPOCH. The same holds across any number of resets for the packet of every request issued before a reset, once software has written a new EPOCH as described under Reset.
 
 Input timeout
 ~~~~~~~~~~~~~
