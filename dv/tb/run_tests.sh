@@ -29,14 +29,16 @@ if [ "$1" = "--one" ]; then
     failed=${failed%% failed}
     [ "$status" -ne 0 ] && [ "$failed" -eq 0 ] && line="${line%, 0 failed}, 1 failed (exit $status)"
     result="  $test: $line ($(($(date +%s) - started)) s)"
-    # A failure listed in the known issues is reported without failing the run, and a listed
-    # test that passes fails until its listing is removed
-    known=$(awk -F'\t' -v t="$test" '$1 == t { print $2 }' "$(dirname "$0")/known_failures.tsv" 2>/dev/null)
-    if [ -n "$known" ]; then
-      if [ "$status" -eq 0 ] && [ "${line##*, }" != "0 failed" ]; then
-        result="  $test: ${line%%,*}, 0 failed, known failure with ${line##*, } checks ($known)"
+    # A failure listed in the known issues is reported without failing the run only with exactly
+    # its listed count of failed checks, so a regression that fails one more check is seen, and a
+    # listed test that passes fails until its listing is removed
+    listed=$(awk -F'\t' -v t="$test" '$1 == t { print $2 }' "$(dirname "$0")/known_failures.tsv" 2>/dev/null)
+    if [ -n "$listed" ]; then
+      reason=$(awk -F'\t' -v t="$test" '$1 == t { print $3 }' "$(dirname "$0")/known_failures.tsv")
+      if [ "$status" -eq 0 ] && [ "$failed" = "$listed" ]; then
+        result="  $test: ${line%%,*}, 0 failed, known failure with its listed $failed failed checks ($reason)"
       else
-        result="  $test: 0 passed, 1 failed, listed as a known failure but ended with $line"
+        result="  $test: 0 passed, 1 failed, listed as a known failure with $listed failed checks but ended with $line"
       fi
     fi
   fi

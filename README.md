@@ -144,6 +144,6 @@ Every figure below was measured on the design as released, except where the row 
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 radix-8 lanes of 99,365 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 3,649,085 cells (1,785,633 with the radix-4 lanes of release 1.3), plus the engine top's own logic, so four engines are about 14.6 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). By area after synthesis, the duo-binary mode makes a lane 20.8 % larger (5,471 against 4,528 um²) and an engine 14.6 % larger (348,094 against 303,673 um², with the engine top's box registers counted), as the Synthesis and timing document gives part by part in its section Area against earlier releases. Of the other areas, only those of the encoder (28,751 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
 
-The top-level tests run in the reduced configuration, except those of `tb-ship` and `tb-ship-harq`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes. Tests that fail a check and are listed in the Known issues document are reported by `dv/tb/known_failures.tsv` without failing the run.
+The top-level tests run in the reduced configuration, except those of `tb-ship` and `tb-ship-harq`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes. A test that is listed in the Known issues document and in `dv/tb/known_failures.tsv` with its count of failed checks is reported without failing the run when it ends with exactly that count, and fails the run with any other outcome.
 
 The mutant table (`dv/mutants/mutants.tsv`) holds deliberate one-line test bugs, drawn by `dv/mutants/draw.sh` across every unit. A row leaves the table for `dv/mutants/dropped.tsv`, with its reason, only when its fault no longer builds or its line is gone. A survivor is waived only as an equivalent fault proven with eqy (`dv/mutants/waived.tsv`), and the survivors that are not waived are listed in `dv/mutants/survivors.tsv` and in the Known issues document.
