@@ -54,7 +54,7 @@ m_cod_tready           1      in
 irq                    1      out        level interrupt
 =====================  =====  =========  =====================================================
 
-The AXI4 master always uses INCR bursts of 64-byte beats (awsize and arsize 6), awlock 0, awcache 0011, awprot 000 and awqos 0. The bit stream, its request channel and the coded stream belong to the encoder (see Encode jobs).
+The AXI4 master always uses INCR bursts of 64-byte beats (awsize and arsize 6), awlock and arlock 0, awcache and arcache 0011, awprot and arprot 000, awqos and arqos 0. The bit stream, its request channel and the coded stream belong to the encoder (see Encode jobs).
 
 Reset
 -----
@@ -84,7 +84,7 @@ Offset      Name             Access  Reset        Fields
 0x010       IRQ_STATUS       W1C     0            3:0 CPL(q): a completion was published on queue q; 11:8 ERR(q): a completion with status 3 or above was published on queue q
 0x014       IRQ_ENABLE       RW      0            same bit positions as IRQ_STATUS
 0x018       LEAD_TIME        RW      1632         15:0 cycles, see Dispatch, which gives its largest value
-0x01C       INPUT_TIMEOUT    RW      2048         23:0 cycles; a write of 0 is ignored
+0x01C       INPUT_TIMEOUT    RW      2048         23:0 cycles; a write that would leave 23:0 at 0 is ignored
 0x020       EPOCH            RW      0            7:0 epoch, part of every request check word
 0x024       DROP_COUNT_LO    RW      0            31:0 low word of the drop counter, see Statistics
 0x028       DROP_COUNT_HI    RW      0            31:0 high word of the drop counter, see Statistics
@@ -116,7 +116,7 @@ Offset  Name         Access  Reset  Fields
 
 Offsets 0x30 to 0x3C of a queue are reserved. They read as 0 with an OKAY response and ignore writes.
 
-Indices run from 0 to size-1 and wrap. A ring is empty when producer and consumer are equal and full when the producer is one slot behind the consumer, so a ring of size E holds at most E-1 entries. Software changes base and size only while the queue is disabled and Q_STATUS.BUSY is 0.
+Indices run from 0 to size-1 and wrap. A ring is empty when producer and consumer are equal and full when the producer is one slot behind the consumer, so a ring of size E holds at most E-1 entries. Software changes base and size only while the queue is disabled and Q_STATUS.BUSY is 0. DQ_CONS and CQ_PROD keep their values across such a change and are taken modulo the new size, so after a smaller size CQ_PROD can read, for example, 10 in a ring of 8 until it next advances.
 
 Statistics
 ~~~~~~~~~~
@@ -143,7 +143,7 @@ Offset  Name               Access  Reset  Counts
 
 Offsets 0x34 to 0x3C of a queue's statistics are reserved, read as 0 with an OKAY response and ignore writes. DROP_COUNT_LO and DROP_COUNT_HI form a counter of the same kind. It counts the packets drained without a job on the LLR stream and on the bit stream (see Input requests and the LLR stream), and it advances by two when both streams drain a packet in the same cycle.
 
-A completion is counted when it is published, that is in the cycle in which CQ_PROD advances for it. A completion whose own record write returned an error is counted with status BUS_ERROR and a CLIP_COUNT of 0. Whether a completion counts as decode or encode follows the OP of its descriptor. A descriptor that failed its checks counts as a decode completion when its OP field is 1 and as an encode completion when it is 2. Every other descriptor that fails its checks, including one whose read returned an error, counts as decode.
+A completion is published when CQ_PROD advances for it, two cycles after the handshake of its record's write response: a register read of CQ_PROD accepted in that cycle returns the advanced value. The statistics and IRQ_STATUS take the completion one cycle later, so a read of a counter or of IRQ_STATUS accepted in the cycle in which CQ_PROD advances still returns the old value. The clear and update rules below refer to that later cycle. A completion whose own record write returned an error is counted with status BUS_ERROR and a CLIP_COUNT of 0. Whether a completion counts as decode or encode follows the OP of its descriptor. A descriptor that failed its checks counts as a decode completion when its OP field is 1 and as an encode completion when it is 2. Every other descriptor that fails its checks, including one whose read returned an error, counts as decode.
 
 Read and clear rules:
 
@@ -240,7 +240,7 @@ Offset  Bits    Field
 0x0C    15:0    K
 ======  ======  ==============================================================
 
-Bytes 0x10 to 0x3F are 0. TAG and K are the descriptor's, or 0 after a descriptor read error. ITERATIONS, CLIP_COUNT and NONZERO_COUNT are reported only with status OK, CRC_FAIL and NO_CRC, and are 0 with every other status. If the write of a record returns an error, CQ_PROD still advances and the error is counted in the statistics with status BUS_ERROR.
+Bytes 0x10 to 0x3F are 0. TAG and K are the descriptor's, or 0 after a descriptor read error. ITERATIONS, CLIP_COUNT and NONZERO_COUNT are reported only with status OK, CRC_FAIL and NO_CRC, and are 0 with every other status. If the write of a record returns an error, CQ_PROD still advances, and the completion is counted in the statistics, ST_LAST_ERROR and IRQ_STATUS.ERR(q) with status BUS_ERROR.
 
 An encode job completes with status OK when its coded block has been sent, or with an INPUT status or a check status (among them ILV_COLLISION). Its record carries the descriptor's TAG and K, and ITERATIONS, CLIP_COUNT and NONZERO_COUNT are 0. Nothing else is written to memory for an encode job.
 
@@ -268,7 +268,7 @@ Code   Name             Meaning
 Output buffer
 -------------
 
-A job that decodes (status OK, CRC_FAIL or NO_CRC) writes a 64-byte header at OUT_ADDR and its K hard decisions from OUT_ADDR + 64 on, bit i of the block in bit i mod 8 of byte i/8. The header has the layout of the first 16 bytes of the completion record, and bytes 0x10 to 0x3F are 0. The block writes exactly 64 + K/8 bytes and nothing else. A job with any other status writes nothing to its output buffer. The completion is written only after every write response of the output has returned. A write error on the output gives the job status BUS_ERROR.
+A job that decodes (status OK, CRC_FAIL or NO_CRC) writes a 64-byte header at OUT_ADDR and its K hard decisions from OUT_ADDR + 64 on, bit i of the block in bit i mod 8 of byte i/8. The header has the layout of the first 16 bytes of the completion record, and bytes 0x10 to 0x3F are 0. The block writes exactly 64 + K/8 bytes and nothing else. A job with any other status writes nothing to its output buffer, with two exceptions. After BUS_ERROR from a write of the output, the buffer may be partly written. After BUS_ERROR from the committing HARQ header write, which follows every write response of the output, the whole output is written, its header with the status that the decode gave. The completion is written only after every write response of the output has returned. A write error on the output gives the job status BUS_ERROR.
 
 HARQ buffers
 ------------
@@ -478,15 +478,15 @@ AXI4 master
 
 The master issues bursts of at most 16 beats, never across a 4 KB boundary. It keeps up to 16 read bursts outstanding for each read requester (descriptor reads and HARQ reads each have their own 16) and 32 write bursts in all, which any one write requester can fill. Each requester has its own ID, so read data of one requester returns in order.
 
-=====  ==============================
+=====  ==============================================================================
 ID     Requester
-=====  ==============================
+=====  ==============================================================================
 0      descriptor reads
 1      completion record writes
-2+e    output writes of engine e
+2+e    output writes of engine e, and the committing HARQ header of its storing jobs
 8      HARQ header and source reads
-9      HARQ destination writes
-=====  ==============================
+9      HARQ destination header invalidation and sums
+=====  ==============================================================================
 
 Where requests meet
 -------------------

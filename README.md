@@ -85,7 +85,7 @@ The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 
 
 ## Measured results
 
-Every figure below was measured on the design as released, except where the row names an earlier run.
+Every figure below was measured on the design as released, except where the row names an earlier run. A decoded-throughput row is timed from the 4th to the 20th of 24 completion records (the repetition rows from the 4th to the 12th of 16), while all four engines are busy, so from the doorbell the same blocks take longer.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
