@@ -59,9 +59,11 @@ The AXI4 master always uses INCR bursts of 64-byte beats (awsize and arsize 6), 
 Reset
 -----
 
-The block has one clock domain and one reset. While ``rst_n`` is low, and for three clock edges after it rises (two in the reset synchronizer and one in the release stage of every unit), every valid and ready output is low, so no port accepts or offers a transfer. Reset returns every register to its reset value and abandons every job, every queued descriptor and every outstanding bus transaction. The memory model must be reset with the block.
+The block has one clock domain and one reset. While ``rst_n`` is low, and for at least three clock edges after it rises (two in the reset synchronizer and one in the release stage of every unit, and one more when ``rst_n`` rises too close to an edge for the synchronizer), every valid and ready output is low, so no port accepts or offers a transfer. Every unit leaves reset on the same edge. A ready output that is a register, such as ``s_llr_tready`` and ``s_bit_tready``, rises one cycle after that edge at the earliest. Reset returns every register to its reset value and abandons every job, every queued descriptor and every outstanding bus transaction. A valid output falls with ``rst_n`` whether or not its transfer has been handshaken, so a request that was offered and not taken is withdrawn. The memory model and the coded-stream sink must be reset with the block, because a block abandoned on the coded stream has no TLAST beat.
 
-After reset, and before it enables a queue, software must write an EPOCH that no request since the stream sources were last reset has carried, for example a count of resets kept in software. Every packet of a request issued before the reset then carries another EPOCH in its check word, so it matches no new request and is drained and counted in DROP_COUNT (see Input requests). The stream sources therefore need not be reset with the block.
+You should also reset the stream sources with the block. A source that is not reset can still send packets of requests issued before the reset. Software keeps those packets out of every new job by the EPOCH rule below, so each of them is drained and counted in DROP_COUNT (see Input requests), but their beats count as cycles without a beat for the timeout of the new requests (see Input timeout), which can then fail with INPUT_TIMEOUT.
+
+EPOCH rule: every EPOCH that software writes, after a reset and at any later time, must differ from the EPOCH of every request whose packet can still arrive. Reset clears EPOCH to 0, so after every reset software must write, before it enables a queue, an EPOCH that no request has carried since the stream sources were last reset, for example a count of resets kept in software. EPOCH has 256 values, so a source must be reset at least once every 256 such changes. If software breaks the rule, for example by leaving EPOCH at 0 after a reset, a packet of a request issued before the reset that carries the same ID and check word as a new request is taken as that request's input.
 
 Every output port is at a known level from the first clock edge after reset ends, also while its valid is low. The write data channel (``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``), the check word, queue and tag of both input request channels (``llr_req_check``, ``llr_req_queue``, ``llr_req_tag`` and the same fields of ``bit_req``) and the coded stream payload (``m_cod_tdata``, ``m_cod_tlast``, ``m_cod_tuser``) are zero whenever their valid is low. Any other payload may hold an old value while its valid is low, and you must not read meaning into it.
 
@@ -338,7 +340,7 @@ A job that uses the destination of a storing job in flight waits at dispatch (se
 Input requests and the LLR stream
 ---------------------------------
 
-Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID, the check word, the queue and the TAG. The block numbers the requests of the stream from 0 after reset with a 16-bit request number N, which wraps to 0 after 65,535. The ID is bits 7:0 of N, so it is unique among outstanding requests. The check word is 16 bits wide: bits 7:0 are bitreverse(ID) xor (bits 15:8 of N) xor 0x5A, and bits 15:8 are EPOCH. The check word takes EPOCH as it was when the job entered the block's request table (in rate recovery, or in the encoder for the bit stream), which can be some requests before the request is offered, so you should change EPOCH only while no request waits to be issued. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
+Each dispatched decode job issues one request on the LLR request channel, in dispatch order. The request carries an ID, the check word, the queue and the TAG. The block numbers the requests of the stream from 0 after reset with a 16-bit request number N, which wraps to 0 after 65,535. The ID is bits 7:0 of N, so it is unique among outstanding requests. The check word is 16 bits wide: bits 7:0 are bitreverse(ID) xor (bits 15:8 of N) xor 0x5A, and bits 15:8 are EPOCH. The check word takes EPOCH as it was when the job entered the block's request table (in rate recovery, or in the encoder for the bit stream), which can be some requests before the request is offered, so you should change EPOCH only while no request waits to be issued. A job that enters the table in the cycle in which an EPOCH write takes effect may take either value. The source must answer with one packet per request, in request order, with the ID and the check word on TUSER of every beat. A packet carries the job's LLRs in transmission order, 64 per beat. TKEEP is ignored on every beat but the TLAST beat, which carries as many LLRs as it has TKEEP bits set, in bytes 0 upward.
 
 A request is outstanding from the cycle after its handshake on the request channel until its job's input completes or fails, so a beat taken in the handshake cycle is matched without it. The block keeps the outstanding requests in request order. A packet starts with its first beat and ends with TLAST, with a beat whose TUSER differs from the packet's, or with a timeout. When a packet starts:
 
@@ -359,7 +361,7 @@ A beat that carries the ID of a request that has already failed is part of a dra
 
 DROP_COUNT counts packets, not beats. It advances by one at the first beat of every packet that matches no outstanding request, and never for the later beats of that packet, which are drained up to its TLAST or the first beat with another TUSER, also across a timeout of the oldest request. The rest of a packet after INPUT_LONG is drained in the same way but is not counted, because the packet started as the input of the job that completes with INPUT_LONG. Its beats still count as cycles without a beat for the timeout of the next request.
 
-An ID comes back every 256 requests, but with another check word, because bits 15:8 of N have changed. Under one EPOCH, the ID and check word of a request repeat only 65,536 requests later. A request never matches a packet whose check word carries another EPOCH, whatever the request numbers, and reset clears N but not the EPOCH that software writes afterwards. A late packet of a failed request is therefore drained, and never taken as the input of another request, as long as it starts before 65,536 further requests of its stream have been issued under its EPOCH. The same holds across any number of resets for the packet of every request issued before a reset, once software has written a new EPOCH as described under Reset.
+An ID comes back every 256 requests, but with another check word, because bits 15:8 of N have changed. Under one EPOCH, the ID and check word of a request repeat only 65,536 requests later. A request never matches a packet whose check word carries another EPOCH, whatever the request numbers, and reset clears N but not the EPOCH that software writes afterwards. A late packet of a failed request is therefore drained, and never taken as the input of another request, as long as it starts before 65,536 further requests of its stream have been issued under any EPOCH. The packet of a request issued before a reset is never taken by a request issued after it, as long as software keeps the EPOCH rule (see Reset).
 
 Input timeout
 ~~~~~~~~~~~~~
@@ -370,7 +372,7 @@ The block never lowers ``s_llr_tready`` for the timer, so a beat of the packet o
 
 A value written to INPUT_TIMEOUT is in force from the cycle in which the register port offers the write response (``s_axil_bvalid`` rises), also for the request that is being timed. That request keeps the cycles it has already counted, and its job fails with the first counted cycle at which its count, with that cycle, reaches the value in force in that cycle. Raising the value therefore gives the request more time, and lowering it to the count already reached or below fails the job with its next counted cycle, although the request met the value in force before the write. A counted cycle before the cycle of the write response is judged against the old value, except that one followed within two cycles by a cycle with ``s_llr_tready`` low may be judged against either value. Because the job fails once its count reaches the value in force, no count exceeds 2^24 - 1.
 
-``s_llr_tready`` is low during reset. It is also low for one cycle after each request that a beat of another TUSER fails (INPUT_SHORT on a TUSER change, or INPUT_LABEL), because that beat is matched again, and while the block cannot take more LLRs: while a second beat waits behind one not yet classified, and after a ready cycle without a beat while a beat is still unclassified. Otherwise the stream takes one beat per cycle. The same holds for ``s_bit_tready``.
+``s_llr_tready`` is low during reset and in the first cycle after it (see Reset). It is also low for one cycle after each request that a beat of another TUSER fails (INPUT_SHORT on a TUSER change, or INPUT_LABEL), because that beat is matched again, and while the block cannot take more LLRs: while a second beat waits behind one not yet classified, and after a ready cycle without a beat while a beat is still unclassified. Otherwise the stream takes one beat per cycle. The same holds for ``s_bit_tready``.
 
 An INPUT_TIMEOUT that the source can meet is one above the longest gap that it leaves, in cycles with ``s_llr_tready`` high, between a request's handshake (or the end of the packet before it) and the packet's first beat, and between two beats of one packet. A source slowed by a fade, or one that sends long packets at a fraction of the stream rate, must be covered by that value, because every gap is counted in full.
 
