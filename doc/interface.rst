@@ -359,7 +359,7 @@ The job that owns a packet completes its input as follows:
 
 A beat that carries the ID of a request that has already failed is part of a drained packet. In particular, beats that arrive after a timeout with the same TUSER start a new packet, which is drained and counted in DROP_COUNT. A failed job releases its buffers without decoding.
 
-DROP_COUNT counts packets, not beats. It advances by one at the first beat of every packet that matches no outstanding request, and never for the later beats of that packet, which are drained up to its TLAST or the first beat with another TUSER, also across a timeout of the oldest request. The rest of a packet after INPUT_LONG is drained in the same way but is not counted, because the packet started as the input of the job that completes with INPUT_LONG. Its beats still count as cycles without a beat for the timeout of the next request.
+DROP_COUNT counts packets, not beats. It advances by one for the first beat of every packet that matches no outstanding request, and never for the later beats of that packet, which are drained up to its TLAST or the first beat with another TUSER, also across a timeout of the oldest request. The rest of a packet after INPUT_LONG is drained in the same way but is not counted, because the packet started as the input of the job that completes with INPUT_LONG. Its beats still count as cycles without a beat for the timeout of the next request. The count takes a packet some cycles after the handshake of its first beat, once the beat is classified (later while the beat waits or is matched again), so a read or a clear of DROP_COUNT accepted in those cycles may see the count before or after that packet.
 
 An ID comes back every 256 requests, but with another check word, because bits 15:8 of N have changed. Under one EPOCH, the ID and check word of a request repeat only 65,536 requests later. A request never matches a packet whose check word carries another EPOCH, whatever the request numbers, and reset clears N but not the EPOCH that software writes afterwards. A late packet of a failed request is therefore drained, and never taken as the input of another request, as long as it starts before 65,536 further requests of its stream have been issued under any EPOCH. The packet of a request issued before a reset is never taken by a request issued after it, as long as software keeps the EPOCH rule (see Reset).
 
