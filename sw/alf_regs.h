@@ -235,8 +235,27 @@ struct alf_cpl {
 #define ALF_ST_ILV_COLLISION 11u
 #define ALF_ST_BUS_ERROR 12u
 
-/* Input request check word */
+/* Input request check word and stream TUSER */
 #define ALF_CHECK_SALT 0x5Au
+#define ALF_CHECK_FOLD_MASK 0x00FFu
+#define ALF_CHECK_EPOCH_SHIFT 8u
+#define ALF_CHECK_EPOCH_MASK 0xFF00u
+#define ALF_TUSER_ID_MASK 0x0000FFu
+#define ALF_TUSER_CHECK_SHIFT 8u
+#define ALF_TUSER_CHECK_MASK 0xFFFF00u
+
+/* Check word of request number n (16 bits) under an epoch */
+static inline uint32_t alf_check_word(uint32_t epoch, uint32_t n) {
+  uint32_t reversed = 0;
+  for (unsigned b = 0; b < 8u; b++) reversed |= ((n >> b) & 1u) << (7u - b);
+  return ((epoch & 0xFFu) << ALF_CHECK_EPOCH_SHIFT) |
+         ((reversed ^ (n >> 8) ^ ALF_CHECK_SALT) & ALF_CHECK_FOLD_MASK);
+}
+
+/* TUSER of every beat of the packet that answers request number n */
+static inline uint32_t alf_tuser(uint32_t epoch, uint32_t n) {
+  return (alf_check_word(epoch, n) << ALF_TUSER_CHECK_SHIFT) | (n & ALF_TUSER_ID_MASK);
+}
 
 /* Memory master IDs */
 #define ALF_AXI_ID_DESC 0u

@@ -43,6 +43,10 @@ package alf_pkg;
   localparam int AXIL_DATA_W = 32;
   localparam int REQ_ID_W = 8;
   localparam int REQ_NUM_W = 2 * REQ_ID_W;
+  localparam int EPOCH_W = 8;
+  localparam int REQ_CHECK_W = EPOCH_W + REQ_ID_W;
+  localparam int REQ_USER_W = REQ_ID_W + REQ_CHECK_W;
+  localparam logic [REQ_ID_W-1:0] CHECK_SALT = 8'h5A;
   localparam int TAG_W = 32;
   localparam int COUNT_W = 16;
   localparam int TIME_W = 16;
@@ -250,10 +254,10 @@ package alf_pkg;
 
   // LLR and bit stream input requests
   typedef struct packed {
-    logic [REQ_ID_W-1:0]  id;
-    logic [REQ_ID_W-1:0]  check;
-    logic [QUEUE_W-1:0]   qid;
-    logic [TAG_W-1:0]     tag;
+    logic [REQ_ID_W-1:0]    id;
+    logic [REQ_CHECK_W-1:0] check;
+    logic [QUEUE_W-1:0]     qid;
+    logic [TAG_W-1:0]       tag;
   } alf_in_req_t;
 
   // Mother-rate position group from rate recovery to the channel loader
@@ -372,14 +376,14 @@ package alf_pkg;
     return (TIME_W + 4)'(iters) * half_time * 2 + (TIME_W + 4)'(BLOCK_OVH);
   endfunction
 
-  // Check word of an input request from its request number, whose low half is the ID. The high
-  // half changes the check word every 256 requests, so an ID repeats with the same check word
-  // only after 65,536 requests.
-  function automatic logic [REQ_ID_W-1:0] check_word(logic [7:0] epoch,
-                                                     logic [REQ_NUM_W-1:0] number);
+  // Check word of an input request: EPOCH in the high byte, and the reversed ID folded with the
+  // high half of the request number in the low byte. Under one EPOCH an ID therefore comes back
+  // with the same word only after 65,536 requests.
+  function automatic logic [REQ_CHECK_W-1:0] check_word(logic [EPOCH_W-1:0] epoch,
+                                                        logic [REQ_NUM_W-1:0] number);
     logic [REQ_ID_W-1:0] reversed;
     for (int b = 0; b < REQ_ID_W; b++) reversed[b] = number[REQ_ID_W-1-b];
-    return epoch ^ reversed ^ 8'h5A ^ number[REQ_NUM_W-1:REQ_ID_W];
+    return {epoch, reversed ^ CHECK_SALT ^ number[REQ_NUM_W-1:REQ_ID_W]};
   endfunction
 
 endpackage

@@ -28,7 +28,7 @@ module alf_stream_match
     input  logic                    fill_valid,
     input  logic   [     LEN_W-1:0] fill_len,
     output logic   [    SLOT_W-1:0] fill_slot,
-    input  logic   [           7:0] epoch,
+    input  logic   [   EPOCH_W-1:0] epoch,
     input  logic   [          23:0] input_timeout,
     output logic                    req_valid,
     input  logic                    req_ready,
@@ -36,7 +36,7 @@ module alf_stream_match
     input  logic   [    DATA_W-1:0] s_tdata,
     input  logic   [     ITEMS-1:0] s_tkeep,
     input  logic                    s_tlast,
-    input  logic   [2*REQ_ID_W-1:0] s_tuser,
+    input  logic   [REQ_USER_W-1:0] s_tuser,
     input  logic                    s_tvalid,
     output logic                    s_tready,
     input  logic                    run,
@@ -58,7 +58,7 @@ module alf_stream_match
     output logic                    drop_event
 );
 
-  localparam int USER_W = 2 * REQ_ID_W;
+  localparam int USER_W = REQ_USER_W;
   localparam int TIMEOUT_W = 24;
   localparam bit ID_SLOTS = (2 ** SLOT_W == ENTRIES) && (SLOT_W <= REQ_ID_W);
 
@@ -121,7 +121,7 @@ module alf_stream_match
   logic       [    REQ_ID_W-1:0] head_id;
 
   // Table entries
-  logic       [    REQ_ID_W-1:0] entry_check        [     ENTRIES];
+  logic       [ REQ_CHECK_W-1:0] entry_check        [     ENTRIES];
   logic       [     QUEUE_W-1:0] entry_qid          [     ENTRIES];
   logic       [       TAG_W-1:0] entry_tag          [     ENTRIES];
   ENTRY_T                        entry_payload      [     ENTRIES];

@@ -21,7 +21,7 @@ module alf_encoder
     output REQ_T                  req,
     input  logic [BIT_BEAT_W-1:0] s_tdata,
     input  logic                  s_tlast,
-    input  logic [2*REQ_ID_W-1:0] s_tuser,
+    input  logic [REQ_USER_W-1:0] s_tuser,
     input  logic                  s_tvalid,
     output logic                  s_tready,
     output logic [COD_BEAT_W-1:0] m_tdata,

@@ -18,7 +18,7 @@ module alf_rate_rec
     input  logic        [LLR_PER_BEAT*LLR_IN_W-1:0] s_tdata,
     input  logic        [         LLR_PER_BEAT-1:0] s_tkeep,
     input  logic                                    s_tlast,
-    input  logic        [           2*REQ_ID_W-1:0] s_tuser,
+    input  logic        [           REQ_USER_W-1:0] s_tuser,
     input  logic                                    s_tvalid,
     output logic                                    s_tready,
     output logic                                    grp_valid,

@@ -34,7 +34,7 @@ module alf_stream_match
     input  logic   [    DATA_W-1:0] s_tdata,
     input  logic   [     ITEMS-1:0] s_tkeep,
     input  logic                    s_tlast,
-    input  logic   [2*REQ_ID_W-1:0] s_tuser,
+    input  logic   [REQ_USER_W-1:0] s_tuser,
     input  logic                    s_tvalid,
     output logic                    s_tready,
     input  logic                    run,

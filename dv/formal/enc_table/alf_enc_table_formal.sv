@@ -15,7 +15,7 @@ module alf_enc_table_formal
     input logic                      req_ready,
     input logic     [BIT_BEAT_W-1:0] s_tdata,
     input logic                      s_tlast,
-    input logic     [2*REQ_ID_W-1:0] s_tuser,
+    input logic     [REQ_USER_W-1:0] s_tuser,
     input logic                      s_tvalid,
     input logic                      m_tready,
     input logic                      rep_ready

@@ -8,7 +8,7 @@ module alf_stream_match_props
     parameter int ITEMS = LLR_PER_BEAT,
     parameter int LEN_W = 17,
     parameter int LATE_ENTRIES = 4,
-    localparam int USER_W = 2 * REQ_ID_W
+    localparam int USER_W = REQ_USER_W
 ) (
     input logic                    clk,
     input logic                    rst_n,

@@ -65,7 +65,7 @@ module tb_enc;
   alf_in_req_t req;
   logic [BIT_BEAT_W-1:0] s_tdata;
   logic s_tlast;
-  logic [2*REQ_ID_W-1:0] s_tuser;
+  logic [REQ_USER_W-1:0] s_tuser;
   logic s_tvalid;
   logic s_tready;
   logic [COD_BEAT_W-1:0] m_tdata;
@@ -167,10 +167,10 @@ module tb_enc;
   endfunction
 
   // Compute the check word of a request number independently of the package helper
-  function automatic logic [7:0] tb_check_word(logic [7:0] ep, int number);
+  function automatic logic [15:0] tb_check_word(logic [7:0] ep, int number);
     logic [7:0] reversed;
     for (int b = 0; b < 8; b++) reversed[b] = number[7-b];
-    return ep ^ reversed ^ 8'h5A ^ 8'(number >> 8);
+    return {ep, reversed ^ 8'h5A ^ 8'(number >> 8)};
   endfunction
 
   function automatic logic [7:0] expected_status(tb_job t);
@@ -511,7 +511,7 @@ module tb_enc;
   end
 
   // Send one beat with random gaps ahead of it
-  task automatic send_beat(logic [BIT_BEAT_W-1:0] data, bit last, logic [15:0] user);
+  task automatic send_beat(logic [BIT_BEAT_W-1:0] data, bit last, logic [REQ_USER_W-1:0] user);
     while ($urandom_range(
         0, 99
     ) < gap_percent) begin
@@ -531,7 +531,8 @@ module tb_enc;
     repeat (cycles) @(posedge clk);
   endtask
 
-  task automatic send_range(tb_job t, int first, int count, bit with_last, logic [15:0] user);
+  task automatic send_range(tb_job t, int first, int count, bit with_last,
+                            logic [REQ_USER_W-1:0] user);
     for (int n = first; n < first + count; n++) begin
       send_beat(alf_dpi_enc_in_word(t.model, n % t.beats), with_last && n == first + count - 1,
                 user);
@@ -542,7 +543,7 @@ module tb_enc;
   function automatic void check_request(tb_job t, alf_in_req_t r, int number);
     check(r.id == 8'(number) && r.check == tb_check_word(epoch, number) && r.tag == t.job.tag &&
           r.qid == t.job.qid, $sformatf(
-          "request %0d of job %0d: id %0d check %02x tag %08x", number, t.index, r.id, r.check,
+          "request %0d of job %0d: id %0d check %04x tag %08x", number, t.index, r.id, r.check,
           r.tag));
   endfunction
 
@@ -551,7 +552,7 @@ module tb_enc;
     forever begin
       tb_job t;
       alf_in_req_t r;
-      logic [15:0] user;
+      logic [REQ_USER_W-1:0] user;
       // Lower TVALID only when there is nothing to send, because two NBAs to it in one step may be reordered
       if (sweep_active || sources.size() == 0 || requests.size() == 0) begin
         s_tvalid <= 1'b0;
@@ -857,7 +858,7 @@ module tb_enc;
     tb_job t;
     alf_in_req_t r;
     longint handshake;
-    logic [15:0] user;
+    logic [REQ_USER_W-1:0] user;
     bit late;
     string what;
     late = (first_delay > limit) || (stall > limit);

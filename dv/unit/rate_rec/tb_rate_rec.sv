@@ -66,7 +66,7 @@ module tb_rate_rec;
   logic [LLR_PER_BEAT*LLR_IN_W-1:0] s_tdata;
   logic [LLR_PER_BEAT-1:0] s_tkeep;
   logic s_tlast;
-  logic [2*REQ_ID_W-1:0] s_tuser;
+  logic [REQ_USER_W-1:0] s_tuser;
   logic s_tvalid;
   logic s_tready;
   logic grp_valid;
@@ -136,10 +136,10 @@ module tb_rate_rec;
   endfunction
 
   // Compute the check word of a request number independently of the package helper
-  function automatic logic [7:0] tb_check_word(logic [7:0] ep, int number);
+  function automatic logic [15:0] tb_check_word(logic [7:0] ep, int number);
     logic [7:0] reversed;
     for (int b = 0; b < 8; b++) reversed[b] = number[7-b];
-    return ep ^ reversed ^ 8'h5A ^ 8'(number >> 8);
+    return {ep, reversed ^ 8'h5A ^ 8'(number >> 8)};
   endfunction
 
   // Draw a rate entry: the reference ones or random masks with garbage above the period
@@ -363,7 +363,7 @@ module tb_rate_rec;
         check(req.id == 8'(req_count - session_base) && req.check == tb_check_word(
               epoch, req_count - session_base) && req.qid == t.job.qid && req.tag == t.job.tag,
               $sformatf(
-              "request %0d: id %0d check %02x queue %0d tag %08x, expected queue %0d tag %08x",
+              "request %0d: id %0d check %04x queue %0d tag %08x, expected queue %0d tag %08x",
               t.index,
               req.id,
               req.check,
@@ -491,7 +491,7 @@ module tb_rate_rec;
 
   // Send one beat with random gaps ahead of it
   task automatic send_beat(logic [LLR_PER_BEAT*LLR_IN_W-1:0] data, logic [LLR_PER_BEAT-1:0] keep,
-                           bit last, logic [15:0] user);
+                           bit last, logic [REQ_USER_W-1:0] user);
     while ($urandom_range(
         0, 99
     ) < gap_percent) begin
@@ -510,7 +510,7 @@ module tb_rate_rec;
   // Stop offering beats; the last call of send_beat leaves TVALID high
   task automatic stream_idle();
     s_tvalid <= 1'b0;
-    s_tuser  <= 16'($urandom);
+    s_tuser  <= REQ_USER_W'($urandom);
   endtask
 
   // Keep pattern with n ones, contiguous or scattered
@@ -535,7 +535,8 @@ module tb_rate_rec;
   endfunction
 
   // Send LLRs first..first+count-1 of a job; beats before the last are full
-  task automatic send_llrs(tb_job t, int first, int count, bit with_last, logic [15:0] user);
+  task automatic send_llrs(tb_job t, int first, int count, bit with_last,
+                           logic [REQ_USER_W-1:0] user);
     for (int b = first; b < first + count; b += LLR_PER_BEAT) begin
       logic [LLR_PER_BEAT*LLR_IN_W-1:0] data;
       int n;
@@ -551,7 +552,7 @@ module tb_rate_rec;
   endtask
 
   // Send a drained packet of one to three beats
-  task automatic send_junk(logic [15:0] user);
+  task automatic send_junk(logic [REQ_USER_W-1:0] user);
     int beats;
     beats = $urandom_range(1, 3);
     for (int b = 0; b < beats; b++) begin
@@ -559,11 +560,11 @@ module tb_rate_rec;
     end
   endtask
 
-  function automatic logic [15:0] user_of_number(int number);
+  function automatic logic [REQ_USER_W-1:0] user_of_number(int number);
     return {tb_check_word(epoch, number), 8'(number)};
   endfunction
 
-  function automatic logic [15:0] user_of(tb_job t);
+  function automatic logic [REQ_USER_W-1:0] user_of(tb_job t);
     return user_of_number(t.id);
   endfunction
 
@@ -574,8 +575,8 @@ module tb_rate_rec;
       t = jobs[n];
       if (!t.id_known) stream_idle();
       while (!t.id_known) @(posedge clk);
-      if (t.junk == JUNK_UNKNOWN) send_junk({8'($urandom), 8'(t.id + 100)});
-      if (t.junk == JUNK_CHECK) send_junk(user_of(t) ^ 16'h0100);
+      if (t.junk == JUNK_UNKNOWN) send_junk({REQ_CHECK_W'($urandom), 8'(t.id + 100)});
+      if (t.junk == JUNK_CHECK) send_junk(user_of(t) ^ REQ_USER_W'('h100));
       case (t.kind)
         KIND_GOOD: send_llrs(t, 0, t.tx_len, 1'b1, user_of(t));
         KIND_SHORT: send_llrs(t, 0, t.cut, 1'b1, user_of(t));
@@ -795,7 +796,7 @@ module tb_rate_rec;
         fork
           drive_jobs(from);
           begin
-            logic [15:0] user;
+            logic [REQ_USER_W-1:0] user;
 
             // Hold the first beat back from the request's handshake
             do @(posedge clk); while (!(req_valid && req_ready));
@@ -891,7 +892,7 @@ module tb_rate_rec;
   endtask
 
   // Send beat b of a job, with TLAST on the job's last beat
-  task automatic send_beat_of(tb_job t, int b, logic [15:0] user);
+  task automatic send_beat_of(tb_job t, int b, logic [REQ_USER_W-1:0] user);
     int first;
     first = LLR_PER_BEAT * b;
     if (first + LLR_PER_BEAT >= t.tx_len) send_llrs(t, first, t.tx_len - first, 1'b1, user);
@@ -1054,7 +1055,7 @@ module tb_rate_rec;
       fork
         drive_jobs(from);
         begin
-          logic [15:0] user;
+          logic [REQ_USER_W-1:0] user;
 
           // Place the write and the first beat by cycles after the request's handshake
           do @(posedge clk); while (!(req_valid && req_ready));
@@ -1165,9 +1166,9 @@ module tb_rate_rec;
     fork
       drive_jobs(from);
       begin
-        logic [15:0] unknown;
+        logic [REQ_USER_W-1:0] unknown;
         while (!next.id_known) @(posedge clk);
-        unknown = {8'($urandom), 8'(next.id + 100)};
+        unknown = {REQ_CHECK_W'($urandom), 8'(next.id + 100)};
         for (int b = 0; b < 5; b++) send_beat({16{$urandom}}, '1, b == 4, unknown);
         send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
         stream_idle();

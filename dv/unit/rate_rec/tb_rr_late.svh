@@ -43,7 +43,7 @@
   endfunction
 
   // Send a whole packet with a number of ready cycles without a beat ahead of each beat after the first
-  task automatic send_slow(tb_job t, int gap, logic [15:0] user);
+  task automatic send_slow(tb_job t, int gap, logic [REQ_USER_W-1:0] user);
     for (int b = 0; b < beats_of(t); b++) begin
       if (b > 0) wait_ready(gap);
       send_beat_of(t, b, user);
@@ -51,7 +51,7 @@
   endtask
 
   // Send beats of a job's LLRs back to back, the last with TLAST
-  task automatic send_beats(tb_job t, int beats, logic [15:0] user);
+  task automatic send_beats(tb_job t, int beats, logic [REQ_USER_W-1:0] user);
     send_llrs(t, 0, LLR_PER_BEAT * beats, 1'b1, user);
   endtask
 
@@ -269,7 +269,7 @@
     tb_job lost;
     tb_job next;
     tb_job after;
-    logic [15:0] lost_user;
+    logic [REQ_USER_W-1:0] lost_user;
     int from;
     late_begin("reset with a kept request");
     from = jobs.size();
