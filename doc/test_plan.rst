@@ -769,6 +769,8 @@ Encoder unit test
      - 40 jobs at REP 1 to 4 with input faults, gaps on the bit stream and backpressure on the request, coded and report channels
    * - Reset
      - Reset while K = 8,192 blocks are loading, in pass 1 and in pass 2 with the coded stream held, then a new EPOCH and two jobs offered in the first cycle after reset
+   * - Reset with a held packet of an earlier epoch
+     - K = 128 jobs at R = 8/9 take the request number to a multiple of 256, and the packet of the next request (ID 0, K = 1,024 at R = 1/3) is held over a reset. The new EPOCH is the old one xor the high byte of that request's number, so under the former 8-bit check word the first request after reset would carry the same ID and word. Its job has the same K and rate. The held packet is sent first and must be drained and counted once, and the new job must encode its own bits
 
 Engine unit test
 ----------------
@@ -898,6 +900,8 @@ Six directed phases of the stream matcher come next. The testbench counts the cy
      - A job at R = 1/3, whose LLRs fill whole beats, sends every LLR without TLAST and then the next job's packet, or a TLAST beat with no TKEEP bit set. It must fail with INPUT_SHORT, and the next job must be good.
    * - Request ID reuse
      - A job times out without a packet, 255 good jobs follow, and the 256th takes its ID. Its packet is sent after the first job's packet, which carries the same ID and must be drained.
+
+The run ends with a reset that holds a packet of an earlier epoch. K = 128 jobs at R = 8/9 take the request number to a multiple of 256, and the packet of the next request (ID 0, K = 1,024 at R = 2/3) is held over a reset. The new EPOCH is the old one xor the high byte of that request's number, so under the former 8-bit check word the first request after reset would carry the same ID and word. Its job has the same K and rate. The held packet is sent first and must be drained and counted once, and the new job must take its own packet.
 
 The scheduler unit test (``make -f dv/unit/sched/sched.mk sched-test``) compares every completion record with the one it computes from the descriptor and its own order of the checks. Its case ``every descriptor check`` includes an encode descriptor with HARQ_FMT set, which must fail with DESC_INVALID, and decode descriptors with HARQ_FMT set with and without HARQ_STORE, which must pass. Every dispatched job must carry ``harq_fmt`` equal to HARQ_FMT and HARQ_STORE together and a clear ``harq_src_fmt``, and random HARQ descriptors set HARQ_FMT in half of the cases. Its case ``failed descriptors reported in dispatch cycle 2`` posts six descriptors that fail different checks, with no other report pending, and requires that the report of each is taken in the cycle that writes its reorder entry's descriptor fields. It then posts twelve failing descriptors among twelve good jobs and requires at least one such report. The case ``failed descriptors on a buffer being stored`` holds the report of a STORE job to one HARQ buffer for 3,000 cycles. Meanwhile another queue gets four descriptors that fail with K_INVALID or DESC_INVALID and name that buffer as HARQ_DST or HARQ_SRC, and behind them a good job that combines from it. Each failed descriptor must complete with its status within 200 cycles of its read data and never reach the job port, and the combining job must not be dispatched before the STORE report. The host register unit test (``make -f dv/unit/host/host.mk host-test``) checks in every cycle that the INPUT_TIMEOUT output changes only in the first cycle of the response to a write of the register, and its phase ``INPUT_TIMEOUT writes`` makes twelve such writes and one of 0, which must leave the output unchanged.
 

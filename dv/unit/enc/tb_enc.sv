@@ -173,6 +173,13 @@ module tb_enc;
     return {ep, reversed ^ 8'h5A ^ 8'(number >> 8)};
   endfunction
 
+  // Word of the former 8-bit rule, which folded EPOCH into the byte of the ID
+  function automatic logic [7:0] folded_word(logic [7:0] ep, int number);
+    logic [7:0] reversed;
+    for (int b = 0; b < 8; b++) reversed[b] = number[7-b];
+    return ep ^ reversed ^ 8'h5A ^ 8'(number >> 8);
+  endfunction
+
   function automatic logic [7:0] expected_status(tb_job t);
     case (t.kind)
       KIND_SHORT, KIND_CHANGE, KIND_END_CHANGE: return ST_INPUT_SHORT;
@@ -778,6 +785,92 @@ module tb_enc;
     drain("after reset");
   endtask
 
+  // A request with ID 0 is issued after 256 others and its packet held over a reset. The new
+  // EPOCH is chosen so that an 8-bit folded word would give the first request after reset the
+  // same ID and word. The held packet must be drained and counted, and the new job of the same
+  // K and rate must encode its own bits.
+  task automatic run_reset_epoch();
+    tb_job held;
+    tb_job next;
+    alf_in_req_t r;
+    int held_number;
+    logic [REQ_USER_W-1:0] held_user;
+    logic [7:0] old_epoch;
+    int pads;
+    int drops_before;
+
+    // Take the request number to a multiple of 256 with short jobs
+    pads = (256 - requests_since_reset % 256) % 256;
+    if (requests_since_reset + pads == 0) pads = 256;
+    $display("phase: reset with a held packet of an earlier epoch, %0d short jobs first", pads);
+    for (int n = 0; n < pads; n++) add(make_job(128, 2, KIND_GOOD));
+    drain("short jobs");
+
+    // Take the held job's request and send nothing for it
+    sweep_active  = 1'b1;
+    input_timeout = '1;
+    add(make_job(1024, 0, KIND_GOOD));
+    while (requests.size() == 0) @(negedge clk);
+    held = sources.pop_front();
+    r = requests.pop_front();
+    void'(request_cycles.pop_front());
+    held_number = request_numbers.pop_front();
+    check_request(held, r, held_number);
+    held_user = {r.check, r.id};
+    old_epoch = epoch;
+
+    // Reset with the held request outstanding
+    rst_n <= 1'b0;
+    monitors_on = 1'b0;
+    @(posedge clk);
+    pending.delete();
+    taken.delete();
+    sources.delete();
+    outputs.delete();
+    requests.delete();
+    request_cycles.delete();
+    request_numbers.delete();
+    writers.delete();
+    writing = null;
+    s_tvalid <= 1'b0;
+    job_valid <= 1'b0;
+    epoch <= old_epoch ^ 8'(held_number >> 8);
+    input_timeout = 24'(TIMEOUT_CYCLES);
+    repeat (4) @(posedge clk);
+    monitors_on = 1'b1;
+    rst_n <= 1'b1;
+
+    // Send the held packet ahead of the new job's own one
+    add(make_job(1024, 0, KIND_GOOD));
+    while (requests.size() == 0) @(negedge clk);
+    next = sources.pop_front();
+    r = requests.pop_front();
+    void'(request_cycles.pop_front());
+    check_request(next, r, request_numbers.pop_front());
+    check(r.id == 8'(held_number) && folded_word(old_epoch, held_number) == folded_word(
+          epoch, int'(r.id)) && next.beats == held.beats, $sformatf(
+          "request %0d of EPOCH %02x and request %0d of EPOCH %02x share ID and folded word",
+          held_number,
+          old_epoch,
+          r.id,
+          epoch
+          ));
+    check({r.check, r.id} != held_user, $sformatf(
+          "held TUSER %06x differs from the new request's %06x", held_user, {r.check, r.id}));
+    writers.push_back(next);
+    drops_before = drops_seen;
+    send_range(held, 0, held.beats, 1'b1, held_user);
+    drops_expected++;
+    send_range(next, 0, next.beats, 1'b1, {r.check, r.id});
+    s_tvalid <= 1'b0;
+    drain("reset with a held packet of an earlier epoch");
+    check(drops_seen == drops_before + 1, $sformatf(
+          "held packet of an earlier epoch: %0d drained packets counted, expected 1",
+          drops_seen - drops_before
+          ));
+    sweep_active = 1'b0;
+  endtask
+
   // Back-to-back K = 8,192 blocks, cycles between last beats once the pipeline is full
   task automatic run_throughput(int rate_choice, string name, int rep,
                                 codes_e codes = CODES_BINARY);
@@ -1274,6 +1367,7 @@ module tb_enc;
     run_random_rep();
     run_reset(stream);
     run_duo();
+    run_reset_epoch();
 
     check(drops_seen == drops_expected, $sformatf(
           "drained packets %0d, expected %0d", drops_seen, drops_expected));

@@ -1298,6 +1298,97 @@ module tb_rate_rec;
     drain("after reset");
   endtask
 
+  // Word of the former 8-bit rule, which folded EPOCH into the byte of the ID
+  function automatic logic [7:0] folded_word(logic [7:0] ep, int number);
+    logic [7:0] reversed;
+    for (int b = 0; b < 8; b++) reversed[b] = number[7-b];
+    return ep ^ reversed ^ 8'h5A ^ 8'(number >> 8);
+  endfunction
+
+  // A request with ID 0 is issued after 256 others and its packet held over a reset. The new
+  // EPOCH is chosen so that an 8-bit folded word would give the first request after reset the
+  // same ID and word. The held packet must be drained and counted, and the new request must take
+  // its own packet, which has the same length.
+  task automatic run_reset_epoch();
+    tb_job held;
+    tb_job next;
+    logic [REQ_USER_W-1:0] held_user;
+    logic [7:0] old_epoch;
+    int from;
+    int drops_before;
+    int saved_gap;
+    int saved_grp;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    input_timeout = '1;
+
+    // Take the request number to a multiple of 256 with short jobs
+    from = jobs.size();
+    while (jobs.size() % 256 != 0 || jobs.size() == 0) begin
+      add_job(make_job(jobs.size(), KIND_GOOD, 128, 1, 1, 128));
+    end
+    held = make_job(jobs.size(), KIND_GOOD, 1024, 0, 1, 1024);
+    jobs.push_back(held);
+    $display("reset with a held packet of an earlier epoch: %0d short jobs, then request %0d held",
+             held.index - from, held.index);
+    fork
+      drive_jobs(from);
+      drive_stream(from, held.index - 1);
+    join
+    while (!held.id_known) @(posedge clk);
+    drain("requests before the held one");
+    held_user   = user_of(held);
+    old_epoch   = epoch;
+
+    // Reset with the held request outstanding
+    monitors_on = 1'b0;
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    jobs.delete();
+    owners.delete();
+    failures.delete();
+    session_base = req_count;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    monitors_on = 1'b1;
+    epoch = old_epoch ^ 8'(held.id >> 8);
+    input_timeout = 24'(TIMEOUT_CYCLES);
+
+    // Send the held packet ahead of the new request's own one
+    next = make_job(0, KIND_GOOD, 1024, 0, 1, 1024);
+    add_job(next);
+    drops_expected++;
+    drops_before = drops_seen;
+    fork
+      drive_jobs(0);
+      begin
+        while (!next.id_known) @(posedge clk);
+        check(8'(next.id) == 8'(held.id) && folded_word(old_epoch, held.id) == folded_word(
+              epoch, next.id) && next.tx_len == held.tx_len, $sformatf(
+              "request %0d of EPOCH %02x and request %0d of EPOCH %02x share ID and folded word",
+              held.id,
+              old_epoch,
+              next.id,
+              epoch
+              ));
+        check(held_user != user_of(next), $sformatf(
+              "held TUSER %06x differs from the new request's %06x", held_user, user_of(next)));
+        send_llrs(held, 0, held.tx_len, 1'b1, held_user);
+        send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
+        stream_idle();
+      end
+    join
+    drain("reset with a held packet of an earlier epoch");
+    check(drops_seen == drops_before + 1, $sformatf(
+          "held packet of an earlier epoch: %0d drained packets counted, expected 1",
+          drops_seen - drops_before
+          ));
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
+  endtask
+
   `include "dv/unit/rate_rec/tb_rr_late.svh"
 
   initial begin
@@ -1380,6 +1471,8 @@ module tb_rate_rec;
     run_late_packets();
 
     run_reset();
+
+    run_reset_epoch();
 
     check(drops_seen == drops_expected, $sformatf(
           "drained packets %0d, expected %0d", drops_seen, drops_expected));
