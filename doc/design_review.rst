@@ -371,8 +371,8 @@ Three changes were reviewed together from the requirements and the changed speci
    * - SR-1
      - EPOCH was said to keep out every packet sent before a reset. With the request number's high byte in the check word, an old packet of request 0x0103 under EPOCH 0 has the check word of the new request 3 under EPOCH 1, and is taken as its input.
      - major
-     - The interface now says that the stream sources must be reset with the block and that a new EPOCH alone does not keep every old packet out. An 8-bit check word cannot separate both a new EPOCH and a request 256 later, and the late packet of MR-3 was preferred. Listed in the Known issues document.
-     - No test.
+     - The interface said that the stream sources must be reset with the block and that a new EPOCH alone does not keep every old packet out. An 8-bit check word cannot separate both a new EPOCH and a request 256 later, and the late packet of MR-3 was preferred. The check word was later widened to 16 bits (CW-1 below).
+     - As CW-1.
    * - SR-2
      - The dispatch table said that every head takes an engine assignment and a hazard entry in cycle 0. Read literally, a failed decode descriptor would hold an engine entry forever and stop dispatch.
      - major
@@ -777,3 +777,23 @@ The microarchitecture of the radix-8 lane, the early-termination check at 128 bi
      - low
      - One width table (reliability 13 bits unsigned, LLR 14 bits signed) and the bit named u_(n-2).
      - Lane step test, the assertion ``a_value_bound`` of the soft-output unit.
+
+Check word across a reset
+-------------------------
+
+Finding SR-1 was first answered by asking you to reset the stream sources with the block. The row below gives the full failing case of the 8-bit check word and the change that closes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - CW-1
+     - After reset with EPOCH 0x20, 256 decode jobs of K = 128 complete (requests 0 to 255). The request of job X, number 256, is taken with ID 0x00 and check word 0x7B (0x20 xor bitreverse(0x00) xor 0x01 xor 0x5A), and the LLR source keeps its packet. After a reset, software writes EPOCH 0x21 and submits job Y, whose request 0 gets ID 0x00 and check word 0x21 xor 0x5A = 0x7B. The source sends X's packet and then Y's, and Y completes OK with X's hard decisions, which pass X's CRC. The bit stream shares the matcher and the fault.
+     - critical
+     - The check word is 16 bits wide, with EPOCH in bits 15:8 and bitreverse(ID) xor (bits 15:8 of N) xor 0x5A in bits 7:0, and TUSER is 24 bits wide on both streams. A request never matches a packet that carries another EPOCH, and under one EPOCH the ID and check word still repeat only after 65,536 requests, so MR-3 holds. Software must write a new EPOCH after every reset (Interface, section Reset), and the stream sources need no longer be reset with the block.
+     - Rate-recovery and encoder unit phases ``reset with a held packet of an earlier epoch``: request 256 is taken with ID 0 and its packet held over a reset, and the new EPOCH gives the first request after reset the same ID and the same 8-bit folded word. The held packet, as long as the new job's own, must be drained and counted once, and the new job must take its own packet. Both phases fail on the former 8-bit check word.

@@ -95,8 +95,6 @@ Weaknesses found
      - In the run of 199,463 cells, 135,135 of the encoder's cells were the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold. The encoder as released is 203,825 cells, with the duo-binary constituent.
    * - HARQ throughput with late write responses
      - With every job combining and storing HARQ, the decoded throughput of release 1.2 is 9.88 Gb/s with write responses 200 cycles late. Before the 4-bit format it was 9.72 Gb/s at 256 cycles, and it fell below 9 Gb/s between 256 and 320 cycles (7.70 Gb/s at 320). The cause past 256 cycles has not been found. One likely limit is the 16-entry request queues of the HARQ write path (``make -f dv/tb/tb.mk tb-ship-harq`` with ``+b_latency``).
-   * - Stale packets after a reset
-     - The check word holds bits 15:8 of the request number, which reset clears, so a new EPOCH does not keep out every packet of a request issued before the reset (finding SR-1 of the design review, section Review of the dispatch pipeline, the request number and the aligned sum writes). An 8-bit check word cannot tell apart both a new EPOCH and a request 256 numbers later, and the late packet of MR-3 was preferred. You must reset the stream sources with the block.
    * - 16-bit CRC
      - A wrong block passes a 16-bit CRC with a probability of about 2^-16, so a parameter set with a 16-bit polynomial reports about one wrong block in 65,536 wrongly decoded blocks as good (see ``cov_crc_miss`` above). The 24-bit polynomials lower this to about 2^-24.
    * - Overlapping buffers

@@ -558,7 +558,7 @@ Payload           reorder entry, engine, HARQ flag     buffer, completion entry
 ``run``           group queue and owner queue room     always high
 ================  ===================================  ======================================
 
-The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. The request number beside the alloc pointer is 16 bits wide. Its low byte is the ID, and its high byte enters the check word, which is stored with the entry when the job is taken. A late packet of a failed request therefore never matches the request that takes its ID 256 requests later, because the check words differ. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
+The table is a ring with five pointers in allocation order: alloc (job taken), fill (length known), issue (request handshake), head (oldest outstanding request) and free (retired, waiting to be reported). The pointers count modulo twice the table size, so a full table differs from an empty one. The request number beside the alloc pointer is 16 bits wide, and its low byte is the ID. The check word is 16 bits wide and is stored with the entry when the job is taken. Its low byte folds the reversed ID with the high byte of the request number, and its high byte is EPOCH (``check_word`` in ``alf_pkg``). A late packet of a failed request therefore never matches the request that takes its ID 256 requests later, and a packet of a request issued before a reset never matches a request of another EPOCH, because the check words differ. Rate recovery takes a job only while ``job_room`` is high, and the encoder relies on the bound of its buffers (see Job intake and ordering under Encoder). Both walk the retired entries with ``ret_valid`` and ``ret_ready``.
 
 The table entries have no reset, so the check word, queue and tag of the request are zero while ``req_valid`` is low (``a_req_idle_zero``). The ID comes from a reset register and is not gated.
 
@@ -575,11 +575,11 @@ Every beat that belongs to a job and every failure leaves as one item in the cyc
 Late packets
 ^^^^^^^^^^^^
 
-The matcher keeps the requests that failed with INPUT_TIMEOUT or INPUT_LABEL in a table of four entries, each with a valid bit, the ID and check word (the TUSER that the request's packet would carry) and its planned length. The length is kept in items, as three fields computed from the head entry's length when the request fails: whether it is above zero, whether it is above one beat of items, and what is left after one beat. A late packet therefore needs no arithmetic in the cycle that finds it. A failure is written at a write pointer that steps through the four entries in turn, so the table holds exactly those of the last four kept failures whose late packet has not yet arrived. The fifth failure takes the slot of the first, whether or not that entry is still valid. A failure whose TUSER equals a valid entry (possible only after 65,536 requests or a change of EPOCH) clears that entry, so no TUSER is ever kept twice. Reset clears every valid bit.
+The matcher keeps the requests that failed with INPUT_TIMEOUT or INPUT_LABEL in a table of four entries, each with a valid bit, the 24-bit TUSER that the request's packet would carry (the ID and the 16-bit check word) and its planned length. The length is kept in items, as three fields computed from the head entry's length when the request fails: whether it is above zero, whether it is above one beat of items, and what is left after one beat. A late packet therefore needs no arithmetic in the cycle that finds it. A failure is written at a write pointer that steps through the four entries in turn, so the table holds exactly those of the last four kept failures whose late packet has not yet arrived. The fifth failure takes the slot of the first, whether or not that entry is still valid. A failure whose TUSER equals a valid entry (possible only after 65,536 requests under one EPOCH, or when software returns to an earlier EPOCH) clears that entry, so no TUSER is ever kept twice. Reset clears every valid bit.
 
 A beat that matches neither the packet in progress, nor the head, nor a later outstanding request starts a drained packet, as before. Its TUSER is also compared with the four entries, in the same classification cycle and beside the head compare, from the front register and the table's flip-flops. On a hit the packet is a late packet: the drop is counted as for any drained packet, the entry's valid bit is cleared, and the remaining length is loaded into a late-packet counter with a flag that marks more excused beats to come. Every beat of the drained packet that is classified while the flag is set clears the timer, as a beat of the head's packet would, and steps the counter down by one beat of items. The flag is cleared when the counter runs out, at TLAST, and by any beat that is not part of that drained packet. Later beats of the packet, and every other drained packet, count as before. The head compare and the ordering of the classification come first, so a beat that answers an outstanding request is never taken as a late packet.
 
-The late compare is one 16-bit comparison per entry, no deeper than the head compare, and its result enters the classification at the same point as the drop decision. The schedule is unchanged: a beat is captured in one cycle and classified in the next, one event per cycle, and the table is written at the end of the classification that fails a request, so the next classified event sees the new entry. The cases in which a late packet meets other events in one cycle are:
+The late compare is one 24-bit comparison per entry, no deeper than the head compare, and its result enters the classification at the same point as the drop decision. The schedule is unchanged: a beat is captured in one cycle and classified in the next, one event per cycle, and the table is written at the end of the classification that fails a request, so the next classified event sees the new entry. The cases in which a late packet meets other events in one cycle are:
 
 .. list-table::
    :header-rows: 1
