@@ -66,7 +66,7 @@ module tb_rate_rec;
   logic [LLR_PER_BEAT*LLR_IN_W-1:0] s_tdata;
   logic [LLR_PER_BEAT-1:0] s_tkeep;
   logic s_tlast;
-  logic [2*REQ_ID_W-1:0] s_tuser;
+  logic [REQ_USER_W-1:0] s_tuser;
   logic s_tvalid;
   logic s_tready;
   logic grp_valid;
@@ -136,10 +136,10 @@ module tb_rate_rec;
   endfunction
 
   // Compute the check word of a request number independently of the package helper
-  function automatic logic [7:0] tb_check_word(logic [7:0] ep, int number);
+  function automatic logic [15:0] tb_check_word(logic [7:0] ep, int number);
     logic [7:0] reversed;
     for (int b = 0; b < 8; b++) reversed[b] = number[7-b];
-    return ep ^ reversed ^ 8'h5A ^ 8'(number >> 8);
+    return {ep, reversed ^ 8'h5A ^ 8'(number >> 8)};
   endfunction
 
   // Draw a rate entry: the reference ones or random masks with garbage above the period
@@ -363,7 +363,7 @@ module tb_rate_rec;
         check(req.id == 8'(req_count - session_base) && req.check == tb_check_word(
               epoch, req_count - session_base) && req.qid == t.job.qid && req.tag == t.job.tag,
               $sformatf(
-              "request %0d: id %0d check %02x queue %0d tag %08x, expected queue %0d tag %08x",
+              "request %0d: id %0d check %04x queue %0d tag %08x, expected queue %0d tag %08x",
               t.index,
               req.id,
               req.check,
@@ -491,7 +491,7 @@ module tb_rate_rec;
 
   // Send one beat with random gaps ahead of it
   task automatic send_beat(logic [LLR_PER_BEAT*LLR_IN_W-1:0] data, logic [LLR_PER_BEAT-1:0] keep,
-                           bit last, logic [15:0] user);
+                           bit last, logic [REQ_USER_W-1:0] user);
     while ($urandom_range(
         0, 99
     ) < gap_percent) begin
@@ -510,7 +510,7 @@ module tb_rate_rec;
   // Stop offering beats; the last call of send_beat leaves TVALID high
   task automatic stream_idle();
     s_tvalid <= 1'b0;
-    s_tuser  <= 16'($urandom);
+    s_tuser  <= REQ_USER_W'($urandom);
   endtask
 
   // Keep pattern with n ones, contiguous or scattered
@@ -535,7 +535,8 @@ module tb_rate_rec;
   endfunction
 
   // Send LLRs first..first+count-1 of a job; beats before the last are full
-  task automatic send_llrs(tb_job t, int first, int count, bit with_last, logic [15:0] user);
+  task automatic send_llrs(tb_job t, int first, int count, bit with_last,
+                           logic [REQ_USER_W-1:0] user);
     for (int b = first; b < first + count; b += LLR_PER_BEAT) begin
       logic [LLR_PER_BEAT*LLR_IN_W-1:0] data;
       int n;
@@ -551,7 +552,7 @@ module tb_rate_rec;
   endtask
 
   // Send a drained packet of one to three beats
-  task automatic send_junk(logic [15:0] user);
+  task automatic send_junk(logic [REQ_USER_W-1:0] user);
     int beats;
     beats = $urandom_range(1, 3);
     for (int b = 0; b < beats; b++) begin
@@ -559,11 +560,11 @@ module tb_rate_rec;
     end
   endtask
 
-  function automatic logic [15:0] user_of_number(int number);
+  function automatic logic [REQ_USER_W-1:0] user_of_number(int number);
     return {tb_check_word(epoch, number), 8'(number)};
   endfunction
 
-  function automatic logic [15:0] user_of(tb_job t);
+  function automatic logic [REQ_USER_W-1:0] user_of(tb_job t);
     return user_of_number(t.id);
   endfunction
 
@@ -574,8 +575,8 @@ module tb_rate_rec;
       t = jobs[n];
       if (!t.id_known) stream_idle();
       while (!t.id_known) @(posedge clk);
-      if (t.junk == JUNK_UNKNOWN) send_junk({8'($urandom), 8'(t.id + 100)});
-      if (t.junk == JUNK_CHECK) send_junk(user_of(t) ^ 16'h0100);
+      if (t.junk == JUNK_UNKNOWN) send_junk({REQ_CHECK_W'($urandom), 8'(t.id + 100)});
+      if (t.junk == JUNK_CHECK) send_junk(user_of(t) ^ REQ_USER_W'('h100));
       case (t.kind)
         KIND_GOOD: send_llrs(t, 0, t.tx_len, 1'b1, user_of(t));
         KIND_SHORT: send_llrs(t, 0, t.cut, 1'b1, user_of(t));
@@ -795,7 +796,7 @@ module tb_rate_rec;
         fork
           drive_jobs(from);
           begin
-            logic [15:0] user;
+            logic [REQ_USER_W-1:0] user;
 
             // Hold the first beat back from the request's handshake
             do @(posedge clk); while (!(req_valid && req_ready));
@@ -891,7 +892,7 @@ module tb_rate_rec;
   endtask
 
   // Send beat b of a job, with TLAST on the job's last beat
-  task automatic send_beat_of(tb_job t, int b, logic [15:0] user);
+  task automatic send_beat_of(tb_job t, int b, logic [REQ_USER_W-1:0] user);
     int first;
     first = LLR_PER_BEAT * b;
     if (first + LLR_PER_BEAT >= t.tx_len) send_llrs(t, first, t.tx_len - first, 1'b1, user);
@@ -1054,7 +1055,7 @@ module tb_rate_rec;
       fork
         drive_jobs(from);
         begin
-          logic [15:0] user;
+          logic [REQ_USER_W-1:0] user;
 
           // Place the write and the first beat by cycles after the request's handshake
           do @(posedge clk); while (!(req_valid && req_ready));
@@ -1165,9 +1166,9 @@ module tb_rate_rec;
     fork
       drive_jobs(from);
       begin
-        logic [15:0] unknown;
+        logic [REQ_USER_W-1:0] unknown;
         while (!next.id_known) @(posedge clk);
-        unknown = {8'($urandom), 8'(next.id + 100)};
+        unknown = {REQ_CHECK_W'($urandom), 8'(next.id + 100)};
         for (int b = 0; b < 5; b++) send_beat({16{$urandom}}, '1, b == 4, unknown);
         send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
         stream_idle();
@@ -1297,6 +1298,97 @@ module tb_rate_rec;
     drain("after reset");
   endtask
 
+  // Word of the former 8-bit rule, which folded EPOCH into the byte of the ID
+  function automatic logic [7:0] folded_word(logic [7:0] ep, int number);
+    logic [7:0] reversed;
+    for (int b = 0; b < 8; b++) reversed[b] = number[7-b];
+    return ep ^ reversed ^ 8'h5A ^ 8'(number >> 8);
+  endfunction
+
+  // A request with ID 0 is issued after 256 others and its packet held over a reset. The new
+  // EPOCH is chosen so that an 8-bit folded word would give the first request after reset the
+  // same ID and word. The held packet must be drained and counted, and the new request must take
+  // its own packet, which has the same length.
+  task automatic run_reset_epoch();
+    tb_job held;
+    tb_job next;
+    logic [REQ_USER_W-1:0] held_user;
+    logic [7:0] old_epoch;
+    int from;
+    int drops_before;
+    int saved_gap;
+    int saved_grp;
+    saved_gap = gap_percent;
+    saved_grp = grp_stall_percent;
+    gap_percent = 0;
+    grp_stall_percent = 0;
+    input_timeout = '1;
+
+    // Take the request number to a multiple of 256 with short jobs
+    from = jobs.size();
+    while (jobs.size() % 256 != 0 || jobs.size() == 0) begin
+      add_job(make_job(jobs.size(), KIND_GOOD, 128, 1, 1, 128));
+    end
+    held = make_job(jobs.size(), KIND_GOOD, 1024, 0, 1, 1024);
+    jobs.push_back(held);
+    $display("reset with a held packet of an earlier epoch: %0d short jobs, then request %0d held",
+             held.index - from, held.index);
+    fork
+      drive_jobs(from);
+      drive_stream(from, held.index - 1);
+    join
+    while (!held.id_known) @(posedge clk);
+    drain("requests before the held one");
+    held_user   = user_of(held);
+    old_epoch   = epoch;
+
+    // Reset with the held request outstanding
+    monitors_on = 1'b0;
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    jobs.delete();
+    owners.delete();
+    failures.delete();
+    session_base = req_count;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    monitors_on = 1'b1;
+    epoch = old_epoch ^ 8'(held.id >> 8);
+    input_timeout = 24'(TIMEOUT_CYCLES);
+
+    // Send the held packet ahead of the new request's own one
+    next = make_job(0, KIND_GOOD, 1024, 0, 1, 1024);
+    add_job(next);
+    drops_expected++;
+    drops_before = drops_seen;
+    fork
+      drive_jobs(0);
+      begin
+        while (!next.id_known) @(posedge clk);
+        check(8'(next.id) == 8'(held.id) && folded_word(old_epoch, held.id) == folded_word(
+              epoch, next.id) && next.tx_len == held.tx_len, $sformatf(
+              "request %0d of EPOCH %02x and request %0d of EPOCH %02x share ID and folded word",
+              held.id,
+              old_epoch,
+              next.id,
+              epoch
+              ));
+        check(held_user != user_of(next), $sformatf(
+              "held TUSER %06x differs from the new request's %06x", held_user, user_of(next)));
+        send_llrs(held, 0, held.tx_len, 1'b1, held_user);
+        send_llrs(next, 0, next.tx_len, 1'b1, user_of(next));
+        stream_idle();
+      end
+    join
+    drain("reset with a held packet of an earlier epoch");
+    check(drops_seen == drops_before + 1, $sformatf(
+          "held packet of an earlier epoch: %0d drained packets counted, expected 1",
+          drops_seen - drops_before
+          ));
+    gap_percent = saved_gap;
+    grp_stall_percent = saved_grp;
+  endtask
+
   `include "dv/unit/rate_rec/tb_rr_late.svh"
 
   initial begin
@@ -1379,6 +1471,8 @@ module tb_rate_rec;
     run_late_packets();
 
     run_reset();
+
+    run_reset_epoch();
 
     check(drops_seen == drops_expected, $sformatf(
           "drained packets %0d, expected %0d", drops_seen, drops_expected));
