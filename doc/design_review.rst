@@ -795,5 +795,75 @@ Finding SR-1 was first answered by asking you to reset the stream sources with t
    * - CW-1
      - After reset with EPOCH 0x20, 256 decode jobs of K = 128 complete (requests 0 to 255). The request of job X, number 256, is taken with ID 0x00 and check word 0x7B (0x20 xor bitreverse(0x00) xor 0x01 xor 0x5A), and the LLR source keeps its packet. After a reset, software writes EPOCH 0x21 and submits job Y, whose request 0 gets ID 0x00 and check word 0x21 xor 0x5A = 0x7B. The source sends X's packet and then Y's, and Y completes OK with X's hard decisions, which pass X's CRC. The bit stream shares the matcher and the fault.
      - critical
-     - The check word is 16 bits wide, with EPOCH in bits 15:8 and bitreverse(ID) xor (bits 15:8 of N) xor 0x5A in bits 7:0, and TUSER is 24 bits wide on both streams. A request never matches a packet that carries another EPOCH, and under one EPOCH the ID and check word still repeat only after 65,536 requests, so MR-3 holds. Software must write a new EPOCH after every reset (Interface, section Reset), and the stream sources need no longer be reset with the block.
+     - The check word is 16 bits wide, with EPOCH in bits 15:8 and bitreverse(ID) xor (bits 15:8 of N) xor 0x5A in bits 7:0, and TUSER is 24 bits wide on both streams. A request never matches a packet that carries another EPOCH, and under one EPOCH the ID and check word still repeat only after 65,536 requests, so MR-3 holds. Software must write a new EPOCH after every reset and keep the EPOCH rule (Interface, section Reset).
      - Rate-recovery and encoder unit phases ``reset with a held packet of an earlier epoch``: request 256 is taken with ID 0 and its packet held over a reset, and the new EPOCH gives the first request after reset the same ID and the same 8-bit folded word. The held packet, as long as the new job's own, must be drained and counted once, and the new job must take its own packet. Both phases fail on the former 8-bit check word.
+
+Review of the check word and the reset release
+---------------------------------------------
+
+The 16-bit check word and the release stage of every unit were reviewed from the requirements and the changed specification alone. The review worked the failing case of CW-1, resets with requests outstanding and late packets kept, EPOCH changes with and without a reset, the wrap of the request number and an access on every port in the first cycle after the release. Every finding below changed only the text of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 22 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - RC-1
+     - After a reset, software writes a new EPOCH 0x21 as the Reset text asked, issues two requests, and then returns to EPOCH 0x20, the value before the reset, while no request waits. The source, not reset, still holds the packet of the old request 3 (0x209A03), which the new request 3 then matches, so new requests 0 to 2 fail with INPUT_LABEL and job 3 decodes the old job's LLRs.
+     - high
+     - The EPOCH rule binds every write: an EPOCH must differ from that of every request whose packet can still arrive, so a value carried before a reset is not written again until the sources have been reset.
+     - Interface, section Reset. ``sr1_reset_epoch`` and ``sr1_reset_epoch_bits`` at the top level and the unit phases of CW-1 check the rule kept. Breaking it gives the stated collision, which no test exercises.
+   * - RC-2
+     - The Reset text said that the stream sources need not be reset. A source that still owes 20 packets of 384 beats drains them against the new requests' timeouts, because reset empties the late-packet table, so the first new requests fail with INPUT_TIMEOUT, and with REP = 4 more than four fail and the late-packet table overflows.
+     - medium
+     - The text asks you to reset the stream sources with the block again, and states that an unreset source cannot feed a new job but can fail new requests by timeout.
+     - Interface, section Reset. Known issues document, row Unreset stream sources after a reset. No test times the drain.
+   * - RC-3
+     - EPOCH has 256 values. A count of resets used as EPOCH wraps after 256 resets without a source reset, and the rule then has no value left.
+     - medium
+     - The text states that a source must be reset at least once every 256 changes of EPOCH.
+     - Interface, section Reset. No test.
+   * - RC-4
+     - Software that does not write EPOCH after a reset uses 0 in every run, and a held packet of an old request is taken by the new request with the same number. The specification gave no outcome.
+     - medium
+     - The outcome is stated. No hardware guard is added: a flag that blocks a queue until EPOCH is written would change the register map, and the rule is one of software, as before the change.
+     - Interface, section Reset. Known issues document, row Unreset stream sources after a reset.
+   * - RC-5
+     - The bound of 65,536 requests was phrased per EPOCH. A request that fails under E1, 65,530 requests under E2 and a return to E1 give a request with the failed one's ID and check word after only six requests under E1.
+     - low
+     - The bound counts the requests of the stream under any EPOCH.
+     - Interface, section Input requests and the LLR stream. ``match_id_reuse`` and ``match_id_wrap`` check reuse under one EPOCH.
+   * - RC-6
+     - The interface said that DROP_COUNT advances at the first beat of a drained packet, while the matcher counts it after the beat's classification, one cycle later or more. A clear in between gave 0 by one document and 1 by the other.
+     - medium
+     - The interface states that a read or a clear accepted between the handshake of the first beat and its classification may see the count before or after that packet.
+     - Interface, section Input requests and the LLR stream. The drop tests read DROP_COUNT after the stream is idle (``drop_both``, ``match_id_reuse``, ``sr1_reset_epoch``).
+   * - RC-7
+     - The cycle from which an EPOCH write is in force was not stated, so the check word of a job taken into the request table in that cycle could not be predicted.
+     - low
+     - A job that enters the table in that cycle may take either value.
+     - Interface, section Input requests and the LLR stream. ``sr4_epoch`` changes EPOCH while no request waits.
+   * - RC-8
+     - The test plan still checked a release of two clock edges, and the Known issues document still listed the stale packets and asked for a source reset.
+     - low
+     - The port monitor checks three edges, and the stale-packet row is gone.
+     - Top-level port monitor in every top-level test.
+   * - RC-9
+     - The microarchitecture still gave the late-packet compare as 16 bits wide. Left without the EPOCH byte, it would take a packet of another EPOCH as the late packet of a kept request.
+     - low
+     - The text gives one 24-bit compare per entry, and a repeated TUSER only after 65,536 requests.
+     - Rate-recovery unit phases of late packets and of CW-1, and the matcher proofs of ``make formal``, which keep the whole TUSER.
+   * - RC-10
+     - ``s_tready`` is a register, so it is still low in the first cycle after the release, which the list of its low cycles left out. When ``rst_n`` rises close to an edge, the synchronizer takes one edge more.
+     - low
+     - The Reset section gives at least three edges, and the stream section lists the first cycle after reset among the low cycles of ``s_tready``.
+     - ``reset_traffic``, ``enc_reset`` and ``harq_reset`` offer a beat from the first cycle after reset and wait for its handshake.
+   * - RC-11
+     - A request valid falls with reset without a handshake, and a coded block cut by reset has no TLAST, so an unreset sink joins it to the next block.
+     - low
+     - The Reset section states both and asks for the coded-stream sink to be reset with the block.
+     - Interface, section Reset. ``enc_reset`` abandons the coded-stream sink's open block with the block's reset.

@@ -95,6 +95,8 @@ Weaknesses found
      - In the run of 199,463 cells, 135,135 of the encoder's cells were the interleaved copies of its three input buffers, built from flip-flops because each bank is below the macro threshold. The encoder as released is 203,825 cells, with the duo-binary constituent.
    * - HARQ throughput with late write responses
      - With every job combining and storing HARQ, the decoded throughput of release 1.2 is 9.88 Gb/s with write responses 200 cycles late. Before the 4-bit format it was 9.72 Gb/s at 256 cycles, and it fell below 9 Gb/s between 256 and 320 cycles (7.70 Gb/s at 320). The cause past 256 cycles has not been found. One likely limit is the 16-entry request queues of the HARQ write path (``make -f dv/tb/tb.mk tb-ship-harq`` with ``+b_latency``).
+   * - Unreset stream sources after a reset
+     - The 16-bit check word keeps every packet of a request issued before a reset out of the new jobs only while software keeps the EPOCH rule of the Interface document (section Reset): a new EPOCH after every reset, no return to an EPOCH whose packets can still arrive, and a source reset at least once every 256 changes. The block has no guard that holds a queue until EPOCH is written, so software that leaves EPOCH at 0 after a reset lets a held packet be taken by the new request with the same number (finding RC-4 of the design review). An unreset source that still owes packets also fails new requests with INPUT_TIMEOUT, because reset empties the late-packet table and the old beats count toward the new requests' timeouts (RC-2), so you should reset the stream sources with the block.
    * - 16-bit CRC
      - A wrong block passes a 16-bit CRC with a probability of about 2^-16, so a parameter set with a 16-bit polynomial reports about one wrong block in 65,536 wrongly decoded blocks as good (see ``cov_crc_miss`` above). The 24-bit polynomials lower this to about 2^-24.
    * - Overlapping buffers
