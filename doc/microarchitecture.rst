@@ -25,7 +25,7 @@ Block diagram
 Conventions
 -----------
 
-Every internal transfer uses a valid and ready pair. A sender holds its data stable while valid is high and ready is low, and never withdraws valid. The top's synchronizer releases the active-low reset, and every unit that the top instantiates passes it through one release stage of its own (``alf_reset_stage``, a flip-flop that clears at once and sets on the next clock edge) before any of its logic, so that the reset net of each unit starts at a flip-flop inside it and its recovery and removal are timed in the unit's own runs. All state is reset by that unit reset, every unit leaves reset on the same edge, and no unit raises a ready or a valid output during reset. The configuration struct ``alf_cfg_t`` gives the number of engines E, the number of lanes L per engine and the largest K. The shipped build is E = 4, L = 32, and the tests also use E = 1, L = 4.
+Every internal transfer uses a valid and ready pair. A sender holds its data stable while valid is high and ready is low, and never withdraws valid. The top's synchronizer releases the active-low reset, and the top passes it to every unit that it instantiates through a release stage for that unit (``alf_reset_stage``, a flip-flop that clears at once and sets on the next clock edge, named after its unit, for example ``u_sched_reset``). A reset tree of the whole top that starts at one flip-flop cannot be timed against the input budget of one unit. With a stage per unit, the top's part of the reset is a net of about 15 loads, and each unit's reset tree starts at one flip-flop beside the unit and is timed in the unit's own runs from its ``rst_n`` input delay. All state is reset by that unit reset, every unit leaves reset on the same edge, and no unit raises a ready or a valid output during reset. The configuration struct ``alf_cfg_t`` gives the number of engines E, the number of lanes L per engine and the largest K. The shipped build is E = 4, L = 32, and the tests also use E = 1, L = 4.
 
 Job flow
 --------

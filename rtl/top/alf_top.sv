@@ -119,6 +119,59 @@ module alf_top
       .rst_n_sync (rst_n_sync)
   );
 
+  // Unit reset stages
+  logic host_regs_rst_n;
+  logic sched_rst_n;
+  logic harq_rst_n;
+  logic axi_master_rst_n;
+  logic rate_rec_rst_n;
+  logic chan_loader_rst_n;
+  logic encoder_rst_n;
+  logic [NUM_ENGINES-1:0] engine_rst_n;
+  logic [NUM_ENGINES-1:0] out_packer_rst_n;
+
+  alf_reset_stage u_host_regs_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n_sync),
+      .rst_n_out(host_regs_rst_n)
+  );
+
+  alf_reset_stage u_sched_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n_sync),
+      .rst_n_out(sched_rst_n)
+  );
+
+  alf_reset_stage u_harq_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n_sync),
+      .rst_n_out(harq_rst_n)
+  );
+
+  alf_reset_stage u_axi_master_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n_sync),
+      .rst_n_out(axi_master_rst_n)
+  );
+
+  alf_reset_stage u_rate_rec_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n_sync),
+      .rst_n_out(rate_rec_rst_n)
+  );
+
+  alf_reset_stage u_chan_loader_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n_sync),
+      .rst_n_out(chan_loader_rst_n)
+  );
+
+  alf_reset_stage u_encoder_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n_sync),
+      .rst_n_out(encoder_rst_n)
+  );
+
   alf_queue_cfg_t                 qcfg         [NUM_QUEUES];
   alf_queue_sts_t                 qsts         [NUM_QUEUES];
   alf_pset_t                      psets        [ NUM_PSETS];
@@ -195,7 +248,7 @@ module alf_top
       .CFG(CFG)
   ) u_host_regs (
       .clk            (clk),
-      .rst_n          (rst_n_sync),
+      .rst_n          (host_regs_rst_n),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awprot  (s_axil_awprot),
       .s_axil_awvalid (s_axil_awvalid),
@@ -234,7 +287,7 @@ module alf_top
       .NUM_REP(NUM_REP)
   ) u_sched (
       .clk            (clk),
-      .rst_n          (rst_n_sync),
+      .rst_n          (sched_rst_n),
       .qcfg           (qcfg),
       .qsts           (qsts),
       .psets          (psets),
@@ -275,7 +328,7 @@ module alf_top
       .CFG(CFG)
   ) u_harq (
       .clk          (clk),
-      .rst_n        (rst_n_sync),
+      .rst_n        (harq_rst_n),
       .in_job_valid (job_valid),
       .in_job_ready (job_ready),
       .in_job       (job),
@@ -319,7 +372,7 @@ module alf_top
       .WR_IDS(wr_ids())
   ) u_axi_master (
       .clk          (clk),
-      .rst_n        (rst_n_sync),
+      .rst_n        (axi_master_rst_n),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req       (rd_req),
@@ -387,7 +440,7 @@ module alf_top
       .CFG(CFG)
   ) u_rate_rec (
       .clk          (clk),
-      .rst_n        (rst_n_sync),
+      .rst_n        (rate_rec_rst_n),
       .job_valid    (rr_job_valid),
       .job_ready    (rr_job_ready),
       .job          (rr_job),
@@ -421,7 +474,7 @@ module alf_top
       .CFG(CFG)
   ) u_chan_loader (
       .clk      (clk),
-      .rst_n    (rst_n_sync),
+      .rst_n    (chan_loader_rst_n),
       .grp_valid(grp_valid),
       .grp_ready(grp_ready),
       .grp      (grp),
@@ -436,12 +489,25 @@ module alf_top
 
   // Decoder engines and their output packers
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    // Engine and packer reset stages
+    alf_reset_stage u_engine_reset (
+        .clk      (clk),
+        .rst_n_in (rst_n_sync),
+        .rst_n_out(engine_rst_n[e])
+    );
+
+    alf_reset_stage u_out_packer_reset (
+        .clk      (clk),
+        .rst_n_in (rst_n_sync),
+        .rst_n_out(out_packer_rst_n[e])
+    );
+
     alf_engine #(
         .CFG      (CFG),
         .ENGINE_ID(e)
     ) u_engine (
         .clk          (clk),
-        .rst_n        (rst_n_sync),
+        .rst_n        (engine_rst_n[e]),
         .ld_valid     (ld_valid[e]),
         .ld_ready     (ld_ready[e]),
         .ld_sop       (ld_sop),
@@ -464,7 +530,7 @@ module alf_top
         .CFG(CFG)
     ) u_out_packer (
         .clk         (clk),
-        .rst_n       (rst_n_sync),
+        .rst_n       (out_packer_rst_n[e]),
         .res_valid   (res_valid[e]),
         .res_ready   (res_ready[e]),
         .res         (res[e]),
@@ -497,7 +563,7 @@ module alf_top
       .REP_T(alf_report_t)
   ) u_encoder (
       .clk          (clk),
-      .rst_n        (rst_n_sync),
+      .rst_n        (encoder_rst_n),
       .job_valid    (enc_job_valid),
       .job_ready    (enc_job_ready),
       .job          (enc_job),
@@ -534,6 +600,12 @@ module alf_top
   assert property (@(posedge clk) CFG.radix == 4);
   a_engines :
   assert property (@(posedge clk) NUM_ENGINES >= 1 && NUM_ENGINES <= 4);
+  a_unit_resets_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   {host_regs_rst_n, harq_rst_n, axi_master_rst_n, rate_rec_rst_n,
+                    chan_loader_rst_n, encoder_rst_n} == {6{sched_rst_n}} &&
+                   engine_rst_n == {NUM_ENGINES{sched_rst_n}} &&
+                   out_packer_rst_n == {NUM_ENGINES{sched_rst_n}});
 `endif
 
 endmodule
