@@ -11,7 +11,9 @@ Every unit run of ``make synth`` and ``make pnr`` uses the one configuration ``s
 * one clock on ``clk`` with a period of 1,876 ps;
 * 20 % of the period as the maximum input and output delay on every data port;
 * 120 ps as the minimum input delay and 0 as the minimum output delay;
-* a false path from ``rst_n``, because the reset tree is only built after placement.
+* the same delays on ``rst_n`` as on the data inputs.
+
+In a unit run ``rst_n`` stands for the output of the unit's release stage in the top, a flip-flop on the same clock (Microarchitecture document). It is therefore timed as a data input, and the recovery and removal checks of every asynchronously reset flip-flop are made at both corners. ``make synth`` gives the worst recovery slack after placement beside the worst setup slack, and ``make pnr`` gives the worst recovery and removal slack at both corners beside setup and hold. A unit without a reset port is reported as ``no_reset``, and a unit with one but no recovery or removal figure fails. The top's constraints (``syn/top/constraint.sdc``) keep one false path, from the ``rst_n`` port, because that port is asynchronous to the clock and drives only the synchronizer. ``make synth-top`` times the recovery from the synchronizer to every release stage and leaves each unit's ``rst_n`` out of the paths between units, because the tree behind it is built and timed in the unit's own runs.
 
 The minimum input delay stands for a neighbouring unit on the same clock tree, whose earliest output carries the tree's insertion delay and a clock-to-q. With a minimum of 0 against the ideal port clock, hold repair pads every input once the tree is built.
 

@@ -9,10 +9,8 @@ set io_min 0
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 
+# The reset comes from a release stage on the same clock, so it is timed like the other inputs
 set_input_delay -max $io_max -clock $clk_name [all_inputs -no_clocks]
 set_input_delay -min $io_min -clock $clk_name [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock $clk_name [all_outputs]
 set_output_delay -min $io_min -clock $clk_name [all_outputs]
-
-# Leave the reset tree out of setup timing because it is unbuffered before placement
-set_false_path -from [get_ports rst_n]

@@ -24,7 +24,7 @@ proc alf_port_ref_median {} {
   # The delays of the constraints, counted from the new reference
   set period [get_property [get_clocks core_clock] period]
   set io_max [expr {$period * 0.2}]
-  set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+  set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
   set_input_delay -max $io_max -clock core_clock -reference_pin $ref $data_inputs
   set_input_delay -min 20 -clock core_clock -reference_pin $ref $data_inputs
   set_output_delay -max $io_max -clock core_clock -reference_pin $ref [all_outputs]

@@ -12,7 +12,7 @@ set_input_delay -min $io_min -clock core_clock $data_inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
 set_output_delay -min $io_min -clock core_clock [all_outputs]
 
-# Leave the reset and its synchronized copy out of setup timing, because their trees are only
-# built after placement
+# Leave the reset port out of timing, because rst_n is asynchronous to the clock and drives only
+# the synchronizer. The synchronizer's output and every unit reset after it are timed as recovery
+# and removal.
 set_false_path -from [get_ports rst_n]
-set_false_path -through [get_pins */rst_n]

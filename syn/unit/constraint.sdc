@@ -11,7 +11,9 @@ set io_min_out 0
 
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+# Time the reset like the other data inputs. A unit's rst_n comes from its release stage, a
+# flip-flop on the same clock, so its recovery and removal are checked against these delays.
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
 # A unit on a pin-sized die, with spread-out macros or with box registers right behind its ports
 # (ALF_PORT_REF set) grows a clock tree far deeper than 120 ps. Its neighbours hang on the same
@@ -29,6 +31,3 @@ set_input_delay -max $io_max -clock core_clock {*}$ref_args $data_inputs
 set_input_delay -min $io_min_in -clock core_clock {*}$ref_args $data_inputs
 set_output_delay -max $io_max -clock core_clock {*}$ref_args [all_outputs]
 set_output_delay -min $io_min_out -clock core_clock {*}$ref_args [all_outputs]
-
-# Leave the reset out of setup timing because its tree is only built after placement
-set_false_path -from [get_ports rst_n]
