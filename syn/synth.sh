@@ -32,27 +32,26 @@ export root step cores
 
 printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
 
-# Summarize cells and worst setup slack of every unit
+# Summarize cells, worst setup slack and worst recovery slack of every unit
 status=0
-printf '%-16s %10s %12s %7s %-12s\n' unit cells slack_ps corner step
+printf '%-16s %10s %12s %12s %7s %-12s\n' unit cells slack_ps recovery_ps corner step
 for unit in "${units[@]}"; do
   nick=alf_$unit
   stat=$root/build/synth/$unit/reports/asap7/$nick/base/synth_stat.txt
   timing=$root/build/synth/$unit/reports/asap7/$nick/base/alf_timing.rpt
   cells=$(awk '/ cells$/ {n = $1} END {print n}' "$stat" 2>/dev/null)
   slack=$(awk '/^worst_slack:/ {print $2}' "$timing" 2>/dev/null)
-  if [ -z "$cells" ] || [ -z "$slack" ] || [ "$slack" = none ]; then
-    printf '%-16s %10s %12s %7s %-12s\n' "$unit" "${cells:-missing}" "${slack:-missing}" WC $step
-    status=1
-    continue
-  fi
-  printf '%-16s %10s %12s %7s %-12s\n' "$unit" "$cells" "$slack" WC $step
-  if [[ $slack == -* ]]; then
-    status=1
-  fi
+  recovery=$(awk '/^worst_recovery:/ {print $2}' "$timing" 2>/dev/null)
+  printf '%-16s %10s %12s %12s %7s %-12s\n' "$unit" "${cells:-missing}" "${slack:-missing}" \
+    "${recovery:-missing}" WC $step
+  for figure in "$cells" "$slack" "$recovery"; do
+    if [ -z "$figure" ] || [ "$figure" = none ] || [[ $figure == -* ]]; then
+      status=1
+    fi
+  done
 done
 
 if [ $status -ne 0 ]; then
-  echo "synth: a unit did not finish or has negative slack"
+  echo "synth: a unit did not finish, misses a figure or has negative slack"
 fi
 exit $status

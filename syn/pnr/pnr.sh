@@ -31,17 +31,22 @@ done
 
 # Summarize every unit; a missing figure fails
 status=0
-printf '%-14s %10s %12s %10s %9s %10s %6s %6s %8s %8s\n' unit setup_wns setup_tns hold_wns cells area_um2 util drc run_min peak_gb
+printf '%-14s %10s %12s %10s %10s %10s %9s %10s %6s %6s %8s %8s\n' unit setup_wns setup_tns hold_wns \
+  recov_wns remov_wns cells area_um2 util drc run_min peak_gb
 for unit in "${units[@]}"; do
   nick=alf_$unit
   report=$root/build/pnr/$unit/reports/asap7/$nick/base/alf_pnr.rpt
   logs=$root/build/pnr/$unit/logs/asap7/$nick/base
-  value() { awk -v key="$1:" '$1 == key {print $2}' "$report" 2>/dev/null; }
+  value() { awk -v key="$1:" '$1 == key && $2 != "none" {print $2}' "$report" 2>/dev/null; }
   wns=$(value setup_wns_ps)
   tns=$(value setup_tns_ps)
   hold=$(value hold_wns_ps)
   setup_fast=$(value setup_wns_fast_ps)
   hold_slow=$(value hold_wns_slow_ps)
+  recovery=$(value recovery_wns_ps)
+  removal=$(value removal_wns_ps)
+  recovery_fast=$(value recovery_wns_fast_ps)
+  removal_slow=$(value removal_wns_slow_ps)
   cells=$(value cells)
   area=$(value area_um2)
   util=$(value utilization_pct)
@@ -61,21 +66,22 @@ for unit in "${units[@]}"; do
     END { if (total > 0) printf "%.1f %.1f", total / 60, peak / 1048576 }')
   run=${usage% *}
   peak=${usage#* }
-  printf '%-14s %10s %12s %10s %9s %10s %6s %6s %8s %8s\n' "$unit" "${wns:-missing}" "${tns:-missing}" \
-    "${hold:-missing}" "${cells:-missing}" "${area:-missing}" "${util:-missing}" "${drc:-missing}" \
-    "${run:-missing}" "${peak:-missing}"
-  for field in "$wns" "$tns" "$hold" "$setup_fast" "$hold_slow" "$cells" "$area" "$util" "$drc"; do
+  printf '%-14s %10s %12s %10s %10s %10s %9s %10s %6s %6s %8s %8s\n' "$unit" "${wns:-missing}" \
+    "${tns:-missing}" "${hold:-missing}" "${recovery:-missing}" "${removal:-missing}" "${cells:-missing}" \
+    "${area:-missing}" "${util:-missing}" "${drc:-missing}" "${run:-missing}" "${peak:-missing}"
+  slacks=("$wns" "$tns" "$hold" "$setup_fast" "$hold_slow" "$recovery" "$removal" "$recovery_fast" \
+    "$removal_slow")
+  for field in "${slacks[@]}" "$cells" "$area" "$util" "$drc"; do
     [ -n "$field" ] || status=1
   done
 
   # Fail on negative slack at either corner, not only on the figures in the table
-  for slack in "$wns" "$tns" "$hold" "$setup_fast" "$hold_slow"; do
+  for slack in "${slacks[@]}"; do
     awk -v slack="${slack:--1}" 'BEGIN { exit !(slack + 0 < 0) }' && status=1
   done
   [[ ${drc:-1} == 0 ]] || status=1
-  if [[ -n $setup_fast && -n $hold_slow ]]; then
-    echo "pnr: $unit setup WNS at BC $setup_fast ps, hold WNS at WC $hold_slow ps"
-  fi
+  echo "pnr: $unit setup WNS at BC ${setup_fast:-missing} ps, hold WNS at WC ${hold_slow:-missing} ps," \
+    "recovery WNS at BC ${recovery_fast:-missing} ps, removal WNS at WC ${removal_slow:-missing} ps"
 done
 
 if [ $status -ne 0 ]; then

@@ -3,12 +3,35 @@
 set report_file $::env(REPORTS_DIR)/alf_pnr.rpt
 set block [ord::get_db_block]
 
-# Read slack and area
-set setup_wns [sta::worst_slack -scene WC -max]
+# Split the worst slack of a corner into clocked checks and the recovery or removal checks of the
+# asynchronous resets, by the check role of the worst path of each path group
+proc worst_by_role { scene delay } {
+  set worst [dict create clocked none reset none]
+  foreach path_end [find_timing_paths -scenes $scene -path_delay $delay -group_path_count 1 \
+                      -endpoint_path_count 1] {
+    set kind [expr {[$path_end check_role] in {recovery removal} ? "reset" : "clocked"}]
+    set slack [get_property $path_end slack]
+    if { [dict get $worst $kind] == "none" || $slack < [dict get $worst $kind] } {
+      dict set worst $kind $slack
+    }
+  }
+  return $worst
+}
+
+# Write a missing figure as none
+proc format_slack { slack } {
+  if { $slack == "none" } {
+    return none
+  }
+  return [format %.2f $slack]
+}
+
+# Read slack and area. The total covers every max-delay check, recovery included.
+set slow_max [worst_by_role WC max]
+set slow_min [worst_by_role WC min]
+set fast_max [worst_by_role BC max]
+set fast_min [worst_by_role BC min]
 set setup_tns [sta::total_negative_slack -scene WC -max]
-set hold_wns [sta::worst_slack -scene BC -min]
-set setup_wns_fast [sta::worst_slack -scene BC -max]
-set hold_wns_slow [sta::worst_slack -scene WC -min]
 set core_area [ord::get_db_core]
 set cells 0
 set design_area 0.0
@@ -25,11 +48,22 @@ set utilization [expr {100.0 * $design_area / ($core_width * $core_height)}]
 
 # Write one value per line
 set out [open $report_file w]
-puts $out "setup_wns_ps: [format %.2f $setup_wns]"
+puts $out "setup_wns_ps: [format_slack [dict get $slow_max clocked]]"
 puts $out "setup_tns_ps: [format %.2f $setup_tns]"
-puts $out "hold_wns_ps: [format %.2f $hold_wns]"
-puts $out "setup_wns_fast_ps: [format %.2f $setup_wns_fast]"
-puts $out "hold_wns_slow_ps: [format %.2f $hold_wns_slow]"
+puts $out "hold_wns_ps: [format_slack [dict get $fast_min clocked]]"
+puts $out "setup_wns_fast_ps: [format_slack [dict get $fast_max clocked]]"
+puts $out "hold_wns_slow_ps: [format_slack [dict get $slow_min clocked]]"
+# Write a recovery or removal figure of a unit without a reset port as no_reset
+set no_reset [expr {[llength [get_ports -quiet rst_n]] == 0}]
+foreach {key worst} [list recovery_wns_ps $slow_max removal_wns_ps $fast_min \
+                       recovery_wns_fast_ps $fast_max removal_wns_slow_ps $slow_min] {
+  set slack [dict get $worst reset]
+  if { $slack == "none" && $no_reset } {
+    puts $out "$key: no_reset"
+  } else {
+    puts $out "$key: [format_slack $slack]"
+  }
+}
 puts $out "cells: $cells"
 puts $out "area_um2: [format %.1f $design_area]"
 puts $out "utilization_pct: [format %.1f $utilization]"
