@@ -19,9 +19,9 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - Memory model
      - AXI4 slave with sparse 64-byte lines, a configurable read latency (200 cycles for the targets), random backpressure on every channel, reordering of read data across IDs, delayed write responses and error responses by address range. It has no limit on outstanding reads and records every write beat for the scoreboard.
    * - LLR source
-     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also hold a whole packet for a set number of counted cycles past its request, or send the next request's packet first and then its own, in both cases sending the late packet once the next request is out. It can also send packets with unknown IDs and, after a reset, packets of the old epoch. It checks the ID and the check word of every request against the request's number since reset.
+     - Answers every LLR request in order. Per job it can delay, stall mid-packet, skip, truncate, extend, cut the packet by a TUSER change, mislabel the ID, corrupt the check word, stop without TLAST, answer after the timeout or not answer. It can also hold a whole packet for a set number of counted cycles past its request, or send the next request's packet first and then its own, in both cases sending the late packet once the next request is out. It can also send packets with unknown IDs. The source is not reset with the block: it keeps every request that a reset abandons, and can send such a request's packet after the reset, either with random LLRs or whole, with the job's LLRs and the TUSER that the request gave it. It checks the ID and the 16-bit check word of every request against the request's number since reset and the EPOCH in force when its job was taken.
    * - Bit-stream source
-     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST, not answer, or hold a whole packet past its request as the LLR source does, and it can send packets with unknown IDs. It checks every request as the LLR-stream source does.
+     - Answers every bit request in order with K/64 beats of the job's information bits. Per job it can delay, stall mid-packet, truncate, extend, end the packet with a beat of another TUSER, mislabel the ID, corrupt the check word, skip, stop without TLAST, not answer, or hold a whole packet past its request as the LLR source does, and it can send packets with unknown IDs. Like the LLR source, it keeps the requests that a reset abandons and can send their packets whole afterwards, and it checks every request in the same way.
    * - Coded-stream sink
      - Holds TREADY low at random (or for a set time) and checks every coded beat against the model: data, the bit count in TUSER bits 39:32, TLAST, and that the beats of one block are not interleaved with another.
    * - Host model
@@ -73,7 +73,9 @@ The model has no stream matcher, so the testbench predicts the input statuses fr
    * - Bus rules
      - Bursts are INCR of 64-byte beats, at most 16 beats, never across a 4 KB boundary (DR-9), with the fixed AW attributes. WLAST marks the last beat. Handshake signals of the block hold until accepted.
    * - Reset
-     - Every valid and ready output of the block is low while ``rst_n`` is low and for two clock edges after it rises.
+     - Every valid and ready output of the block is low while ``rst_n`` is low and for three clock edges after it rises.
+   * - Request payload
+     - The check word, queue and tag of both input request channels are 0 in every cycle in which their valid is low (assertion ``a_req_idle_zero``), and a request holds its ID, check word and tag until it is accepted.
    * - Coded stream
      - An encode job that completes OK has sent exactly the model's coded beats, bit for bit, before its completion, and blocks follow the order of their bit requests. An encode job with any other status sends none. A job whose permutation collides issues no bit request.
    * - HARQ buffers
@@ -327,9 +329,18 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
    * - match_id_wrap
      - A request that times out unanswered, 255 more requests that take the 8-bit ID counter back to its ID, EPOCH advanced, then a packet with that ID and the check word of the old EPOCH ahead of the new request's own packet. The old packet must be drained and counted in DROP_COUNT, and the new job must decode
      - MR-3
+   * - match_id_reuse
+     - On both streams at once, request 0 times out unanswered and 255 good jobs follow under the same EPOCH. Request 256 has ID 0 again with another check word, and ahead of its own packet the source sends the whole late packet of request 0, the failed job's LLRs or bits with the TUSER of request 0. Both late packets must be drained and counted in DROP_COUNT, the decode job must complete as the model says and the encode job must send its own coded beats
+     - MR-3
    * - match_enc_long
      - Encode jobs with one and five bit-stream beats beyond K/64, at K = 8,192, 1,024 and 128, each between good encode jobs that hold the other input buffers, must fail with INPUT_LONG while every good job sends exactly the model's coded beats. Then a packet of K/64 beats without TLAST, which must fail with INPUT_TIMEOUT
      - MR-8
+   * - sr1_reset_epoch
+     - Queue 0 alone with parameter set 0 under a 24-bit CRC and EPOCH 0x20. 256 decode jobs of K = 128 complete OK on requests 0 to 255. Job X then takes request 256 (ID 0x00, check word 0x205B), and the source keeps its packet while ``rst_n`` is low for six cycles. Software sets up the queue and the set again and writes EPOCH 0x21 before it enables the queue, and job Y (K = 128, same set and rate, other information bits) takes request 0 (ID 0x00, check word 0x215A). The source then sends X's whole packet with the TUSER that X's request gave it, TLAST on its last beat, and then Y's packet. X's packet must be drained and DROP_COUNT must be exactly 1, and Y must complete OK with its own hard decisions, bit-exact to the model. Under the 8-bit check word both requests carried 0x7B, and Y decoded X's block
+     - SR-1, reset
+   * - sr1_reset_epoch_bits
+     - The case of ``sr1_reset_epoch`` on the bit stream: 256 encode jobs of K = 128, then job X's bit-stream packet (two beats) kept across the reset and sent whole ahead of job Y's. X's packet must be drained and counted once, and Y's coded beats must be Y's own, bit for bit
+     - SR-1, reset
    * - sr4_epoch
      - EPOCH changed with no request waiting, then while an LLR request and a bit request are offered and held, then before further jobs are taken. Every request must carry the check word of the EPOCH in force when its job was taken, so the two held requests keep the old one. Ahead of each job's own packet, a packet with its ID and the check word of the other EPOCH must be drained and counted in DROP_COUNT, and every job must decode or encode as the model says
      - SR-4
@@ -474,7 +485,7 @@ The findings of the design review of repetition are covered at the top level as 
 Reset
 -----
 
-Every flip-flop of the testbench builds starts at a random value (``--x-initial unique`` and ``+verilator+rand+reset+2``), and reset is the only thing that may set them. The top-level testbench folds every output port into one 64-bit signature per run from reset release on: each handshake output in every cycle, and each payload only while its valid is high. ``tb-test`` runs smoke from the random initial states of seeds 1 to 6 with the same test seed and fails unless all six runs end on the same signature, so an output that depends on a flop that reset leaves unset fails the target. The assertion ``a_quiet_in_reset`` also checks that no valid or ready output is high during reset and for two edges after it. ``make -f dv/tb/tb.mk tb-test-macro`` repeats the quick tests and the comparison with the RAM wrappers on the macro models, whose read data is random outside the cycle after a read. The models draw that noise from a generator of their own, seeded from the initial-state seed, so that the testbench's own random sequence, and with it the stimulus, is the same as in the plain build.
+Every flip-flop of the testbench builds starts at a random value (``--x-initial unique`` and ``+verilator+rand+reset+2``), and reset is the only thing that may set them. The top-level testbench folds every output port into one 64-bit signature per run from reset release on: each handshake output in every cycle, and each payload only while its valid is high. ``tb-test`` runs smoke from the random initial states of seeds 1 to 6 with the same test seed and fails unless all six runs end on the same signature, so an output that depends on a flop that reset leaves unset fails the target. The assertion ``a_quiet_in_reset`` also checks that no valid or ready output is high during reset and for three edges after it. ``make -f dv/tb/tb.mk tb-test-macro`` repeats the quick tests and the comparison with the RAM wrappers on the macro models, whose read data is random outside the cycle after a read. The models draw that noise from a generator of their own, seeded from the initial-state seed, so that the testbench's own random sequence, and with it the stimulus, is the same as in the plain build.
 
 Each run also prints one signature per output port (``port signature of SIG_AXI_W``, for example), so a difference can be traced to its port. With ``+port_trace=FILE`` the testbench writes every output of every cycle out of reset to a file, payloads only while their valid is high, and you can compare two such files from different initial states to find the first cycle and field that differ.
 

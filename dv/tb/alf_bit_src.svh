@@ -12,6 +12,7 @@ class alf_bit_src;
     int id;
     int check;
     int beats;
+    chandle model;
   } inject_t;
 
   stream_vif_t vif;
@@ -19,7 +20,10 @@ class alf_bit_src;
   alf_job plans[int unsigned];
   chandle models[int unsigned];
   req_t reqs[$];
+  req_t stale[$];
   inject_t inject_q[$];
+  req_t current;
+  bit busy;
 
   int req_ready_pct = 80;
   int valid_pct = 80;
@@ -62,6 +66,18 @@ class alf_bit_src;
     alf_tb_cov::get().unknown_packet(1);
   endfunction
 
+  // Queue the whole packet of an abandoned request, with the job's bits and the TUSER that the
+  // request gave it
+  function void inject_request(req_t req);
+    inject_t pkt;
+    pkt.id = req.id;
+    pkt.check = req.check;
+    pkt.beats = plans.exists(req.tag) ? plans[req.tag].k / 64 : 1;
+    pkt.model = null;
+    if (models.exists(req.tag)) pkt.model = models[req.tag];
+    inject_q.push_back(pkt);
+  endfunction
+
   // Forget every request after a reset of the block
   function void abandon();
     reqs.delete();
@@ -71,16 +87,26 @@ class alf_bit_src;
     last_req_job = null;
   endfunction
 
-  // Request channel
+  // Request channel. The source is not reset with the block, so it keeps the requests that a
+  // reset abandons.
   task req_loop();
+    bit was_reset;
+    was_reset = 1'b1;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
+        if (!was_reset) begin
+          if (busy) stale.push_back(current);
+          foreach (reqs[i]) stale.push_back(reqs[i]);
+        end
         reqs.delete();
+        busy = 1'b0;
         requests_since_reset = 0;
+        was_reset = 1'b1;
         vif.bit_req_ready <= 1'b0;
         continue;
       end
+      was_reset = 1'b0;
       if (vif.bit_req_valid && vif.bit_req_ready)
         accept(vif.bit_req_id, vif.bit_req_check, vif.bit_req_queue, vif.bit_req_tag);
       vif.bit_req_ready <= coin(req_ready_pct);
@@ -97,7 +123,7 @@ class alf_bit_src;
     req_order.push_back(tag);
     if (id != (requests_since_reset & 'hFF) || check != check_word_of(epoch, requests_since_reset))
       alf_log::fail($sformatf(
-                    "bit request %0d carries ID %0d and check word 0x%02h, expected 0x%02h",
+                    "bit request %0d carries ID %0d and check word 0x%04h, expected 0x%04h",
                     requests_since_reset,
                     id,
                     check,
@@ -135,7 +161,8 @@ class alf_bit_src;
   endfunction
 
   // One beat; ok is 0 when a reset cut it off
-  task send_beat(input bit [63:0] data, input bit last, input bit [15:0] user, output bit ok);
+  task send_beat(input bit [63:0] data, input bit last, input bit [STREAM_USER_W-1:0] user,
+                 output bit ok);
     ok = 1'b0;
     while (!coin(
         valid_pct
@@ -165,9 +192,9 @@ class alf_bit_src;
   task send_packet(input int id, input int check, input chandle model, input int beats,
                    input bit with_last, input int stall_beat, input int stall_cycles,
                    output bit ok, input alf_job owner = null, input int late_beats = 0);
-    bit [15:0] user;
+    bit [STREAM_USER_W-1:0] user;
     bit [63:0] data;
-    user = {8'(check), 8'(id)};
+    user = stream_user(id, check);
     ok   = 1'b1;
     for (int b = 0; b < beats; b++) begin
       if (model != null) data = 64'(alf_dpi_enc_in_word(model, b));
@@ -313,13 +340,15 @@ class alf_bit_src;
       if (!vif.rst_n) continue;
       if (inject_q.size() > 0) begin
         inject_t pkt = inject_q.pop_front();
-        send_packet(pkt.id, pkt.check, null, pkt.beats, 1'b1, -1, 0, ok);
+        send_packet(pkt.id, pkt.check, pkt.model, pkt.beats, 1'b1, -1, 0, ok);
         packets_drained++;
         continue;
       end
       if (hold || reqs.size() == 0) continue;
       begin
         req_t req = reqs.pop_front();
+        current = req;
+        busy = 1'b1;
         if (plans.exists(req.tag)) begin
           alf_job job = plans[req.tag];
           answer(req, job, models[req.tag]);
@@ -333,6 +362,7 @@ class alf_bit_src;
                         job.fault.name()
                         ));
         end
+        busy = 1'b0;
       end
     end
   endtask

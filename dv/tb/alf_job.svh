@@ -273,12 +273,18 @@ function automatic bit duo_permutation_ok(int p, int s[4]);
   return mod4_rule_ok(p, s) && s[0] % 2 == s[3] % 2 && s[1] % 2 == s[2] % 2;
 endfunction
 
-// Check word of an input request from its number since reset, whose low byte is the ID
+// Check word of an input request from its number since reset, whose low byte is the ID. EPOCH
+// has the high byte to itself.
 function automatic int check_word_of(int epoch, int number);
   int reversed;
   reversed = 0;
   for (int b = 0; b < 8; b++) if (number[b]) reversed |= 1 << (7 - b);
-  return (epoch ^ reversed ^ ALF_CHECK_SALT ^ (number >> 8)) & 'hFF;
+  return ((epoch & 'hFF) << 8) | ((reversed ^ ALF_CHECK_SALT ^ (number >> 8)) & 'hFF);
+endfunction
+
+// TUSER of a packet beat: the ID below the check word
+function automatic bit [STREAM_USER_W-1:0] stream_user(int id, int check);
+  return {STREAM_CHECK_W'(check), 8'(id)};
 endfunction
 
 function automatic bit decoded_status(int status);

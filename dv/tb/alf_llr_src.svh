@@ -13,6 +13,7 @@ class alf_llr_src;
     int id;
     int check;
     int llrs;
+    alf_job job;
   } inject_t;
 
   stream_vif_t vif;
@@ -88,6 +89,17 @@ class alf_llr_src;
     stale.delete();
   endfunction
 
+  // Queue the whole packet of an abandoned request, with the job's LLRs and the TUSER that the
+  // request gave it
+  function void inject_request(req_t req);
+    inject_t pkt;
+    pkt.id = req.id;
+    pkt.check = req.check;
+    pkt.job = plans.exists(req.tag) ? plans[req.tag] : null;
+    pkt.llrs = pkt.job != null ? pkt.job.tx_len : 64;
+    inject_q.push_back(pkt);
+  endfunction
+
   function void inject_unknown(int id, int llrs);
     inject_t pkt;
     pkt.id = id;
@@ -142,7 +154,7 @@ class alf_llr_src;
     req_log_tag.push_back(tag);
     if (id != (requests_since_reset & 'hFF) || check != check_word_of(epoch, requests_since_reset))
       alf_log::fail($sformatf(
-                    "request %0d carries ID %0d and check word 0x%02h, expected 0x%02h",
+                    "request %0d carries ID %0d and check word 0x%04h, expected 0x%04h",
                     requests_since_reset,
                     id,
                     check,
@@ -181,7 +193,7 @@ class alf_llr_src;
 
   // One beat; ok is 0 when a reset cut it off
   task send_beat(input bit [511:0] data, input bit [63:0] keep, input bit last,
-                 input bit [15:0] user, output bit ok);
+                 input bit [STREAM_USER_W-1:0] user, output bit ok);
     ok = 1'b0;
     while (!coin(
         valid_pct
@@ -214,9 +226,9 @@ class alf_llr_src;
     int beats;
     bit [511:0] data;
     bit [63:0] keep;
-    bit [15:0] user;
+    bit [STREAM_USER_W-1:0] user;
     int count;
-    user = {8'(check), 8'(id)};
+    user = stream_user(id, check);
     beats = (llrs + 63) / 64;
     ok = 1'b1;
     for (int b = first_beat; b < beats; b++) begin
@@ -268,7 +280,7 @@ class alf_llr_src;
 
   // Offer a beat now and hold it until it is taken
   task put_beat(input bit [511:0] data, input bit [63:0] keep, input bit last,
-                input bit [15:0] user, output bit ok);
+                input bit [STREAM_USER_W-1:0] user, output bit ok);
     ok = 1'b0;
     vif.llr_tvalid <= 1'b1;
     vif.llr_tdata  <= data;
@@ -343,7 +355,8 @@ class alf_llr_src;
     other = plans[next.tag];
     wait_counted(start_count, elapsed, ok);
     if (!ok) return;
-    put_beat(beat_data(other, 0, 64), '1, other.tx_len <= 64, {8'(next.check), 8'(next.id)}, ok);
+    put_beat(beat_data(other, 0, 64), '1, other.tx_len <= 64, stream_user(next.id, next.check),
+             ok);
     if (!ok) return;
     own_beat(other, other.tx_len < 64 ? other.tx_len : 64, other.tx_len <= 64);
     resume_beats[next.tag] = 1;
@@ -353,7 +366,7 @@ class alf_llr_src;
   task answer_matcher(req_t req, alf_job job, longint start_count, output bit ok);
     int beats = (job.tx_len + 63) / 64;
     int half = beats / 2;
-    bit [15:0] user = {8'(req.check), 8'(req.id)};
+    bit [STREAM_USER_W-1:0] user = stream_user(req.id, req.check);
     longint count;
     ok = 1'b1;
     case (job.fault)
@@ -585,7 +598,7 @@ class alf_llr_src;
       if (!vif.rst_n) continue;
       if (inject_q.size() > 0) begin
         inject_t pkt = inject_q.pop_front();
-        send_packet(pkt.id, pkt.check, null, pkt.llrs, 1'b1, -1, 0, ok);
+        send_packet(pkt.id, pkt.check, pkt.job, pkt.llrs, 1'b1, -1, 0, ok, 1'b0);
         packets_drained++;
         continue;
       end
@@ -616,7 +629,7 @@ class alf_llr_src;
     vif.bit_tvalid <= 1'b1;
     vif.bit_tdata  <= {$urandom, $urandom};
     vif.bit_tlast  <= 1'b1;
-    vif.bit_tuser  <= 16'($urandom);
+    vif.bit_tuser  <= STREAM_USER_W'($urandom);
     cycles = 0;
     do begin
       @(posedge vif.clk);

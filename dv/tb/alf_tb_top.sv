@@ -10,7 +10,7 @@ module alf_tb_top;
   localparam alf_cfg_t CFG = ALF_CFG_SMALL;
 `endif
 
-  localparam int RESET_QUIET_EDGES = 2;
+  localparam int RESET_QUIET_EDGES = 3;
 
   logic clk;
   logic rst_n;
@@ -464,6 +464,8 @@ module alf_tb_top;
                    $stable(
       stream.llr_req_id
   ) && $stable(
+      stream.llr_req_check
+  ) && $stable(
       stream.llr_req_tag
   ))
   else alf_tb_pkg::alf_log::fail_now("LLR request changed before it was accepted");
@@ -515,6 +517,23 @@ module alf_tb_top;
       stream.bit_req_tag
   ))
   else alf_tb_pkg::alf_log::fail_now("bit request changed before it was accepted");
+
+  a_req_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (reset_clocked && !stream.llr_req_valid |-> stream.llr_req_check == '0 &&
+                    stream.llr_req_queue == '0 && stream.llr_req_tag == '0) and
+                   (reset_clocked && !stream.bit_req_valid |-> stream.bit_req_check == '0 &&
+                    stream.bit_req_queue == '0 && stream.bit_req_tag == '0))
+  else
+    alf_tb_pkg::alf_log::fail_now($sformatf(
+                                  "request payload not zero while its valid is low (LLR check 0x%04h queue %0d tag 0x%08h, bit check 0x%04h queue %0d tag 0x%08h)",
+                                  stream.llr_req_check,
+                                  stream.llr_req_queue,
+                                  stream.llr_req_tag,
+                                  stream.bit_req_check,
+                                  stream.bit_req_queue,
+                                  stream.bit_req_tag
+                                  ));
 
   a_cod_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

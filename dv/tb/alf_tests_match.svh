@@ -157,6 +157,72 @@ task test_match_enc_long();
   finish_enc();
 endtask
 
+// Under one EPOCH, the whole late packet of a failed request is drained while the request that
+// takes its ID 256 requests later is outstanding, on both streams, because the request number's
+// high byte is part of the check word (MR-3)
+task test_match_id_reuse();
+  alf_job failed_llr;
+  alf_job failed_bit;
+  alf_job again_llr;
+  alf_job again_bit;
+  alf_llr_src::req_t llr_req;
+  alf_bit_src::req_t bit_req;
+  bit ok;
+  bring_up();
+
+  // Request 0 of each stream fails unanswered
+  failed_llr = matcher_job(0, 128, FAULT_UNANSWERED);
+  failed_bit = enc_job(1, 128);
+  failed_bit.fault = FAULT_UNANSWERED;
+  host.submit(failed_llr);
+  host.submit(failed_bit);
+  finish_enc();
+
+  // Take both request numbers to 256 under the same EPOCH
+  for (int i = 0; i < 255; i++) begin
+    host.submit(matcher_job(0, 128, FAULT_NONE));
+    host.submit(enc_job(1, 128));
+  end
+  finish_enc();
+
+  // Hold the requests that take the failed IDs, then send the failed requests' packets first
+  src.hold  = 1'b1;
+  bits.hold = 1'b1;
+  again_llr = matcher_job(0, 128, FAULT_NONE);
+  again_bit = enc_job(1, 128);
+  host.submit(again_llr);
+  host.submit(again_bit);
+  wait_request(again_llr, ok);
+  wait_request(again_bit, ok);
+  alf_log::check(failed_llr.req_id == 0 && again_llr.req_id == 0 && src.reqs.size() > 0 &&
+                 src.reqs[0].check == check_word_of(host.epoch, 256), $sformatf(
+                 "LLR request 256 has ID %0d of failed request %0d", again_llr.req_id,
+                 failed_llr.req_id));
+  alf_log::check(failed_bit.req_id == 0 && again_bit.req_id == 0 && bits.reqs.size() > 0 &&
+                 bits.reqs[0].check == check_word_of(host.epoch, 256), $sformatf(
+                 "bit request 256 has ID %0d of failed request %0d", again_bit.req_id,
+                 failed_bit.req_id));
+  llr_req.id = failed_llr.req_id;
+  llr_req.check = check_word_of(host.epoch, 0);
+  llr_req.tag = failed_llr.tag;
+  bit_req.id = failed_bit.req_id;
+  bit_req.check = check_word_of(host.epoch, 0);
+  bit_req.tag = failed_bit.tag;
+  alf_log::note($sformatf("late packets with check word 0x%04h ahead of requests with 0x%04h",
+                          llr_req.check, check_word_of(host.epoch, 256)));
+  src.inject_request(llr_req);
+  bits.inject_request(bit_req);
+  src.hold  = 1'b0;
+  bits.hold = 1'b0;
+  finish_enc();
+  alf_log::check(again_llr.seen_status == again_llr.model_status, $sformatf(
+                 "decode job on the reused ID completed with status %0d, model %0d",
+                 again_llr.seen_status, again_llr.model_status));
+  alf_log::check(again_bit.seen_status == ALF_ST_OK, $sformatf(
+                 "encode job on the reused ID completed with status %0d", again_bit.seen_status));
+  expect_all_drops();
+endtask
+
 task run_match_test(output bit found);
   found = 1'b1;
   case (test_name)
@@ -164,6 +230,7 @@ task run_match_test(output bit found);
     "match_last_cycle": test_match_last_cycle();
     "match_packet_end": test_match_packet_end();
     "match_id_wrap": test_match_id_wrap();
+    "match_id_reuse": test_match_id_reuse();
     "match_enc_long": test_match_enc_long();
     default: found = 1'b0;
   endcase

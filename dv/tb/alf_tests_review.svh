@@ -687,6 +687,175 @@ task test_sr5_long_rest();
   expect_all_drops();
 endtask
 
+// Program set 0 with a 24-bit CRC and queue 0 alone, and write EPOCH before the queue is enabled
+task sr1_program(int epoch);
+  host.program_pset(0, make_pset(67, 3, 13, 27, 5, 24, 'h864CFB, 6));
+  host.setup_queue(0, 4, 4);
+  host.set_epoch(epoch);
+  host.enable_queue(0, 1'b1);
+  host.poll_enable = 1'b1;
+endtask
+
+function alf_job sr1_job(bit bit_stream);
+  alf_job j;
+  if (bit_stream) return enc_job(0, 128);
+  j = job(0, 128, 0, 0, 4, 0, 400);
+  j.et = 1'b1;
+  return j;
+endfunction
+
+// Take the request of a job from what the source kept at reset, and forget the rest
+function bit sr1_kept_request(bit bit_stream, alf_job owner, output alf_llr_src::req_t llr_req,
+                              output alf_bit_src::req_t bit_req);
+  bit found = 1'b0;
+  if (bit_stream) begin
+    foreach (bits.stale[i])
+      if (bits.stale[i].tag == owner.tag) begin
+        bit_req = bits.stale[i];
+        found = 1'b1;
+      end
+    bits.stale.delete();
+  end else begin
+    foreach (src.stale[i])
+      if (src.stale[i].tag == owner.tag) begin
+        llr_req = src.stale[i];
+        found = 1'b1;
+      end
+    src.stale.delete();
+  end
+  return found;
+endfunction
+
+// A stream source that is not reset with the block keeps the packet of a request that the reset
+// abandoned, with the check word of its EPOCH. Once software has written a new EPOCH, that
+// packet must be drained and counted, also when the first request after the reset has its ID
+// and, under the 8-bit check word, had its check word as well (SR-1).
+task test_sr1_reset_epoch(bit bit_stream);
+  string stream_name = bit_stream ? "bit" : "LLR";
+  alf_job earlier[$];
+  alf_job old_job;
+  alf_job new_job;
+  alf_llr_src::req_t llr_req;
+  alf_bit_src::req_t bit_req;
+  int old_id;
+  int old_check;
+  int new_id;
+  int new_check;
+  int not_ok;
+  int bad_beats;
+  bit ok;
+
+  // Take request numbers 0 to 255 under EPOCH 0x20
+  reset_dut();
+  wait_cycles(4);
+  sr1_program('h20);
+  for (int i = 0; i < 256; i++) begin
+    alf_job j = sr1_job(bit_stream);
+    earlier.push_back(j);
+    host.submit(j);
+  end
+  if (bit_stream) finish_enc();
+  else wait_done();
+  not_ok = 0;
+  foreach (earlier[i]) if (earlier[i].seen_status != ALF_ST_OK) not_ok++;
+  alf_log::check(not_ok == 0, $sformatf(
+                 "%0d of the 256 %s-stream jobs before the reset did not complete OK", not_ok,
+                 stream_name));
+  host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+  alf_log::check(drop_count == 0, $sformatf("DROP_COUNT %0d before the reset", drop_count));
+
+  // Job X takes request 256, and the source keeps its packet
+  if (bit_stream) bits.hold = 1'b1;
+  else src.hold = 1'b1;
+  old_job = sr1_job(bit_stream);
+  host.submit(old_job);
+  wait_request(old_job, ok);
+  wait_cycles(20);
+  alf_log::note($sformatf("job X (tag 0x%08h) has request 256, reset for six cycles", old_job.tag));
+  reset_dut(6);
+  if (bit_stream) begin
+    bits.abandon();
+    cod.abandon();
+  end
+  ok = sr1_kept_request(bit_stream, old_job, llr_req, bit_req);
+  alf_log::check(ok, $sformatf("the %s source kept the request of job X across the reset",
+                               stream_name));
+  old_id = bit_stream ? bit_req.id : llr_req.id;
+  old_check = bit_stream ? bit_req.check : llr_req.check;
+  alf_log::check(old_id == 0 && old_check == check_word_of('h20, 256), $sformatf(
+                 "request 256 carried ID 0x%02h and check word 0x%04h, expected 0x00 and 0x%04h",
+                 old_id, old_check, check_word_of('h20, 256)));
+
+  // Set up again under EPOCH 0x21, and let job Y take request 0
+  wait_cycles(4);
+  sr1_program('h21);
+  new_job = sr1_job(bit_stream);
+  host.submit(new_job);
+  wait_request(new_job, ok);
+  if (ok) begin
+    new_id = bit_stream ? bits.reqs[0].id : src.reqs[0].id;
+    new_check = bit_stream ? bits.reqs[0].check : src.reqs[0].check;
+  end
+  alf_log::check(ok && new_id == old_id && new_check == check_word_of('h21, 0), $sformatf(
+                 "request 0 after the reset carries ID 0x%02h and check word 0x%04h, expected 0x%02h and 0x%04h",
+                 new_id, new_check, old_id, check_word_of('h21, 0)));
+
+  // Send X's whole packet with its own TUSER, then Y's packet. Under the 8-bit check word both
+  // requests carried 0x7B, so X's packet would have been taken as Y's input.
+  wait_cycles(1);
+  bad_beats = cod.beats_bad;
+  if (bit_stream) begin
+    bits.inject_request(bit_req);
+    bits.hold = 1'b0;
+    finish_enc();
+  end else begin
+    src.inject_request(llr_req);
+    src.hold = 1'b0;
+    wait_done();
+  end
+  alf_log::note($sformatf("job Y completed with status %0d",
+                          new_job.seen_status));
+  alf_log::check(new_job.seen_status == ALF_ST_OK, $sformatf(
+                 "job Y completed with status %0d", new_job.seen_status));
+
+  // Y's own result, apart from the scoreboard's comparison with the model
+  if (bit_stream) begin
+    int same_words = 0;
+    for (int b = 0; b < new_job.k / 64; b++)
+      if (alf_dpi_enc_in_word(hx.enc_models[old_job.tag], b) ==
+          alf_dpi_enc_in_word(hx.enc_models[new_job.tag], b))
+        same_words++;
+    alf_log::check(same_words < new_job.k / 64, "jobs X and Y carry different information bits");
+    alf_log::note($sformatf("job Y sent %0d coded beats, %0d of them unlike its model",
+                            cod.received.exists(new_job.tag) ? cod.received[new_job.tag] : 0,
+                            cod.beats_bad - bad_beats));
+    alf_log::check(cod.beats_bad == bad_beats && cod.received.exists(new_job.tag) &&
+                   cod.received[new_job.tag] == alf_dpi_enc_beats(hx.enc_models[new_job.tag]),
+                   $sformatf("job Y sent %0d coded beats, %0d of them unlike its model",
+                             cod.received.exists(new_job.tag) ? cod.received[new_job.tag] : 0,
+                             cod.beats_bad - bad_beats));
+  end else begin
+    int own_errors = 0;
+    int old_errors = 0;
+    for (int i = 0; i < new_job.k; i++) begin
+      byte unsigned value = mem.read_byte(new_job.out_addr + 64 + longint'(i / 8));
+      if (value[i%8] != new_job.hd_bytes[i/8][i%8]) own_errors++;
+      if (value[i%8] != old_job.info_bytes[i/8][i%8]) old_errors++;
+    end
+    alf_log::note($sformatf("job Y's hard decisions differ from its model in %0d bits and from job X's block in %0d",
+                            own_errors, old_errors));
+    alf_log::check(own_errors == 0 && old_errors > 0, $sformatf(
+                   "job Y's hard decisions differ from its model in %0d bits and from job X's block in %0d",
+                   own_errors, old_errors));
+  end
+
+  // X's packet matched no request
+  host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
+  alf_log::note($sformatf("DROP_COUNT %0d after job X's packet", drop_count));
+  alf_log::check(drop_count == 1, $sformatf(
+                 "DROP_COUNT %0d after job X's %s packet, expected 1", drop_count, stream_name));
+endtask
+
 task run_review_test(output bit found);
   found = 1'b1;
   case (test_name)
@@ -700,6 +869,8 @@ task run_review_test(output bit found);
     "drop_both": test_drop_both();
     "sr3_timeout_write": test_sr3_timeout_write();
     "sr5_long_rest": test_sr5_long_rest();
+    "sr1_reset_epoch": test_sr1_reset_epoch(1'b0);
+    "sr1_reset_epoch_bits": test_sr1_reset_epoch(1'b1);
     default: found = 1'b0;
   endcase
 endtask

@@ -13,10 +13,11 @@ TB_QUICK_TESTS += enc_mixed enc_full_beats enc_closed_loop enc_stall enc_tuser_c
 	harq_mismatch harq_dr4 harq_dr5 harq_back_to_back harq_order harq_bus_error harq_backpressure \
 	harq_reset
 TB_QUICK_TESTS += cov_sweep cov_crc_miss cov_early_stop cov_reset_busy cov_harq_kinds cov_regs_checks
-TB_QUICK_TESTS += match_timer match_last_cycle match_packet_end match_id_wrap match_enc_long
+TB_QUICK_TESTS += match_timer match_last_cycle match_packet_end match_id_wrap match_enc_long \
+	match_id_reuse
 TB_QUICK_TESTS += gate
 TB_QUICK_TESTS += sr4_epoch sr9_reset_store hs12_overlap desc_rewrite cq_full queue_disable \
-	store_same_dst drop_both sr3_timeout_write sr5_long_rest
+	store_same_dst drop_both sr3_timeout_write sr5_long_rest sr1_reset_epoch sr1_reset_epoch_bits
 TB_QUICK_TESTS += rep_closed_loop rep_harq_scale rep_late rep_late_label rep_late_bits rep_straddle \
 	rep_short_long enc_throughput_rep
 TB_QUICK_TESTS += harq4_chase harq4_saturation harq4_levels harq4_mismatch harq4_dr4 harq4_dr5 harq4_bus_error \
@@ -40,9 +41,9 @@ TB_CAMPAIGN_JOBS ?= 500
 tb_sum = { for dir in $(1); do cat $$dir/summary.txt 2>/dev/null || echo "0 passed, 1 failed"; done; } | \
 	awk '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} END {printf "%d passed, %d failed\n", p, f; exit f > 0}'
 
-TB_SOURCES := dv/model/alf_model_dpi_pkg.sv dv/tb/alf_regs_pkg.sv \
+TB_SOURCES := dv/model/alf_model_dpi_pkg.sv dv/tb/alf_regs_pkg.sv dv/tb/alf_tb_pkg.sv \
 	dv/tb/alf_ctl_if.sv dv/tb/alf_axil_if.sv dv/tb/alf_axi_if.sv dv/tb/alf_stream_if.sv \
-	dv/tb/alf_tb_pkg.sv dv/tb/alf_tb_top.sv
+	dv/tb/alf_tb_top.sv
 TB_MODEL_MAINS := dv/model/test_model.c dv/model/alf_fer.c
 TB_MODEL_MAINS += dv/model/test_model_enc.c
 TB_C_SOURCES := $(filter-out $(TB_MODEL_MAINS),$(wildcard dv/model/*.c)) dv/tb/alf_regs_dpi.c
