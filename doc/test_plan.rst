@@ -33,7 +33,7 @@ The testbench is made of plain SystemVerilog classes that share one clock and th
    * - Port monitor
      - Keeps, for every cycle, the running count of cycles in which the environment held an AXI4 write address, write data or read address offer or a coded-stream beat, and of cycles with ``s_llr_tready`` high and with ``s_bit_tready`` high. It also records the first cycle of every completion record write offer, of every HARQ read (ID 8) and write (ID 9) offer, and of every beat of a late packet within its planned length. The latency rule is evaluated from these.
 
-The register header is mirrored in an SV package. At the start of every test a small C function compiled with the header returns each constant, and the test fails if one differs from the mirror.
+The register header is mirrored in an SV package. At the start of every test a small C function compiled with the header returns each constant, and the test fails if one differs from the mirror. The test then compares the header's check word and TUSER helpers with the rule of the interface specification for four EPOCH values and six request numbers (0, 1, 255, 256, 0x0103 and 0xFFFF).
 
 Expected values
 ---------------
@@ -337,10 +337,10 @@ The quick tests run at the small build (one engine of four lanes) on seed 1, and
      - MR-8
    * - sr1_reset_epoch
      - Queue 0 alone with parameter set 0 under a 24-bit CRC and EPOCH 0x20. 256 decode jobs of K = 128 complete OK on requests 0 to 255. Job X then takes request 256 (ID 0x00, check word 0x205B), and the source keeps its packet while ``rst_n`` is low for six cycles. Software sets up the queue and the set again and writes EPOCH 0x21 before it enables the queue, and job Y (K = 128, same set and rate, other information bits) takes request 0 (ID 0x00, check word 0x215A). The source then sends X's whole packet with the TUSER that X's request gave it, TLAST on its last beat, and then Y's packet. X's packet must be drained and DROP_COUNT must be exactly 1, and Y must complete OK with its own hard decisions, bit-exact to the model. Under the 8-bit check word both requests carried 0x7B, and Y decoded X's block
-     - SR-1, reset
+     - CW-1, SR-1, reset
    * - sr1_reset_epoch_bits
      - The case of ``sr1_reset_epoch`` on the bit stream: 256 encode jobs of K = 128, then job X's bit-stream packet (two beats) kept across the reset and sent whole ahead of job Y's. X's packet must be drained and counted once, and Y's coded beats must be Y's own, bit for bit
-     - SR-1, reset
+     - CW-1, SR-1, reset
    * - sr4_epoch
      - EPOCH changed with no request waiting, then while an LLR request and a bit request are offered and held, then before further jobs are taken. Every request must carry the check word of the EPOCH in force when its job was taken, so the two held requests keep the old one. Ahead of each job's own packet, a packet with its ID and the check word of the other EPOCH must be drained and counted in DROP_COUNT, and every job must decode or encode as the model says
      - SR-4

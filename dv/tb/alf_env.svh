@@ -1054,6 +1054,24 @@ class alf_env;
 `include "alf_tests_duo.svh"
 `include "alf_tests_radix8.svh"
 
+  // Compare the header's check word and TUSER helpers with the interface rule
+  function void check_header_words();
+    int epochs[4] = '{'h00, 'h20, 'h21, 'hFF};
+    int numbers[6] = '{0, 1, 255, 256, 'h0103, 'hFFFF};
+    int mismatches = 0;
+    foreach (epochs[e])
+      foreach (numbers[n]) begin
+        int arg = (epochs[e] << 16) | numbers[n];
+        int check = check_word_of(epochs[e], numbers[n]);
+        if (alf_regs_c_value("alf_check_word", arg) != longint'(check) ||
+            alf_regs_c_value("alf_tuser", arg) != longint'(stream_user(numbers[n] & 'hFF, check)))
+          mismatches++;
+      end
+    alf_log::check(mismatches == 0, $sformatf(
+                   "header check word and TUSER agree with the interface for %0d of %0d cases",
+                   $size(epochs) * $size(numbers) - mismatches, $size(epochs) * $size(numbers)));
+  endfunction
+
   // Test selection
   task run();
     ctl.rst_n <= 1'b0;
@@ -1069,6 +1087,7 @@ class alf_env;
                   cfg.num_lanes
                   ));
     alf_log::check(alf_regs_check() == 0, "register header and mirror agree");
+    check_header_words();
     axil.idle();
     fork
       mem.run();

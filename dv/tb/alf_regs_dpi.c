@@ -167,6 +167,12 @@ static const struct entry fixed[] = {
     ENTRY(ALF_ST_ILV_COLLISION),
     ENTRY(ALF_ST_BUS_ERROR),
     ENTRY(ALF_CHECK_SALT),
+    ENTRY(ALF_CHECK_FOLD_MASK),
+    ENTRY(ALF_CHECK_EPOCH_SHIFT),
+    ENTRY(ALF_CHECK_EPOCH_MASK),
+    ENTRY(ALF_TUSER_ID_MASK),
+    ENTRY(ALF_TUSER_CHECK_SHIFT),
+    ENTRY(ALF_TUSER_CHECK_MASK),
     ENTRY(ALF_AXI_ID_DESC),
     ENTRY(ALF_AXI_ID_CPL),
     ENTRY(ALF_AXI_ID_HARQ_RD),
@@ -199,6 +205,10 @@ long long alf_regs_c_value(const char *name, int arg) {
   if (strcmp(name, "ALF_IRQ_CPL") == 0) return ALF_IRQ_CPL(a);
   if (strcmp(name, "ALF_IRQ_ERR") == 0) return ALF_IRQ_ERR(a);
   if (strcmp(name, "ALF_AXI_ID_OUT") == 0) return ALF_AXI_ID_OUT(a);
+
+  /* Check word and TUSER helpers, with the epoch in bits 23:16 of arg and the number below */
+  if (strcmp(name, "alf_check_word") == 0) return alf_check_word(a >> 16, a & 0xFFFFu);
+  if (strcmp(name, "alf_tuser") == 0) return alf_tuser(a >> 16, a & 0xFFFFu);
   for (i = 0; i < sizeof(fixed) / sizeof(fixed[0]); i++) {
     if (strcmp(name, fixed[i].name) == 0) return fixed[i].value;
   }

@@ -184,6 +184,12 @@ package alf_regs_pkg;
 
   // Check word and master IDs
   localparam int unsigned ALF_CHECK_SALT = 'h5A;
+  localparam int unsigned ALF_CHECK_FOLD_MASK = 'h00FF;
+  localparam int unsigned ALF_CHECK_EPOCH_SHIFT = 8;
+  localparam int unsigned ALF_CHECK_EPOCH_MASK = 'hFF00;
+  localparam int unsigned ALF_TUSER_ID_MASK = 'h0000FF;
+  localparam int unsigned ALF_TUSER_CHECK_SHIFT = 8;
+  localparam int unsigned ALF_TUSER_CHECK_MASK = 'hFFFF00;
   localparam int unsigned ALF_AXI_ID_DESC = 0;
   localparam int unsigned ALF_AXI_ID_CPL = 1;
   localparam int unsigned ALF_AXI_ID_HARQ_RD = 8;
@@ -400,6 +406,12 @@ package alf_regs_pkg;
     entries.push_back('{"ALF_ST_ILV_COLLISION", 0, ALF_ST_ILV_COLLISION});
     entries.push_back('{"ALF_ST_BUS_ERROR", 0, ALF_ST_BUS_ERROR});
     entries.push_back('{"ALF_CHECK_SALT", 0, ALF_CHECK_SALT});
+    entries.push_back('{"ALF_CHECK_FOLD_MASK", 0, ALF_CHECK_FOLD_MASK});
+    entries.push_back('{"ALF_CHECK_EPOCH_SHIFT", 0, ALF_CHECK_EPOCH_SHIFT});
+    entries.push_back('{"ALF_CHECK_EPOCH_MASK", 0, ALF_CHECK_EPOCH_MASK});
+    entries.push_back('{"ALF_TUSER_ID_MASK", 0, ALF_TUSER_ID_MASK});
+    entries.push_back('{"ALF_TUSER_CHECK_SHIFT", 0, ALF_TUSER_CHECK_SHIFT});
+    entries.push_back('{"ALF_TUSER_CHECK_MASK", 0, ALF_TUSER_CHECK_MASK});
     entries.push_back('{"ALF_AXI_ID_DESC", 0, ALF_AXI_ID_DESC});
     entries.push_back('{"ALF_AXI_ID_CPL", 0, ALF_AXI_ID_CPL});
     entries.push_back('{"ALF_AXI_ID_HARQ_RD", 0, ALF_AXI_ID_HARQ_RD});

@@ -729,7 +729,7 @@ endfunction
 // A stream source that is not reset with the block keeps the packet of a request that the reset
 // abandoned, with the check word of its EPOCH. Once software has written a new EPOCH, that
 // packet must be drained and counted, also when the first request after the reset has its ID
-// and, under the 8-bit check word, had its check word as well (SR-1).
+// and, under the 8-bit check word, had its check word as well (SR-1, CW-1).
 task test_sr1_reset_epoch(bit bit_stream);
   string stream_name = bit_stream ? "bit" : "LLR";
   alf_job earlier[$];
