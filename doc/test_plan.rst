@@ -485,7 +485,7 @@ The findings of the design review of repetition are covered at the top level as 
 Reset
 -----
 
-Every flip-flop of the testbench builds starts at a random value (``--x-initial unique`` and ``+verilator+rand+reset+2``), and reset is the only thing that may set them. The top-level testbench folds every output port into one 64-bit signature per run from reset release on: each handshake output in every cycle, and each payload only while its valid is high. ``tb-test`` runs smoke from the random initial states of seeds 1 to 6 with the same test seed and fails unless all six runs end on the same signature, so an output that depends on a flop that reset leaves unset fails the target. The assertion ``a_quiet_in_reset`` also checks that no valid or ready output is high during reset and for three edges after it. ``make -f dv/tb/tb.mk tb-test-macro`` repeats the quick tests and the comparison with the RAM wrappers on the macro models, whose read data is random outside the cycle after a read. The models draw that noise from a generator of their own, seeded from the initial-state seed, so that the testbench's own random sequence, and with it the stimulus, is the same as in the plain build.
+Every flip-flop of the testbench builds starts at a random value (``--x-initial unique`` and ``+verilator+rand+reset+2``), and reset is the only thing that may set them. The top-level testbench folds every output port into one 64-bit signature per run from reset release on: each handshake output in every cycle, and each payload only while its valid is high. ``tb-test`` runs smoke from the random initial states of seeds 1 to 6 with the same test seed and fails unless all six runs end on the same signature, so an output that depends on a flop that reset leaves unset fails the target. The assertion ``a_quiet_in_reset`` also checks that no valid or ready output is high during reset and for three edges after it. This is the lower bound that the interface gives, so it holds with or without the release stage of the units: the present design raises its first ready output at the fourth edge after ``rst_n`` rises, and the design before the release stage raised it at the third, which passes as well. ``make -f dv/tb/tb.mk tb-test-macro`` repeats the quick tests and the comparison with the RAM wrappers on the macro models, whose read data is random outside the cycle after a read. The models draw that noise from a generator of their own, seeded from the initial-state seed, so that the testbench's own random sequence, and with it the stimulus, is the same as in the plain build.
 
 Each run also prints one signature per output port (``port signature of SIG_AXI_W``, for example), so a difference can be traced to its port. With ``+port_trace=FILE`` the testbench writes every output of every cycle out of reset to a file, payloads only while their valid is high, and you can compare two such files from different initial states to find the first cycle and field that differ.
 
