@@ -170,7 +170,7 @@ task test_match_id_reuse();
   bit ok;
   bring_up();
 
-  // Request 0 of each stream fails unanswered
+  // Fail request 0 of each stream unanswered
   failed_llr = matcher_job(0, 128, FAULT_UNANSWERED);
   failed_bit = enc_job(1, 128);
   failed_bit.fault = FAULT_UNANSWERED;

@@ -764,7 +764,7 @@ task test_sr1_reset_epoch(bit bit_stream);
   host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
   alf_log::check(drop_count == 0, $sformatf("DROP_COUNT %0d before the reset", drop_count));
 
-  // Job X takes request 256, and the source keeps its packet
+  // Hold job X's packet of request 256 across a reset of six cycles
   if (bit_stream) bits.hold = 1'b1;
   else src.hold = 1'b1;
   old_job = sr1_job(bit_stream);
@@ -786,7 +786,7 @@ task test_sr1_reset_epoch(bit bit_stream);
                  "request 256 carried ID 0x%02h and check word 0x%04h, expected 0x00 and 0x%04h",
                  old_id, old_check, check_word_of('h20, 256)));
 
-  // Set up again under EPOCH 0x21, and let job Y take request 0
+  // Set up again under EPOCH 0x21 and let job Y take request 0
   wait_cycles(4);
   sr1_program('h21);
   new_job = sr1_job(bit_stream);
@@ -818,7 +818,7 @@ task test_sr1_reset_epoch(bit bit_stream);
   alf_log::check(new_job.seen_status == ALF_ST_OK, $sformatf(
                  "job Y completed with status %0d", new_job.seen_status));
 
-  // Y's own result, apart from the scoreboard's comparison with the model
+  // Compare Y's result with its own block, beside the scoreboard's check
   if (bit_stream) begin
     int same_words = 0;
     for (int b = 0; b < new_job.k / 64; b++)
@@ -849,7 +849,7 @@ task test_sr1_reset_epoch(bit bit_stream);
                    own_errors, old_errors));
   end
 
-  // X's packet matched no request
+  // Count X's packet as drained
   host.read_counter(ALF_REG_DROP_COUNT_LO, drop_count);
   alf_log::note($sformatf("DROP_COUNT %0d after job X's packet", drop_count));
   alf_log::check(drop_count == 1, $sformatf(
