@@ -796,7 +796,7 @@ Finding SR-1 was first answered by asking you to reset the stream sources with t
      - After reset with EPOCH 0x20, 256 decode jobs of K = 128 complete (requests 0 to 255). The request of job X, number 256, is taken with ID 0x00 and check word 0x7B (0x20 xor bitreverse(0x00) xor 0x01 xor 0x5A), and the LLR source keeps its packet. After a reset, software writes EPOCH 0x21 and submits job Y, whose request 0 gets ID 0x00 and check word 0x21 xor 0x5A = 0x7B. The source sends X's packet and then Y's, and Y completes OK with X's hard decisions, which pass X's CRC. The bit stream shares the matcher and the fault.
      - critical
      - The check word is 16 bits wide, with EPOCH in bits 15:8 and bitreverse(ID) xor (bits 15:8 of N) xor 0x5A in bits 7:0, and TUSER is 24 bits wide on both streams. A request never matches a packet that carries another EPOCH, and under one EPOCH the ID and check word still repeat only after 65,536 requests, so MR-3 holds. Software must write a new EPOCH after every reset and keep the EPOCH rule (Interface, section Reset).
-     - Rate-recovery and encoder unit phases ``reset with a held packet of an earlier epoch``: request 256 is taken with ID 0 and its packet held over a reset, and the new EPOCH gives the first request after reset the same ID and the same 8-bit folded word. The held packet, as long as the new job's own, must be drained and counted once, and the new job must take its own packet. Both phases fail on the former 8-bit check word.
+     - Rate-recovery and encoder unit phases ``reset with a held packet of an earlier epoch``: request 256 is taken with ID 0 and its packet held over a reset, and the new EPOCH gives the first request after reset the same ID and the same 8-bit folded word. The held packet, as long as the new job's own, must be drained and counted once, and the new job must take its own packet. Both phases fail on the former 8-bit check word. At the top level, ``sr1_reset_epoch`` and ``sr1_reset_epoch_bits`` run the case above on the LLR stream and on the bit stream, with the source keeping its packet over the reset, and fail on a copy of the design with the former check word (job Y decoded job X's block, or sent coded beats unlike its model).
 
 Review of the check word and the reset release
 ---------------------------------------------
