@@ -29,13 +29,13 @@ Allegheny-FEC is a rate-compatible, tail-biting turbo encoder and decoder subsys
 - A duo-binary constituent mode, selected per parameter set by its CODE field: two 8-state circular recursive systematic constituents of the DVB-RCS family over couples of bits, a couple interleaver with the A/B swap, and a symbol Max-Log-MAP decoder on the same radix-4 lanes through a state relabeling. Binary and duo-binary blocks share every rate entry, the HARQ buffers (whose headers carry CODE) and every engine, and follow each other on one engine with nothing carried across.
 - Scaled Max-Log-MAP with radix-4 recursions, branch-metric recomputation, X-shaped window schedule, a 16-step warm-up on each side of every window and next-iteration initialization of window boundaries.
 - 16 parameter sets, four descriptor and completion rings, strict priority, per-queue in-order completion, one completion per descriptor.
-- Input requests with block-assigned IDs and check words that change every 256 requests, input timeout, short and long stream detection and error containment per job, by one stream matcher that serves both input streams at one beat per cycle. The matcher keeps the last four requests of each stream that failed by timeout or label, so that their late packets are drained without failing the requests behind them.
+- Input requests with block-assigned IDs and 16-bit check words that carry EPOCH in a byte of their own and change every 256 requests, so a packet of a request issued before a reset is drained once software writes a new EPOCH, input timeout, short and long stream detection and error containment per job, by one stream matcher that serves both input streams at one beat per cycle. The matcher keeps the last four requests of each stream that failed by timeout or label, so that their late packets are drained without failing the requests behind them.
 - HARQ soft combining with separate source and destination buffers: header check, prefetching source reads against a 200-cycle latency, saturating 8-bit sums written in bursts aligned to 1 KB, each buffer kept as 8-bit sums (64 + 3K bytes) or as 4-bit codes of eight levels with dithered rounding (64 + 3K/2 bytes), read and written in either format by one job, write-back with an invalid header first and a commit after the decoded output, end marks that do not wait for write responses, source reads cancelled on a failure, up to sixteen storing jobs in flight, and a wait on any job that touches the destination of a job in flight.
 - AXI4 master with 16 read bursts in flight per read client and 32 write bursts in flight.
 - Encoder from a 64-bit bit stream to a 128-bit coded stream: two-pass circulation-state encoding at 32 trellis steps per cycle per constituent, interleaving from banked input buffers, puncturing and packing.
 - 64-bit statistics counters per queue for decoded and encoded blocks, CRC failures, clipped inputs and errors, and a 64-bit drop counter.
 
-Release 1.0 holds every unit of the requirements, tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 and the late-packet rule of the stream matchers. Release 1.2 adds compressed HARQ storage, in which a descriptor's HARQ_FMT writes its destination buffer as 4-bit codes and a source is read in the format that its header names. Release 1.3 adds the duo-binary constituent mode (CODE = 1 in PS_CTRL bits 2:1), and a duo-binary K that is an odd multiple of 128 is decoded on 16 windows up to 3,968 and rejected with K_INVALID above 4,096. The lanes now take radix-8 steps and the descriptor checker applies the mod-4 rule to both codes, while the engines still present pairs to every block, and the Known issues document in `doc/` lists what is not built.
+Release 1.0 holds every unit of the requirements, tested at the top level in the reduced configuration (one engine of four lanes) and the shipped one (four engines of 32 lanes). Release 1.1 adds repetition below rate 1/3 and the late-packet rule of the stream matchers. Release 1.2 adds compressed HARQ storage, in which a descriptor's HARQ_FMT writes its destination buffer as 4-bit codes and a source is read in the format that its header names. Release 1.3 adds the duo-binary constituent mode (CODE = 1 in PS_CTRL bits 2:1), and a duo-binary K that is an odd multiple of 128 is decoded on 16 windows up to 3,968 and rejected with K_INVALID above 4,096. The lanes now take radix-8 steps and the descriptor checker applies the mod-4 rule to both codes, while the engines still present pairs to every block, and the Known issues document in `doc/` lists what is not built. The present design also widens the check word to 16 bits (TUSER of both input streams to 24 bits) and releases the reset of every unit through a stage of its own, three clock edges after `rst_n` rises, so that the release is timed as recovery and removal in the unit runs.
 
 ## Layout
 
@@ -114,26 +114,26 @@ Every figure below was measured on the design as released, except where the row 
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 152 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,825 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Duo-binary half-iteration and block at 6 iterations, 32 lanes | half-iteration at most W + 24 cycles | K = 8,192: 152 and 1,825 cycles (W = 128); K = 1,152 on 16 windows: 60 and 721 (W = 36); K = 3,968 on 16 windows: 148 and 1,777 (W = 124) | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets: extrinsic memory +37.4 ps, encoder +78.6 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, channel loader +191.3 ps, HARQ combiner +232.0 ps, both bank networks +283.8 ps or more, address generator +382.8 ps, radix-8 lane +195.7 ps, engine controller +557.6 ps, output packer +366.9 ps, engine top with its submodules as boxes +599.8 ps, every other unit +247 ps or more (hard-decision store +247.0 ps with its 128-bit reader, boundary store +331.5 ps). The lane, the address generator, the bank networks, the extrinsic memory, the engine controller, the engine top, the encoder, the output packer and the channel loader were run on the design with the duo-binary mode, and so was the HARQ combiner's header stage (+589.7 ps), and the scheduler's checker part (+497.5 ps) was run with the mod-4 rule of both codes; the whole scheduler, the whole HARQ combiner and the other units come from earlier runs (Synthesis and timing document, section Results) | `make synth` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | from runs before the reset release was timed: every unit meets: extrinsic memory +37.4 ps, encoder +78.6 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, channel loader +191.3 ps, HARQ combiner +232.0 ps, both bank networks +283.8 ps or more, address generator +382.8 ps, radix-8 lane +195.7 ps, engine controller +557.6 ps, output packer +366.9 ps, engine top with its submodules as boxes +599.8 ps, every other unit +247 ps or more (hard-decision store +247.0 ps with its 128-bit reader, boundary store +331.5 ps). The lane, the address generator, the bank networks, the extrinsic memory, the engine controller, the engine top, the encoder, the output packer and the channel loader were run on the design with the duo-binary mode, and so was the HARQ combiner's header stage (+589.7 ps), and the scheduler's checker part (+497.5 ps) was run with the mod-4 rule of both codes; the whole scheduler, the whole HARQ combiner and the other units come from earlier runs (Synthesis and timing document, section Results) | `make synth` |
 | Area of the lane and of one engine, duo-binary mode against release 1.2 | reported | lane 5,471 um² against 4,528 um² (+20.8 %, 41,931 against 33,341 cells); one engine 348,094 um² against 303,673 um² (+14.6 %), as the sum of its parts with the engine top and its box registers | `make synth SYNTH_UNITS="lane agen ext_mem engine_ctrl engine_top"` on both releases, and the unchanged parts on release 1.3 |
 | Area of the lane and of one engine, radix-8 lane against release 1.3 | reported | lane 12,529.5 um² against 5,471 um² (2.29 times, 99,365 against 41,931 cells); one engine about 577,346 um² against 348,094 um² (+65.9 %), as the sum of release 1.3's parts with 32 radix-8 lanes and the hard-decision store with its 128-bit reader (18,831.3 against 15,451.6 um²); the engine top, whose lane boxes widened by a few ports, was not synthesized again | `make synth SYNTH_UNITS="lane hd_store"` on both releases |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +376.3 ps, from rate recovery's matcher to the drop counter of the statistics, and positive slack between every pair of units, on the synthesized netlist without placement (834,596 cells) | `make synth-top` |
-| Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | with the duo-binary mode: setup WNS +442.2 ps and TNS 0 at the slow corner, hold WNS +23.1 ps at the fast corner, no route violation, 45,362 cells, 5,829 um², 42.8 % utilization (the binary lane of release 1.2: +135.5 ps, +26.6 ps, 36,136 cells, 4,820 um²) | `make pnr PNR_UNITS=lane` |
-| Layout of the statistics unit and the encoder's bit-stream matcher | as above | statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
-| Layout of the output packer and the CRC | as above | packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um², laid out before it wrote HARQ_FMT into the committing header; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um², laid out before it took a data-width parameter; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
-| Layout of the interleaver address generator | as above | +353.1 ps setup, +37.3 ps hold, no route violation, 8,182 cells, 993 um², 30.5 % utilization | `make pnr PNR_UNITS=agen` |
-| Layout of the engine controller | as above | +650.2 ps setup, TNS 0, +22.5 ps hold, no route violation, 11,189 cells, 1,434 um², 50.5 % utilization | `make pnr PNR_UNITS=engine_ctrl` |
-| Layout of the stream matcher of rate recovery, its repetition combiner and the encoder's coded-stream repeater | as above | matcher +128.5 ps setup, +36.9 ps hold, 14,877 cells, 2,065 um², 43.8 % utilization; repetition combiner +818.8 ps setup, +47.2 ps hold, 16,397 cells, 2,119 um², 45.2 % utilization; repeater +505.4 ps setup, +84.0 ps hold, 910 cells, 92 um², 47.3 % utilization; TNS 0 and no route violation in any, on the design before the payloads were zeroed while their valid is low | `make pnr PNR_UNITS="rr_match rr_rep enc_repeat"` |
-| Layout of the AXI master | as above | +368.6 ps setup, TNS 0, +20.4 ps hold, no route violation, 31,656 cells, 3,921 um², 42.8 % utilization, port delays counted from one of its registers (Synthesis and timing document, section Constraints) | `make pnr PNR_UNITS=axi` |
-| Layout of the scheduler's top part (with its four parts as boxes) and its fetch, checker, completion and hazard parts | as above | top part +398.3 ps setup, +10.2 ps hold, 52,652 cells, 8,631 um², 52.2 % utilization, port delays counted from its median flip-flop; fetch part +376.7 ps setup, +4.8 ps hold, 33,513 cells, 4,608 um², 48.6 % utilization; checker part +285.6 ps setup, +37.0 ps hold, 34,131 cells, 3,664 um², 34.6 % utilization; completion part +302.9 ps setup, +32.7 ps hold, 25,240 cells, 3,877 um², 44.0 % utilization; hazard part +767.0 ps setup, +37.3 ps hold, 17,726 cells, 2,341 um², 42.3 % utilization; TNS 0 and no route violation in any | `make pnr PNR_UNITS="sched_top sched_fetch sched_check sched_cpl sched_hazard"` |
-| Layout of rate recovery's top part (with its matcher, repetition combiner and depuncturing pipeline as boxes) and its scale slice (one of eight alike slices) | as above | top part +392.7 ps setup, +5.6 ps hold, 52,522 cells, 9,753 um², 42.9 % utilization, port delays counted from one of its registers; scale slice +525.5 ps setup, +50.2 ps hold, 5,044 cells, 600 um², 40.5 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="rate_rec_top rr_scale"` |
-| Layout of the encoder's top part (the encoder with its buffers, second pass, matcher and repeater as boxes), its second pass and its input buffer (one of three alike buffers) | as above | top part +362.3 ps setup, +17.9 ps hold, 32,664 cells, 5,467 um², 43.3 % utilization; second pass +231.1 ps setup, +20.5 ps hold, 44,317 cells, 5,869 um², 44.1 % utilization; input buffer +458.6 ps setup, +45.0 ps hold, 45,261 cells, 6,750 um², 41.5 % utilization; TNS 0 and no route violation in any | `make pnr PNR_UNITS="enc_top enc_pass2 enc_buf"` |
-| Layout of the HARQ combiner's quantizer and header stage | as above | quantizer +416.1 ps setup, +49.4 ps hold, 11,526 cells, 1,328 um², 44.1 % utilization; header stage +391.7 ps setup, +42.3 ps hold, 16,939 cells, 2,322 um², 43.2 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="harq_quant harq_hdr"` |
-| Layout of the HARQ combiner's read port, write port and combining stage | as above | read port +553.3 ps setup, +9.4 ps hold, 14,180 cells, 6,719 um², 31.9 % utilization; write port +345.3 ps setup, +12.3 ps hold, 10,945 cells, 2,540 um², 33.8 % utilization; combining stage +186.4 ps setup, +36.1 ps hold, 31,144 cells, 3,525 um², 50.5 % utilization; TNS 0 and no route violation in any, on the design of release 1.2 | `make pnr PNR_UNITS="harq_rd harq_wr harq_comb"` |
-| Layout of the channel loader, the engine top and the two stores' top parts at reduced sizes | as above | engine top at 8 lanes routed: setup WNS +1,104.3 ps and TNS 0 at the slow corner, hold WNS +17.3 ps at the fast corner, no route violation, 34,182 cells, 9,077 um², 43.6 % utilization; the other three not routed and listed in the known issues; each of the four passed clock tree synthesis and global route on release 1.3 with no hold violation and setup WNS of +226.9 ps (loader, 8 lanes, K up to 2,048), +1,064.6 ps (engine top, 8 lanes), +396.5 ps (hard-decision store's top part, K up to 2,048) and +263.4 ps (boundary store's top part, 16 lanes) | `make pnr PNR_UNITS="loader_l8 engine_top_l8 hd_store_top_k2048 boundary_top_l16"` |
-| Lane netlist equivalent to its RTL | proof decided | proved by register correspondence and `dprove` on the synthesized netlist of the laid-out duo-binary lane, 98 s of proof | `make lane-lec` |
-| Lane unit test on the lane netlist | no failed check | 147,121 checks, 0 failed (54,042 binary and 50,986 duo-binary), on the routed netlist of the duo-binary lane | `make lane-gate` |
-| Lane started from unknown state, every control output known after reset | no unknown output | 16,267 checks, 0 failed, with 216 duo-binary window starts, on the RTL and on the routed netlist of the duo-binary lane | `make lane-xstart`, `make lane-gate-xstart` |
+| Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | earlier design, reset release not timed: with the duo-binary mode: setup WNS +442.2 ps and TNS 0 at the slow corner, hold WNS +23.1 ps at the fast corner, no route violation, 45,362 cells, 5,829 um², 42.8 % utilization (the binary lane of release 1.2: +135.5 ps, +26.6 ps, 36,136 cells, 4,820 um²) | `make pnr PNR_UNITS=lane` |
+| Layout of the statistics unit and the encoder's bit-stream matcher | as above | earlier design, reset release not timed: statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
+| Layout of the output packer and the CRC | as above | earlier design, reset release not timed: packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um², laid out before it wrote HARQ_FMT into the committing header; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um², laid out before it took a data-width parameter; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
+| Layout of the interleaver address generator | as above | earlier design, reset release not timed: +353.1 ps setup, +37.3 ps hold, no route violation, 8,182 cells, 993 um², 30.5 % utilization | `make pnr PNR_UNITS=agen` |
+| Layout of the engine controller | as above | earlier design, reset release not timed: +650.2 ps setup, TNS 0, +22.5 ps hold, no route violation, 11,189 cells, 1,434 um², 50.5 % utilization | `make pnr PNR_UNITS=engine_ctrl` |
+| Layout of the stream matcher of rate recovery, its repetition combiner and the encoder's coded-stream repeater | as above | earlier design, reset release not timed: matcher +128.5 ps setup, +36.9 ps hold, 14,877 cells, 2,065 um², 43.8 % utilization; repetition combiner +818.8 ps setup, +47.2 ps hold, 16,397 cells, 2,119 um², 45.2 % utilization; repeater +505.4 ps setup, +84.0 ps hold, 910 cells, 92 um², 47.3 % utilization; TNS 0 and no route violation in any, on the design before the payloads were zeroed while their valid is low | `make pnr PNR_UNITS="rr_match rr_rep enc_repeat"` |
+| Layout of the AXI master | as above | earlier design, reset release not timed: +368.6 ps setup, TNS 0, +20.4 ps hold, no route violation, 31,656 cells, 3,921 um², 42.8 % utilization, port delays counted from one of its registers (Synthesis and timing document, section Constraints) | `make pnr PNR_UNITS=axi` |
+| Layout of the scheduler's top part (with its four parts as boxes) and its fetch, checker, completion and hazard parts | as above | earlier design, reset release not timed: top part +398.3 ps setup, +10.2 ps hold, 52,652 cells, 8,631 um², 52.2 % utilization, port delays counted from its median flip-flop; fetch part +376.7 ps setup, +4.8 ps hold, 33,513 cells, 4,608 um², 48.6 % utilization; checker part +285.6 ps setup, +37.0 ps hold, 34,131 cells, 3,664 um², 34.6 % utilization; completion part +302.9 ps setup, +32.7 ps hold, 25,240 cells, 3,877 um², 44.0 % utilization; hazard part +767.0 ps setup, +37.3 ps hold, 17,726 cells, 2,341 um², 42.3 % utilization; TNS 0 and no route violation in any | `make pnr PNR_UNITS="sched_top sched_fetch sched_check sched_cpl sched_hazard"` |
+| Layout of rate recovery's top part (with its matcher, repetition combiner and depuncturing pipeline as boxes) and its scale slice (one of eight alike slices) | as above | earlier design, reset release not timed: top part +392.7 ps setup, +5.6 ps hold, 52,522 cells, 9,753 um², 42.9 % utilization, port delays counted from one of its registers; scale slice +525.5 ps setup, +50.2 ps hold, 5,044 cells, 600 um², 40.5 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="rate_rec_top rr_scale"` |
+| Layout of the encoder's top part (the encoder with its buffers, second pass, matcher and repeater as boxes), its second pass and its input buffer (one of three alike buffers) | as above | earlier design, reset release not timed: top part +362.3 ps setup, +17.9 ps hold, 32,664 cells, 5,467 um², 43.3 % utilization; second pass +231.1 ps setup, +20.5 ps hold, 44,317 cells, 5,869 um², 44.1 % utilization; input buffer +458.6 ps setup, +45.0 ps hold, 45,261 cells, 6,750 um², 41.5 % utilization; TNS 0 and no route violation in any | `make pnr PNR_UNITS="enc_top enc_pass2 enc_buf"` |
+| Layout of the HARQ combiner's quantizer and header stage | as above | earlier design, reset release not timed: quantizer +416.1 ps setup, +49.4 ps hold, 11,526 cells, 1,328 um², 44.1 % utilization; header stage +391.7 ps setup, +42.3 ps hold, 16,939 cells, 2,322 um², 43.2 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="harq_quant harq_hdr"` |
+| Layout of the HARQ combiner's read port, write port and combining stage | as above | earlier design, reset release not timed: read port +553.3 ps setup, +9.4 ps hold, 14,180 cells, 6,719 um², 31.9 % utilization; write port +345.3 ps setup, +12.3 ps hold, 10,945 cells, 2,540 um², 33.8 % utilization; combining stage +186.4 ps setup, +36.1 ps hold, 31,144 cells, 3,525 um², 50.5 % utilization; TNS 0 and no route violation in any, on the design of release 1.2 | `make pnr PNR_UNITS="harq_rd harq_wr harq_comb"` |
+| Layout of the channel loader, the engine top and the two stores' top parts at reduced sizes | as above | earlier design, reset release not timed: engine top at 8 lanes routed: setup WNS +1,104.3 ps and TNS 0 at the slow corner, hold WNS +17.3 ps at the fast corner, no route violation, 34,182 cells, 9,077 um², 43.6 % utilization; the other three not routed and listed in the known issues; each of the four passed clock tree synthesis and global route on release 1.3 with no hold violation and setup WNS of +226.9 ps (loader, 8 lanes, K up to 2,048), +1,064.6 ps (engine top, 8 lanes), +396.5 ps (hard-decision store's top part, K up to 2,048) and +263.4 ps (boundary store's top part, 16 lanes) | `make pnr PNR_UNITS="loader_l8 engine_top_l8 hd_store_top_k2048 boundary_top_l16"` |
+| Lane netlist equivalent to its RTL | proof decided | proved on the synthesized netlist of the radix-8 lane (no layout netlist exists, see the known issues), 796 s | `make lane-lec` with `LANE_NETLIST` and `LANE_SYNTH_NETLIST` set to the netlist of `make synth SYNTH_UNITS=lane` |
+| Lane unit test on the lane netlist | no failed check | 148,653 checks, 0 failed, without the path metric checks, on the synthesized netlist of the radix-8 lane | `make lane-gate` with the netlist as above |
+| Lane started from unknown state, every control output known after reset | no unknown output | 16,277 checks, 0 failed, on the synthesized netlist of the radix-8 lane, and on the RTL in every `make test` | `make lane-xstart`, `make lane-gate-xstart` with the netlist as above |
 | Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (933,831 cells), every output port known in each of the 401 cycles after reset, and five registers read back over AXI4-Lite | `make top-gate-xstart` |
 | Top-level test on the netlist of the reduced top | no failed check | 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
