@@ -43,13 +43,17 @@ grep '^timing:' "$work/sta.log"
 cells=$(awk '/ cells$/ {n = $1} END {print n}' "$reports/synth_stat.txt" 2>/dev/null)
 area=$(awk '/Chip area for top module/ {print $NF}' "$reports/synth_stat.txt" 2>/dev/null)
 slack=$(awk '/^worst_between_units:/ {print $2}' "$report" 2>/dev/null)
+release=$(awk '/^worst_reset_release:/ {print $2}' "$report" 2>/dev/null)
 echo "synth-top: cells ${cells:-missing}, area ${area:-missing} um2, worst slack between units ${slack:-missing} ps"
+echo "synth-top: worst recovery slack from the synchronizer to the reset stages ${release:-missing} ps"
 grep '^pair:' "$report" 2>/dev/null | head -20
-if [ -z "$cells" ] || [ -z "$slack" ] || [ "$slack" = none ]; then
-  echo "synth-top: a figure is missing, see $work/sta.log"
-  exit 1
-fi
-if [[ $slack == -* ]]; then
-  echo "synth-top: negative slack between units"
+for figure in "$cells" "$slack" "$release"; do
+  if [ -z "$figure" ] || [ "$figure" = none ]; then
+    echo "synth-top: a figure is missing, see $work/sta.log"
+    exit 1
+  fi
+done
+if [[ $slack == -* || $release == -* ]]; then
+  echo "synth-top: negative slack between units or at the reset stages"
   exit 1
 fi
