@@ -52,6 +52,10 @@ Checks that fail or have not run
      - Not routed. The radix-8 lane is 99,365 cells after synthesis, above the 40,000 cells up to which a unit is laid out whole, so it must be laid out in parts (each add-compare-select and soft-output unit alone, and the rest of the lane with them as boxes), and those parts are not set up yet. One whole-lane run on the present design passed clock tree synthesis and global route with +261.4 ps of setup slack at the slow corner and no hold violation, and its detailed route did not finish within the time available. ``make lane-gate`` (148,653 checks), ``make lane-gate-xstart`` (16,277 checks) and ``make lane-lec`` (796 s) pass on the synthesized netlist of ``make synth``, given as ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST`` (Microarchitecture document, section Decoder engine, SISO lane), and have not run on a layout netlist. The routed lane of the Synthesis and timing document is the radix-4 lane of release 1.3.
    * - Layout of the units that release 1.3 changed
      - Of the units that the duo-binary mode changed, only the lane was laid out again, and it passed ``make lane-gate``, ``make lane-lec`` and ``make lane-gate-xstart``. The routed rows of the scheduler's parts, the HARQ combiner's parts, the output packer, the encoder's parts, the engine controller and the interleaver address generator are those of their designs before it: the mode widened the job context that they carry and changed the checker part, the header stage, the packer's committing header, the encoder's passes and setup, the controller and the address generator, and none of them was laid out again. A run of the header stage on release 1.3 passed clock tree synthesis and global route with +280.6 ps of setup slack and no hold violation, and was stopped at half of its first detailed-route pass, with 2,365 violations, to free memory for the reduced parts of the large units. Their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so.
+   * - Reset release timing of the units not laid out again
+     - Every unit run now times the unit's ``rst_n`` as a data input, so recovery and removal are checked at both corners (Synthesis and timing document, section Constraints). Only the coded-stream repeater, the scale slice of rate recovery, the address generator, the CRC, the HARQ write port and the engine controller have been laid out with it (section Layout with the reset release timed), and of the runs of ``make synth`` only the repeater, the scale slice and the CRC. Every other layout and placement-level row of the README and of the Synthesis and timing document comes from a run in which ``rst_n`` was a false path, most of them on earlier designs of their units, and gives no recovery or removal figure. Their reset trees start at a flip-flop with the same input delay as their data inputs, and the six units above met recovery by more than 1,000 ps and removal by 26 ps or more, but the other units have not been checked.
+   * - Layout of the units that the check word changed
+     - The 16-bit check word widens the request tables and the late-packet compares of both stream matchers. The stream matcher of rate recovery, the bit-stream matcher, rate recovery's top part and the encoder's top part have not been synthesized or laid out again, and their rows are of earlier designs.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)
@@ -117,5 +121,9 @@ Weaknesses found
      - A duo-binary set that passes both permutation rules can still leave a rate entry undecodable. With the reference R = 8/9 masks, four of the 16 class maps that the rules allow give two code words for every transmitted stream, and three others never decode the reference R = 2/3 masks, although the code has full rank there. The reference permutation S = [3, 13, 27, 5] is among them for every P. The block does not reject these sets, because the failure depends on the rate entry, and the Code and fixed-point algorithm document, section Duo-binary mode, tells you to choose S from the nine class maps that decode every reference rate. The top-level test ``duo_closed_loop`` checks the blocks of the R = 8/9 masks at K = 128 with P = 9 against the model only, for this reason.
    * - Run-time collision check in duo-binary mode
      - The engine's class-memory detector sees only two classes in duo-binary mode, so it catches a set that fails the parity rule but not one that fails only the mod-4 rule, which is the bijection condition. Only the descriptor checker rejects such a set (finding DB-3 of the design review).
+   * - Reset release stage
+     - The release stage of each unit cannot be seen at the ports, because the Interface document gives three edges only as a lower bound, so a top-level test passes with or without it, and no mutant row lies on it. Its simulation view also holds the output low while its input is low, because Verilator sees no falling edge on an input that starts low from a random initial state. The synthesized stage clears through its flip-flop alone, which the four-state start of the reduced top's netlist (``make top-gate-xstart``) exercises.
+   * - Matcher proof and EPOCH
+     - The proofs of the stream matcher keep EPOCH constant, so matching across EPOCH values is checked by the unit and top-level simulations only (``sr1_reset_epoch``, ``sr1_reset_epoch_bits`` and the rate-recovery and encoder unit phases of finding CW-1).
    * - Scheduler hazard tests
      - The unit-test cases for the registered HARQ hazard hold also pass on the design before their fix, because dispatch never fires in the cycle after a dispatch. The hold now relies on that rule, which the assertion ``a_dispatch_spaced`` checks in every test, and another assertion checks every dispatched head against the table and the entry being added.

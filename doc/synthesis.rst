@@ -605,10 +605,112 @@ The stream matcher runs alone with the parameters of rate recovery (16 entries, 
      - Head pointer to the buffer write valid
      - 18
 
+Layout with the reset release timed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These units were laid out on the present design with the constraints of section Constraints, in which each unit's ``rst_n`` is a data input, so recovery and removal are timed at both corners beside setup and hold. Each is routed with no route violation, a setup TNS of 0 at the slow corner and no negative slack of any kind at either corner. The scale slice of rate recovery has no reset. Up to three layout runs and the simulation builds shared the eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``PNR_UNITS``
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Utilization
+     - Setup WNS, WC (ps)
+     - Setup WNS, BC (ps)
+     - Hold WNS, BC (ps)
+     - Hold WNS, WC (ps)
+     - Recovery WNS, WC (ps)
+     - Recovery WNS, BC (ps)
+     - Removal WNS, BC (ps)
+     - Removal WNS, WC (ps)
+   * - Coded-stream repeater of the encoder
+     - ``enc_repeat``
+     - 1,209
+     - 108.6
+     - 50.0 %
+     - +535.0
+     - +843.0
+     - +85.7
+     - +116.4
+     - +1,560.6
+     - +1,530.8
+     - +80.1
+     - +47.6
+   * - Scale slice of rate recovery
+     - ``rr_scale``
+     - 5,044
+     - 599.5
+     - 40.5 %
+     - +525.5
+     - +1,070.1
+     - +50.2
+     - +34.5
+     - --
+     - --
+     - --
+     - --
+   * - Interleaver address generator
+     - ``agen``
+     - 9,442
+     - 1,133.5
+     - 30.6 %
+     - +428.1
+     - +1,026.9
+     - +37.6
+     - +42.7
+     - +1,243.8
+     - +1,381.5
+     - +70.9
+     - +40.8
+   * - CRC
+     - ``crc``
+     - 10,247
+     - 1,571.4
+     - 41.0 %
+     - +874.8
+     - +1,214.0
+     - +39.8
+     - +46.8
+     - +1,481.4
+     - +1,511.8
+     - +68.4
+     - +46.8
+   * - HARQ write port
+     - ``harq_wr``
+     - 10,869
+     - 2,533.4
+     - 33.7 %
+     - +393.8
+     - +791.0
+     - +14.6
+     - +36.5
+     - +1,169.4
+     - +1,339.0
+     - +26.0
+     - +38.6
+   * - Engine controller
+     - ``engine_ctrl``
+     - 12,106
+     - 1,548.3
+     - 50.4 %
+     - +451.5
+     - +961.3
+     - +24.3
+     - +39.4
+     - +1,049.4
+     - +1,271.1
+     - +65.1
+     - +49.1
+
+The reset release from the top's synchronizer to the 15 unit stages has +1,740.6 ps of recovery slack at the slow corner on the netlist of ``make synth-top`` without placement.
+
 Layout
 ~~~~~~
 
-Every unit and part in the table is routed with no route violation and a setup TNS of 0 at the slow corner. Every row is reproduced with ``make pnr PNR_UNITS=<unit>``, and a dash marks a figure that was not recorded.
+The units and parts below were laid out before the reset release was timed, each with a false path from its ``rst_n``, so they give no recovery or removal figure, and most of them on earlier designs of their units, as the last column says. Every unit and part in the table is routed with no route violation and a setup TNS of 0 at the slow corner. Every row is reproduced with ``make pnr PNR_UNITS=<unit>``, and a dash marks a figure that was not recorded.
 
 .. list-table::
    :header-rows: 1

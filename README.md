@@ -74,7 +74,7 @@ The present design (release 1.3 with the radix-8 lanes) passed every step of `.c
 | `make lane-formal` | the state-metric spread proof of both add-compare-select units alone, which fails until the proof of the radix-8 units is in the suite |
 | `make synth` | stock-flow synthesis and timing of every unit after global placement, `SYNTH_UNITS` to pick units (needs `FLOW_HOME`) |
 | `make synth-top` | synthesis of the shipped top with the engines as register boxes, and timing of the paths between units on its netlist (needs `FLOW_HOME`) |
-| `make pnr` | stock-flow layout through detailed route of each unit in `PNR_UNITS` (`lane` by default), with a summary of slack at both corners, area and route violations (needs `FLOW_HOME`) |
+| `make pnr` | stock-flow layout through detailed route of each unit in `PNR_UNITS` (`lane` by default), with a summary of setup, hold, recovery and removal slack at both corners, area and route violations (needs `FLOW_HOME`) |
 | `make lane-gate`, `make lane-gate-xstart` | the lane unit test, and a four-state start from unknown state, on the lane's layout netlist (after `make pnr PNR_UNITS=lane`) |
 | `make top-gate`, `make top-gate-xstart` | the top-level test `gate`, and a four-state start from unknown state in Icarus, on a flat netlist of the reduced top that they synthesize with Yosys (needs `FLOW_HOME`) |
 | `make lane-lec` | a proof that the lane's synthesized netlist is equivalent to its RTL (after `make pnr PNR_UNITS=lane`) |
@@ -118,6 +118,7 @@ Every figure below was measured on the design as released, except where the row 
 | Area of the lane and of one engine, duo-binary mode against release 1.2 | reported | lane 5,471 um² against 4,528 um² (+20.8 %, 41,931 against 33,341 cells); one engine 348,094 um² against 303,673 um² (+14.6 %), as the sum of its parts with the engine top and its box registers | `make synth SYNTH_UNITS="lane agen ext_mem engine_ctrl engine_top"` on both releases, and the unchanged parts on release 1.3 |
 | Area of the lane and of one engine, radix-8 lane against release 1.3 | reported | lane 12,529.5 um² against 5,471 um² (2.29 times, 99,365 against 41,931 cells); one engine about 577,346 um² against 348,094 um² (+65.9 %), as the sum of release 1.3's parts with 32 radix-8 lanes and the hard-decision store with its 128-bit reader (18,831.3 against 15,451.6 um²); the engine top, whose lane boxes widened by a few ports, was not synthesized again | `make synth SYNTH_UNITS="lane hd_store"` on both releases |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +376.3 ps, from rate recovery's matcher to the drop counter of the statistics, and positive slack between every pair of units, on the synthesized netlist without placement (834,596 cells) | `make synth-top` |
+| Layout with the reset release timed, 533 MHz | no negative setup, hold, recovery or removal slack at either corner, no route violation | on the present design: coded-stream repeater, address generator, CRC, HARQ write port and engine controller, and the scale slice of rate recovery (no reset), each routed with TNS 0 and no route violation; smallest setup slack +393.8 ps (HARQ write port, slow corner), hold +14.6 ps (HARQ write port, fast corner), recovery +1,049.4 ps (engine controller, slow corner), removal +26.0 ps (HARQ write port, fast corner); the figures per unit are in the Synthesis and timing document, section Layout with the reset release timed | `make pnr PNR_UNITS="enc_repeat rr_scale agen crc harq_wr engine_ctrl"` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | earlier design, reset release not timed: with the duo-binary mode: setup WNS +442.2 ps and TNS 0 at the slow corner, hold WNS +23.1 ps at the fast corner, no route violation, 45,362 cells, 5,829 um², 42.8 % utilization (the binary lane of release 1.2: +135.5 ps, +26.6 ps, 36,136 cells, 4,820 um²) | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | earlier design, reset release not timed: statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
 | Layout of the output packer and the CRC | as above | earlier design, reset release not timed: packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um², laid out before it wrote HARQ_FMT into the committing header; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um², laid out before it took a data-width parameter; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
@@ -139,7 +140,7 @@ Every figure below was measured on the design as released, except where the row 
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 93.0 % of branches (`alf_rr_depunct`); the radix-8 lane's files, the CRC and the checker at 100 % of both, the hard-decision store at 94.6 % of branches and the engine controller at 97.2 %; 403 of the 414 covergroup bins hit and 11 excluded with reasons, among them the binary pair blocks of the step-kind cover point, which only the shipped build decodes | `make coverage` |
 | Unit proofs | every proof decided | all 10 proof tasks of the 7 proofs decided unbounded, among them the encoder request table bound on the whole encoder and the late-packet table of the stream matcher; the state-metric spread proof of the radix-8 add-compare-select units is not decided and not in the suite (see the known issues) | `make formal` |
-| Mutants | every row killed, or proved equivalent and waived (at most two) | 135 of 143 killed, 2 waived with eqy proofs (M49, M56), 6 survivors listed in the known issues (M62 and M94 proven equivalent with eqy, M144, M145, M146 and M148 equivalent by their lines and not proven); the 23 rows of the radix-8 lane, the checker's mod-4 rule, the 128-bit CRC and the hard-decision store's reader are M142 to M164, 19 of them killed | `make mutants` |
+| Mutants | every row killed, or proved equivalent and waived (at most two) | 139 of 147 killed, 2 waived with eqy proofs (M49, M56), 6 survivors listed in the known issues (M62 and M94 proven equivalent with eqy, M144, M145, M146 and M148 equivalent by their lines and not proven); the 23 rows of the radix-8 lane, the checker's mod-4 rule, the 128-bit CRC and the hard-decision store's reader are M142 to M164, 19 of them killed, and the four rows of the stream matcher drawn with the 16-bit check word, M166 to M169, are all killed | `make mutants` |
 | CI time | under 30 minutes on eight cores, under 90 minutes on two | 31 minutes (1,864 s) on eight cores with a proof run beside part of it, every step passed, on the present design; release 1.3 took 58 minutes (3,488 s) pinned to two cores, and the present design was not timed there (see the known issues) | `.ci/run` (the targets of `make ci`) |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 radix-8 lanes of 99,365 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 3,649,085 cells (1,785,633 with the radix-4 lanes of release 1.3), plus the engine top's own logic, so four engines are about 14.6 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). By area after synthesis, the duo-binary mode makes a lane 20.8 % larger (5,471 against 4,528 um²) and an engine 14.6 % larger (348,094 against 303,673 um², with the engine top's box registers counted), as the Synthesis and timing document gives part by part in its section Area against earlier releases. Of the other areas, only those of the encoder (28,751 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
