@@ -745,13 +745,8 @@ module tb_enc;
     req_stall_percent = 0;
   endtask
 
-  // Reset while blocks are in every stage, then a job offered in the first cycle after reset
-  task automatic run_reset(process stream);
-    $display("phase: reset in mid-encode");
-    cod_stall_percent = 30;
-    for (int n = 0; n < 4; n++) add(make_job(8192, 0, KIND_GOOD));
-    while (!(m_tvalid && outputs.size() != 0 && outputs[0].seen_beats > 20)) @(posedge clk);
-    stream.kill();
+  // Assert reset and forget every job in flight
+  task automatic enter_reset();
     rst_n <= 1'b0;
     monitors_on = 1'b0;
     @(posedge clk);
@@ -766,6 +761,16 @@ module tb_enc;
     writing = null;
     s_tvalid <= 1'b0;
     job_valid <= 1'b0;
+  endtask
+
+  // Reset while blocks are in every stage, then a job offered in the first cycle after reset
+  task automatic run_reset(process stream);
+    $display("phase: reset in mid-encode");
+    cod_stall_percent = 30;
+    for (int n = 0; n < 4; n++) add(make_job(8192, 0, KIND_GOOD));
+    while (!(m_tvalid && outputs.size() != 0 && outputs[0].seen_beats > 20)) @(posedge clk);
+    stream.kill();
+    enter_reset();
     epoch <= epoch + 8'd1;
     repeat (4) @(posedge clk);
     cod_stall_percent = 0;
@@ -820,20 +825,7 @@ module tb_enc;
     old_epoch = epoch;
 
     // Reset with the held request outstanding
-    rst_n <= 1'b0;
-    monitors_on = 1'b0;
-    @(posedge clk);
-    pending.delete();
-    taken.delete();
-    sources.delete();
-    outputs.delete();
-    requests.delete();
-    request_cycles.delete();
-    request_numbers.delete();
-    writers.delete();
-    writing = null;
-    s_tvalid <= 1'b0;
-    job_valid <= 1'b0;
+    enter_reset();
     epoch <= old_epoch ^ 8'(held_number >> 8);
     input_timeout = 24'(TIMEOUT_CYCLES);
     repeat (4) @(posedge clk);
