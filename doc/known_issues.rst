@@ -29,7 +29,7 @@ Missed targets
    * - Binary decode at K = 1,024 no slower than release 1.3 (design review RX-2)
      - Not met while the engines present pairs. The soft output of the radix-8 lane takes one cycle more than the radix-4 LLR unit, so every pair half-iteration takes W + 24 cycles against W + 23 in release 1.3, within its bound, and a binary block at K = 1,024 with 32 lanes (N = 32) takes 40 cycles per half-iteration against 39 (``make -f dv/unit/engine/engine.mk engine-test-32``), 2.5 % slower. The triple schedule, which takes S + 20 = 38 cycles at N = 32, removes the gap once the engines take triples.
    * - CI time within 30 minutes on eight cores
-     - Missed by one minute once: ``.ci/run`` took 31 minutes (1,864 s) on the eight cores with the radix-8 lanes, while a proof run of up to four tasks shared the machine for part of the run. The test step (879 s) is set by the 32-lane engine test, which grew with the radix-8 cases. The run has not been repeated on an idle machine, and the present design has not been timed on two cores, where release 1.3 took 58 minutes.
+     - Not shown for the present design: ``.ci/run`` took 38 minutes (2,265 s) on the eight cores, every step passed, while three layout runs, the top synthesis and a gate-level build shared the machine, and 31 minutes (1,864 s) before the check word and the release stages with a proof run beside it. The test step (1,249 s) is set by the 32-lane engine test. The run has not been repeated on an idle machine, and the present design has not been timed on two cores, where release 1.3 took 58 minutes.
    * - Encoder throughput of 12 Gb/s below R = 0.176
      - Not met at K = 8,192 with repetition on the 1/3 masks: 384 cycles per block and 11.37 Gb/s at REP = 2 (R = 1/6), 768 cycles and 5.69 Gb/s at REP = 4 (R = 1/12), each exactly the bound of the coded stream (``make -f dv/unit/enc/enc.mk enc-test``). The 128-bit coded stream carries at most 68.2 Gb/s times R, so no rate below 0.176 can reach 12 Gb/s (finding LW-4 of the design review). The target holds at R = 1/3 and 8/9 with REP = 1.
    * - Layout of the units above 30,000 cells

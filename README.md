@@ -60,7 +60,7 @@ The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `f
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the engine and interleaver tests, which compile all of it without optimization. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-The present design (release 1.3 with the radix-8 lanes) passed every step of `.ci/run` on a clean clone with an empty HOME in 31 minutes (1,864 s: lint 322 s, test 879 s, coverage 5 s, formal 30 s, mutants 628 s for 143 rows) on the eight cores, while a proof run of up to four tasks shared the machine for part of it. Release 1.3 passed in 58 and 56 minutes (3,488 s and 3,347 s) in two runs pinned to two cores (6 and 7) with `taskset`, and the present design has not been timed on two cores.
+The present design (release 1.3 with the radix-8 lanes, the 16-bit check word and the unit release stages) passed every step of `.ci/run` on a clean clone with an empty HOME in 38 minutes (2,265 s: lint 350 s, test 1,249 s, coverage 5 s, formal 36 s, mutants 625 s for 147 rows) on the eight cores, while three layout runs, the top synthesis and a gate-level build shared the machine. Release 1.3 passed in 58 and 56 minutes (3,488 s and 3,347 s) in two runs pinned to two cores (6 and 7) with `taskset`, and the present design has not been timed on two cores or on an idle machine.
 
 | Target | What it does |
 |---|---|
@@ -117,7 +117,7 @@ Every figure below was measured on the design as released, except where the row 
 | Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | from runs before the reset release was timed: every unit meets: extrinsic memory +37.4 ps, encoder +78.6 ps, scheduler +162.7 ps, rate recovery +163.4 ps, metric stack +163.9 ps, channel loader +191.3 ps, HARQ combiner +232.0 ps, both bank networks +283.8 ps or more, address generator +382.8 ps, radix-8 lane +195.7 ps, engine controller +557.6 ps, output packer +366.9 ps, engine top with its submodules as boxes +599.8 ps, every other unit +247 ps or more (hard-decision store +247.0 ps with its 128-bit reader, boundary store +331.5 ps). The lane, the address generator, the bank networks, the extrinsic memory, the engine controller, the engine top, the encoder, the output packer and the channel loader were run on the design with the duo-binary mode, and so was the HARQ combiner's header stage (+589.7 ps), and the scheduler's checker part (+497.5 ps) was run with the mod-4 rule of both codes; the whole scheduler, the whole HARQ combiner and the other units come from earlier runs (Synthesis and timing document, section Results) | `make synth` |
 | Area of the lane and of one engine, duo-binary mode against release 1.2 | reported | lane 5,471 um² against 4,528 um² (+20.8 %, 41,931 against 33,341 cells); one engine 348,094 um² against 303,673 um² (+14.6 %), as the sum of its parts with the engine top and its box registers | `make synth SYNTH_UNITS="lane agen ext_mem engine_ctrl engine_top"` on both releases, and the unchanged parts on release 1.3 |
 | Area of the lane and of one engine, radix-8 lane against release 1.3 | reported | lane 12,529.5 um² against 5,471 um² (2.29 times, 99,365 against 41,931 cells); one engine about 577,346 um² against 348,094 um² (+65.9 %), as the sum of release 1.3's parts with 32 radix-8 lanes and the hard-decision store with its 128-bit reader (18,831.3 against 15,451.6 um²); the engine top, whose lane boxes widened by a few ports, was not synthesized again | `make synth SYNTH_UNITS="lane hd_store"` on both releases |
-| Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +376.3 ps, from rate recovery's matcher to the drop counter of the statistics, and positive slack between every pair of units, on the synthesized netlist without placement (834,596 cells) | `make synth-top` |
+| Worst setup slack between units, shipped top with the engines as boxes | at least 0 | on the present design: +379.2 ps, from rate recovery's matcher to the drop counter of the statistics, and positive slack between every pair of units, on the synthesized netlist without placement (835,511 cells); the reset release from the synchronizer to the 15 unit stages has +1,740.6 ps of recovery slack | `make synth-top` |
 | Layout with the reset release timed, 533 MHz | no negative setup, hold, recovery or removal slack at either corner, no route violation | on the present design: coded-stream repeater, address generator, CRC, HARQ write port and engine controller, and the scale slice of rate recovery (no reset), each routed with TNS 0 and no route violation; smallest setup slack +393.8 ps (HARQ write port, slow corner), hold +14.6 ps (HARQ write port, fast corner), recovery +1,049.4 ps (engine controller, slow corner), removal +26.0 ps (HARQ write port, fast corner); the figures per unit are in the Synthesis and timing document, section Layout with the reset release timed | `make pnr PNR_UNITS="enc_repeat rr_scale agen crc harq_wr engine_ctrl"` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | earlier design, reset release not timed: with the duo-binary mode: setup WNS +442.2 ps and TNS 0 at the slow corner, hold WNS +23.1 ps at the fast corner, no route violation, 45,362 cells, 5,829 um², 42.8 % utilization (the binary lane of release 1.2: +135.5 ps, +26.6 ps, 36,136 cells, 4,820 um²) | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | earlier design, reset release not timed: statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
@@ -141,7 +141,7 @@ Every figure below was measured on the design as released, except where the row 
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 93.0 % of branches (`alf_rr_depunct`); the radix-8 lane's files, the CRC and the checker at 100 % of both, the hard-decision store at 94.6 % of branches and the engine controller at 97.2 %; 403 of the 414 covergroup bins hit and 11 excluded with reasons, among them the binary pair blocks of the step-kind cover point, which only the shipped build decodes | `make coverage` |
 | Unit proofs | every proof decided | all 10 proof tasks of the 7 proofs decided unbounded, among them the encoder request table bound on the whole encoder and the late-packet table of the stream matcher; the state-metric spread proof of the radix-8 add-compare-select units is not decided and not in the suite (see the known issues) | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 139 of 147 killed, 2 waived with eqy proofs (M49, M56), 6 survivors listed in the known issues (M62 and M94 proven equivalent with eqy, M144, M145, M146 and M148 equivalent by their lines and not proven); the 23 rows of the radix-8 lane, the checker's mod-4 rule, the 128-bit CRC and the hard-decision store's reader are M142 to M164, 19 of them killed, and the four rows of the stream matcher drawn with the 16-bit check word, M166 to M169, are all killed | `make mutants` |
-| CI time | under 30 minutes on eight cores, under 90 minutes on two | 31 minutes (1,864 s) on eight cores with a proof run beside part of it, every step passed, on the present design; release 1.3 took 58 minutes (3,488 s) pinned to two cores, and the present design was not timed there (see the known issues) | `.ci/run` (the targets of `make ci`) |
+| CI time | under 30 minutes on eight cores, under 90 minutes on two | 38 minutes (2,265 s) on eight cores, every step passed, on the present design while three layout runs, the top synthesis and a gate-level build shared the machine; release 1.3 took 58 minutes (3,488 s) pinned to two cores, and the present design was not timed there or on an idle machine (see the known issues) | `.ci/run` (the targets of `make ci`) |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 radix-8 lanes of 99,365 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 3,649,085 cells (1,785,633 with the radix-4 lanes of release 1.3), plus the engine top's own logic, so four engines are about 14.6 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). By area after synthesis, the duo-binary mode makes a lane 20.8 % larger (5,471 against 4,528 um²) and an engine 14.6 % larger (348,094 against 303,673 um², with the engine top's box registers counted), as the Synthesis and timing document gives part by part in its section Area against earlier releases. Of the other areas, only those of the encoder (28,751 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
 
