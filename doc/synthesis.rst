@@ -1001,7 +1001,7 @@ The radix-8 lane is not laid out, and the lane row is the radix-4 lane of releas
 Timing between units
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth-top`` on release 1.3 gave 834,596 cells and 142,422 um\ :sup:`2` for the top without the engines' contents. Every path between two units has positive slack, the worst +376.3 ps. Synthesis took 19 minutes and timing 14 minutes on one core, with a peak of about 2.6 GB in timing. The table gives the worst path of each pair of units.
+``make synth-top`` on the present design, with the 16-bit check word and the release stage of every unit, gave 835,511 cells and 142,588 um\ :sup:`2` for the top without the engines' contents. Every path between two units has positive slack, the worst +379.2 ps, and the reset release from the synchronizer to each of the 15 unit stages has +1,740.6 ps of recovery slack, without wire delay because the netlist is not placed. The reset tree inside each unit is timed by the unit's own runs, so the unit resets are left out of the pairs. Synthesis took 49 minutes and timing about 25 minutes on two cores while layout runs and CI shared the machine. The table gives the worst path of each pair of units.
 
 .. list-table::
    :header-rows: 1
@@ -1010,29 +1010,26 @@ Timing between units
    * - Worst path of a pair of units
      - Slack (ps)
      - Levels
-   * - Rate recovery (matcher beat register) to the drop counter of the statistics
-     - +376.3
-     - 26
-   * - Encoder (matcher head) to the drop counter of the statistics
-     - +408.0
-     - 25
-   * - HARQ combiner (read pointer of the header stage's job queue) to the request number of rate recovery's matcher
-     - +418.2
+   * - Rate recovery (matcher head pointer) to the drop counter of the statistics
+     - +379.2
      - 24
+   * - HARQ combiner (read pointer of the header stage's job queue) to the request number of rate recovery's matcher
+     - +418.3
+     - 24
+   * - Encoder (matcher beat register) to the drop counter of the statistics
+     - +440.5
+     - 23
    * - Rate recovery (matcher free pointer) to the HARQ combiner's report
-     - +496.7
-     - 29
+     - +522.5
+     - 30
    * - Rate recovery (matcher free pointer) to the encoder's completion marks
-     - +522.0
-     - 28
+     - +547.8
+     - 29
    * - AXI master (read pointer of the W order queue) to the read pointer of the HARQ write port's sums
-     - +576.7
-     - 21
-   * - Channel loader (skid entry valid) to the HARQ combiner's input queue
-     - +771.8
-     - 12
+     - +556.6
+     - 20
    * - Every other pair
-     - +606.8 or more
+     - +632.6 or more
      -
 
 The drop event of each stream matcher reaches the 64-bit drop counter in the host registers without a register, which makes it the worst pair. Three unit outputs follow their inputs combinationally: the output packer's ``res_ready`` and ``store_ready`` follow its result and store outcome inputs, and the scheduler's ``rep_ready`` follows every ``rep_valid`` through the round-robin grant of its report port. Every input that these outputs drive ends at flip-flops in the unit that receives it, so no combinational path crosses two unit boundaries, in the reduced and in the shipped configuration.
@@ -1055,7 +1052,7 @@ The lane's checks ran on the routed radix-4 lane of release 1.3 (``make pnr PNR_
    * - ``make lane-gate-xstart``
      - Passed, 16,267 checks and none failed, with 216 duo-binary window starts, on the routed netlist
 
-The top checks ran on release 1.3, each with its make target, which synthesized the netlist in one Yosys run. Three groups of port payloads come from storage without reset (the W channel of the AXI master, the check word, queue and tag of both input request channels, and the coded stream). Each is gated with its valid, so it is zero while the valid is low (Interface document, section Reset), and ``top-gate-xstart`` checks every output port whether or not its valid is high. Run times are wall times on the shared eight-core machine with other builds beside them.
+The synthesis and ``make top-gate-xstart`` ran on the present design, with the radix-8 lanes, the 16-bit check word and the unit release stages, and ``make top-gate`` on release 1.3, as the table says. Each make target synthesizes the netlist in one Yosys run. Three groups of port payloads come from storage without reset (the W channel of the AXI master, the check word, queue and tag of both input request channels, and the coded stream). Each is gated with its valid, so it is zero while the valid is low (Interface document, section Reset), and ``top-gate-xstart`` checks every output port whether or not its valid is high. Run times are wall times on the shared eight-core machine with other builds beside them.
 
 .. list-table::
    :header-rows: 1
@@ -1065,13 +1062,13 @@ The top checks ran on release 1.3, each with its make target, which synthesized 
      - Result
      - Run time
    * - Synthesis
-     - 933,831 cells with a cell area of 130,543 um\ :sup:`2` without the macros: 147,145 flip-flops (26,301 ``DFFASRHQNx1`` with asynchronous reset or set and 120,844 ``DFFHQx4`` without), 786,545 logic cells and 141 RAM macros (57 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 29 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``)
-     - 23 min 8 s, 3.3 GB
+     - 962,399 cells with a cell area of 134,715 um\ :sup:`2` without the macros: 150,553 flip-flops (26,354 ``DFFASRHQNx1`` with asynchronous reset or set and 124,199 ``DFFHQx4`` without), 811,705 logic cells and 141 RAM macros (57 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 29 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``)
+     - 13 min 7 s, 3.6 GB
    * - ``make top-gate-xstart``
-     - Passed, 3,234 checks and none failed. Every output port was known in each of the 401 cycles after reset, and ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response.
+     - Passed on the present design, 3,234 checks and none failed. Every output port was known in each of the 401 cycles after reset, and ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response.
      - 6 min after the synthesis
    * - ``make top-gate``
-     - Passed, 37 checks and none failed (seed 1, 2,850 cycles), with the same port signature as the test ``gate`` on the RTL (9AF96038FF757D8E)
+     - Release 1.3: passed, 37 checks and none failed (seed 1, 2,850 cycles), with the same port signature as the test ``gate`` on the RTL (9AF96038FF757D8E)
      - 22 min
 
 Area against earlier releases
