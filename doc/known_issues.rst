@@ -56,8 +56,6 @@ Checks that fail or have not run
      - Every unit run now times the unit's ``rst_n`` as a data input, so recovery and removal are checked at both corners (Synthesis and timing document, section Constraints). Only the coded-stream repeater, the scale slice of rate recovery, the address generator, the CRC, the HARQ write port and the engine controller have been laid out with it (section Layout with the reset release timed), and of the runs of ``make synth`` only the repeater, the scale slice and the CRC. Every other layout and placement-level row of the README and of the Synthesis and timing document comes from a run in which ``rst_n`` was a false path, most of them on earlier designs of their units, and gives no recovery or removal figure. Their reset trees start at a flip-flop with the same input delay as their data inputs, and the six units above met recovery by more than 1,000 ps and removal by 26 ps or more, but the other units have not been checked.
    * - Layout of the units that the check word changed
      - The 16-bit check word widens the request tables and the late-packet compares of both stream matchers. The stream matcher of rate recovery, the bit-stream matcher, rate recovery's top part and the encoder's top part have not been synthesized or laid out again, and their rows are of earlier designs.
-   * - Top-level test on the netlist of the present design (``make top-gate``)
-     - Not finished. The netlist of the present reduced top (962,399 cells) was synthesized and flattened, and its testbench was verilated in 18 minutes, but the test had not ended when the other checks of this design were taken. The row of the README is of release 1.3. ``make top-gate-xstart`` passed on the same netlist.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)

@@ -1052,7 +1052,7 @@ The lane's checks ran on the routed radix-4 lane of release 1.3 (``make pnr PNR_
    * - ``make lane-gate-xstart``
      - Passed, 16,267 checks and none failed, with 216 duo-binary window starts, on the routed netlist
 
-The synthesis and ``make top-gate-xstart`` ran on the present design, with the radix-8 lanes, the 16-bit check word and the unit release stages, and ``make top-gate`` on release 1.3, as the table says. Each make target synthesizes the netlist in one Yosys run. Three groups of port payloads come from storage without reset (the W channel of the AXI master, the check word, queue and tag of both input request channels, and the coded stream). Each is gated with its valid, so it is zero while the valid is low (Interface document, section Reset), and ``top-gate-xstart`` checks every output port whether or not its valid is high. Run times are wall times on the shared eight-core machine with other builds beside them.
+The three steps ran on the present design, with the radix-8 lanes, the 16-bit check word and the unit release stages. Each make target synthesizes the netlist in one Yosys run. Three groups of port payloads come from storage without reset (the W channel of the AXI master, the check word, queue and tag of both input request channels, and the coded stream). Each is gated with its valid, so it is zero while the valid is low (Interface document, section Reset), and ``top-gate-xstart`` checks every output port whether or not its valid is high. Run times are wall times on the shared eight-core machine with other builds beside them.
 
 .. list-table::
    :header-rows: 1
@@ -1068,8 +1068,8 @@ The synthesis and ``make top-gate-xstart`` ran on the present design, with the r
      - Passed on the present design, 3,234 checks and none failed. Every output port was known in each of the 401 cycles after reset, and ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response.
      - 6 min after the synthesis
    * - ``make top-gate``
-     - Release 1.3: passed, 37 checks and none failed (seed 1, 2,850 cycles), with the same port signature as the test ``gate`` on the RTL (9AF96038FF757D8E)
-     - 22 min
+     - Passed, 38 checks and none failed (seed 1, 2,851 cycles), with the same ten port signatures as the test ``gate`` on the RTL
+     - 15 min to flatten, 18 min to verilate, about 30 min to compile while other runs shared the machine, and 37 s to run
 
 Area against earlier releases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

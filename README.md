@@ -136,7 +136,7 @@ Every figure below was measured on the design as released, except where the row 
 | Lane unit test on the lane netlist | no failed check | 148,653 checks, 0 failed, without the path metric checks, on the synthesized netlist of the radix-8 lane | `make lane-gate` with the netlist as above |
 | Lane started from unknown state, every control output known after reset | no unknown output | 16,277 checks, 0 failed, on the synthesized netlist of the radix-8 lane, and on the RTL in every `make test` | `make lane-xstart`, `make lane-gate-xstart` with the netlist as above |
 | Reduced top started from unknown state, every output known after reset | no unknown output | on the present design: 3,234 checks, 0 failed, on the flat synthesized netlist (962,399 cells, with the radix-8 lanes, the 16-bit check word and the unit release stages), every output port known in each of the 401 cycles after reset, and five registers read back over AXI4-Lite | `make top-gate-xstart` |
-| Top-level test on the netlist of the reduced top | no failed check | release 1.3: 37 checks, 0 failed, on the flat synthesized netlist, with the same port signature as on the RTL; not finished on the present design (see the known issues) | `make top-gate` |
+| Top-level test on the netlist of the reduced top | no failed check | on the present design: 38 checks, 0 failed, on the flat synthesized netlist (962,399 cells), with the same ten port signatures as the test `gate` on the RTL | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 93.0 % of branches (`alf_rr_depunct`); the radix-8 lane's files, the CRC and the checker at 100 % of both, the hard-decision store at 94.6 % of branches and the engine controller at 97.2 %; 403 of the 414 covergroup bins hit and 11 excluded with reasons, among them the binary pair blocks of the step-kind cover point, which only the shipped build decodes | `make coverage` |
 | Unit proofs | every proof decided | all 10 proof tasks of the 7 proofs decided unbounded, among them the encoder request table bound on the whole encoder and the late-packet table of the stream matcher; the state-metric spread proof of the radix-8 add-compare-select units is not decided and not in the suite (see the known issues) | `make formal` |
