@@ -1069,7 +1069,7 @@ The three steps ran on the present design, with the radix-8 lanes, the 16-bit ch
      - 6 min after the synthesis
    * - ``make top-gate``
      - Passed, 38 checks and none failed (seed 1, 2,851 cycles), with the same ten port signatures as the test ``gate`` on the RTL
-     - 15 min to flatten, 18 min to verilate, about 30 min to compile while other runs shared the machine, and 37 s to run
+     - 15 min to flatten, 18 min to verilate and about 9 min to compile while other runs shared the machine, and 37 s to run
 
 Area against earlier releases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
