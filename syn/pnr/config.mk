@@ -57,7 +57,8 @@ core.boundary_bank := 2 2 168 168
 # macros by 615 ps, and hold repair stopped at the flow's buffer limit in both. The scheduler's top
 # part passes its parameter-set inputs straight into the checker box's registers, which missed hold
 # by 271 ps in the same way, as did the matcher box's registers and the job RAM's macro inputs in the
-# top part of rate recovery, by up to 342 ps.
+# top part of rate recovery, by up to 342 ps. The HARQ combiner's combining stage missed hold at
+# 1,907 inputs by up to 111 ps, and hold repair stopped at the buffer limit after 5,418 buffers.
 port_ref.axi := 1
 port_ref.host := 1
 port_ref.metric_stack := 1
@@ -72,6 +73,7 @@ port_ref.harq_rd := 2
 port_ref.harq_wr := 2
 port_ref.boundary_bank := 2
 port_ref.harq_top := 2
+port_ref.harq_comb := 2
 export ALF_PORT_REF = $(or $(port_ref.$(UNIT)),0)
 
 # Let hold repair insert buffers up to this share of the instances in percent, where the flow's
@@ -84,6 +86,7 @@ hold_buf.harq_rd := 50
 hold_buf.harq_wr := 50
 hold_buf.boundary_bank := 50
 hold_buf.harq_top := 50
+hold_buf.harq_comb := 50
 
 # Give the parts laid out at reduced sizes the median port reference and the higher buffer limit,
 # because each has box registers or macros behind its ports like the parts above
