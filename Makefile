@@ -59,13 +59,19 @@ ci: lint elab test coverage formal mutants
 lint: lint-ship lint-small lint-slang
 	@echo "lint: passed"
 
+# Lint at -O0, because this Verilator still runs every conversion pass under --lint-only and
+# spends most of the shipped configuration's time optimizing its 128 lanes. It reports the same
+# warning classes on the same lines as the default level, and may name more loop signals. The
+# shipped configuration then needs about 6.5 GB of memory instead of 5 GB.
+LINT_VFLAGS := --lint-only -O0 -Wall $(LINT_WAIVERS)
+
 lint-ship:
 	@echo "lint: verilator, shipped configuration"
-	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) --top-module alf_top
+	verilator $(LINT_VFLAGS) -f $(RTL_F) --top-module alf_top
 
 lint-small:
 	@echo "lint: verilator, reduced configuration"
-	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) dv/lint/alf_top_small.sv --top-module alf_top_small
+	verilator $(LINT_VFLAGS) -f $(RTL_F) dv/lint/alf_top_small.sv --top-module alf_top_small
 
 lint-slang:
 	@echo "lint: slang, both configurations"
