@@ -637,8 +637,47 @@ These units were laid out on the present design with the constraints of section 
      - +116.4
      - +1,560.6
      - +1,530.8
-     - +80.1
-     - +47.6
+     - +80.0
+     - +47.5
+   * - Bit-stream matcher of the encoder
+     - ``enc_match``
+     - 4,730
+     - 646.3
+     - 42.0 %
+     - +185.9
+     - +908.3
+     - +37.9
+     - +34.6
+     - +1,374.3
+     - +1,449.7
+     - +77.8
+     - +41.1
+   * - Top part of the encoder, four boxes
+     - ``enc_top``
+     - 33,839
+     - 5,602.2
+     - 43.1 %
+     - +279.5
+     - +1,070.9
+     - +23.9
+     - +54.7
+     - +1,391.3
+     - +1,474.0
+     - +91.7
+     - +119.7
+   * - Stream matcher with the parameters of rate recovery
+     - ``rr_match``
+     - 16,300
+     - 2,257.0
+     - 43.9 %
+     - +183.9
+     - +848.7
+     - +37.0
+     - +55.7
+     - +1,350.6
+     - +1,442.7
+     - +75.8
+     - +66.8
    * - Scale slice of rate recovery
      - ``rr_scale``
      - 5,044
@@ -652,6 +691,58 @@ These units were laid out on the present design with the constraints of section 
      - --
      - --
      - --
+   * - Top part of rate recovery, three boxes
+     - ``rate_rec_top``
+     - 52,117
+     - 9,778.9
+     - 42.5 %
+     - +383.2
+     - +993.0
+     - +3.5
+     - +22.0
+     - +1,250.6
+     - +1,384.3
+     - +26.0
+     - +37.1
+   * - Quantizer of the HARQ combiner
+     - ``harq_quant``
+     - 11,531
+     - 1,328.7
+     - 44.1 %
+     - +407.8
+     - +978.8
+     - +49.4
+     - +45.4
+     - +1,515.7
+     - +1,517.8
+     - +81.6
+     - +76.8
+   * - Header stage of the HARQ combiner
+     - ``harq_hdr``
+     - 18,584
+     - 2,480.8
+     - 43.7 %
+     - +348.5
+     - +952.3
+     - +44.2
+     - +56.8
+     - +1,507.0
+     - +1,522.3
+     - +66.1
+     - +51.1
+   * - HARQ write port
+     - ``harq_wr``
+     - 10,869
+     - 2,533.4
+     - 33.7 %
+     - +393.8
+     - +791.0
+     - +14.6
+     - +36.5
+     - +1,169.3
+     - +1,339.0
+     - +26.0
+     - +38.6
    * - Interleaver address generator
      - ``agen``
      - 9,442
@@ -665,6 +756,19 @@ These units were laid out on the present design with the constraints of section 
      - +1,381.5
      - +70.9
      - +40.8
+   * - Engine controller
+     - ``engine_ctrl``
+     - 12,106
+     - 1,548.3
+     - 50.4 %
+     - +451.5
+     - +961.3
+     - +24.2
+     - +39.4
+     - +1,049.4
+     - +1,271.1
+     - +65.1
+     - +49.1
    * - CRC
      - ``crc``
      - 10,247
@@ -678,32 +782,32 @@ These units were laid out on the present design with the constraints of section 
      - +1,511.8
      - +68.4
      - +46.8
-   * - HARQ write port
-     - ``harq_wr``
-     - 10,869
-     - 2,533.4
-     - 33.7 %
-     - +393.8
-     - +791.0
+   * - Output packer
+     - ``packer``
+     - 11,889
+     - 1,757.3
+     - 43.6 %
+     - +651.4
+     - +936.5
+     - +39.1
+     - +45.4
+     - +1,483.8
+     - +1,512.8
+     - +59.6
+     - +42.6
+   * - AXI master
+     - ``axi``
+     - 31,668
+     - 3,920.7
+     - 42.8 %
+     - +344.2
+     - +1,008.7
      - +14.6
-     - +36.5
-     - +1,169.4
-     - +1,339.0
-     - +26.0
-     - +38.6
-   * - Engine controller
-     - ``engine_ctrl``
-     - 12,106
-     - 1,548.3
-     - 50.4 %
-     - +451.5
-     - +961.3
-     - +24.3
-     - +39.4
-     - +1,049.4
-     - +1,271.1
-     - +65.1
-     - +49.1
+     - +24.0
+     - +938.2
+     - +1,232.9
+     - +24.9
+     - +38.7
 
 The reset release from the top's synchronizer to the 15 unit stages has +1,740.6 ps of recovery slack at the slow corner on the netlist of ``make synth-top`` without placement.
 
@@ -745,56 +849,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +705.5
      - +60.1
      -
-   * - Bit-stream matcher of the encoder
-     - ``enc_match``
-     - 3,306
-     - 437
-     - 42.8 %
-     - +216.3
-     - +40.8
-     - +914.9
-     - +27.4
-     - before release 1.1
-   * - Output packer
-     - ``packer``
-     - 11,865
-     - 1,742
-     - 43.8 %
-     - +629.5
-     - +38.8
-     - +936.7
-     - +49.5
-     - release 1.1
-   * - CRC, 64-bit beats
-     - ``crc``
-     - 9,187
-     - 1,448
-     - 41.2 %
-     - +927.7
-     - +38.3
-     - +1,219.4
-     - +42.5
-     - release 1.3
-   * - Interleaver address generator
-     - ``agen``
-     - 8,182
-     - 993
-     - 30.5 %
-     - +353.1
-     - +37.3
-     - +1,066.1
-     - +32.5
-     - release 1.2
-   * - Engine controller
-     - ``engine_ctrl``
-     - 11,189
-     - 1,434
-     - 50.5 %
-     - +650.2
-     - +22.5
-     - +975.7
-     - +41.5
-     - release 1.2
    * - Engine top at 8 lanes, submodules as boxes
      - ``engine_top_l8``
      - 34,182
@@ -805,16 +859,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +1,423.1
      - +22.8
      - release 1.3
-   * - Stream matcher with the parameters of rate recovery
-     - ``rr_match``
-     - 14,877
-     - 2,065
-     - 43.8 %
-     - +128.5
-     - +36.9
-     - +854.2
-     - +54.0
-     - release 1.1
    * - Repetition combiner of rate recovery
      - ``rr_rep``
      - 16,397
@@ -825,26 +869,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +1,199.4
      - +49.5
      - release 1.1
-   * - Coded-stream repeater of the encoder
-     - ``enc_repeat``
-     - 910
-     - 92
-     - 47.3 %
-     - +505.4
-     - +84.0
-     - +841.7
-     - +104.7
-     - release 1.1
-   * - AXI master
-     - ``axi``
-     - 31,656
-     - 3,921
-     - 42.8 %
-     - +368.6
-     - +20.4
-     - +994.0
-     - +25.2
-     -
    * - Top part of the scheduler, four boxes
      - ``sched_top``
      - 52,652
@@ -895,36 +919,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +1,172.6
      - +51.2
      - release 1.2
-   * - Top part of rate recovery, three boxes
-     - ``rate_rec_top``
-     - 52,522
-     - 9,753
-     - 42.9 %
-     - +392.7
-     - +5.6
-     - +1,034.3
-     - +26.0
-     -
-   * - Scale slice of rate recovery
-     - ``rr_scale``
-     - 5,044
-     - 600
-     - 40.5 %
-     - +525.5
-     - +50.2
-     - +1,070.1
-     - +34.5
-     -
-   * - Top part of the encoder, four boxes
-     - ``enc_top``
-     - 32,664
-     - 5,467
-     - 43.3 %
-     - +362.3
-     - +17.9
-     - +1,073.5
-     - +52.5
-     - release 1.2
    * - Second pass of the encoder
      - ``enc_pass2``
      - 44,317
@@ -945,26 +939,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +1,070.6
      - +52.1
      - release 1.2
-   * - Quantizer of the HARQ combiner
-     - ``harq_quant``
-     - 11,526
-     - 1,328
-     - 44.1 %
-     - +416.1
-     - +49.4
-     - +980.9
-     - +44.3
-     - release 1.2
-   * - Header stage of the HARQ combiner
-     - ``harq_hdr``
-     - 16,939
-     - 2,322
-     - 43.2 %
-     - +391.7
-     - +42.3
-     - +956.3
-     - +52.9
-     - release 1.2
    * - Read port of the HARQ combiner
      - ``harq_rd``
      - 14,180
@@ -972,16 +946,6 @@ The units and parts below were laid out before the reset release was timed, each
      - 31.9 %
      - +553.3
      - +9.4
-     - --
-     - --
-     - release 1.2
-   * - Write port of the HARQ combiner
-     - ``harq_wr``
-     - 10,945
-     - 2,540
-     - 33.8 %
-     - +345.3
-     - +12.3
      - --
      - --
      - release 1.2
@@ -995,7 +959,6 @@ The units and parts below were laid out before the reset release was timed, each
      - --
      - --
      - release 1.2
-
 The radix-8 lane is not laid out, and the lane row is the radix-4 lane of release 1.3. The lane's gate-level checks below ran on that layout. The other units and parts have no routed layout, and the Known issues document lists each of them with its best run. Their timing comes from the Timing after placement table.
 
 Timing between units

@@ -118,7 +118,7 @@ Every figure below was measured on the design as released, except where the row 
 | Area of the lane and of one engine, duo-binary mode against release 1.2 | reported | lane 5,471 um² against 4,528 um² (+20.8 %, 41,931 against 33,341 cells); one engine 348,094 um² against 303,673 um² (+14.6 %), as the sum of its parts with the engine top and its box registers | `make synth SYNTH_UNITS="lane agen ext_mem engine_ctrl engine_top"` on both releases, and the unchanged parts on release 1.3 |
 | Area of the lane and of one engine, radix-8 lane against release 1.3 | reported | lane 12,529.5 um² against 5,471 um² (2.29 times, 99,365 against 41,931 cells); one engine about 577,346 um² against 348,094 um² (+65.9 %), as the sum of release 1.3's parts with 32 radix-8 lanes and the hard-decision store with its 128-bit reader (18,831.3 against 15,451.6 um²); the engine top, whose lane boxes widened by a few ports, was not synthesized again | `make synth SYNTH_UNITS="lane hd_store"` on both releases |
 | Worst setup slack between units, shipped top with the engines as boxes | at least 0 | on the present design: +379.2 ps, from rate recovery's matcher to the drop counter of the statistics, and positive slack between every pair of units, on the synthesized netlist without placement (835,511 cells); the reset release from the synchronizer to the 15 unit stages has +1,740.6 ps of recovery slack | `make synth-top` |
-| Layout with the reset release timed, 533 MHz | no negative setup, hold, recovery or removal slack at either corner, no route violation | on the present design: coded-stream repeater, address generator, CRC, HARQ write port and engine controller, and the scale slice of rate recovery (no reset), each routed with TNS 0 and no route violation; smallest setup slack +393.8 ps (HARQ write port, slow corner), hold +14.6 ps (HARQ write port, fast corner), recovery +1,049.4 ps (engine controller, slow corner), removal +26.0 ps (HARQ write port, fast corner); the figures per unit are in the Synthesis and timing document, section Layout with the reset release timed | `make pnr PNR_UNITS="enc_repeat rr_scale agen crc harq_wr engine_ctrl"` |
+| Layout with the reset release timed, 533 MHz | no negative setup, hold, recovery or removal slack at either corner, no route violation | on the present design: the encoder's coded-stream repeater, bit-stream matcher and top part, rate recovery's stream matcher, scale slice (no reset) and top part, the HARQ combiner's quantizer, header stage and write port, the interleaver address generator, the engine controller, the CRC, the output packer and the AXI master, each routed with TNS 0 and no route violation; smallest setup slack +184.0 ps (rate recovery's stream matcher, slow corner), hold +3.5 ps (rate recovery's top part, fast corner), recovery +938.3 ps (AXI master, slow corner), removal +24.9 ps (AXI master, fast corner); the figures per unit are in the Synthesis and timing document, section Layout with the reset release timed | `make pnr PNR_UNITS="enc_repeat enc_match enc_top rr_match rr_scale rate_rec_top harq_quant harq_hdr harq_wr agen engine_ctrl crc packer axi"` |
 | Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | earlier design, reset release not timed: with the duo-binary mode: setup WNS +442.2 ps and TNS 0 at the slow corner, hold WNS +23.1 ps at the fast corner, no route violation, 45,362 cells, 5,829 um², 42.8 % utilization (the binary lane of release 1.2: +135.5 ps, +26.6 ps, 36,136 cells, 4,820 um²) | `make pnr PNR_UNITS=lane` |
 | Layout of the statistics unit and the encoder's bit-stream matcher | as above | earlier design, reset release not timed: statistics +314.6 ps setup, +35.1 ps hold, 16,769 cells, 2,250 um²; bit-stream matcher +216.3 ps setup, +40.8 ps hold, 3,306 cells, 437 um², laid out before its late-packet table and zeroed request fields; no route violation in either | `make pnr PNR_UNITS="stats enc_match"` |
 | Layout of the output packer and the CRC | as above | earlier design, reset release not timed: packer +629.5 ps setup, +38.8 ps hold, 11,865 cells, 1,742 um², laid out before it wrote HARQ_FMT into the committing header; CRC +927.7 ps setup, +38.3 ps hold, 9,187 cells, 1,448 um², laid out before it took a data-width parameter; no route violation in either | `make pnr PNR_UNITS="packer crc"` |
