@@ -60,9 +60,10 @@ lint: lint-ship lint-small lint-slang
 	@echo "lint: passed"
 
 # Lint at -O0, because this Verilator still runs every conversion pass under --lint-only and
-# spends most of the shipped configuration's time optimizing its 128 lanes. It reports the same
-# warning classes on the same lines as the default level, and may name more loop signals. The
-# shipped configuration then needs about 6.5 GB of memory instead of 5 GB.
+# spends most of the shipped configuration's time optimizing its 128 lanes. With loop, latch,
+# ordering and multiple-driver faults planted in the reduced configuration, it reported the same
+# warning classes on the same lines as the default level, and named more loop signals. The shipped
+# configuration then needs about 6.5 GB of memory instead of 5 GB.
 LINT_VFLAGS := --lint-only -O0 -Wall $(LINT_WAIVERS)
 
 lint-ship:
