@@ -13,6 +13,12 @@ ENGINE_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique -
   -Wno-WIDTHTRUNC -fno-inline -CFLAGS "-O0 -I$(CURDIR)/dv/model" -LDFLAGS -lm \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 ENGINE_SEED ?= 1
+ENGINE_JOBS := -j 2
+
+# Verilate and compile the SISO lane once for all instances of the four-lane builds. One build job
+# keeps the generated Makefile from verilating the lane twice at once, which it does under -j 2.
+# The 32-lane build stays flat, because it alone reaches one of the lane's branches.
+ENGINE_HIER_VFLAGS := --hierarchical dv/unit/engine/engine_hier.vlt --build-jobs 1
 
 # Macro variant: the RAM wrappers map onto the macro models
 ifdef ALF_RAM_MACROS
@@ -42,10 +48,13 @@ engine-test-8:
 	  +verilator+quiet | tee build/engine-8/l8/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/engine-8/l8/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
+$(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_JOBS := -j 2 $(ENGINE_HIER_VFLAGS)
+$(ENGINE_BUILD)/l4/Vtb_engine: dv/unit/engine/engine_hier.vlt
+
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
 	mkdir -p $(ENGINE_BUILD)/l$*
 	verilator $(ENGINE_VFLAGS) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
-	  -j 2 $(TB_SPLIT) $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
+	  $(ENGINE_JOBS) $(TB_SPLIT) $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
 
 engine-lint:
 	verilator --lint-only -Wall dv/unit/engine/engine_lint.vlt $(addprefix -f ,$(ENGINE_RTL_F)) \
