@@ -44,6 +44,10 @@ lane-test: $(LANE_BUILD)/sim/Valf_lane_tb
 LANE_STEP_BUILD := build/lane_step
 LANE_STEP_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/lane/alf_lane_step_tb.sv
 
+# Compile the step testbench without optimization. Its run grows from 2 to 17 seconds, but most of
+# its mutant rows compile the whole model again, and do so in 60% of the time.
+LANE_STEP_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 $(LANE_STEP_BUILD)/model/libalfmodel.a: $(LANE_MODEL) dv/model/alf_model.h
 	@mkdir -p $(@D)
 	cd $(@D) && gcc -O2 -std=c11 -fPIC -I$(CURDIR)/dv/model -c $(addprefix $(CURDIR)/,$(LANE_MODEL))
@@ -52,7 +56,7 @@ $(LANE_STEP_BUILD)/model/libalfmodel.a: $(LANE_MODEL) dv/model/alf_model.h
 $(LANE_STEP_BUILD)/sim/Valf_lane_step_tb: $(LANE_RTL) $(LANE_STEP_TB) $(LANE_VLT) $(LANE_STEP_BUILD)/model/libalfmodel.a
 	@mkdir -p $(@D)
 	verilator --binary $(COV_VFLAGS) --timing --assert -Wall --x-assign unique --x-initial unique \
-	  -j $(LANE_JOBS) $(TB_SPLIT) $(TB_OPT) --Mdir $(@D) --top-module alf_lane_step_tb -o Valf_lane_step_tb \
+	  -j $(LANE_JOBS) $(TB_SPLIT) $(LANE_STEP_OPT) --Mdir $(@D) --top-module alf_lane_step_tb -o Valf_lane_step_tb \
 	  $(LANE_VLT) $(LANE_RTL) $(LANE_STEP_TB) $(CURDIR)/$(LANE_STEP_BUILD)/model/libalfmodel.a -LDFLAGS -lm
 
 lane-step-test: $(LANE_STEP_BUILD)/sim/Valf_lane_step_tb
