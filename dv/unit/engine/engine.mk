@@ -10,10 +10,10 @@ ENGINE_RTL := $(shell cat $(ENGINE_RTL_F) 2>/dev/null)
 ENGINE_MODEL_C := $(shell grep -L "^int main" dv/model/*.c)
 ENGINE_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
   -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME -Wno-BLKSEQ -Wno-WIDTHEXPAND \
-  -Wno-WIDTHTRUNC -fno-inline -CFLAGS "-O0 -I$(CURDIR)/dv/model" -LDFLAGS -lm \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  -Wno-WIDTHTRUNC -fno-inline -LDFLAGS -lm
 ENGINE_SEED ?= 1
 ENGINE_JOBS := -j 2
+ENGINE_OPT := -CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Verilate and compile the SISO lane once for all instances of the four-lane builds. One build job
 # keeps the generated Makefile from verilating the lane twice at once, which it does under -j 2.
@@ -49,11 +49,15 @@ engine-test-8:
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/engine-8/l8/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
 $(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_JOBS := -j 2 $(ENGINE_HIER_VFLAGS)
+
+# Compile the four-lane model optimized, because it then runs ten times faster for half again the
+# compile time, and its mutant rows run far longer than they build
+$(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_OPT := -CFLAGS "-I$(CURDIR)/dv/model" $(TB_OPT)
 $(ENGINE_BUILD)/l4/Vtb_engine: dv/unit/engine/engine_hier.vlt
 
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
 	mkdir -p $(ENGINE_BUILD)/l$*
-	verilator $(ENGINE_VFLAGS) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
+	verilator $(ENGINE_VFLAGS) $(ENGINE_OPT) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
 	  $(ENGINE_JOBS) $(TB_SPLIT) $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
 
 engine-lint:
