@@ -56,9 +56,9 @@ TB_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --timesca
 
 # Shipped build: each SISO lane is verilated and compiled once and reused by all 128 instances.
 # It is built without coverage counters, which cost the reduced build 2.6 times its compile time.
-# With TB_JOBS=2 it takes about 6 minutes (6 minutes of CPU time) on an 8-core machine shared
-# with other builds, measured with the tb-build-ship target.
-TB_SHIP_VFLAGS := --hierarchical +define+ALF_TB_SHIP
+# It takes about 6.5 minutes of CPU time, measured with the tb-build-ship target. One build job
+# keeps the generated Makefile from verilating the lane twice at once, which it does under -j 2.
+TB_SHIP_VFLAGS := --hierarchical --build-jobs 1 +define+ALF_TB_SHIP
 
 .PHONY: tb-build tb-build-ship tb-test tb-ship tb-ship-harq tb-campaign
 
