@@ -56,8 +56,9 @@ TB_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --timesca
 
 # Shipped build: each SISO lane is verilated and compiled once and reused by all 128 instances.
 # It is built without coverage counters, which cost the reduced build 2.6 times its compile time.
-# It takes about 6.5 minutes of CPU time, measured with the tb-build-ship target. One build job
-# keeps the generated Makefile from verilating the lane twice at once, which it does under -j 2.
+# It takes about 6.5 minutes of CPU time, measured with the tb-build-ship target. One build job,
+# with no job server of the calling make, keeps the generated Makefile from verilating the lane
+# twice at once, which it does under -j 2.
 TB_SHIP_VFLAGS := --hierarchical --build-jobs 1 +define+ALF_TB_SHIP
 
 .PHONY: tb-build tb-build-ship tb-test tb-ship tb-ship-harq tb-campaign
@@ -68,7 +69,7 @@ $(TB_BUILD)/small/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES)
 		> $(TB_BUILD)/build_small.log 2>&1 || (tail -40 $(TB_BUILD)/build_small.log; exit 1)
 
 $(TB_BUILD)/ship/Valf_tb_top: dv/tb/tb.mk $(wildcard dv/tb/*.svh) $(TB_SOURCES) $(TB_C_SOURCES) $(shell find rtl -name '*.sv' -o -name '*.f')
-	verilator $(filter-out $(COV_VFLAGS),$(TB_VFLAGS)) $(TB_SHIP_VFLAGS) --Mdir $(TB_BUILD)/ship $(TB_SOURCES) \
+	MAKEFLAGS= verilator $(filter-out $(COV_VFLAGS),$(TB_VFLAGS)) $(TB_SHIP_VFLAGS) --Mdir $(TB_BUILD)/ship $(TB_SOURCES) \
 		$(TB_C_SOURCES) > $(TB_BUILD)/build_ship.log 2>&1 || (tail -40 $(TB_BUILD)/build_ship.log; exit 1)
 
 tb-build: | $(TB_BUILD)

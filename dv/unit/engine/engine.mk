@@ -55,9 +55,11 @@ $(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_JOBS := -j 2 $(ENGINE_HIER_VFLAGS)
 $(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_OPT := -CFLAGS "-I$(CURDIR)/dv/model" $(TB_OPT)
 $(ENGINE_BUILD)/l4/Vtb_engine: dv/unit/engine/engine_hier.vlt
 
+# Run Verilator's own make outside any job server of the calling make, because under one it builds
+# the hierarchical lane library twice at once and can corrupt its archive
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
 	mkdir -p $(ENGINE_BUILD)/l$*
-	verilator $(ENGINE_VFLAGS) $(ENGINE_OPT) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
+	MAKEFLAGS= verilator $(ENGINE_VFLAGS) $(ENGINE_OPT) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
 	  $(ENGINE_JOBS) $(TB_SPLIT) $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
 
 engine-lint:
