@@ -25,7 +25,7 @@ Missed targets
    * - Target
      - Best measured figure and reason
    * - Layout of every unit of up to about 30,000 cells (``make pnr``)
-     - The radix-4 lane of release 1.3, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the AXI master, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation (Synthesis and timing document, sections Layout with the reset release timed and Layout). The lane, the statistics unit and the repetition combiner were laid out on earlier designs, and the other units of this row on the present design with the reset release timed. Three units are not routed after two runs each. The read bank network stopped in its first detailed-route pass at 41 % utilization (3,915 violations halfway through it) and at 20 % (19,183 violations at its end, 11.3 GB). The write bank network stopped in its first pass at 30 % (3,733 violations at 40 % of it) and at 20 %, where the out-of-memory killer ended it at 9.5 GB with 3,614 violations halfway through, while other runs shared the machine. The larger die of the lower utilization did not lower the violations of the first pass. The engine output stage (21,298 cells after synthesis) stopped in placement in its first run, and in its second, at 40 % utilization, passed clock tree synthesis and global route and was stopped in its first detailed-route pass with 4,104 violations at 20 % of it, after about 50 minutes. Their routes did not finish within the time and memory that the other runs left.
+     - The radix-4 lane of release 1.3, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the AXI master, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation (Synthesis and timing document, sections Layout with the reset release timed and Layout). The lane was laid out on an earlier design, and the other units of this row on the present design with the reset release timed. Three units are not routed after two runs each. The read bank network stopped in its first detailed-route pass at 41 % utilization (3,915 violations halfway through it) and at 20 % (19,183 violations at its end, 11.3 GB). The write bank network stopped in its first pass at 30 % (3,733 violations at 40 % of it) and at 20 %, where the out-of-memory killer ended it at 9.5 GB with 3,614 violations halfway through, while other runs shared the machine. The larger die of the lower utilization did not lower the violations of the first pass. The engine output stage (21,298 cells after synthesis) stopped in placement in its first run, and in its second, at 40 % utilization, passed clock tree synthesis and global route and was stopped in its first detailed-route pass with 4,104 violations at 20 % of it, after about 50 minutes. Their routes did not finish within the time and memory that the other runs left.
    * - Binary decode at K = 1,024 no slower than release 1.3 (design review RX-2)
      - Not met while the engines present pairs. The soft output of the radix-8 lane takes one cycle more than the radix-4 LLR unit, so every pair half-iteration takes W + 24 cycles against W + 23 in release 1.3, within its bound, and a binary block at K = 1,024 with 32 lanes (N = 32) takes 40 cycles per half-iteration against 39 (``make -f dv/unit/engine/engine.mk engine-test-32``), 2.5 % slower. The triple schedule, which takes S + 20 = 38 cycles at N = 32, removes the gap once the engines take triples.
    * - CI time within 30 minutes on eight cores
@@ -51,9 +51,9 @@ Checks that fail or have not run
    * - Layout of the radix-8 lane (``make pnr PNR_UNITS=lane``)
      - Not routed. The radix-8 lane is 99,365 cells after synthesis, above the 40,000 cells up to which a unit is laid out whole, so it must be laid out in parts (each add-compare-select and soft-output unit alone, and the rest of the lane with them as boxes), and those parts are not set up yet. One whole-lane run on the present design passed clock tree synthesis and global route with +261.4 ps of setup slack at the slow corner and no hold violation, and its detailed route did not finish within the time available. ``make lane-gate`` (148,653 checks), ``make lane-gate-xstart`` (16,277 checks) and ``make lane-lec`` (796 s) pass on the synthesized netlist of ``make synth``, given as ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST`` (Microarchitecture document, section Decoder engine, SISO lane), and have not run on a layout netlist. The routed lane of the Synthesis and timing document is the radix-4 lane of release 1.3.
    * - Layout of the units that release 1.3 changed
-     - The duo-binary mode widened the job context that the scheduler, the HARQ combiner, the output packer and the encoder carry, and changed the scheduler's checker part, the HARQ combiner's header stage, the packer's committing header, the encoder's passes and setup, the engine controller and the address generator. The output packer, the encoder's top part, the HARQ combiner's quantizer, header stage and write port, the engine controller and the address generator are routed on the present design (Synthesis and timing document, section Layout with the reset release timed). The routed rows of the scheduler's five parts, the encoder's second pass and input buffer, and the HARQ combiner's read port and combining stage are those of their designs before the mode, and their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so. The radix-8 lane is listed in its own row.
+     - The duo-binary mode widened the job context that the scheduler, the HARQ combiner, the output packer and the encoder carry, and changed the scheduler's checker part, the HARQ combiner's header stage, the packer's committing header, the encoder's passes and setup, the engine controller and the address generator. The output packer, the encoder's top part, the HARQ combiner's five parts, the scheduler's hazard part, the engine controller and the address generator are routed on the present design (Synthesis and timing document, section Layout with the reset release timed). The routed rows of the scheduler's top, fetch, checker and completion parts and of the encoder's second pass and input buffer are those of their designs before the mode, and their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so. The radix-8 lane is listed in its own row.
    * - Reset release timing of the units not laid out again
-     - Every unit run times the unit's ``rst_n`` as a data input, so recovery and removal are checked at both corners (Synthesis and timing document, section Constraints). The units and parts of section Layout with the reset release timed of that document are routed with it and meet recovery and removal at both corners, the smallest removal slack +24.9 ps (AXI master). The statistics unit, the repetition combiner of rate recovery, the scheduler's five parts, the encoder's second pass and input buffer, the HARQ combiner's read port and combining stage and the engine top at 8 lanes have not been laid out with it, and their layout rows are of earlier designs without recovery or removal figures. Of the runs of ``make synth``, only the repeater, the scale slice and the CRC were run with it, and every other placement-level row of the README and of the Synthesis and timing document comes from a run in which ``rst_n`` was a false path.
+     - Every unit run times the unit's ``rst_n`` as a data input, so recovery and removal are checked at both corners (Synthesis and timing document, section Constraints). The units and parts of section Layout with the reset release timed of that document are routed with it and meet recovery and removal at both corners. The scheduler's top part, the scheduler's fetch part, the scheduler's checker part, the scheduler's completion part, the encoder's second pass, the encoder's input buffer and the engine top at 8 lanes have not been laid out with it, and their layout rows are of earlier designs without recovery or removal figures. Of the runs of ``make synth``, only the repeater, the scale slice and the CRC were run with it, and every other placement-level row of the README and of the Synthesis and timing document comes from a run in which ``rst_n`` was a false path. The units that have never been routed, listed in the table of missed targets, have no recovery or removal figure after placement either.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)

@@ -678,6 +678,19 @@ These units were laid out on the present design with the constraints of section 
      - +1,442.7
      - +75.8
      - +66.8
+   * - Repetition combiner of rate recovery
+     - ``rr_rep``
+     - 16,403
+     - 2,119.1
+     - 45.2 %
+     - +821.6
+     - +1,192.6
+     - +47.2
+     - +49.3
+     - +1,518.2
+     - +1,523.0
+     - +77.2
+     - +73.3
    * - Scale slice of rate recovery
      - ``rr_scale``
      - 5,044
@@ -730,6 +743,19 @@ These units were laid out on the present design with the constraints of section 
      - +1,522.3
      - +66.1
      - +51.1
+   * - Read port of the HARQ combiner
+     - ``harq_rd``
+     - 13,873
+     - 6,698.3
+     - 31.8 %
+     - +515.1
+     - +882.0
+     - +4.0
+     - +31.1
+     - +1,119.1
+     - +1,303.0
+     - +42.3
+     - +80.3
    * - HARQ write port
      - ``harq_wr``
      - 10,869
@@ -743,6 +769,32 @@ These units were laid out on the present design with the constraints of section 
      - +1,339.0
      - +26.0
      - +38.6
+   * - Combining stage of the HARQ combiner
+     - ``harq_comb``
+     - 26,113
+     - 3,166.1
+     - 45.1 %
+     - +202.3
+     - +706.7
+     - +19.5
+     - +25.8
+     - +1,218.4
+     - +1,356.3
+     - +31.4
+     - +36.5
+   * - Hazard part of the scheduler
+     - ``sched_hazard``
+     - 17,732
+     - 2,342.6
+     - 42.4 %
+     - +716.0
+     - +1,171.9
+     - +37.2
+     - +45.7
+     - +1,108.5
+     - +1,330.7
+     - +66.8
+     - +43.2
    * - Interleaver address generator
      - ``agen``
      - 9,442
@@ -795,6 +847,19 @@ These units were laid out on the present design with the constraints of section 
      - +1,512.8
      - +59.6
      - +42.6
+   * - Statistics
+     - ``stats``
+     - 16,778
+     - 2,250.6
+     - 43.2 %
+     - +331.5
+     - +703.4
+     - +31.4
+     - +56.4
+     - +1,095.9
+     - +1,316.4
+     - +72.5
+     - +61.1
    * - AXI master
      - ``axi``
      - 31,668
@@ -839,16 +904,6 @@ The units and parts below were laid out before the reset release was timed, each
      - --
      - --
      - release 1.3
-   * - Statistics
-     - ``stats``
-     - 16,769
-     - 2,250
-     - 43.2 %
-     - +314.6
-     - +35.1
-     - +705.5
-     - +60.1
-     -
    * - Engine top at 8 lanes, submodules as boxes
      - ``engine_top_l8``
      - 34,182
@@ -859,16 +914,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +1,423.1
      - +22.8
      - release 1.3
-   * - Repetition combiner of rate recovery
-     - ``rr_rep``
-     - 16,397
-     - 2,119
-     - 45.2 %
-     - +818.8
-     - +47.2
-     - +1,199.4
-     - +49.5
-     - release 1.1
    * - Top part of the scheduler, four boxes
      - ``sched_top``
      - 52,652
@@ -909,16 +954,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +1,098.2
      - +55.2
      - release 1.2
-   * - Hazard part of the scheduler
-     - ``sched_hazard``
-     - 17,726
-     - 2,341
-     - 42.3 %
-     - +767.0
-     - +37.3
-     - +1,172.6
-     - +51.2
-     - release 1.2
    * - Second pass of the encoder
      - ``enc_pass2``
      - 44,317
@@ -938,26 +973,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +45.0
      - +1,070.6
      - +52.1
-     - release 1.2
-   * - Read port of the HARQ combiner
-     - ``harq_rd``
-     - 14,180
-     - 6,719
-     - 31.9 %
-     - +553.3
-     - +9.4
-     - --
-     - --
-     - release 1.2
-   * - Combining stage of the HARQ combiner
-     - ``harq_comb``
-     - 31,144
-     - 3,525
-     - 50.5 %
-     - +186.4
-     - +36.1
-     - --
-     - --
      - release 1.2
 The radix-8 lane is not laid out, and the lane row is the radix-4 lane of release 1.3. The lane's gate-level checks below ran on that layout. The other units and parts have no routed layout, and the Known issues document lists each of them with its best run. Their timing comes from the Timing after placement table.
 
