@@ -782,6 +782,19 @@ These units were laid out on the present design with the constraints of section 
      - +1,356.3
      - +31.4
      - +36.5
+   * - Completion part of the scheduler
+     - ``sched_cpl``
+     - 25,209
+     - 3,868.9
+     - 43.9 %
+     - +211.2
+     - +1,055.1
+     - +37.1
+     - +52.8
+     - +879.3
+     - +1,224.1
+     - +124.5
+     - +174.2
    * - Hazard part of the scheduler
      - ``sched_hazard``
      - 17,732
@@ -944,16 +957,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +943.3
      - +41.9
      - release 1.2
-   * - Completion part of the scheduler
-     - ``sched_cpl``
-     - 25,240
-     - 3,877
-     - 44.0 %
-     - +302.9
-     - +32.7
-     - +1,098.2
-     - +55.2
-     - release 1.2
    * - Second pass of the encoder
      - ``enc_pass2``
      - 44,317
@@ -973,8 +976,7 @@ The units and parts below were laid out before the reset release was timed, each
      - +45.0
      - +1,070.6
      - +52.1
-     - release 1.2
-The radix-8 lane is not laid out, and the lane row is the radix-4 lane of release 1.3. The lane's gate-level checks below ran on that layout. The other units and parts have no routed layout, and the Known issues document lists each of them with its best run. Their timing comes from the Timing after placement table.
+     - release 1.2The radix-8 lane is not laid out, and the lane row is the radix-4 lane of release 1.3. The lane's gate-level checks below ran on that layout. The other units and parts have no routed layout, and the Known issues document lists each of them with its best run. Their timing comes from the Timing after placement table.
 
 Timing between units
 ~~~~~~~~~~~~~~~~~~~~
