@@ -1109,10 +1109,10 @@ What was not run
 
 * The engine as one unit, and the whole decoder as one netlist, which would be several million cells.
 * Placement of the top of ``make synth-top``, so the paths between units are timed without wires or buffering.
-* ``make synth-top`` on the present design, with the radix-8 lane and the checker's mod-4 rule for binary sets.
 * Paths through a submodule and its top part in one piece. Each side of a box boundary is timed against the 20 % port delay.
 * Layout of the radix-8 lane, and of the units and parts that the Known issues document lists, and with it routed timing at both corners for them.
-* The lane's gate-level checks and the top checks on the present design.
+* The lane's gate-level checks on a layout netlist of the radix-8 lane. They ran on its synthesized netlist.
+* ``make synth`` with the reset release timed, for every unit but the coded-stream repeater, the scale slice of rate recovery and the CRC.
 * Simulation of the netlists of every unit but the lane and the reduced top, and a four-state start of any other unit.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, because rate recovery places whole.
 * The loader at 8 lanes, the boundary store at 16 lanes and the hard-decision store at a largest K of 2,048 in simulation.
