@@ -782,6 +782,19 @@ These units were laid out on the present design with the constraints of section 
      - +1,356.3
      - +31.4
      - +36.5
+   * - Fetch part of the scheduler
+     - ``sched_fetch``
+     - 33,320
+     - 4,591.5
+     - 48.5 %
+     - +373.9
+     - +727.3
+     - +3.7
+     - +59.0
+     - +1,021.0
+     - +1,272.4
+     - +87.4
+     - +102.6
    * - Completion part of the scheduler
      - ``sched_cpl``
      - 25,209
@@ -937,16 +950,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +797.6
      - +12.6
      - release 1.2
-   * - Fetch part of the scheduler
-     - ``sched_fetch``
-     - 33,513
-     - 4,608
-     - 48.6 %
-     - +376.7
-     - +4.8
-     - +748.2
-     - +61.6
-     - release 1.2
    * - Checker part of the scheduler
      - ``sched_check``
      - 34,131
@@ -977,7 +980,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +1,070.6
      - +52.1
      - release 1.2The radix-8 lane is not laid out, and the lane row is the radix-4 lane of release 1.3. The lane's gate-level checks below ran on that layout. The other units and parts have no routed layout, and the Known issues document lists each of them with its best run. Their timing comes from the Timing after placement table.
-
 Timing between units
 ~~~~~~~~~~~~~~~~~~~~
 
