@@ -51,9 +51,9 @@ Checks that fail or have not run
    * - Layout of the radix-8 lane (``make pnr PNR_UNITS=lane``)
      - Not routed. The radix-8 lane is 99,365 cells after synthesis, above the 40,000 cells up to which a unit is laid out whole, so it must be laid out in parts (each add-compare-select and soft-output unit alone, and the rest of the lane with them as boxes), and those parts are not set up yet. One whole-lane run on the present design passed clock tree synthesis and global route with +261.4 ps of setup slack at the slow corner and no hold violation, and its detailed route did not finish within the time available. ``make lane-gate`` (148,653 checks), ``make lane-gate-xstart`` (16,277 checks) and ``make lane-lec`` (796 s) pass on the synthesized netlist of ``make synth``, given as ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST`` (Microarchitecture document, section Decoder engine, SISO lane), and have not run on a layout netlist. The routed lane of the Synthesis and timing document is the radix-4 lane of release 1.3.
    * - Layout of the units that release 1.3 changed
-     - The duo-binary mode widened the job context that the scheduler, the HARQ combiner, the output packer and the encoder carry, and changed the scheduler's checker part, the HARQ combiner's header stage, the packer's committing header, the encoder's passes and setup, the engine controller and the address generator. The output packer, the encoder's top part, the HARQ combiner's five parts, the scheduler's fetch, completion and hazard parts, the engine controller and the address generator are routed on the present design (Synthesis and timing document, section Layout with the reset release timed). The routed rows of the scheduler's top and checker parts and of the encoder's second pass and input buffer are those of their designs before the mode, and their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so. The radix-8 lane is listed in its own row.
+     - The duo-binary mode widened the job context that the scheduler, the HARQ combiner, the output packer and the encoder carry, and changed the scheduler's checker part, the HARQ combiner's header stage, the packer's committing header, the encoder's passes and setup, the engine controller and the address generator. The output packer, the encoder's top part, the HARQ combiner's five parts, the scheduler's fetch, checker, completion and hazard parts, the engine controller and the address generator are routed on the present design (Synthesis and timing document, section Layout with the reset release timed). The routed rows of the scheduler's top part and of the encoder's second pass and input buffer are those of their designs before the mode, and their timing after placement on the new design comes from ``make synth`` where the Results table of the Synthesis and timing document says so. The radix-8 lane is listed in its own row.
    * - Reset release timing of the units not laid out again
-     - Every unit run times the unit's ``rst_n`` as a data input, so recovery and removal are checked at both corners (Synthesis and timing document, section Constraints). The units and parts of section Layout with the reset release timed of that document are routed with it and meet recovery and removal at both corners. The scheduler's top part, the scheduler's checker part, the encoder's second pass, the encoder's input buffer and the engine top at 8 lanes have not been laid out with it, and their layout rows are of earlier designs without recovery or removal figures. Of the runs of ``make synth``, only the repeater, the scale slice and the CRC were run with it, and every other placement-level row of the README and of the Synthesis and timing document comes from a run in which ``rst_n`` was a false path. The units that have never been routed, listed in the table of missed targets, have no recovery or removal figure after placement either.
+     - Every unit run times the unit's ``rst_n`` as a data input, so recovery and removal are checked at both corners (Synthesis and timing document, section Constraints). The units and parts of section Layout with the reset release timed of that document are routed with it and meet recovery and removal at both corners. The scheduler's top part, the encoder's second pass, the encoder's input buffer and the engine top at 8 lanes have not been laid out with it, and their layout rows are of earlier designs without recovery or removal figures. Of the runs of ``make synth``, only the repeater, the scale slice and the CRC were run with it, and every other placement-level row of the README and of the Synthesis and timing document comes from a run in which ``rst_n`` was a false path. The units that have never been routed, listed in the table of missed targets, have no recovery or removal figure after placement either.
    * - Coverage of the shipped configuration
      - The shipped build carries no coverage counters, because its 128-lane build is already the longest step of ``make test``. ``engine-test-32`` stands in for the 32-lane engine, and paths that only four engines of 32 lanes reach at the top level are not measured.
    * - Surviving mutant M62 (``make mutants``)

@@ -795,6 +795,19 @@ These units were laid out on the present design with the constraints of section 
      - +1,272.4
      - +87.4
      - +102.6
+   * - Checker part of the scheduler
+     - ``sched_check``
+     - 36,248
+     - 3,975.7
+     - 34.3 %
+     - +313.4
+     - +964.9
+     - +36.8
+     - +53.9
+     - +1,228.8
+     - +1,389.7
+     - +67.4
+     - +51.6
    * - Completion part of the scheduler
      - ``sched_cpl``
      - 25,209
@@ -950,16 +963,6 @@ The units and parts below were laid out before the reset release was timed, each
      - +797.6
      - +12.6
      - release 1.2
-   * - Checker part of the scheduler
-     - ``sched_check``
-     - 34,131
-     - 3,664
-     - 34.6 %
-     - +285.6
-     - +37.0
-     - +943.3
-     - +41.9
-     - release 1.2
    * - Second pass of the encoder
      - ``enc_pass2``
      - 44,317
@@ -979,8 +982,7 @@ The units and parts below were laid out before the reset release was timed, each
      - +45.0
      - +1,070.6
      - +52.1
-     - release 1.2The radix-8 lane is not laid out, and the lane row is the radix-4 lane of release 1.3. The lane's gate-level checks below ran on that layout. The other units and parts have no routed layout, and the Known issues document lists each of them with its best run. Their timing comes from the Timing after placement table.
-Timing between units
+     - release 1.2The radix-8 lane is not laid out, and the lane row is the radix-4 lane of release 1.3. The lane's gate-level checks below ran on that layout. The other units and parts have no routed layout, and the Known issues document lists each of them with its best run. Their timing comes from the Timing after placement table.Timing between units
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-top`` on the present design, with the 16-bit check word and the release stage of every unit, gave 835,511 cells and 142,588 um\ :sup:`2` for the top without the engines' contents. Every path between two units has positive slack, the worst +379.2 ps, and the reset release from the synchronizer to each of the 15 unit stages has +1,740.6 ps of recovery slack, without wire delay because the netlist is not placed. The reset tree inside each unit is timed by the unit's own runs, so the unit resets are left out of the pairs. Synthesis took 49 minutes and timing about 25 minutes on two cores while layout runs and CI shared the machine. The table gives the worst path of each pair of units.
