@@ -12,7 +12,6 @@ ENGINE_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique -
   -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME -Wno-BLKSEQ -Wno-WIDTHEXPAND \
   -Wno-WIDTHTRUNC -fno-inline -LDFLAGS -lm
 ENGINE_SEED ?= 1
-ENGINE_JOBS := -j 2
 ENGINE_OPT := -CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Verilate and compile the SISO lane once for all instances of the four-lane builds. One build job
@@ -48,7 +47,7 @@ engine-test-8:
 	  +verilator+quiet | tee build/engine-8/l8/test.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/engine-8/l8/test.log | tail -n 1 | grep -q ' 0 failed$$'
 
-$(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_JOBS := -j 2 $(ENGINE_HIER_VFLAGS)
+$(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_HIER := $(ENGINE_HIER_VFLAGS)
 
 # Compile the four-lane model optimized, because it then runs ten times faster for half again the
 # compile time, and its mutant rows run far longer than they build
@@ -60,7 +59,7 @@ $(ENGINE_BUILD)/l4/Vtb_engine: dv/unit/engine/engine_hier.vlt
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
 	mkdir -p $(ENGINE_BUILD)/l$*
 	MAKEFLAGS= verilator $(ENGINE_VFLAGS) $(ENGINE_OPT) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \
-	  $(ENGINE_JOBS) $(TB_SPLIT) $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
+	  -j 2 $(ENGINE_HIER) $(TB_SPLIT) $(ENGINE_RTL) dv/model/alf_model_dpi_pkg.sv $(ENGINE_TB) $(ENGINE_MODEL_C)
 
 engine-lint:
 	verilator --lint-only -Wall dv/unit/engine/engine_lint.vlt $(addprefix -f ,$(ENGINE_RTL_F)) \
