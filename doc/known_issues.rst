@@ -28,8 +28,6 @@ Missed targets
      - The radix-4 lane of release 1.3, the statistics unit, the bit-stream matcher of the encoder, the output packer, the CRC, the interleaver address generator, the engine controller, the AXI master, the stream matcher with the parameters of rate recovery, the repetition combiner of rate recovery and the coded-stream repeater of the encoder are routed with no negative slack at either corner and no route violation (Synthesis and timing document, sections Layout with the reset release timed and Layout). The lane was laid out on an earlier design, and the other units of this row on the present design with the reset release timed. Three units are not routed after two runs each. The read bank network stopped in its first detailed-route pass at 41 % utilization (3,915 violations halfway through it) and at 20 % (19,183 violations at its end, 11.3 GB). The write bank network stopped in its first pass at 30 % (3,733 violations at 40 % of it) and at 20 %, where the out-of-memory killer ended it at 9.5 GB with 3,614 violations halfway through, while other runs shared the machine. The larger die of the lower utilization did not lower the violations of the first pass. The engine output stage (21,298 cells after synthesis) stopped in placement in its first run, and in its second, at 40 % utilization, passed clock tree synthesis and global route and was stopped in its first detailed-route pass with 4,104 violations at 20 % of it, after about 50 minutes. Their routes did not finish within the time and memory that the other runs left.
    * - Binary decode at K = 1,024 no slower than release 1.3 (design review RX-2)
      - Not met while the engines present pairs. The soft output of the radix-8 lane takes one cycle more than the radix-4 LLR unit, so every pair half-iteration takes W + 24 cycles against W + 23 in release 1.3, within its bound, and a binary block at K = 1,024 with 32 lanes (N = 32) takes 40 cycles per half-iteration against 39 (``make -f dv/unit/engine/engine.mk engine-test-32``), 2.5 % slower. The triple schedule, which takes S + 20 = 38 cycles at N = 32, removes the gap once the engines take triples.
-   * - CI time within 30 minutes on eight cores
-     - Not shown for the present design: ``.ci/run`` took 38 minutes (2,265 s) on the eight cores, every step passed, while three layout runs, the top synthesis and a gate-level build shared the machine, and 31 minutes (1,864 s) before the check word and the release stages with a proof run beside it. The test step (1,249 s) is set by the 32-lane engine test. The run has not been repeated on an idle machine, and the present design has not been timed on two cores, where release 1.3 took 58 minutes.
    * - Encoder throughput of 12 Gb/s below R = 0.176
      - Not met at K = 8,192 with repetition on the 1/3 masks: 384 cycles per block and 11.37 Gb/s at REP = 2 (R = 1/6), 768 cycles and 5.69 Gb/s at REP = 4 (R = 1/12), each exactly the bound of the coded stream (``make -f dv/unit/enc/enc.mk enc-test``). The 128-bit coded stream carries at most 68.2 Gb/s times R, so no rate below 0.176 can reach 12 Gb/s (finding LW-4 of the design review). The target holds at R = 1/3 and 8/9 with REP = 1.
    * - Layout of the units above 30,000 cells

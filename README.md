@@ -56,11 +56,11 @@ Release 1.0 holds every unit of the requirements, tested at the top level in the
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`. `.ci/run` installs what they need and runs the same targets, with `elab` in the background beside the others, because Yosys spends several minutes on one core (and about 11 GB) on it. You need Verilator 5, slang, Yosys with the slang frontend, Icarus Verilog, SymbiYosys with Yices and Bitwuzla, Python 3, gcc, GNU make and ccache. Without ccache the testbenches build uncached, which is correct but slower.
+The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`. `.ci/run` installs what they need and runs the same targets, with `elab` and `lint` in the background beside the others, because Yosys spends several minutes on one core (and about 11 GB) on the first, and Verilator about two minutes (and about 6.5 GB) on the shipped configuration's lint. Lint runs Verilator at `-O0`, which reports the same warnings in a third of the time. You need Verilator 5, slang, Yosys with the slang frontend, Icarus Verilog, SymbiYosys with Yices and Bitwuzla, Python 3, gcc, GNU make and ccache. Without ccache the testbenches build uncached, which is correct but slower.
 
-`make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the engine and interleaver tests, which compile all of it without optimization. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
+`make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the 32-lane engine test, the interleaver test and the lane's step test, which compile all of it without optimization. The four-lane engine tests verilate the SISO lane hierarchically, once for all its instances, and without the lane's coverage counters, because this Verilator leaves the counters of a hierarchical block at random values. The lane's own tests and the 32-lane engine test count the lane's lines. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-The present design (release 1.3 with the radix-8 lanes, the 16-bit check word and the unit release stages) passed every step of `.ci/run` on a clean clone with an empty HOME in 38 minutes (2,265 s: lint 350 s, test 1,249 s, coverage 5 s, formal 36 s, mutants 625 s for 147 rows) on the eight cores, while three layout runs, the top synthesis and a gate-level build shared the machine. Release 1.3 passed in 58 and 56 minutes (3,488 s and 3,347 s) in two runs pinned to two cores (6 and 7) with `taskset`, and the present design has not been timed on two cores or on an idle machine.
+The present design (release 1.3 with the radix-8 lanes, the 16-bit check word and the unit release stages) passed every step of `.ci/run` on a clean clone with an empty HOME in 28 minutes (1,651 s: test 824 s, coverage 8 s, formal 54 s, mutants 765 s for 147 rows, with lint and elab beside the test step) on the eight cores of an otherwise idle machine, and in 87 minutes (5,234 s: test 3,318 s, coverage 6 s, formal 70 s, mutants 1,840 s) pinned to two cores with `taskset` while layout runs used the other six. Before lint moved beside the test step and the four-lane engine tests were verilated hierarchically, the same design took 35 minutes (2,128 s) on eight idle cores and 105 minutes (6,284 s) on two.
 
 | Target | What it does |
 |---|---|
@@ -132,7 +132,7 @@ Every figure below was measured on the design as released, except where the row 
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 93.0 % of branches (`alf_rr_depunct`); the radix-8 lane's files, the CRC and the checker at 100 % of both, the hard-decision store at 94.6 % of branches and the engine controller at 97.2 %; 403 of the 414 covergroup bins hit and 11 excluded with reasons, among them the binary pair blocks of the step-kind cover point, which only the shipped build decodes | `make coverage` |
 | Unit proofs | every proof decided | all 10 proof tasks of the 7 proofs decided unbounded, among them the encoder request table bound on the whole encoder and the late-packet table of the stream matcher; the state-metric spread proof of the radix-8 add-compare-select units is not decided and not in the suite (see the known issues) | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 139 of 147 killed, 2 waived with eqy proofs (M49, M56), 6 survivors listed in the known issues (M62 and M94 proven equivalent with eqy, M144, M145, M146 and M148 equivalent by their lines and not proven); the 23 rows of the radix-8 lane, the checker's mod-4 rule, the 128-bit CRC and the hard-decision store's reader are M142 to M164, 19 of them killed, and the four rows of the stream matcher drawn with the 16-bit check word, M166 to M169, are all killed | `make mutants` |
-| CI time | under 30 minutes on eight cores, under 90 minutes on two | 38 minutes (2,265 s) on eight cores, every step passed, on the present design while three layout runs, the top synthesis and a gate-level build shared the machine; release 1.3 took 58 minutes (3,488 s) pinned to two cores, and the present design was not timed there or on an idle machine (see the known issues) | `.ci/run` (the targets of `make ci`) |
+| CI time | under 30 minutes on eight cores, under 90 minutes on two | on the present design: 28 minutes (1,651 s) on eight cores of an otherwise idle machine, 87 minutes (5,234 s) pinned to two cores (`taskset`) while layout runs used the other six, every step passed in each, each on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 radix-8 lanes of 99,365 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 3,649,085 cells (1,785,633 with the radix-4 lanes of release 1.3), plus the engine top's own logic, so four engines are about 14.6 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). By area after synthesis, the duo-binary mode makes a lane 20.8 % larger (5,471 against 4,528 um²) and an engine 14.6 % larger (348,094 against 303,673 um², with the engine top's box registers counted), as the Synthesis and timing document gives part by part in its section Area against earlier releases. Of the other areas, only those of the encoder (28,751 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
 
