@@ -21,3 +21,9 @@ endif
 # Compile the code that runs once (constructors, coverage points, initial blocks) without
 # optimization, because gcc spends minutes on its largest pieces at -O1 for no gain in run time
 TB_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+TB_OPT_NONE := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Verilate a hierarchical block once, with one build job. Under -j 2, or under the job server of a
+# calling make, the generated Makefile verilates and archives the block twice at once and can
+# corrupt its library, so the recipes also clear MAKEFLAGS for Verilator.
+TB_HIER := --hierarchical --build-jobs 1

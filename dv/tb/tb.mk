@@ -56,10 +56,8 @@ TB_VFLAGS := --binary $(COV_VFLAGS) --timing --assert -Wall -Wno-fatal --timesca
 
 # Shipped build: each SISO lane is verilated and compiled once and reused by all 128 instances.
 # It is built without coverage counters, which cost the reduced build 2.6 times its compile time.
-# It takes about 6.5 minutes of CPU time, measured with the tb-build-ship target. One build job,
-# with no job server of the calling make, keeps the generated Makefile from verilating the lane
-# twice at once, which it does under -j 2.
-TB_SHIP_VFLAGS := --hierarchical --build-jobs 1 +define+ALF_TB_SHIP
+# It takes about 6.5 minutes of CPU time, measured with the tb-build-ship target.
+TB_SHIP_VFLAGS := $(TB_HIER) +define+ALF_TB_SHIP
 
 .PHONY: tb-build tb-build-ship tb-test tb-ship tb-ship-harq tb-campaign
 

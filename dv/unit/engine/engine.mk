@@ -12,12 +12,11 @@ ENGINE_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique -
   -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME -Wno-BLKSEQ -Wno-WIDTHEXPAND \
   -Wno-WIDTHTRUNC -fno-inline -LDFLAGS -lm
 ENGINE_SEED ?= 1
-ENGINE_OPT := -CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+ENGINE_OPT := -CFLAGS "-O0 -I$(CURDIR)/dv/model" $(TB_OPT_NONE)
 
-# Verilate and compile the SISO lane once for all instances of the four-lane builds. One build job
-# keeps the generated Makefile from verilating the lane twice at once, which it does under -j 2.
-# The 32-lane build stays flat, because it alone reaches one of the lane's branches.
-ENGINE_HIER_VFLAGS := --hierarchical dv/unit/engine/engine_hier.vlt --build-jobs 1
+# Verilate and compile the SISO lane once for all instances of the four-lane builds. The 32-lane
+# build stays flat, because it alone reaches one of the lane's branches.
+ENGINE_HIER_VFLAGS := $(TB_HIER) dv/unit/engine/engine_hier.vlt
 
 # Macro variant: the RAM wrappers map onto the macro models
 ifdef ALF_RAM_MACROS
@@ -54,8 +53,6 @@ $(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_HIER := $(ENGINE_HIER_VFLAGS)
 $(ENGINE_BUILD)/l4/Vtb_engine: ENGINE_OPT := -CFLAGS "-I$(CURDIR)/dv/model" $(TB_OPT)
 $(ENGINE_BUILD)/l4/Vtb_engine: dv/unit/engine/engine_hier.vlt
 
-# Run Verilator's own make outside any job server of the calling make, because under one it builds
-# the hierarchical lane library twice at once and can corrupt its archive
 $(ENGINE_BUILD)/l%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_MODEL_C) dv/model/alf_model_dpi_pkg.sv
 	mkdir -p $(ENGINE_BUILD)/l$*
 	MAKEFLAGS= verilator $(ENGINE_VFLAGS) $(ENGINE_OPT) $(COV_VFLAGS) -DTB_LANES=$* -Mdir $(ENGINE_BUILD)/l$* --top-module tb_engine \

@@ -46,7 +46,7 @@ LANE_STEP_TB := dv/model/alf_model_dpi_pkg.sv dv/unit/lane/alf_lane_step_tb.sv
 
 # Compile the step testbench without optimization. Its run grows from 2 to 17 seconds, but most of
 # its mutant rows compile the whole model again, and do so in 60% of the time.
-LANE_STEP_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+LANE_STEP_OPT := $(TB_OPT_NONE)
 
 $(LANE_STEP_BUILD)/model/libalfmodel.a: $(LANE_MODEL) dv/model/alf_model.h
 	@mkdir -p $(@D)
