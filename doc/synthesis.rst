@@ -94,37 +94,30 @@ A macro's read data is defined only in the cycle after a read, while the behavio
 * the read data in every cycle that does not follow a read, including the cycle after a write of a single-port macro, is a fresh random word;
 * a register-file read of the word that is written in the same cycle returns a random word, because the Liberty file gives it no result.
 
-Verilator has no unknown value, so the random word stands in for it and turns a late sample into wrong bits, which the bit-exact checks catch. Every test of a RAM user that has a macro in its build has a macro variant that defines ``ALF_RAM_MACROS`` and adds the models (file list ``dv/ram/ram.f``), and ``make test`` runs them all. The table gives the wall time of each variant's build with two compile jobs on the shared machine. The rate recovery test needs no variant, because its one RAM (the job table of 2,160 bits) stays an array.
+Verilator has no unknown value, so the random word stands in for it and turns a late sample into wrong bits, which the bit-exact checks catch. Every test of a RAM user that has a macro in its build has a macro variant that defines ``ALF_RAM_MACROS`` and adds the models (file list ``dv/ram/ram.f``), and ``make test`` runs them all, except rate recovery's. Its job RAM (16 words of 484 bits) maps onto register files, and its unit test has no macro variant (Known issues document), so the quick top-level tests on the macro models are the only runs of that RAM on them.
 
 .. list-table::
    :header-rows: 1
 
    * - Macro variant
      - RAM users with a macro in the build
-     - Build time
    * - ``make -f dv/unit/sched/sched.mk sched-test-macro``
      - descriptor store and reorder entries
-     - 1.5 min (two configurations)
    * - ``make -f dv/unit/engine/engine.mk engine-test-macro`` (4 lanes)
      - channel buffers, extrinsic and reuse memories, metric stacks, hard-decision row copies
-     - 1.3 min
    * - ``make -f dv/unit/loader/loader.mk loader-test-macro``
      - channel loader banks
-     - 0.8 min
    * - ``make -f dv/unit/harq/harq.mk harq-test-macro``
      - HARQ source and sum buffers
-     - 3.2 min
    * - ``make -f dv/unit/enc/enc.mk enc-test-macro``
      - encoder natural buffers
-     - 2.8 min
    * - ``make -f dv/tb/tb.mk tb-test-macro``
      - every RAM of the reduced configuration
-     - 5.1 min
 
 Engine parts
 ------------
 
-The engine is about 475,000 cells with its lanes as boxes, too large to place within an hour, so it is timed in parts. Each submodule of more than about 2,000 cells is a unit of its own, and the unit ``engine_top`` is the engine with every one of those submodules replaced by a box. The bank networks of the extrinsic memory and the CRC unit of the output stage stay inside their units and also run alone.
+Without its 32 lanes the engine is about 570,000 cells by the sum of its parts, too large to place within an hour, so it is timed in parts. Each submodule of more than about 2,000 cells is a unit of its own, and the unit ``engine_top`` is the engine with every one of those submodules replaced by a box. The bank networks of the extrinsic memory and the CRC unit of the output stage stay inside their units and also run alone.
 
 .. list-table::
    :header-rows: 1
@@ -180,12 +173,12 @@ The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers
      - Part
      - Module
      - Cells
-     - Routed
+     - Routed clean
    * - Scheduler
      - ``sched_top``
      - ``alf_sched``, four boxes
-     - 28,770
-     - yes
+     - 29,051
+     - release 1.2
    * -
      - ``sched_fetch``
      - ``alf_sched_fetch``
@@ -194,7 +187,7 @@ The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers
    * -
      - ``sched_check``
      - ``alf_sched_check``
-     - 28,544
+     - 30,615
      - yes
    * -
      - ``sched_cpl``
@@ -209,7 +202,7 @@ The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers
    * - Rate recovery
      - ``rate_rec_top``
      - ``alf_rate_rec``, three boxes
-     - 48,096
+     - 48,600
      - yes
    * -
      - ``rr_match``, ``rr_rep``
@@ -235,22 +228,22 @@ The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers
      - ``rr_scale``
      - ``alf_rr_scale`` (one of eight alike slices)
      - 5,096
-     - yes
+     - release 1.2
    * - Encoder
      - ``enc_top``
      - ``alf_encoder``, four boxes
-     - 30,032
+     - 31,127
      - yes
    * -
      - ``enc_buf``
      - ``alf_enc_buf`` (one of three alike buffers)
      - 45,433
-     - yes
+     - release 1.2
    * -
      - ``enc_pass2``
      - ``alf_enc_pass2``
-     - 39,250
-     - yes
+     - 40,351
+     - release 1.2
    * -
      - ``enc_match``, ``enc_repeat``
      - ``alf_enc_match``, ``alf_enc_repeat``
@@ -259,17 +252,17 @@ The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers
    * - HARQ combiner
      - ``harq_top``
      - ``alf_harq``, five boxes
-     - 31,567
+     - 31,909
      - no
    * -
      - ``harq_comb``
      - ``alf_harq_comb``
-     - 22,272
+     - 22,399
      - yes
    * -
      - ``harq_hdr``
      - ``alf_harq_hdr``
-     - 15,793
+     - 16,556
      - yes
    * -
      - ``harq_quant``
@@ -289,7 +282,7 @@ The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers
    * - Extrinsic memory
      - ``ext_mem_top``
      - ``alf_ext_mem``, both bank networks as boxes
-     - 10,451
+     - 15,297
      - no
    * -
      - ``bank_net_read``, ``bank_net_write``
@@ -324,7 +317,7 @@ The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers
    * - Hard-decision store
      - ``hd_store_top``
      - ``alf_hd_store``, CRC unit as a box
-     - 83,702
+     - 100,506
      - no
    * -
      - ``crc``
@@ -332,12 +325,12 @@ The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers
      - see Results
      - yes
 
-The rate recovery matcher is laid out with a one-bit payload in place of the seven bits that rate recovery carries, so its item and report outputs carry the output delay instead of entering the depuncturing pipeline. A part must stay well below 70,000 cells. The detailed route of the depuncturing top did not fit 24 GB when it held the whole pipeline but its scale slices (70,762 cells), and the 31,567-cell HARQ top part reached 14.7 GB within its first pass. The depuncturing pipeline is therefore divided along its stages (Microarchitecture document, section Repetition combiner, scale and depuncturing), and its expansion network (``rr_expand``) and group alignment (``rr_align``) are parts of their own. The Known issues document lists every part that is not routed.
+The rate recovery matcher is laid out with a one-bit payload in place of the seven bits that rate recovery carries, so its item and report outputs carry the output delay instead of entering the depuncturing pipeline. A part must stay well below 70,000 cells, because the detailed route of a part of 30,000 to 50,000 cells takes 9 to 20 GB. The depuncturing pipeline is therefore divided along its stages (Microarchitecture document, section Repetition combiner, scale and depuncturing), and its expansion network (``rr_expand``) and group alignment (``rr_align``) are parts of their own. In the last column, yes means routed clean on the present design, and release 1.2 means routed clean on that release and not since. The Known issues document lists every part without a clean route on the present design.
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
-Four parts stay above 40,000 cells after every split: the channel loader, which has no large submodule because synthesis folds its address maps into it, the engine top, and the top parts of the hard-decision store and the boundary store, which are mostly their own logic. Past 40,000 cells the requirements let a block be laid out at a reduced size, so these four are laid out at the sizes of the table below. Each keeps its RTL and its boxes and takes a smaller configuration from ``syn/unit/alf_layout_pkg.sv`` as its top parameter ``CFG``. Fewer lanes narrow the rotations, selects and box ports of a part, and every pipeline stage, state machine and per-lane register stays. The hard-decision store's top part keeps its 32 lanes and takes a largest K of 2,048 instead, because its array of 16,384 bits and its column selects grow with K and not with the lanes. The loader at 8 lanes also takes a largest K of 2,048, which keeps its staging banks at 128 rows on the ``fakeram7_128x64`` macros of the full loader.
+Four parts are laid out at reduced sizes: the channel loader, which has no large submodule because synthesis folds its address maps into it, the engine top, and the top parts of the hard-decision store and the boundary store, which are mostly their own logic. Past 40,000 cells the requirements let a block be laid out at a reduced size. Each reduced part keeps its RTL and its boxes and takes a smaller configuration from ``syn/unit/alf_layout_pkg.sv`` as its top parameter ``CFG``. Fewer lanes narrow the rotations, selects and box ports of a part, and every pipeline stage, state machine and per-lane register stays. The hard-decision store's top part keeps its 32 lanes and takes a largest K of 2,048 instead, because its array of 16,384 bits and its column selects grow with K and not with the lanes. The loader at 8 lanes also takes a largest K of 2,048, which keeps its staging banks at 128 rows on the ``fakeram7_128x64`` macros of the full loader. Both columns of cells come from the flow's synthesis step on the present design.
 
 .. list-table::
    :header-rows: 1
@@ -356,12 +349,12 @@ Four parts stay above 40,000 cells after every split: the channel loader, which 
      - ``engine_top``
      - 8 lanes, largest K 8,192
      - 95,972
-     - 29,824
+     - 30,714
    * - ``hd_store_top_k2048``
      - ``hd_store_top``
      - 32 lanes, largest K 2,048
-     - 83,702
-     - 30,818
+     - 100,506
+     - 41,736
    * - ``boundary_top_l16``
      - ``boundary_top``
      - 16 lanes, largest K 8,192
@@ -406,7 +399,7 @@ Every flow target needs ``FLOW_HOME`` set to the stock flow. None of them is par
 
 ``make synth-top`` synthesizes the shipped top (``alf_top``) with the four engines replaced by register boxes (``syn/top/alf_engine_box.sv``), because four full engines would be at least 2.6 million cells and about three hours of synthesis. Every other unit is synthesized in full, and each unit of more than 2,000 cells is kept as its own netlist, so that it keeps its ports. OpenSTA then times the netlist at the slow corner without placement or wire load. For each unit it takes the 200 worst endpoints of the paths through its input pins and through its output pins, and a path counts as a path between units when it starts in one unit and ends in another. Paths from and to the ports of the top are left out, because the unit runs time them. The report is ``build/synth/top/reports/asap7/alf_top/base/alf_top_timing.rpt``, with the worst path of every pair of units. The target fails if synthesis or timing does not finish or a path between units has negative slack. A path into an engine box ends at its input registers, so the engine logic next to its ports is timed only by the engine's parts.
 
-``make pnr`` takes each unit in ``PNR_UNITS`` through the stock flow to detailed route and the final report. By default that is every unit and layout part of the design, the largest first, so one plain ``make pnr`` lays out the whole decoder unit by unit. Up to three units run at once (``PNR_JOBS``), each with a third of the cores (``NUM_CORES`` sets the cores of each run), and a unit starts only when its expected peak, from ``syn/pnr/memory.tsv``, fits beside those of the running units within the machine's memory less 2 GB (``PNR_MEMORY_GB`` sets the budget). A unit that the file does not list counts as 6 GB. A part of 30,000 to 53,000 cells took 9 to 18 GB at its peak, so a machine of 24 GB runs one such route beside small units. Each unit builds in ``build/pnr/<unit>``, which is emptied before the run because the flow does not rebuild a step when only the configuration has changed. With ``PNR_RESUME=1`` the folder is kept, and a stopped run goes on from its last finished step, for example a detailed route from its global route. After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` with slack timed on the parasitics that OpenRCX extracts from the routed layout. Once every unit has ended, ``syn/pnr/pnr.sh`` prints one line per unit with setup WNS and TNS at the slow corner, hold WNS at the fast corner, recovery and removal WNS, cells, area, utilization, route violations, run time and peak memory, and a second line with the other corner's figures. The target fails on a missing figure, on negative setup, hold, recovery or removal slack at either corner and on any route violation. Cells and area leave out filler and tap cells and include the tie cells, clock buffers and hold buffers that the flow adds.
+``make pnr`` takes each unit in ``PNR_UNITS`` through the stock flow to detailed route and the final report. By default that is every unit and layout part of the design, the largest first, so one plain ``make pnr`` lays out the whole decoder unit by unit. Up to three units run at once (``PNR_JOBS``), each with a third of the cores (``NUM_CORES`` sets the cores of each run), and a unit starts only when its expected peak, from ``syn/pnr/memory.tsv``, fits beside those of the running units within the machine's memory less 2 GB (``PNR_MEMORY_GB`` sets the budget). A unit that the file does not list counts as 6 GB. A part of 30,000 to 50,000 cells takes 9 to 20 GB at its peak, so a machine of 24 GB runs one such route beside small units. Each unit builds in ``build/pnr/<unit>``, which is emptied before the run because the flow does not rebuild a step when only the configuration has changed. With ``PNR_RESUME=1`` the folder is kept, and a stopped run goes on from its last finished step, for example a detailed route from its global route. After the final report, ``syn/pnr/report.tcl`` writes ``alf_pnr.rpt`` with slack timed on the parasitics that OpenRCX extracts from the routed layout. Once every unit has ended, ``syn/pnr/pnr.sh`` prints one line per unit with setup WNS and TNS at the slow corner, hold WNS at the fast corner, recovery and removal WNS, cells, area, utilization, route violations, run time and peak memory, and a second line with the other corner's figures. The target fails on a missing figure, on negative setup, hold, recovery or removal slack at either corner and on any route violation. Cells and area leave out filler and tap cells and include the tie cells, clock buffers and hold buffers that the flow adds.
 
 ``make lane-lec``, ``make lane-gate`` and ``make lane-gate-xstart`` check the lane's netlists after ``make pnr PNR_UNITS=lane``. ``lane-lec`` proves the synthesized netlist equivalent to the RTL, ``lane-gate`` runs the lane unit test on a netlist in Verilator, and ``lane-gate-xstart`` starts it from unknown state in Icarus. They take the routed netlist (``6_final.v``) when detailed route wrote it after the last synthesis and the synthesized one (``1_2_yosys.v``) otherwise, and ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST`` name other netlists. ``make lane-xstart`` starts the lane RTL from unknown state and is part of ``make test``.
 
@@ -417,12 +410,12 @@ The Test plan document, sections Gate-level checks of the lane and Gate-level ch
 Results
 -------
 
-Rows measured on an earlier design of their unit name that design in their last column. The rows of the scheduler, the host registers, rate recovery, the channel loader and the engine's parts (the lane, the engine top, the engine controller, the channel buffers, the extrinsic memory, the metric stack, the output stage and both stores) were run on the present design with ``rst_n`` timed. The engine top and the metric stack have no recovery check, because their reset port feeds only boxes or nothing, and they report ``reset_unused``. Release 1.3 there is the design with the duo-binary mode, before the radix-8 lane, the 128-bit early-termination check and the checker's mod-4 rule for binary sets.
+Every figure in this section was measured on the present design, except where a row or sentence names another design.
 
 Timing after placement
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the cells after synthesis, with each RAM macro counted as one cell, and the worst setup slack at the slow corner after global placement and placement repair (``3_4_place_resized``). Every row is reproduced with ``make synth SYNTH_UNITS=<unit>``.
+The table gives the cells after synthesis, with each RAM macro counted as one cell, and the worst setup and recovery slack at the slow corner after global placement and placement repair (``3_4_place_resized``). Plain ``make synth`` gives every row but those of the checker part, the two stream matchers and the HARQ header stage, which ``make synth SYNTH_UNITS="sched_check rr_match enc_match harq_hdr"`` gives, and every row is reproduced with ``make synth SYNTH_UNITS=<unit>``. The engine top and the metric stack have no recovery check, because their reset port drives no cell (``reset_unused``). Plain ``make synth`` took 101 minutes on eight cores beside other runs.
 
 .. list-table::
    :header-rows: 1
@@ -432,171 +425,171 @@ The table gives the cells after synthesis, with each RAM macro counted as one ce
      - ``SYNTH_UNITS``
      - Cells
      - Worst setup slack (ps)
-     - Earlier design
+     - Worst recovery slack (ps)
    * - Scheduler
      - ``alf_sched``
      - ``sched``
      - 100,668
      - +191.9
-     -
+     - +170.4
    * - Checker part of the scheduler
      - ``alf_sched_check``
      - ``sched_check``
      - 30,615
      - +497.5
-     -
+     - +1,266.6
    * - AXI master
      - ``alf_axi_master``
      - ``axi``
      - 26,162
      - +276.7
-     -
+     - +1,107.0
    * - Host registers
      - ``alf_host_regs``
      - ``host``
      - 70,768
      - +220.7
-     -
+     - +53.6
    * - Statistics
      - ``alf_stats``
      - ``stats``
-     - 3,671
-     - +648
-     - before release 1.1
+     - 14,603
+     - +172.6
+     - +839.6
    * - Rate recovery
      - ``alf_rate_rec``
      - ``rate_rec``
      - 182,100
      - +218.2
-     -
+     - +443.4
    * - Stream matcher with the parameters of rate recovery
      - ``alf_stream_match``
      - ``rr_match``
-     - 13,321
-     - +310.7
-     -
+     - 14,681
+     - +111.5
+     - +1,289.4
    * - Bit-stream matcher of the encoder
      - ``alf_enc_match``
      - ``enc_match``
-     - 3,966
-     - +428.1
-     -
+     - 4,507
+     - +320.0
+     - +1,296.3
    * - Channel loader
      - ``alf_chan_loader``
      - ``loader``
      - 110,898
      - +191.3
-     -
+     - +1,169.5
    * - Engine top, submodules as boxes
      - ``alf_engine``
      - ``engine_top``
      - 95,972 with the boxes
      - +380.5
-     -
+     - no reset in use
    * - Engine controller
      - ``alf_engine_ctrl``
      - ``engine_ctrl``
      - 8,124
      - +550.1
-     -
+     - +1,089.2
    * - Channel buffers
      - ``alf_chan_buf``
      - ``chan_buf``
      - 46,211
      - +348.3
-     -
+     - +1,489.9
    * - Extrinsic memory with its bank networks
      - ``alf_ext_mem``
      - ``ext_mem``
      - 88,658
      - +37.4
-     -
+     - +1,468.0
    * - Metric stack
      - ``alf_metric_stack``
      - ``metric_stack``
      - 38,664
      - +163.9
-     -
+     - no reset in use
    * - Engine output stage with its CRC unit
      - ``alf_engine_out``
      - ``engine_out``
      - 22,942
      - +462.0
-     -
+     - +1,355.6
    * - Interleaver address generator
      - ``alf_ilv_agen``
      - ``agen``
      - 9,276
      - +382.8
-     -
+     - +1,278.0
    * - Bank network, read
      - ``alf_bank_net``
      - ``bank_net_read``
      - 41,670
      - +284.9
-     -
+     - +1,497.6
    * - Bank network, write
      - ``alf_bank_net``
      - ``bank_net_write``
      - 40,371
      - +283.8
-     -
+     - +1,489.7
    * - SISO lane (radix-8)
      - ``alf_siso_lane``
      - ``lane``
      - 99,365
      - +195.7
-     -
+     - +1,282.8
    * - CRC, 64-bit beats
      - ``alf_crc_par``
      - ``crc``
      - 10,404
      - +925.3
-     -
+     - +1,331.1
    * - CRC, 128-bit beats
      - ``alf_crc_par``, DATA_W = 128
      - ``crc128``
      - 18,722
      - +744.4
-     -
+     - +1,328.3
    * - Output packer
      - ``alf_out_packer``
      - ``packer``
      - 10,807
      - +366.9
-     -
+     - +1,363.1
    * - Encoder
      - ``alf_encoder``
      - ``enc``
-     - 203,825
-     - +78.6
-     -
+     - 204,421
+     - +128.9
+     - +588.3
    * - HARQ combiner
      - ``alf_harq``
      - ``harq``
-     - 81,397
-     - +232.0
-     - release 1.2
+     - 82,531
+     - +241.3
+     - +780.2
    * - Header stage of the HARQ combiner
      - ``alf_harq_hdr``
      - ``harq_hdr``
      - 16,556
      - +589.7
-     -
+     - +1,376.9
    * - Hard-decision store with its 128-bit reader and CRC unit
      - ``alf_hd_store``
      - ``hd_store``
      - 118,626
      - +247.0
-     -
+     - +756.1
    * - Boundary store
      - ``alf_boundary``
      - ``boundary``
      - 91,011
      - +331.5
-     -
+     - +1,407.0
 
-The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 17-bit lengths) and a one-bit payload, and the encoder's matcher with its three entries. The table below gives the worst path of the runs above where it was read, and a dash marks a level count that was not recorded. The ten worst paths of every unit are in the summary of its timing report.
+The stream matcher runs alone with the parameters of rate recovery (16 entries, 512-bit beats of 64 LLRs, 17-bit lengths) and a one-bit payload, and the encoder's matcher with its three entries. The table below gives the worst path of the runs above. The ten worst paths of every unit are in the summary of its timing report.
 
 .. list-table::
    :header-rows: 1
@@ -605,41 +598,56 @@ The stream matcher runs alone with the parameters of rate recovery (16 entries, 
    * - Unit
      - Worst path
      - Levels
-   * - SISO lane
-     - Forward recursion loop, with about 700 ps of buffers on one metric register bit (Microarchitecture document, section Decoder engine, SISO lane)
-     - 19
-   * - Checker part of the scheduler
-     - Set snapshot (``snap``) through the rate and limit rules to the set check result (``set_bad``)
-     - 24
-   * - Hard-decision store
-     - One column select register through 16 buffers on its fanout and the AND-OR over the array to ``head_col_q``
-     - 22 to 25
-   * - Rate recovery
-     - Start offset of stage 6 of the depuncturing pipeline to the rotated values of stage 7
-     - 16
+   * - Extrinsic memory
+     - The window count ``windows`` through the read network's rotation into its output register
+     - 15
    * - Metric stack
      - ``blk_quads`` through one copy of the top-row compare to ``bypass_q``
      - 18
-   * - Boundary store
-     - The window count ``windows`` through a bank's lane selects into its forward row
-     - 14
+   * - Encoder
+     - The job input through the matcher's request numbering to ``alloc_number``
+     - 22
+   * - Stream matcher with the parameters of rate recovery
+     - Head pointer to the item status
+     - 22
+   * - Statistics
+     - The read address ``read_word`` through the counter select to ``read_data``
+     - 12
+   * - Channel loader
+     - The copy select ``copy_sel`` to the write port of a staging-bank macro
+     - 19
+   * - Scheduler
+     - The fetch part's head slot to the engine table's ``assigned``
+     - 22
+   * - SISO lane
+     - Forward recursion loop, with about 700 ps of buffers on one metric register bit (Microarchitecture document, section Decoder engine, SISO lane)
+     - 19
+   * - Rate recovery
+     - The matcher's head pointer to the read address of the job RAM's macros
+     - 23
+   * - Host registers
+     - The read address ``ar_word`` through the register select to ``s_axil_rdata``
+     - 18
    * - HARQ combiner
-     - Read pointer of the input slice's ``u_flags`` part to the count of a ``g_pos`` part
-     - --
+     - The write port's response ready to the source buffer's macros in the read port
+     - 23
+   * - Hard-decision store
+     - One column select register through its fanout and the AND-OR over the array to ``head_col_q``
+     - 24
    * - AXI master
      - Read pointer of the W order queue through the client select to ``wr_dat_ready``
      - 14
-   * - Stream matcher with the parameters of rate recovery
-     - Head pointer to the item status
-     - 20
+   * - Checker part of the scheduler
+     - Set snapshot (``snap``) through the rate and limit rules to the set check result (``set_bad``)
+     - 24
    * - Bit-stream matcher of the encoder
-     - Head pointer to the buffer write valid
+     - Head pointer to the buffer write row
      - 18
 
-Layout with the reset release timed
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Layout
+~~~~~~
 
-These units were laid out on the present design with the constraints of section Constraints, in which each unit's ``rst_n`` is a data input, so recovery and removal are timed at both corners beside setup and hold. Each is routed with no route violation, a setup TNS of 0 at the slow corner and no negative slack of any kind at either corner. The scale slice of rate recovery has no reset. Up to three layout runs and the simulation builds shared the eight cores. The count of unrouted nets that ``make pnr`` now reads was taken on the 128-bit CRC and the two host parts, with none left in any of them. The other rows were routed before that count existed, with no route violation.
+These units and parts are routed clean with the constraints of section Constraints, in which each unit's ``rst_n`` is a data input, so recovery and removal are timed at both corners beside setup and hold. Each has no route violation, a setup TNS of 0 at the slow corner and no negative slack of any kind at either corner. They were laid out on the present design, except three. The scale slice of rate recovery, which has no reset, was laid out on release 1.2, and its own file has not changed since. Rate recovery's top part and repetition combiner were laid out before the depuncturing pipeline was divided into modules, which added one constant to their package and changed nothing else that they hold. ``make pnr`` also counts the unrouted nets of the final layout. That count was read on the 128-bit CRC and the two host parts, with none left, and the other rows were routed before it was read, with no route violation. Units and parts that are not in this table have no clean route on the present design, and the Known issues document gives the best run of each.
 
 .. list-table::
    :header-rows: 1
@@ -983,79 +991,10 @@ These units were laid out on the present design with the constraints of section 
      - +24.9
      - +38.7
 
-The reset release from the top's synchronizer to the 15 unit stages has +1,740.6 ps of recovery slack at the slow corner on the netlist of ``make synth-top`` without placement.
-
-Layout
-~~~~~~
-
-The units and parts below were laid out before the reset release was timed, each with a false path from its ``rst_n``, so they give no recovery or removal figure, and most of them on earlier designs of their units, as the last column says. Every unit and part in the table is routed with no route violation and a setup TNS of 0 at the slow corner. Every row is reproduced with ``make pnr PNR_UNITS=<unit>``, and a dash marks a figure that was not recorded.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - ``PNR_UNITS``
-     - Cells
-     - Area (um\ :sup:`2`)
-     - Utilization
-     - Setup WNS, WC (ps)
-     - Hold WNS, BC (ps)
-     - Setup WNS, BC (ps)
-     - Hold WNS, WC (ps)
-     - Earlier design
-   * - SISO lane, radix-4
-     - ``lane``
-     - 45,362
-     - 5,829
-     - 42.8 %
-     - +442.2
-     - +23.1
-     - --
-     - --
-     - release 1.3
-   * - Engine top at 8 lanes, submodules as boxes
-     - ``engine_top_l8``
-     - 34,182
-     - 9,077
-     - 43.6 %
-     - +1,104.3
-     - +17.3
-     - +1,423.1
-     - +22.8
-     - release 1.3
-   * - Top part of the scheduler, four boxes
-     - ``sched_top``
-     - 52,652
-     - 8,631
-     - 52.2 %
-     - +398.3
-     - +10.2
-     - +797.6
-     - +12.6
-     - release 1.2
-   * - Second pass of the encoder
-     - ``enc_pass2``
-     - 44,317
-     - 5,869
-     - 44.1 %
-     - +231.1
-     - +20.5
-     - +838.8
-     - +53.6
-     - release 1.2
-   * - Input buffer of the encoder
-     - ``enc_buf``
-     - 45,261
-     - 6,750
-     - 41.5 %
-     - +458.6
-     - +45.0
-     - +1,070.6
-     - +52.1
-     - release 1.2The radix-8 lane is not laid out, and the lane row is the radix-4 lane of release 1.3. The lane's gate-level checks below ran on that layout. The other units and parts have no routed layout, and the Known issues document lists each of them with its best run. Their timing comes from the Timing after placement table.Timing between units
+Timing between units
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth-top`` on the present design, with the 16-bit check word and the release stage of every unit, gave 835,511 cells and 142,588 um\ :sup:`2` for the top without the engines' contents. Every path between two units has positive slack, the worst +379.2 ps, and the reset release from the synchronizer to each of the 15 unit stages has +1,740.6 ps of recovery slack, without wire delay because the netlist is not placed. The reset tree inside each unit is timed by the unit's own runs, so the unit resets are left out of the pairs. Synthesis took 49 minutes and timing about 25 minutes on two cores while layout runs and CI shared the machine. The table gives the worst path of each pair of units.
+``make synth-top`` on the present design gives 834,933 cells and 143,120.9 um\ :sup:`2` for the top without the engines' contents. Every path between two units has positive slack, the worst +379.2 ps, and the reset release from the synchronizer to each of the 15 unit stages has +1,740.6 ps of recovery slack, without wire delay because the netlist is not placed. The reset tree inside each unit is timed by the unit's own runs, so the unit resets are left out of the pairs. Synthesis took 39 minutes and timing 23 minutes with two cores for the run, while other runs shared the machine. The table gives the worst path of each pair of units.
 
 .. list-table::
    :header-rows: 1
@@ -1079,11 +1018,11 @@ The units and parts below were laid out before the reset release was timed, each
    * - Rate recovery (matcher free pointer) to the encoder's completion marks
      - +547.8
      - 29
-   * - AXI master (read pointer of the W order queue) to the read pointer of the HARQ write port's sums
-     - +556.6
-     - 20
+   * - Rate recovery (matcher free pointer) to the engine release of the scheduler's report port
+     - +632.6
+     - 26
    * - Every other pair
-     - +632.6 or more
+     - +660.3 or more
      -
 
 The drop event of each stream matcher reaches the 64-bit drop counter in the host registers without a register, which makes it the worst pair. Three unit outputs follow their inputs combinationally: the output packer's ``res_ready`` and ``store_ready`` follow its result and store outcome inputs, and the scheduler's ``rep_ready`` follows every ``rep_valid`` through the round-robin grant of its report port. Every input that these outputs drive ends at flip-flops in the unit that receives it, so no combinational path crosses two unit boundaries, in the reduced and in the shipped configuration.
@@ -1091,22 +1030,22 @@ The drop event of each stream matcher reaches the 64-bit drop counter in the hos
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-The lane's checks ran on the routed radix-4 lane of release 1.3 (``make pnr PNR_UNITS=lane``). On the present RTL, ``make lane-xstart`` passes 16,277 checks (Microarchitecture document, section Decoder engine, SISO lane).
+The radix-8 lane has no layout netlist (Known issues document), so its checks run on the synthesized netlist of ``make synth SYNTH_UNITS=lane``, given as ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST``. On the present RTL, ``make lane-xstart`` passes 16,277 checks (Microarchitecture document, section Decoder engine, SISO lane).
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
    * - Target
-     - Result
+     - Result on the synthesized netlist of the present lane
    * - ``make lane-lec``
-     - Passed, by register correspondence and ``dprove`` on the synthesized netlist, with 98 s of proof in ABC
+     - Passed, by register correspondence and ``dprove``, with 1,277 s of proof in ABC on a miter of 12,349 register pairs
    * - ``make lane-gate``
-     - Passed, 147,121 checks and none failed (54,042 binary and 50,986 duo-binary) on the routed netlist
+     - Passed, 148,653 checks and none failed (54,442 binary and 51,342 duo-binary), without the path metric checks, on the netlist flattened to 313,131 gates
    * - ``make lane-gate-xstart``
-     - Passed, 16,267 checks and none failed, with 216 duo-binary window starts, on the routed netlist
+     - Passed, 16,277 checks and none failed
 
-The three steps ran on the present design, with the radix-8 lanes, the 16-bit check word and the unit release stages. Each make target synthesizes the netlist in one Yosys run. Three groups of port payloads come from storage without reset (the W channel of the AXI master, the check word, queue and tag of both input request channels, and the coded stream). Each is gated with its valid, so it is zero while the valid is low (Interface document, section Reset), and ``top-gate-xstart`` checks every output port whether or not its valid is high. Run times are wall times on the shared eight-core machine with other builds beside them.
+The reduced top's three steps below ran on the present design. Each make target synthesizes the netlist in one Yosys run. Three groups of port payloads come from storage without reset (the W channel of the AXI master, the check word, queue and tag of both input request channels, and the coded stream). Each is gated with its valid, so it is zero while the valid is low (Interface document, section Reset), and ``top-gate-xstart`` checks every output port whether or not its valid is high. Run times are wall times on the eight-core machine with other runs beside them.
 
 .. list-table::
    :header-rows: 1
@@ -1116,14 +1055,14 @@ The three steps ran on the present design, with the radix-8 lanes, the 16-bit ch
      - Result
      - Run time
    * - Synthesis
-     - 962,399 cells with a cell area of 134,715 um\ :sup:`2` without the macros: 150,553 flip-flops (26,354 ``DFFASRHQNx1`` with asynchronous reset or set and 124,199 ``DFFHQx4`` without), 811,705 logic cells and 141 RAM macros (57 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 29 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``)
-     - 13 min 7 s, 3.6 GB
+     - 962,425 cells with a cell area of 134,716.3 um\ :sup:`2` without the macros: 150,553 flip-flops (26,354 ``DFFASRHQNx1`` with asynchronous reset or set and 124,199 ``DFFHQx4`` without), 811,731 logic cells and 141 RAM macros (57 ``fakeram7_2048x39``, 53 ``fakeregfile_128x64``, 29 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64``)
+     - 16 min
    * - ``make top-gate-xstart``
-     - Passed on the present design, 3,234 checks and none failed. Every output port was known in each of the 401 cycles after reset, and ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response.
-     - 6 min after the synthesis
+     - Passed, 3,234 checks and none failed. Every output port was known in each of the 401 cycles after reset, and ID (0x414C4631), CONFIG (0x20000401), IRQ_STATUS (0), DQ_SIZE of queue 1 (2) and EPOCH (0, then 0xA5 after the write) read back as expected with an OKAY response.
+     - 13 min to compile and 5 min to run after the synthesis
    * - ``make top-gate``
      - Passed, 38 checks and none failed (seed 1, 2,851 cycles), with the same ten port signatures as the test ``gate`` on the RTL
-     - 15 min to flatten, 18 min to verilate and about 9 min to compile while other runs shared the machine, and 37 s to run
+     - 6 min to flatten, 13 min to verilate, 11 min to compile and 26 s to run
 
 Area against earlier releases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1176,7 +1115,7 @@ The table compares one engine of release 1.2 with one of release 1.3, each part 
 
 The lane grows by the per-path branch metrics in front of each add-compare-select unit and the path sums of each LLR unit. The extrinsic memory grows with its elements from 8 to 12 bits, which takes its macros from 8 to 14. The engine top's figure includes the registers of its boxes, whose ports widened with the lane's and the extrinsic memory's.
 
-The radix-8 lane is 99,365 cells and 12,529.5 um\ :sup:`2` after synthesis, against 41,931 cells and 5,471 um\ :sup:`2` for the radix-4 lane of release 1.3 (``make synth SYNTH_UNITS=lane``), 2.3 times the area. The Microarchitecture document, section Decoder engine, SISO lane, gives its parts. The hard-decision store with its 128-bit reader is 18,831.3 um\ :sup:`2` against 15,451.6 um\ :sup:`2` in release 1.3 (``make synth SYNTH_UNITS=hd_store`` on both). With these two parts one engine grows from 348,094 to about 577,346 um\ :sup:`2` (+65.9 %). The engine top, whose lane boxes widened by a few ports, was not synthesized again, and its release 1.3 figure is counted.
+On the present design the radix-8 lane is 99,365 cells and 12,529.5 um\ :sup:`2` after synthesis, against 41,931 cells and 5,471 um\ :sup:`2` for the radix-4 lane of release 1.3, 2.3 times the area. The Microarchitecture document, section Decoder engine, SISO lane, gives its parts. The hard-decision store with its 128-bit reader is 18,831.3 um\ :sup:`2` against 15,451.6 um\ :sup:`2` in release 1.3. The sum of one engine's parts from the runs of section Timing after placement, with the engine top and its box registers, is 578,282.9 um\ :sup:`2`, 66.1 % more than the 348,094 um\ :sup:`2` of release 1.3.
 
 What was not run
 ----------------
@@ -1184,9 +1123,8 @@ What was not run
 * The engine as one unit, and the whole decoder as one netlist, which would be several million cells.
 * Placement of the top of ``make synth-top``, so the paths between units are timed without wires or buffering.
 * Paths through a submodule and its top part in one piece. Each side of a box boundary is timed against the 20 % port delay.
-* Layout of the radix-8 lane, and of the units and parts that the Known issues document lists, and with it routed timing at both corners for them.
+* Layout of the radix-8 lane and of the other units and parts that the Known issues document lists, and with it routed timing at both corners for them.
 * The lane's gate-level checks on a layout netlist of the radix-8 lane. They ran on its synthesized netlist.
-* ``make synth`` with the reset release timed, for every unit but the coded-stream repeater, the scale slice of rate recovery and the CRC.
 * Simulation of the netlists of every unit but the lane and the reduced top, and a four-state start of any other unit.
 * The units ``rr_plan`` and ``rr_depunct`` of the configuration, because rate recovery places whole.
 * The loader at 8 lanes, the boundary store at 16 lanes and the hard-decision store at a largest K of 2,048 in simulation.
