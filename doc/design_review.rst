@@ -799,7 +799,7 @@ Finding SR-1 was first answered by asking you to reset the stream sources with t
      - Rate-recovery and encoder unit phases ``reset with a held packet of an earlier epoch``: request 256 is taken with ID 0 and its packet held over a reset, and the new EPOCH gives the first request after reset the same ID and the same 8-bit folded word. The held packet, as long as the new job's own, must be drained and counted once, and the new job must take its own packet. Both phases fail on the former 8-bit check word. At the top level, ``sr1_reset_epoch`` and ``sr1_reset_epoch_bits`` run the case above on the LLR stream and on the bit stream, with the source keeping its packet over the reset, and fail on a copy of the design with the former check word (job Y decoded job X's block, or sent coded beats unlike its model).
 
 Review of the check word and the reset release
----------------------------------------------
+----------------------------------------------
 
 The 16-bit check word and the release stage of every unit were reviewed from the requirements and the changed specification alone. The review worked the failing case of CW-1, resets with requests outstanding and late packets kept, EPOCH changes with and without a reset, the wrap of the request number and an access on every port in the first cycle after the release. Every finding below changed only the text of the specification.
 

@@ -404,7 +404,7 @@ Lane                           99,365      12,529.5
 
 The lane has 6,172 flip-flops. Its worst setup slack at the slow corner after placement is +195.7 ps, against +460.5 ps in release 1.3, on the forward recursion loop (19 levels). OpenSTA on the same placed netlist gives +215.8 ps for the backward loop and +252.8 ps for the first stage of the soft-output units. About 700 ps of the forward loop is a chain of four buffers on one metric register bit, which drives the candidate adders of every state, the relative vector of the soft-output unit and ``fwd_metric``.
 
-The gate-level flows also run on the netlist of ``make synth``, given as ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST`` to ``dv/unit/lane/gate.mk``. The lane test passes on the flattened netlist of 313,131 gates (``lane-gate``, 148,653 checks, without the path metric checks), the start from unknown state passes on the platform's cell models (``lane-gate-xstart``, 16,277 checks), and ABC proves the netlist equivalent to the RTL (``lane-lec``) in 13 minutes, which is why the flow now allows half an hour.
+The gate-level flows also run on the netlist of ``make synth``, given as ``LANE_NETLIST`` and ``LANE_SYNTH_NETLIST`` to ``dv/unit/lane/gate.mk``. The lane test passes on the flattened netlist of 313,131 gates (``lane-gate``, 148,653 checks, without the path metric checks), the start from unknown state passes on the platform's cell models (``lane-gate-xstart``, 16,277 checks), and ABC proves the netlist equivalent to the RTL (``lane-lec``) in 1,277 s on a machine shared with other runs, within the limit of 30 minutes that the flow sets.
 
 Spread proof
 ^^^^^^^^^^^^

@@ -1040,7 +1040,7 @@ Equivalence
 
 ``make lane-lec`` proves that the synthesized netlist and the RTL give the same value on every output port in every cycle, for every input sequence, when both start from reset. Yosys places each side in the harness ``alf_lane_lec``, elaborates the RTL with the slang frontend, flattens the netlist onto the Liberty cell functions and builds a miter that compares all outputs. Every flip-flop of the miter starts at zero and the harness holds the lane in reset in the first cycle, because the netlist keeps some reset flip-flops inverted (``DFFASRHQNx1`` stores QN), so a zero initial value alone would not be the same state on both sides. Registers without reset therefore start equal on both sides. Asynchronous reset is modelled as synchronous, which changes nothing at the clock edges where the outputs are compared.
 
-ABC proves the miter in two steps. Register correspondence (``scorr``) finds candidate pairs of equal signals by simulation from the initial state and proves them by induction over one cycle, with a limit of 100,000 conflicts per SAT call (``LEC_CONFLICTS``). A candidate whose call reaches the limit is dropped, which can only weaken the result and never makes it wrong. Merging the proved pairs reduces the miter, and ``dprove`` (bounded model checking, induction and interpolation) then proves its output constant. The target passes only when ABC reports status 1. A counterexample, an undecided proof, a time-out (600 s, ``LEC_TIMEOUT``) or a missing status fails it. The log is ``build/lane_gate/lec/abc.log``.
+ABC proves the miter in two steps. Register correspondence (``scorr``) finds candidate pairs of equal signals by simulation from the initial state and proves them by induction over one cycle, with a limit of 100,000 conflicts per SAT call (``LEC_CONFLICTS``). A candidate whose call reaches the limit is dropped, which can only weaken the result and never makes it wrong. Merging the proved pairs reduces the miter, and ``dprove`` (bounded model checking, induction and interpolation) then proves its output constant. The target passes only when ABC reports status 1. A counterexample, an undecided proof, a time-out (1,800 s, ``LEC_TIMEOUT``) or a missing status fails it. The log is ``build/lane_gate/lec/abc.log``.
 
 The proof takes the Liberty cell functions as correct and says nothing about timing. It also does not cover the concurrent assertions of the RTL, which the harness removes, or a start from different values of the registers without reset, which no output shows before a valid step has written them.
 
