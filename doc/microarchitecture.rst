@@ -384,7 +384,7 @@ Assertion                  Unit             Check
 Results
 ^^^^^^^
 
-The released lane test drives pairs and couples with index 2 at zero and matches the model on every bit (``make -f dv/unit/lane/lane.mk lane-test``, 1,697,773 checks passed and none failed). The start from unknown state (``make -f dv/unit/lane/lane.mk lane-xstart``) draws pairs, triples and singles in binary mode and passes 16,277 checks. The engine tests (``make -f dv/unit/engine/engine.mk engine-test engine-test-32 engine-test-macro``) match the model on every bit, with 38, 41 and 38 results passed and none failed, and a half-iteration takes W + 24 cycles. The quick top-level test (``make -f dv/tb/tb.mk tb-test``) passes 6,314 checks, apart from the listed failure of ``cov_crc_miss``, and leaves one output signature from six initial states.
+The released lane test drives pairs and couples with index 2 at zero and matches the model on every bit (``make -f dv/unit/lane/lane.mk lane-test``, 1,697,773 checks passed and none failed). The start from unknown state (``make -f dv/unit/lane/lane.mk lane-xstart``) draws pairs, triples and singles in binary mode and passes 16,277 checks. The engine tests (``make -f dv/unit/engine/engine.mk engine-test engine-test-32 engine-test-macro``) match the model on every bit, with 45, 65 and 45 results passed and none failed, and a half-iteration takes W + 24 cycles. The quick top-level test (``make -f dv/tb/tb.mk tb-test``) passes 9,234 checks, apart from the listed failure of ``cov_crc_miss``, and leaves one output signature from six initial states.
 
 ``make synth SYNTH_UNITS=lane`` gives the lane below, against 41,931 cells and 5,471 um\ :sup:`2` in release 1.3. The area is the synthesized cell area of each part.
 
