@@ -56,11 +56,11 @@ Release 1.0 holds every unit of the requirements, tested at the top level in the
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`. `.ci/run` installs what they need and runs the same targets, with `elab` and `lint` in the background beside the others, because Yosys spends several minutes on one core (and about 11 GB) on the first, and Verilator about two minutes (and about 6.5 GB) on the shipped configuration's lint. Lint runs Verilator at `-O0`, which reports the same warnings in a third of the time. You need Verilator 5, slang, Yosys with the slang frontend, Icarus Verilog, SymbiYosys with Yices and Bitwuzla, Python 3, gcc, GNU make and ccache. Without ccache the testbenches build uncached, which is correct but slower.
+The test command is `make ci`, which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`. `.ci/run` installs what they need and runs the same targets, with `elab` and `lint` in the background beside the others, because each holds one core for minutes: Yosys about a minute and 1 GB on the first, and Verilator about three minutes and 6.6 GB on the shipped configuration's lint. Lint runs Verilator at `-O0`, which reports the same warnings faster. You need Verilator 5, slang, Yosys with the slang frontend, Icarus Verilog, SymbiYosys with Yices and Bitwuzla, Python 3, gcc, GNU make and ccache. Without ccache the testbenches build uncached, which is correct but slower.
 
 `make test` also builds the shipped configuration (four engines of 32 lanes). Its testbench is verilated hierarchically, with one SISO lane compiled once for all 128 instances. Every other testbench is built with coverage counters, and `make test` also runs the 32-lane engine test, whose counters stand in for the shipped build, so `make coverage` only merges and reports what `make test` left. The testbenches are verilated into pieces of about 6,000 statements, each compiled on its own through ccache, whose cache is kept in `build/ccache`. The code that runs once (constructors, coverage points, initial blocks) is compiled without optimization and the rest at `-O1` (`dv/verilator.mk`), except in the 32-lane engine test, the interleaver test and the lane's step test, which compile all of it without optimization. The four-lane engine tests verilate the SISO lane hierarchically, once for all its instances, and without the lane's coverage counters, because this Verilator leaves the counters of a hierarchical block at random values. The lane's own tests and the 32-lane engine test count the lane's lines. A mutant copy is built with exactly the options of `make test`, so only the pieces that hold its changed line are compiled again. The RAM users' tests and the quick top-level tests run a second time with the wrappers on the macro models (`<unit>-test-macro`, `make -f dv/tb/tb.mk tb-test-macro`), and both variants must leave one output signature from six random initial states.
 
-The present design (release 1.3 with the radix-8 lanes, the 16-bit check word and the unit release stages) passed every step of `.ci/run` on a clean clone with an empty HOME in 28 minutes (1,651 s: test 824 s, coverage 8 s, formal 54 s, mutants 765 s for 147 rows, with lint and elab beside the test step) on the eight cores of an otherwise idle machine, and in 87 minutes (5,234 s: test 3,318 s, coverage 6 s, formal 70 s, mutants 1,840 s) pinned to two cores with `taskset` while layout runs used the other six. Before lint moved beside the test step and the four-lane engine tests were verilated hierarchically, the same design took 35 minutes (2,128 s) on eight idle cores and 105 minutes (6,284 s) on two.
+`.ci/run` passes every step on the present design, on a clean clone with an empty HOME, and the Measured results below give its time on eight and on two cores.
 
 | Target | What it does |
 |---|---|
@@ -81,11 +81,11 @@ The present design (release 1.3 with the radix-8 lanes, the 16-bit check word an
 | `make lane-xstart` | four-state start of the lane RTL from unknown state in Icarus (also part of `make test`) |
 | `make synth-lane`, `make synth-bank-net` | stock-flow synthesis and timing of one lane and one rotation network (needs `FLOW_HOME`) |
 
-The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 GB, so layout goes unit by unit, and plain `make pnr` lays out every unit and part in turn, the largest first and up to three at a time as their expected peaks (`syn/pnr/memory.tsv`) fit the machine's memory. The lane, the engine controller, the channel buffers, the metric stack, the address generator, both bank networks, the engine output stage, the CRC in both widths, the AXI master, the statistics, the output packer and the matchers and repeater are laid out whole. The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers, the extrinsic memory and the hard-decision and boundary stores are laid out in parts, each large submodule alone and the rest of the unit with those submodules as boxes (`make pnr PNR_UNITS=sched_top`, for example), and the Synthesis and timing document, section Layout parts of the large units, lists the parts. The depuncturing pipeline of rate recovery is divided into three parts (`rr_depunct_top`, `rr_expand` and `rr_align`), and the host registers into their top part and one of their 16 alike parameter sets (`host_top`, `host_pset`). Four parts stay above 40,000 cells after every split, and they are laid out at reduced sizes, each with its full part's RTL and boxes and a smaller configuration (`syn/unit/alf_layout_pkg.sv`): the channel loader with 8 lanes and a largest K of 2,048 (`make pnr PNR_UNITS=loader_l8`), the engine top with 8 lanes (`engine_top_l8`), the hard-decision store's top part with a largest K of 2,048 (`hd_store_top_k2048`) and the boundary store's top part with 16 lanes (`boundary_top_l16`). `PNR_RESUME=1` takes a stopped layout run on from its last finished step. Plain `make pnr` does not pass yet, because several units have no clean route (Known issues document, section Missed targets).
+The whole decoder, with 128 lanes, is too large to lay out on one machine of 24 GB, so layout goes unit by unit, and plain `make pnr` lays out every unit and part in turn, the largest first and up to three at a time as their expected peaks (`syn/pnr/memory.tsv`) fit the machine's memory. The lane, the engine controller, the channel buffers, the metric stack, the address generator, both bank networks, the engine output stage, the CRC in both widths, the AXI master, the statistics, the output packer and the matchers and repeater are laid out whole. The scheduler, rate recovery, the encoder, the HARQ combiner, the host registers, the extrinsic memory and the hard-decision and boundary stores are laid out in parts, each large submodule alone and the rest of the unit with those submodules as boxes (`make pnr PNR_UNITS=sched_top`, for example), and the Synthesis and timing document, section Layout parts of the large units, lists the parts. The depuncturing pipeline of rate recovery is divided into three parts (`rr_depunct_top`, `rr_expand` and `rr_align`), and the host registers into their top part and one of their 16 alike parameter sets (`host_top`, `host_pset`). Four parts are laid out at reduced sizes, each with its full part's RTL and boxes and a smaller configuration (`syn/unit/alf_layout_pkg.sv`): the channel loader with 8 lanes and a largest K of 2,048 (`make pnr PNR_UNITS=loader_l8`), the engine top with 8 lanes (`engine_top_l8`), the hard-decision store's top part with a largest K of 2,048 (`hd_store_top_k2048`) and the boundary store's top part with 16 lanes (`boundary_top_l16`). `PNR_RESUME=1` takes a stopped layout run on from its last finished step. Plain `make pnr` does not pass yet, because several units have no clean route (Known issues document, section Missed targets).
 
 ## Measured results
 
-Every figure below was measured on the design as released, except where the row names an earlier run. A decoded-throughput row is timed from the 4th to the 20th of 24 completion records (the repetition rows from the 4th to the 12th of 16), while all four engines are busy, so from the doorbell the same blocks take longer.
+Every figure below was measured on the present design (release 1.3 with the radix-8 lanes, the 16-bit check word and the unit release stages), except where a row names the design that it was measured on. A decoded-throughput row is timed from the 4th to the 20th of 24 completion records (the repetition rows from the 4th to the 12th of 16), while all four engines are busy, so from the doorbell the same blocks take longer.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -102,39 +102,36 @@ Every figure below was measured on the design as released, except where the row 
 | Duo-binary encoder throughput, K = 8,192, R = 1/3 and 8/9 | at least 12 Gb/s | 257 cycles per block, 16.99 Gb/s at both rates, and with binary and duo-binary blocks in turn | `make -f dv/unit/enc/enc.mk enc-test`, `make -f dv/tb/tb.mk tb-test` (`enc_throughput_duo`) |
 | Decoded throughput with repetition, 4 engines, K = 8,192, 6 iterations, 200-cycle read latency | reported beside the bound of the LLR stream (5.69 Gb/s at R = 1/6, 2.84 Gb/s at R = 1/12) | 5.68 Gb/s at R = 1/6 (8 blocks in 6,150 cycles), 2.84 Gb/s at R = 1/12 (8 blocks in 12,292 cycles) | `make -f dv/tb/tb.mk tb-ship` (`throughput_rep2`, `throughput_rep4`) |
 | Encoder throughput with repetition, K = 8,192, 1/3 masks | 12 Gb/s, not reachable below R = 0.176 (see the known issues) | 384 cycles per block and 11.37 Gb/s at R = 1/6, 768 cycles and 5.69 Gb/s at R = 1/12, each the bound of the coded stream | `make -f dv/unit/enc/enc.mk enc-test`, `make -f dv/tb/tb.mk tb-test` (`enc_throughput_rep`) |
-| Fixed-point loss at FER 1e-2, K = 1,024, R = 1/3, 8 iterations | at most 0.2 dB | 0.016 dB | `make fer` |
-| Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9, 8 iterations | at most 0.2 dB | 0.141 dB | `make fer` |
-| Duo-binary fixed-point loss at FER 1e-2, K = 1,024, R = 1/3 and 8/9, 8 iterations, P = 481 and S = [34, 24, 30, 36] | at most 0.2 dB | 0.019 dB at R = 1/3, 0.114 dB at R = 8/9 | `make fer` |
-| Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, R = 1/6 and 1/12 (REP 2 and 4 on the 1/3 masks) | reported | 0.023 dB at R = 1/6, 0.018 dB at R = 1/12 | `make fer` |
-| Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, a REP = 1 and a REP = 4 transmission of the 1/3 entry combined in HARQ at one LLR scale | reported | 0.016 dB | `make fer` |
-| Loss of 4-bit against 8-bit HARQ buffers at FER 1e-2, K = 1,024, 8 iterations | reported | 0.128, 0.240 and 0.518 dB for 2, 4 and 8 chase transmissions at R = 8/9; 0.077 dB for incremental redundancy (R = 8/9, then the 1/3 positions); 0.061 dB for a REP = 1 and a REP = 4 transmission; no crossing up to 21.75 dB (above 6.8 dB) for four transmissions of which the last is saturated with the wrong sign | `make fer` |
+| Fixed-point loss at FER 1e-2, K = 1,024, R = 1/3, 8 iterations | at most 0.2 dB | 0.015 dB | `make fer FER_WORKERS=2` |
+| Fixed-point loss at FER 1e-2, K = 1,024, R = 8/9, 8 iterations | at most 0.2 dB | 0.141 dB | `make fer FER_WORKERS=2` |
+| Duo-binary fixed-point loss at FER 1e-2, K = 1,024, R = 1/3 and 8/9, 8 iterations, P = 481 and S = [34, 24, 30, 36] | at most 0.2 dB | 0.018 dB at R = 1/3, 0.108 dB at R = 8/9 | `make fer FER_WORKERS=2` |
+| Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, R = 1/6 and 1/12 (REP 2 and 4 on the 1/3 masks) | reported | 0.019 dB at R = 1/6, 0.017 dB at R = 1/12 | `make fer FER_WORKERS=2` |
+| Fixed-point loss at FER 1e-2, K = 1,024, 8 iterations, a REP = 1 and a REP = 4 transmission of the 1/3 entry combined in HARQ at one LLR scale | reported | 0.012 dB | `make fer FER_WORKERS=2` |
+| Loss of 4-bit against 8-bit HARQ buffers at FER 1e-2, K = 1,024, 8 iterations | reported | 0.130, 0.243 and 0.523 dB for 2, 4 and 8 chase transmissions at R = 8/9; 0.082 dB for incremental redundancy (R = 8/9, then the 1/3 positions); 0.065 dB for a REP = 1 and a REP = 4 transmission; no crossing up to 21.75 dB (above 6.8 dB) for four transmissions of which the last is saturated with the wrong sign | `make fer FER_WORKERS=2` |
 | Late packets, REP = 4, source at 30 % of the stream rate, one packet held back 2,100 cycles, 20 jobs | only the held job fails | only the held job fails, the 19 others decode bit-exact, on the LLR stream with a timeout and with a label swap, and on the bit stream | `make -f dv/tb/tb.mk tb-test` (`rep_late`, `rep_late_label`, `rep_late_bits`) |
 | RTL bit-exact to the model | every block | every block of every unit and top-level test, checked bit by bit | `make test` |
 | Completion within 4,000 cycles of the last input beat plus the iteration bound, seeded campaign of 2,000 jobs | no violation, no cross-job corruption | no violation in 2,000 records with CODE drawn (536 duo-binary jobs), REP drawn from 1 to 4 and HARQ buffers in both formats, smallest margin 2,294 cycles; every output and HARQ buffer equal to the model's. In the shipped configuration, 204 records with 57 duo-binary jobs, 6 of them at K = 3,968 with 16 iterations on busy engines, no violation, smallest margin 2,592 cycles | `make -f dv/tb/tb.mk tb-campaign`, `make -f dv/tb/tb.mk tb-ship` (`campaign`) |
 | Half-iteration at K = 8,192, 32 lanes | at most 152 cycles | 152 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Block at K = 8,192, 6 iterations, 32 lanes | at most 1,864 cycles | 1,825 cycles | `make -f dv/unit/engine/engine.mk engine-test-32` |
 | Duo-binary half-iteration and block at 6 iterations, 32 lanes | half-iteration at most W + 24 cycles | K = 8,192: 152 and 1,825 cycles (W = 128); K = 1,152 on 16 windows: 60 and 721 (W = 36); K = 3,968 on 16 windows: 148 and 1,777 (W = 124) | `make -f dv/unit/engine/engine.mk engine-test-32` |
-| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets. On the present design with the reset release timed: extrinsic memory +37.4 ps, metric stack +163.9 ps, scheduler +191.9 ps, channel loader +191.3 ps, radix-8 lane +195.7 ps, rate recovery +218.2 ps, host registers +220.7 ps, hard-decision store +247.0 ps, boundary store +331.5 ps, channel buffers +348.3 ps, engine top with its submodules as boxes +380.5 ps, engine output stage +462.0 ps, engine controller +550.1 ps, each with positive recovery slack or, for the engine top and the metric stack, no reset in use. From earlier runs of units whose files have not changed since: encoder +78.6 ps, HARQ combiner +232.0 ps, both bank networks +283.8 ps or more, address generator +382.8 ps, output packer +366.9 ps, every other unit +247 ps or more (Synthesis and timing document, section Results) | `make synth` |
+| Worst setup slack of every unit after global placement, slow corner, 533 MHz | at least 0 | every unit meets, with positive recovery slack or, for the engine top and the metric stack, no reset in use. Smallest: extrinsic memory +37.4 ps, rate recovery's stream matcher alone +111.5 ps, encoder +128.9 ps, metric stack +163.9 ps, statistics +172.6 ps, channel loader +191.3 ps, scheduler +191.9 ps, radix-8 lane +195.7 ps; every other unit +218 ps or more (Synthesis and timing document, section Timing after placement) | `make synth`, and `make synth SYNTH_UNITS="sched_check rr_match enc_match harq_hdr"` |
 | Area of the lane and of one engine, duo-binary mode against release 1.2 | reported | lane 5,471 um² against 4,528 um² (+20.8 %, 41,931 against 33,341 cells); one engine 348,094 um² against 303,673 um² (+14.6 %), as the sum of its parts with the engine top and its box registers | `make synth SYNTH_UNITS="lane agen ext_mem engine_ctrl engine_top"` on both releases, and the unchanged parts on release 1.3 |
-| Area of the lane and of one engine, radix-8 lane against release 1.3 | reported | lane 12,529.5 um² against 5,471 um² (2.29 times, 99,365 against 41,931 cells); one engine about 577,346 um² against 348,094 um² (+65.9 %), as the sum of release 1.3's parts with 32 radix-8 lanes and the hard-decision store with its 128-bit reader (18,831.3 against 15,451.6 um²); the engine top, whose lane boxes widened by a few ports, was not synthesized again | `make synth SYNTH_UNITS="lane hd_store"` on both releases |
-| Worst setup slack between units, shipped top with the engines as boxes | at least 0 | on the present design: +379.2 ps, from rate recovery's matcher to the drop counter of the statistics, and positive slack between every pair of units, on the synthesized netlist without placement (835,511 cells); the reset release from the synchronizer to the 15 unit stages has +1,740.6 ps of recovery slack | `make synth-top` |
-| Layout with the reset release timed, 533 MHz | no negative setup, hold, recovery or removal slack at either corner, no route violation | on the present design: the encoder's coded-stream repeater, bit-stream matcher and top part, rate recovery's stream matcher, repetition combiner, scale slice (no reset) and top part, the HARQ combiner's quantizer, header stage, read port, write port and combining stage, the scheduler's fetch part, checker part, completion part and hazard part, the interleaver address generator, the engine controller, the CRC, the output packer, the statistics unit, the AXI master, the 128-bit CRC of the hard-decision store and the host registers' top part and parameter set, each routed with TNS 0 and no route violation, and the last three with no unrouted net; smallest setup slack +183.9 ps (rate recovery's stream matcher, slow corner), hold +3.5 ps (rate recovery's top part, fast corner), recovery +879.3 ps (scheduler's completion part, slow corner), removal +24.9 ps (AXI master, fast corner); the figures per unit are in the Synthesis and timing document, section Layout with the reset release timed | `make pnr PNR_UNITS="enc_repeat enc_match enc_top rr_match rr_rep rr_scale rate_rec_top harq_quant harq_hdr harq_rd harq_wr harq_comb sched_fetch sched_check sched_cpl sched_hazard agen engine_ctrl crc crc128 packer stats axi host_top host_pset"` |
-| Layout of the lane, 533 MHz | no negative slack at either corner, no route violation | the radix-8 lane has no finished route (see the known issues); earlier design, reset release not timed: with the duo-binary mode: setup WNS +442.2 ps and TNS 0 at the slow corner, hold WNS +23.1 ps at the fast corner, no route violation, 45,362 cells, 5,829 um², 42.8 % utilization (the binary lane of release 1.2: +135.5 ps, +26.6 ps, 36,136 cells, 4,820 um²) | `make pnr PNR_UNITS=lane` |
-| Layout of the scheduler's top part (with its four parts as boxes) | as above | earlier design, reset release not timed: top part +398.3 ps setup, +10.2 ps hold, 52,652 cells, 8,631 um², 52.2 % utilization, port delays counted from its median flip-flop, TNS 0, no route violation | `make pnr PNR_UNITS="sched_top"` |
-| Layout of the encoder's second pass and input buffer (one of three alike buffers) | as above | earlier design, reset release not timed: second pass +231.1 ps setup, +20.5 ps hold, 44,317 cells, 5,869 um², 44.1 % utilization; input buffer +458.6 ps setup, +45.0 ps hold, 45,261 cells, 6,750 um², 41.5 % utilization; TNS 0 and no route violation in either | `make pnr PNR_UNITS="enc_pass2 enc_buf"` |
-| Layout of the channel loader, the engine top and the two stores' top parts at reduced sizes | as above | earlier design, reset release not timed: engine top at 8 lanes routed: setup WNS +1,104.3 ps and TNS 0 at the slow corner, hold WNS +17.3 ps at the fast corner, no route violation, 34,182 cells, 9,077 um², 43.6 % utilization; the other three not routed and listed in the known issues; each of the four passed clock tree synthesis and global route on release 1.3 with no hold violation and setup WNS of +226.9 ps (loader, 8 lanes, K up to 2,048), +1,064.6 ps (engine top, 8 lanes), +396.5 ps (hard-decision store's top part, K up to 2,048) and +263.4 ps (boundary store's top part, 16 lanes) | `make pnr PNR_UNITS="loader_l8 engine_top_l8 hd_store_top_k2048 boundary_top_l16"` |
-| Lane netlist equivalent to its RTL | proof decided | proved on the synthesized netlist of the radix-8 lane (no layout netlist exists, see the known issues), 796 s | `make lane-lec` with `LANE_NETLIST` and `LANE_SYNTH_NETLIST` set to the netlist of `make synth SYNTH_UNITS=lane` |
+| Area of the lane and of one engine, radix-8 lane against release 1.3 | reported | lane 12,529.5 um² against 5,471 um² (2.29 times, 99,365 against 41,931 cells); one engine 578,283 um² against 348,094 um² (+66.1 %), as the sum of its parts with the engine top and its box registers | `make synth` on the present design and on release 1.3 |
+| Worst setup slack between units, shipped top with the engines as boxes | at least 0 | +379.2 ps, from rate recovery's matcher to the drop counter of the statistics, and positive slack between every pair of units, on the synthesized netlist without placement (834,933 cells); the reset release from the synchronizer to the 15 unit stages has +1,740.6 ps of recovery slack | `make synth-top` |
+| Layout, 533 MHz, 25 of the 44 units and parts | no negative setup, hold, recovery or removal slack at either corner, no route violation | the encoder's coded-stream repeater, bit-stream matcher and top part, rate recovery's stream matcher, repetition combiner, scale slice (no reset) and top part, the HARQ combiner's quantizer, header stage, read port, write port and combining stage, the scheduler's fetch part, checker part, completion part and hazard part, the interleaver address generator, the engine controller, the CRC, the output packer, the statistics unit, the AXI master, the 128-bit CRC of the hard-decision store and the host registers' top part and parameter set, each routed with TNS 0 and no route violation, and the last three with no unrouted net; smallest setup slack +183.9 ps (rate recovery's stream matcher, slow corner), hold +3.5 ps (rate recovery's top part, fast corner), recovery +879.3 ps (scheduler's completion part, slow corner), removal +24.9 ps (AXI master, fast corner); the scale slice was laid out on release 1.2 and its file has not changed since; the figures per unit are in the Synthesis and timing document, section Layout | `make pnr PNR_UNITS="enc_repeat enc_match enc_top rr_match rr_rep rr_scale rate_rec_top harq_quant harq_hdr harq_rd harq_wr harq_comb sched_fetch sched_check sched_cpl sched_hazard agen engine_ctrl crc crc128 packer stats axi host_top host_pset"` |
+| Layout of the other 19 units and parts, among them the radix-8 lane | as above | no clean route; the Known issues document, section Layout without a clean route, gives the best run of each | `make pnr` |
+| Lane netlist equivalent to its RTL | proof decided | proved on the synthesized netlist of the radix-8 lane (no layout netlist exists, see the known issues), 1,277 s in ABC | `make lane-lec` with `LANE_NETLIST` and `LANE_SYNTH_NETLIST` set to the netlist of `make synth SYNTH_UNITS=lane` |
 | Lane unit test on the lane netlist | no failed check | 148,653 checks, 0 failed, without the path metric checks, on the synthesized netlist of the radix-8 lane | `make lane-gate` with the netlist as above |
 | Lane started from unknown state, every control output known after reset | no unknown output | 16,277 checks, 0 failed, on the synthesized netlist of the radix-8 lane, and on the RTL in every `make test` | `make lane-xstart`, `make lane-gate-xstart` with the netlist as above |
-| Reduced top started from unknown state, every output known after reset | no unknown output | on the present design: 3,234 checks, 0 failed, on the flat synthesized netlist (962,399 cells, with the radix-8 lanes, the 16-bit check word and the unit release stages), every output port known in each of the 401 cycles after reset, and five registers read back over AXI4-Lite | `make top-gate-xstart` |
-| Top-level test on the netlist of the reduced top | no failed check | on the present design: 38 checks, 0 failed, on the flat synthesized netlist (962,399 cells), with the same ten port signatures as the test `gate` on the RTL | `make top-gate` |
+| Reduced top started from unknown state, every output known after reset | no unknown output | 3,234 checks, 0 failed, on the flat synthesized netlist (962,425 cells), every output port known in each of the 401 cycles after reset, and five registers read back over AXI4-Lite | `make top-gate-xstart` |
+| Top-level test on the netlist of the reduced top | no failed check | 38 checks, 0 failed, on the flat synthesized netlist (962,425 cells), with the same ten port signatures as the test `gate` on the RTL | `make top-gate` |
 | Reset from random initial state, reduced top | one output signature | one signature from six initial states, with the behavioral RAMs and with the macro models | `make -f dv/tb/tb.mk tb-test`, `tb-test-macro` |
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 91.3 % of branches (`alf_rr_depunct`, whose expansion network and group alignment moved into `alf_rr_expand` at 100 % and `alf_rr_align` at 94.7 % of branches); the radix-8 lane's files, the CRC and the checker at 100 % of both, the hard-decision store at 94.6 % of branches and the engine controller at 97.2 %; 403 of the 414 covergroup bins hit and 11 excluded with reasons, among them the binary pair blocks of the step-kind cover point, which only the shipped build decodes | `make coverage` |
 | Unit proofs | every proof decided | all 10 proof tasks of the 7 proofs decided unbounded, among them the encoder request table bound on the whole encoder and the late-packet table of the stream matcher; the state-metric spread proof of the radix-8 add-compare-select units is not decided and not in the suite (see the known issues) | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 139 of 147 killed, 2 waived with eqy proofs (M49, M56), 6 survivors listed in the known issues (M62 and M94 proven equivalent with eqy, M144, M145, M146 and M148 equivalent by their lines and not proven); the 23 rows of the radix-8 lane, the checker's mod-4 rule, the 128-bit CRC and the hard-decision store's reader are M142 to M164, 19 of them killed, and the four rows of the stream matcher drawn with the 16-bit check word, M166 to M169, are all killed | `make mutants` |
-| CI time | under 30 minutes on eight cores, under 90 minutes on two | on the present design: 30 minutes (1,789 s: test 1,099 s, coverage 8 s, formal 49 s, mutants 633 s) on eight cores of an otherwise idle machine, every step passed, on a clean clone with an empty HOME; not measured on two cores since the depuncturing pipeline was divided into modules, which changed no test. Before that division, 87 minutes (5,234 s) pinned to two cores (`taskset`) while layout runs used the other six | `.ci/run` (the targets of `make ci`) |
+| CI time | under 30 minutes on eight cores, under 90 minutes on two | 30 minutes (1,789 s: test 1,099 s, coverage 8 s, formal 49 s, mutants 633 s) on the eight cores of an otherwise idle machine, and 95 minutes (5,672 s: test 3,555 s, coverage 8 s, formal 63 s, mutants 2,046 s) pinned to two cores with `taskset` on an otherwise idle machine, over the two-core target (see the known issues); every step passed in both, on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
 
-The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 radix-8 lanes of 99,365 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 3,649,085 cells (1,785,633 with the radix-4 lanes of release 1.3), plus the engine top's own logic, so four engines are about 14.6 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is about 790,000 cells by the unit runs, some of them made before later changes of their unit (Synthesis and timing document, section Results). By area after synthesis, the duo-binary mode makes a lane 20.8 % larger (5,471 against 4,528 um²) and an engine 14.6 % larger (348,094 against 303,673 um², with the engine top's box registers counted), as the Synthesis and timing document gives part by part in its section Area against earlier releases. Of the other areas, only those of the encoder (28,751 um², with its three macros), the scheduler (13,696 um², before it carried HARQ_FMT) and the laid-out units were read.
+The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 radix-8 lanes of 99,365 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 3,651,132 cells, and 3,747,104 with the engine top and its box registers, so four engines are about 15 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is 820,776 cells by the same runs. By area after synthesis, one engine is 578,283 um² and the rest 138,775 um², among them the encoder with 28,833 um² and its three macros (Synthesis and timing document, section Area against earlier releases).
 
 The top-level tests run in the reduced configuration, except those of `tb-ship` and `tb-ship-harq`, which run in the shipped one. The engine and lane testbenches also cover 32 lanes. A test that is listed in the Known issues document and in `dv/tb/known_failures.tsv` with its count of failed checks is reported without failing the run when it ends with exactly that count, and fails the run with any other outcome.
 
