@@ -36,7 +36,7 @@ Missed targets
 Layout without a clean route
 ----------------------------
 
-Plain ``make pnr`` fails, because 19 of its 44 units and parts have no clean route on the present design. The other 25 are routed clean (Synthesis and timing document, section Layout). The table gives the best run of each of the 19 and the design that it ran on. Release 1.2 and release 1.3 there mean those releases' RTL, laid out with ``rst_n`` as a false path, so their runs give no recovery or removal figure. The whole decoder, with its 128 lanes, is several million cells and does not fit the 24 GB of one machine, so it is not laid out as one.
+The 25 units and parts that are routed clean are in the Synthesis and timing document, section Layout. The table gives the best run of each of the other 19 and the design that it ran on. Release 1.2 and release 1.3 there mean those releases' RTL, laid out with ``rst_n`` as a false path, so their runs give no recovery or removal figure. The whole decoder, with its 128 lanes, is several million cells and does not fit the 24 GB of one machine, so it is not laid out as one.
 
 .. list-table::
    :header-rows: 1
