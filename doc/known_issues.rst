@@ -27,7 +27,7 @@ Missed targets
    * - Layout of every unit and part with no negative slack at either corner, no route violation and no unrouted net (plain ``make pnr``)
      - Plain ``make pnr`` fails, because 19 of its 44 units and parts have no clean route on the present design. Section Layout without a clean route gives the best run of each.
    * - ``.ci/run`` under 90 minutes on two cores
-     - Missed by 5 minutes: 5,672 s (95 minutes) on a clean clone with an empty HOME, pinned to two cores with ``taskset`` on an otherwise idle machine, with every step passed. The test step took 3,555 s, among them the builds of the quick top-level tests (617 s) and of the shipped configuration (600 s), ``engine-test-32`` (852 s) and ``tb-test-macro`` (701 s), and the mutants took 2,046 s for 147 rows. On eight cores the same run takes 1,789 s, within its target of 30 minutes, and on two cores it stays within the 120 minutes past which a run does not land.
+     - Missed by 5 minutes: 5,672 s (95 minutes) on a clean clone with an empty HOME, pinned to two cores with ``taskset`` on an otherwise idle machine, with every step passed. The test step took 3,555 s, among them the builds of the quick top-level tests (617 s) and of the shipped configuration (600 s), ``engine-test-32`` (852 s) and ``tb-test-macro`` (701 s), and the mutants took 2,046 s for 147 rows. On eight cores of the same machine it passed in 1,552 s, within its target of 30 minutes, and on two cores it stays within the 120 minutes past which a run does not land.
    * - Binary decode at K = 1,024 no slower than release 1.3 (design review RX-2)
      - Not met while the engines present pairs. The soft output of the radix-8 lane takes one cycle more than the radix-4 LLR unit, so every pair half-iteration takes W + 24 cycles against W + 23 in release 1.3, within its bound, and a binary block at K = 1,024 with 32 lanes (N = 32) takes 40 cycles per half-iteration against 39 (``make -f dv/unit/engine/engine.mk engine-test-32``), 2.5 % slower. The triple schedule, which takes S + 20 = 38 cycles at N = 32, removes the gap once the engines take triples.
    * - Encoder throughput of 12 Gb/s below R = 0.176

@@ -129,7 +129,7 @@ Every figure below was measured on the present design (release 1.3 with the radi
 | Line and branch coverage of every RTL file | at least 90 % of each | every file at 90 % or more of both but one, the lowest at 91.3 % of branches (`alf_rr_depunct`, whose expansion network and group alignment moved into `alf_rr_expand` at 100 % and `alf_rr_align` at 94.7 % of branches); the radix-8 lane's files, the CRC and the checker at 100 % of both, the hard-decision store at 94.6 % of branches and the engine controller at 97.2 %; 403 of the 414 covergroup bins hit and 11 excluded with reasons, among them the binary pair blocks of the step-kind cover point, which only the shipped build decodes | `make coverage` |
 | Unit proofs | every proof decided | all 10 proof tasks of the 7 proofs decided unbounded, among them the encoder request table bound on the whole encoder and the late-packet table of the stream matcher; the state-metric spread proof of the radix-8 add-compare-select units is not decided and not in the suite (see the known issues) | `make formal` |
 | Mutants | every row killed, or proved equivalent and waived (at most two) | 139 of 147 killed, 2 waived with eqy proofs (M49, M56), 6 survivors listed in the known issues (M62 and M94 proven equivalent with eqy, M144, M145, M146 and M148 equivalent by their lines and not proven); the 23 rows of the radix-8 lane, the checker's mod-4 rule, the 128-bit CRC and the hard-decision store's reader are M142 to M164, 19 of them killed, and the four rows of the stream matcher drawn with the 16-bit check word, M166 to M169, are all killed | `make mutants` |
-| CI time | under 30 minutes on eight cores, under 90 minutes on two | 30 minutes (1,789 s: test 1,099 s, coverage 8 s, formal 49 s, mutants 633 s) on the eight cores of an otherwise idle machine, and 95 minutes (5,672 s: test 3,555 s, coverage 8 s, formal 63 s, mutants 2,046 s) pinned to two cores with `taskset` on an otherwise idle machine, over the two-core target (see the known issues); every step passed in both, on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
+| CI time | under 30 minutes on eight cores, under 90 minutes on two | 26 minutes (1,552 s: test 924 s, coverage 8 s, formal 41 s, mutants 579 s) on the eight cores of an otherwise idle machine, and 95 minutes (5,672 s: test 3,555 s, coverage 8 s, formal 63 s, mutants 2,046 s) pinned to two cores with `taskset` on an otherwise idle machine, over the two-core target (see the known issues); every step passed in both, on a clean clone with an empty HOME | `.ci/run` (the targets of `make ci`) |
 
 The area of the whole decoder is estimated from the unit runs of `make synth`, and no top-level run has measured it. The parts of one engine, each synthesized as its own unit (32 radix-8 lanes of 99,365 cells, two address generators, both stores, the controller, the channel buffers, the extrinsic memory with its bank networks, the metric stacks and the output stage), add up to 3,651,132 cells, and 3,747,104 with the engine top and its box registers, so four engines are about 15 million cells. The rest (scheduler, AXI master, host registers with statistics, rate recovery, loader, four packers, encoder and HARQ combiner) is 820,776 cells by the same runs. By area after synthesis, one engine is 578,283 um² and the rest 138,775 um², among them the encoder with 28,833 um² and its three macros (Synthesis and timing document, section Area against earlier releases).
 
