@@ -136,7 +136,7 @@ Weaknesses found
    * - Lane area
      - One radix-8 lane is 99,365 cells and 12,529.5 um\ :sup:`2` after synthesis, against 41,931 cells and 5,471 um\ :sup:`2` for the radix-4 lane of release 1.3 (``make synth SYNTH_UNITS=lane``), about 12.7 million cells for 128 lanes. The growth is the 28 comparisons of every state in both add-compare-select units, the 64 path metrics and mask bits in front of each of them and the 64 path sums of each soft-output unit. The Microarchitecture document, section Decoder engine, SISO lane, gives the breakdown.
    * - Rate recovery area
-     - 182,100 cells, about two thirds of them in the depuncturing pipeline with its eight scale slices (119,999 cells by its layout parts). A further cut that keeps every bit is not applied: reading the owner jobs for the group output from the job RAM by slot, instead of copying them into the queue of packet owners, which was estimated at 1,836 flip-flops on release 1.1, but it changes when intake stalls on a full table.
+     - 182,100 cells, about two thirds of them in the depuncturing pipeline with its eight scale slices (119,999 cells by its layout parts). A further cut that keeps every bit is not applied: reading the owner jobs for the group output from the job RAM by slot, instead of copying them into the queue of packet owners, would save 1,836 flip-flops by an estimate made on release 1.1, but it changes when intake stalls on a full table.
    * - Scheduler RAMs
      - The descriptor store and the reorder entries are register files, and the snapshots and results are flip-flop arrays. On the scheduler of release 1.0, forcing them onto register files as well cost 59 ps of slack (-78.4 ps against -19.1 ps). That variant has not been run on the present scheduler (+191.9 ps).
    * - Encoder area
